@@ -1,0 +1,401 @@
+Bingley-SSU interface specification
+===================================
+
+Bingley-SSU takes 64-byte posted writes from a PCIe root port's AXI4 bridge and sends every line exactly once to one of 16 LLC slices as a stash, or to the memory controller as an ordinary write. Each line is classified on its own through a rule TCAM, address windows and a steering-tag table, all double-banked, so software can change them while traffic runs. This document is what is seen at the ports and registers. It is the reference for the testbench and the reference model. The last section fixes the interfaces between the units inside the block.
+
+Clock and reset
+---------------
+
+There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``). The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Because there is only one clock domain, a reset always resets the whole block. The APB port runs on the same clock.
+
+While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
+
+After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY), which takes 256 cycles. Until the sweep is done:
+
+- ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low.
+- ``STATUS.INIT_DONE`` reads 0, and an APB access to the tag table waits with ``apb_pready`` low until the sweep is done. Every other register answers with zero wait states.
+- A write to ``COMMIT`` gets PSLVERR and has no effect.
+
+``INIT_DONE`` rises no later than 300 cycles after ``rst_n`` rises. From the cycle in which it reads 1, the AXI ready outputs may be high. An AW, W or AR offered in that first cycle is accepted normally. Every other register, table and counter has its reset value as soon as the logic leaves reset.
+
+Upstream AXI4 slave
+-------------------
+
+The upstream port is an AXI4 slave with 512-bit data, 48-bit addresses and 8-bit IDs (``s_axi_*``). ``s_axi_awuser`` carries the PCIe TPH fields:
+
+============ ======= ==========================================
+bits         field   meaning
+============ ======= ==========================================
+[54:35]      PASID   process address space ID
+[34:19]      RID     requester ID
+[18:3]       ST      steering tag
+[2:1]        PH      processing hint
+[0]          TPH     TPH present
+============ ======= ==========================================
+
+Write path
+~~~~~~~~~~
+
+AW requests enter a queue of four. When the queue is empty, the first W beat of a burst can be accepted in the same cycle as its AW. ``s_axi_awready`` is high whenever the queue has room and the sweep is done.
+
+Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3 is treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned. Bursts that cross a 4 KB boundary are illegal AXI and get no special treatment.
+
+A W beat is accepted (``s_axi_wready`` high) only when all of these hold:
+
+- the sweep is done,
+- an AW is queued, or is offered and accepted in the same cycle,
+- a write-tracker entry is free (the block holds 128 writes in flight),
+- for the first beat of a burst, a burst record is free (there are 128 records, and a record is held from the burst's first beat until its B is accepted).
+
+The cycle of the W handshake is the line's acceptance cycle. Its epoch (the bank it is classified with) is the active bank in that cycle.
+
+B responses
+~~~~~~~~~~~
+
+Each burst gets one B response, once every line of the burst has landed (see Ordering). The B response of a burst is never sent before the B responses of earlier bursts with the same AWID, counted in AW order. Responses for different IDs may come in any order. At most one B is sent per cycle.
+
+BRESP is the worst response of the burst's lines, where DECERR is worse than SLVERR and SLVERR is worse than OKAY. A stashed line counts as OKAY. A line written to memory takes the memory B response. A line with malformed sideband is written to memory and counts with that memory response, normally OKAY. A memory error on an early line is kept in the record even while later beats of the burst are still to arrive.
+
+Read path
+~~~~~~~~~
+
+Reads pass through to the memory port. An AR is accepted into a queue of four (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads leave the queue in AR order. An AR is held until every write line that it must wait for has landed:
+
+- The AR waits for every unlanded line accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container).
+- A line accepted in the same cycle as the AR may or may not be waited for. Lines accepted after the AR are never waited for.
+
+All AR fields are passed to ``m_axi_ar*`` unchanged. R beats pass from ``m_axi_r*`` to ``s_axi_r*`` unchanged and without delay, and ``m_axi_rready`` follows ``s_axi_rready``.
+
+Steering decision
+-----------------
+
+Every line is classified with the tables of its epoch's bank. Nothing in a line's decision comes from the other bank.
+
+Classification key
+~~~~~~~~~~~~~~~~~~
+
+The rule key has 112 bits:
+
+============ ======= ================
+key bits     width   field
+============ ======= ================
+[111:70]     42      line address
+[69:54]      16      RID
+[53:34]      20      PASID
+[33]         1       TPH
+[32:31]      2       PH
+[30:15]      16      ST
+[14:7]       8       AWID
+[6:4]        3       AWPROT
+[3:0]        4       AWCACHE
+============ ======= ================
+
+Tag index
+~~~~~~~~~
+
+``MODE.STEER`` selects how the tag index is found:
+
+- TPH (0): when TPH is 1 the tag index is ST. ST at or above 1024 is malformed sideband (kind ST_RANGE). When TPH is 0, with PH and ST both zero, the line goes to memory.
+- RULE (1): the lowest-numbered valid rule of 64 whose masked value equals the masked key gives the rule's tag index. A mask bit of 1 means the bit is compared. No match sends the line to memory.
+- WINDOW (2): the lowest-numbered valid window of 16 with base <= line address <= limit gives the window's tag index. Base and limit are line addresses. No match sends the line to memory.
+- OFF (3): every line goes to memory.
+
+In every mode, TPH = 0 with PH or ST nonzero is malformed sideband (kind NO_TPH). A line with malformed sideband is logged and goes to memory, and its B is the memory response. Lines that go to memory for these reasons touch no credit and count in no counter.
+
+Tag entry and action
+~~~~~~~~~~~~~~~~~~~~
+
+A tag entry has 32 bits:
+
+======== ============= ==============================================
+bits     field         meaning
+======== ============= ==============================================
+[31:30]  ACTION        0 MEMORY, 1 STASH_NEAR, 2 STASH_HOME, 3 reserved
+[29]     FORCED_VALID  use FORCED_SLICE
+[28:25]  FORCED_SLICE  slice number
+[24:21]  CLUSTER       target cluster
+[20:16]  PARTITION     partition
+[15:0]   WAY_MASK      ways the stash may use
+======== ============= ==============================================
+
+- MEMORY: the line is written to memory.
+- STASH_NEAR: the slice is ``CLUSTER_MAP[CLUSTER]`` of the line's bank.
+- STASH_HOME: the slice is the home slice of the line address, the XOR of the eleven 4-bit groups of the line address zero-extended to 44 bits (bits [3:0] XOR [7:4] XOR ... XOR [43:40]).
+- FORCED_VALID = 1 overrides the slice of both stash actions with FORCED_SLICE.
+- The reserved action is treated as MEMORY and logged (RESERVED_ACTION).
+
+Credits and fallback
+~~~~~~~~~~~~~~~~~~~~
+
+For a stash to slice s in partition p, the effective way mask is ``WAY_MASK AND PART_WAYS[p]`` of the line's bank. The block keeps a used count for each of the 16 x 32 (slice, partition) pairs, 12 bits wide. A stash may take a credit when the pair's used count is below ``PART_LIMIT[p]`` of the line's bank. Taking a credit adds one to the count.
+
+When the pair has no credit, or the effective mask is zero, the line falls back in its decision cycle, without stalling ingress:
+
+- fallback mode MEMORY: the line goes to memory.
+- fallback mode DONOR: the line is stashed on the same slice in partition ``MODE.DONOR`` with the way mask ``PART_WAYS[DONOR]``, taking a credit of the (slice, donor) pair, when that pair has credit and that mask is nonzero. Otherwise it goes to memory.
+
+A credit comes back to a pair on the slice's credit port, when a stash to the pair is NACKed, and when a stash to the pair is redirected to memory (see Reconfiguration). A credit port return to a pair whose count is zero is a slice protocol error (CREDIT_UNDERFLOW). It is logged and ignored.
+
+Credit timing is exact for the credit port. Lines are decided in acceptance order. A line accepted in cycle h sees every credit taken by lines accepted before it, and every credit returned on a credit port in cycle h+2 or earlier, and no credit returned on a credit port later than that. A credit returned by a NACK seen on the slice port in cycle t is seen by lines accepted in cycle t or later, and may or may not be seen by lines accepted in cycles t-4 to t-1. A credit returned by a redirect is seen within 8 cycles of the redirect, which the ports cannot show exactly, so a check that depends on it must allow for either outcome while redirects are possible.
+
+Slice ports
+-----------
+
+There are 16 slice ports. Each has a request channel with valid and ready, a response input without ready, and a credit-return input.
+
+========================== ===== ====== =============================================
+signal                     width dir    meaning
+========================== ===== ====== =============================================
+``slice_req_valid[s]``     1     out    request valid
+``slice_req_ready[s]``     1     in     slice takes the request
+``slice_req_tag[s]``       7     out    tag, unique among the port's outstanding requests
+``slice_req_line_addr[s]`` 42    out    line address
+``slice_req_data[s]``      512   out    line data
+``slice_req_strobe[s]``    64    out    byte strobe
+``slice_req_partition[s]`` 5     out    partition charged
+``slice_req_way_mask[s]``  16    out    effective way mask
+``slice_req_restart[s]``   1     out    first request after a NACK pause
+``slice_rsp_valid[s]``     1     in     response, one per request, in request order
+``slice_rsp_tag[s]``       7     in     tag of the request answered
+``slice_rsp_nack[s]``      1     in     1 = NACK, 0 = ACK
+``slice_credit_valid[s]``  1     in     one credit returned
+``slice_credit_partition`` 5     in     partition of the returned credit
+========================== ===== ====== =============================================
+
+A request keeps its payload stable while valid is high and ready is low. A slice answers every request exactly once, in request order, no earlier than the cycle after the request handshake. ACK means the line is in the LLC. NACK means it was not taken. An ACKed stash holds a credit of its (slice, partition) pair until the slice returns it on the credit port.
+
+Go-back-N. Once a slice NACKs a request, it must NACK every later request on the port until a request with ``restart`` = 1 arrives. The restart request is handled normally and may itself be ACKed or NACKed.
+
+The block's side of the rule:
+
+- After it sees a NACK, the port sends no new request until every request sent before the NACK has been answered. A request that is already valid when the NACK arrives, or that was already picked for the port, counts as sent. It stays valid, unchanged, with ``restart`` = 0, and its answer is waited for too.
+- The first request sent after that carries ``restart`` = 1. Every other request carries 0.
+- Every NACKed request is turned into a memory write in its original order position (see Ordering). Its credit is returned, and it counts in ``FALLBACK_COUNT`` of its partition.
+
+Slice protocol errors. Each of these is logged with the slice number and handled so the block stays live:
+
+- SLICE_RSP_IDLE: a response with nothing outstanding. It is dropped.
+- SLICE_RSP_TAG: a response whose tag is not the oldest outstanding tag. It is taken, with its ACK or NACK, as the response to the oldest outstanding request.
+- SLICE_ACK_IN_WINDOW: an ACK to a request sent after a NACK and before the next restart request. It is taken as an ACK.
+
+Memory port
+-----------
+
+The memory port (``m_axi_*``) is an AXI4 master with 512-bit data. Every write uses AWID 0, AWLEN 0, AWSIZE 6 and AWBURST INCR, with the line-aligned address, the line's strobe, and the AWCACHE and AWPROT of the line's burst. AW and W of a write are offered in the same cycle, and the block does not wait for one handshake before offering the other. At most 64 writes are outstanding. Because all writes use one ID, the memory controller completes them in issue order, and the block takes every B as the response to its oldest outstanding write. A line written to memory lands at its B. SLVERR or DECERR is logged (MEM_WRITE) with the line's RID and address and merged into the burst's BRESP. The line is not retried. ``m_axi_bready`` is always high after reset. Reads keep their ARID (see Read path).
+
+Ordering
+--------
+
+There are 17 ordered channels: the 16 slice ports and the memory write port. A line lands when its slice ACKs it or when its memory write gets its B. Two lines are ordered when they have the same AWID or the same line address. Ordered lines land in acceptance order, and more than that:
+
+- If the earlier line lands on the same channel as the later one, its final request (the one that landed) is sent before the later line's final request.
+- Otherwise the later line's final request is sent only after the earlier line has landed.
+
+Lines that are not ordered may land in any order. Every accepted line lands exactly once. A line never lands both on a slice and in memory, and a NACKed request is not a landing.
+
+Where requests meet on one address or resource, the outcome is:
+
+============================================= ====================================================================
+case                                          outcome
+============================================= ====================================================================
+W and AR to one line in one cycle             free: the AR may or may not wait for the W
+AR one cycle after a W to the same line       the AR waits for that line to land
+COMMIT access phase in a W handshake cycle    the line takes the old epoch and holds the old bank locked
+credit taken and returned on one pair         both apply in the same cycle, none is lost
+several slices ACK one partition in one cycle every ACK is counted
+APB access to the shadow bank while locked    PSLVERR, no effect, PRDATA 0
+COMMIT while locked or before INIT_DONE       PSLVERR, no effect
+several errors in one cycle                   the lowest source is logged, the others count as lost
+============================================= ====================================================================
+
+Downstream coherence. The LLC slices and the memory controller form one coherent memory behind the block. A line that landed on a slice or in memory is what every later read through the memory port returns and what every later write to the line, on any path, overwrites. The block relies on this and does not move or clean copies itself. The testbench models the downstream as one memory image.
+
+Reconfiguration
+---------------
+
+Every banked table and register has two banks. One is active and is used by new lines. Software writes the other, the shadow bank, and then writes 1 to ``COMMIT``.
+
+If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
+
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. When the last old-epoch line lands, the lock clears in the following cycle and ``IRQ_STATUS.COMMIT_DONE`` is set.
+
+Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is picked for a slice. Those that were decided but not yet sent are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice request for such a stash therefore never becomes valid for the first time later than cycle t+2. Stashes already sent complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
+
+Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel cannot then hold the old bank for more than one memory round trip.
+
+A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its partition, and is written to memory in its original order position.
+
+Registers
+---------
+
+The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for tag-table accesses before INIT_DONE. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. Reserved bits read 0. Writes to read-only registers are ignored without an error.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+======== ================= ====== ============= =====================================================
+address  name              access reset         fields
+======== ================= ====== ============= =====================================================
+0x0000   ID                RO     0x42535355    block identifier
+0x0004   VERSION           RO     0x00010000    version
+0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED
+0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
+0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C)
+0x0014   IRQ_ENABLE        RW     0             [1:0] enables for IRQ_STATUS bits
+0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines in flight while locked, else 0
+0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
+0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [15:0] SOURCE
+0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
+0x002C   ERRLOG_ADDR_HI    RO     0             head entry line address [41:32] in [9:0]
+0x0030   ERRLOG_POP        WO     0             any write removes the head entry, no effect when empty
+======== ================= ====== ============= =====================================================
+
+``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
+
+Shadow and active registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Shadow registers are RW, read the shadow bank, and are locked while SHADOW_LOCKED is 1. Active registers are RO copies of the active bank and are never locked. Both banks reset to the values shown.
+
+================== ====================== ====== =========== ===============================================
+address            name                   access reset       fields
+================== ====================== ====== =========== ===============================================
+0x0040             MODE                   shadow 0           [1:0] STEER, [4] FALLBACK (0 MEMORY, 1 DONOR), [12:8] DONOR
+0x0044             CLUSTER_MAP_LO         shadow 0x76543210  slice of cluster c at [4c+3:4c], clusters 0 to 7
+0x0048             CLUSTER_MAP_HI         shadow 0xFEDCBA98  clusters 8 to 15
+0x0050             ACTIVE_MODE            RO                 as MODE
+0x0054             ACTIVE_CLUSTER_MAP_LO  RO                 as CLUSTER_MAP_LO
+0x0058             ACTIVE_CLUSTER_MAP_HI  RO                 as CLUSTER_MAP_HI
+0x0100 + 8p        PART_WAYS[p]           shadow 0xFFFF      [15:0] way mask of partition p (0 to 31)
+0x0104 + 8p        PART_LIMIT[p]          shadow 0           [11:0] credit limit per slice
+0x0200 + 8p        ACTIVE_PART_WAYS[p]    RO                 as PART_WAYS
+0x0204 + 8p        ACTIVE_PART_LIMIT[p]   RO                 as PART_LIMIT
+0x0800 + 32w       WIN_BASE_LO[w]         shadow 0           base line address [31:0] of window w (0 to 15)
+0x0804 + 32w       WIN_BASE_HI[w]         shadow 0           [9:0] base line address [41:32]
+0x0808 + 32w       WIN_LIMIT_LO[w]        shadow 0           limit line address [31:0]
+0x080C + 32w       WIN_LIMIT_HI[w]        shadow 0           [9:0] limit line address [41:32]
+0x0810 + 32w       WIN_CTRL[w]            shadow 0           [31] VALID, [9:0] TAG_INDEX
+0x1000 + 64r       RULE_VALUE0..3[r]      shadow 0           key bits [31:0], [63:32], [95:64], [111:96] in [15:0]
+0x1010 + 64r       RULE_MASK0..3[r]       shadow 0           mask bits, same layout, 1 = compared
+0x1020 + 64r       RULE_CTRL[r]           shadow 0           [31] VALID, [9:0] TAG_INDEX, rule r (0 to 63)
+0x4000 + 4i        TAG_ENTRY[i]           shadow 0           tag entry i (0 to 1023)
+================== ====================== ====== =========== ===============================================
+
+Counters
+~~~~~~~~
+
+============= ===================== ====== ===== ================================================
+address       name                  access reset fields
+============= ===================== ====== ===== ================================================
+0x0400 + 4p   STASH_COUNT[p]        RO     0     ACKed stashes with partition p, wraps at 2^32
+0x0480 + 4p   FALLBACK_COUNT[p]     RO     0     stash lines of partition p that went to memory
+============= ===================== ====== ===== ================================================
+
+A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly once, when it lands:
+
+- in STASH_COUNT of the partition on its ACKed request, or
+- in FALLBACK_COUNT of the partition it was last given, when it is written to memory. That is the donor partition for a donor stash that was later NACKed or redirected, and the entry's partition otherwise.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 entries. One error is logged per cycle. When several errors arise in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF.
+
+===== ====================== ====================================== ====================== ============
+cause name                   raised when                            SOURCE                 line address
+===== ====================== ====================================== ====================== ============
+1     SIDEBAND_ST_RANGE      TPH mode, TPH = 1, ST >= 1024          RID                    the line's
+2     SIDEBAND_NO_TPH        TPH = 0 with PH or ST nonzero          RID                    the line's
+3     RESERVED_ACTION        tag entry action 3                     RID                    the line's
+4     SLICE_RSP_IDLE         response with nothing outstanding      [3:0] slice, [14:8] tag 0
+5     SLICE_RSP_TAG          response tag not the oldest            [3:0] slice, [14:8] tag 0
+6     SLICE_ACK_IN_WINDOW    ACK inside a go-back-N window          [3:0] slice, [14:8] tag 0
+7     CREDIT_UNDERFLOW       credit return to a zero count          [3:0] slice, [12:8] partition 0
+8     MEM_WRITE              memory B with SLVERR or DECERR         RID                    the line's
+===== ====================== ====================================== ====================== ============
+
+Sources in priority order: sideband errors, reserved action, memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response.
+
+Performance targets
+-------------------
+
+The targets are measured by ``make test`` and printed by it.
+
+================================ ============================================================ ========
+target                           definition                                                   limit
+================================ ============================================================ ========
+acceptance                       W handshakes / cycles over 20,000 cycles of the 95% stream   >= 95%
+latency                          AW handshake to the line's first slice request valid, idle   <= 8
+commit stall                     cycles with WVALID high and WREADY low caused by a commit    0
+old bank release                 last old-epoch acceptance to SHADOW_LOCKED clearing          <= 256
+================================ ============================================================ ========
+
+The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
+
+The latency is measured on an idle block with the AW and its first W beat offered in the same cycle and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 7.
+
+The commit stall is measured with a stream that keeps WREADY high without a commit, by committing under it and counting stalled cycles from the commit to 256 cycles after it.
+
+Unit interfaces
+---------------
+
+The nets of ``bss_top`` connect the units as below. A name starts with its source and destination unit (``ing`` ingress, ``rgt`` read gate, ``cls`` classify, ``trk`` write tracker, ``dbuf`` data buffer, ``sp`` slice port, ``mm`` memory master, ``rcf`` reconfiguration, ``rgs`` registers, ``evt`` event log, ``all`` several). A suffix ``_cN`` names the pipeline cycle, counted from the W handshake in C0. Types are in ``bss_pkg``.
+
+Pipeline
+~~~~~~~~
+
+===== ======================================================================================
+cycle work
+===== ======================================================================================
+C0    AW and W handshake, beat address, pre-selected tracker index taken, epoch sampled
+C1    line register valid, TCAM and window compare, hazard compare, tracker allocate, data buffer write
+C2    TCAM priority encode, tag index select, tag-table read address, chain links set
+C3    tag entry, slice select, effective mask
+C4    credit check and consume, fallback, decision
+C5    decision written to the tracker, list join, egress pick, data buffer read address
+C6    data buffer read data and pick to the port
+C7    slice request valid
+===== ======================================================================================
+
+Ingress and tracker
+~~~~~~~~~~~~~~~~~~~
+
+- ``trk_ing_free_valid``, ``trk_ing_free_index``: registered. The index names a free entry. When ingress takes it (``ing_all_take_valid_c0``), the tracker shows a different free index, or none, in the next cycle. Ingress raises WREADY only while ``trk_ing_free_valid`` is high.
+- ``ing_all_take_valid_c0``, ``_index_c0``, ``_epoch_c0``, ``_line_addr_c0``: combinational, high in the W handshake cycle. The tracker counts the line in flight for its epoch from here.
+- ``ing_all_line_c1`` (``line_t``): registered line, valid exactly one cycle after the handshake. ``ing_dbuf_write_*_c1`` write the line's data and strobe at its index in the same cycle.
+- ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its burst record and response. Both may name the same record. Ingress sends the B of a record once the record has seen its last beat and every line has retired.
+
+Classify and tracker
+~~~~~~~~~~~~~~~~~~~~
+
+- ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its handshake. ``partition`` is the partition charged (the donor for a donor stash).
+- ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition.
+- ``trk_cls_redirect_credit``: a redirected stash returns the credit of its slice and partition. At most one per cycle.
+- ``cls_all_init_done``: registered, high from the end of the tag-table sweep until reset.
+
+Egress and ports
+~~~~~~~~~~~~~~~~
+
+- ``sp_trk_ready[s]``, ``mm_trk_ready``: when high in cycle t, the port can take a pick delivered in cycle t+1 as well as one already delivered in cycle t. A slice port keeps it low during a NACK pause.
+- ``trk_dbuf_read_valid_c5``, ``trk_dbuf_read_index_c5``: data buffer read for the pick made in C5. ``dbuf_all_read_word_c6`` is the data a cycle later.
+- ``trk_sp_pick_valid_c6[s]``, ``trk_mm_pick_valid_c6``, ``trk_all_pick_c6`` (``pick_t``): at most one pick per cycle, delivered with the data. A pick to port s in cycle t+1 is made only if ``sp_trk_ready[s]`` was high in cycle t. The tracker keeps the outstanding limits (32 per slice port, 64 for memory) from pick to response.
+- ``sp_trk_ack[s]``, ``sp_trk_nack[s]`` (``index_event_t``): the port's resolved response, registered, one cycle after the slice response, naming the tracker index of the oldest outstanding request. The tracker applies it by the end of that cycle. The port ends a NACK pause no earlier than two cycles after its last NACK event, so the egress pick sees the NACK applied.
+- ``mm_trk_b_valid``, ``mm_trk_b_index``, ``mm_trk_b_resp``: a memory B for the oldest outstanding write.
+
+Reconfiguration
+~~~~~~~~~~~~~~~
+
+- ``rgs_rcf_commit``: a legal COMMIT write, high in its access-phase cycle t.
+- ``rcf_all_active_bank``: flips at the end of cycle t.
+- ``rcf_all_shadow_locked``: set at the end of cycle t, cleared at the end of the first cycle after t in which ``trk_rcf_inflight_count`` of the old bank is zero. ``rcf_rgs_commit_done`` pulses in that cycle.
+- ``rcf_trk_commit``: pulse in cycle t+1.
+- ``rcf_all_shrink[p]``: registered at the end of cycle t, high while locked for every partition that lost a way, zero otherwise.
+- ``trk_rcf_inflight_count[b]``: registered count of lines of bank b in flight, counted from the handshake (visible the cycle after it) to landing.
+
+Registers and tables
+~~~~~~~~~~~~~~~~~~~~
+
+- ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows).
+- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. A write takes effect at the end of the access cycle. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``bss_regs`` issues them in the APB setup cycle, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
+- Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory. Each is a one-cycle pulse and all may arrive in one cycle.
+- Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order.

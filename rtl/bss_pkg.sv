@@ -1,0 +1,312 @@
+// Shared widths, types and states of the stash steering unit.
+package bss_pkg;
+
+  // GEOMETRY
+  localparam int NUM_SLICES = 16;
+  localparam int SLICE_W = 4;
+  localparam int NUM_PARTITIONS = 32;
+  localparam int PARTITION_W = 5;
+  localparam int NUM_CLUSTERS = 16;
+  localparam int CLUSTER_W = 4;
+  localparam int WAY_W = 16;
+  localparam int CREDIT_W = 12;
+
+  localparam int NUM_ENTRIES = 128;
+  localparam int INDEX_W = 7;
+  localparam int NUM_RECORDS = 128;
+  localparam int RECORD_W = 7;
+  localparam int BEAT_COUNT_W = 9;  // up to 256 lines per burst
+
+  localparam int NUM_CHANNELS = NUM_SLICES + 1;
+  localparam int CHANNEL_W = 5;
+  localparam int MEM_CHANNEL = NUM_SLICES;
+  localparam int SLICE_OUTSTANDING = 32;
+  localparam int MEM_OUTSTANDING = 64;
+  localparam int SLICE_OUTSTANDING_W = 6;
+  localparam int MEM_OUTSTANDING_W = 7;
+
+  localparam int NUM_RULES = 64;
+  localparam int RULE_W = 6;
+  localparam int NUM_WINDOWS = 16;
+  localparam int WINDOW_W = 4;
+  localparam int NUM_TAGS = 1024;
+  localparam int TAG_INDEX_W = 10;
+  localparam int TAG_MACROS_PER_BANK = 4;
+  localparam int TAG_MACRO_ADDR_W = 8;
+  localparam int NUM_BANKS = 2;
+
+  localparam int AW_QUEUE_DEPTH = 4;
+  localparam int AR_QUEUE_DEPTH = 4;
+  localparam int ERRLOG_DEPTH = 16;
+  localparam int INIT_SWEEP_CYCLES = 256;
+
+  // AXI AND APB
+  localparam int ADDR_W = 48;
+  localparam int LINE_OFFSET_W = 6;
+  localparam int LINE_ADDR_W = ADDR_W - LINE_OFFSET_W;
+  localparam int PAGE_LINE_W = 6;  // line index inside a 4 KB page
+  localparam int DATA_W = 512;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int AXI_ID_W = 8;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_CACHE_W = 4;
+  localparam int AXI_PROT_W = 3;
+  localparam int AXI_RESP_W = 2;
+  localparam int LINE_SIZE_CODE = 6;
+
+  localparam int PASID_W = 20;
+  localparam int RID_W = 16;
+  localparam int ST_W = 16;
+  localparam int PH_W = 2;
+  localparam int AWUSER_W = PASID_W + RID_W + ST_W + PH_W + 1;
+
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+
+  localparam int KEY_W = LINE_ADDR_W + RID_W + PASID_W + 1 + PH_W + ST_W + AXI_ID_W
+      + AXI_PROT_W + AXI_CACHE_W;
+  localparam int BUFFER_W = DATA_W + STRB_W;
+
+  // ENCODINGS
+  typedef enum logic [1:0] {
+    STEER_TPH = 2'd0,
+    STEER_RULE = 2'd1,
+    STEER_WINDOW = 2'd2,
+    STEER_OFF = 2'd3  // every line to memory
+  } steer_mode_e;
+
+  typedef enum logic {
+    FALLBACK_MEMORY = 1'b0,
+    FALLBACK_DONOR  = 1'b1
+  } fallback_mode_e;
+
+  typedef enum logic [1:0] {
+    ACTION_MEMORY = 2'd0,
+    ACTION_STASH_NEAR = 2'd1,
+    ACTION_STASH_HOME = 2'd2,
+    ACTION_RESERVED = 2'd3
+  } tag_action_e;
+
+  typedef enum logic [1:0] {
+    BURST_FIXED = 2'd0,
+    BURST_INCR = 2'd1,
+    BURST_WRAP = 2'd2,
+    BURST_RESERVED = 2'd3
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    RESP_OKAY = 2'd0,
+    RESP_EXOKAY = 2'd1,
+    RESP_SLVERR = 2'd2,
+    RESP_DECERR = 2'd3
+  } axi_resp_e;
+
+  typedef enum logic [3:0] {
+    ERR_NONE = 4'd0,
+    ERR_SIDEBAND_ST_RANGE = 4'd1,
+    ERR_SIDEBAND_NO_TPH = 4'd2,
+    ERR_RESERVED_ACTION = 4'd3,
+    ERR_SLICE_RSP_IDLE = 4'd4,
+    ERR_SLICE_RSP_TAG = 4'd5,
+    ERR_SLICE_ACK_IN_WINDOW = 4'd6,
+    ERR_SLICE_CREDIT_UNDERFLOW = 4'd7,
+    ERR_MEM_WRITE = 4'd8
+  } err_cause_e;
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE = 3'd0,
+    ENTRY_CLASSIFY = 3'd1,  // allocated, decision not yet written
+    ENTRY_PARKED = 3'd2,
+    ENTRY_LISTED = 3'd3,
+    ENTRY_ISSUED = 3'd4,
+    ENTRY_RETIRED = 3'd5  // landed, waiting for its burst record update
+  } entry_state_e;
+
+  // SIDEBAND AND KEY
+  typedef struct packed {
+    logic [PASID_W-1:0] pasid;
+    logic [RID_W-1:0]   rid;
+    logic [ST_W-1:0]    st;
+    logic [PH_W-1:0]    ph;
+    logic               tph;
+  } awuser_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [RID_W-1:0]       rid;
+    logic [PASID_W-1:0]     pasid;
+    logic                   tph;
+    logic [PH_W-1:0]        ph;
+    logic [ST_W-1:0]        st;
+    logic [AXI_ID_W-1:0]    awid;
+    logic [AXI_PROT_W-1:0]  awprot;
+    logic [AXI_CACHE_W-1:0] awcache;
+  } class_key_t;
+
+  // LINE FROM INGRESS
+  typedef struct packed {
+    logic                   valid;
+    logic [INDEX_W-1:0]     index;   // tracker entry and data buffer slot
+    logic [RECORD_W-1:0]    record;  // burst record for the B response
+    logic                   epoch;   // bank sampled at the W handshake
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [AXI_ID_W-1:0]    awid;
+    awuser_t                user;
+    logic [AXI_PROT_W-1:0]  awprot;
+    logic [AXI_CACHE_W-1:0] awcache;
+  } line_t;
+
+  typedef struct packed {
+    logic [STRB_W-1:0] strobe;
+    logic [DATA_W-1:0] data;
+  } buffer_word_t;
+
+  // CONFIGURATION
+  typedef struct packed {
+    tag_action_e            action;
+    logic                   forced_valid;
+    logic [SLICE_W-1:0]     forced_slice;
+    logic [CLUSTER_W-1:0]   cluster;
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;
+  } tag_entry_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [TAG_INDEX_W-1:0] tag_index;
+    logic [KEY_W-1:0]       value;
+    logic [KEY_W-1:0]       mask;  // 1 = bit is compared
+  } tcam_rule_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [TAG_INDEX_W-1:0] tag_index;
+    logic [LINE_ADDR_W-1:0] base;
+    logic [LINE_ADDR_W-1:0] limit;
+  } window_t;
+
+  typedef struct packed {
+    logic [WAY_W-1:0]    way_mask;
+    logic [CREDIT_W-1:0] credit_limit;
+  } partition_cfg_t;
+
+  typedef struct packed {
+    steer_mode_e            steer_mode;
+    fallback_mode_e         fallback_mode;
+    logic [PARTITION_W-1:0] donor;
+  } mode_cfg_t;
+
+  typedef struct packed {
+    mode_cfg_t                                      mode;
+    logic [NUM_CLUSTERS-1:0][SLICE_W-1:0]           cluster_map;
+    partition_cfg_t [NUM_PARTITIONS-1:0]            partitions;
+    window_t [NUM_WINDOWS-1:0]                      windows;
+  } bank_cfg_t;
+
+  // DECISION (C4 -> C5)
+  typedef struct packed {
+    logic                   valid;
+    logic [INDEX_W-1:0]     index;
+    logic                   epoch;
+    logic                   stash;      // 1 = slice, 0 = memory
+    logic [SLICE_W-1:0]     slice;
+    logic [PARTITION_W-1:0] partition;  // partition charged, donor included
+    logic [WAY_W-1:0]       way_mask;   // effective mask sent with the stash
+  } decision_t;
+
+  // EGRESS PICK (C6, shared by every port)
+  typedef struct packed {
+    logic [INDEX_W-1:0]     tag;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;
+    logic [AXI_PROT_W-1:0]  awprot;
+    logic [AXI_CACHE_W-1:0] awcache;
+  } pick_t;
+
+  // SLICE PORT PAYLOAD
+  typedef struct packed {
+    logic [INDEX_W-1:0]     tag;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [DATA_W-1:0]      data;
+    logic [STRB_W-1:0]      strobe;
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;
+    logic                   restart;
+  } slice_req_t;
+
+  // EVENTS
+  typedef struct packed {
+    logic                   valid;
+    logic [PARTITION_W-1:0] partition;
+  } part_event_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [SLICE_W-1:0]     slice;
+    logic [PARTITION_W-1:0] partition;
+  } credit_event_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [INDEX_W-1:0]     index;
+  } index_event_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [RECORD_W-1:0]   record;
+    axi_resp_e             resp;
+  } retire_event_t;
+
+  typedef struct packed {
+    logic                   valid;
+    err_cause_e             cause;
+    logic [15:0]            source;
+    logic [LINE_ADDR_W-1:0] line_addr;
+  } err_event_t;
+
+  // Error sources in log priority order, lowest index logged first
+  localparam int ERR_SRC_SIDEBAND = 0;
+  localparam int ERR_SRC_RESERVED = 1;
+  localparam int ERR_SRC_MEM = 2;
+  localparam int ERR_SRC_SLICE_RSP = 3;  // 16 sources, one per slice
+  localparam int ERR_SRC_CREDIT = ERR_SRC_SLICE_RSP + NUM_SLICES;  // 16 sources
+  localparam int NUM_ERR_SOURCES = ERR_SRC_CREDIT + NUM_SLICES;
+
+  // TABLE ACCESS FROM APB
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic [RULE_W-1:0]      rule;
+    logic [3:0]             word;   // 0..3 value, 4..7 mask, 8 control
+    logic [APB_DATA_W-1:0]  wdata;
+  } tcam_access_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic [TAG_INDEX_W-1:0] index;
+    logic [APB_DATA_W-1:0]  wdata;
+  } tag_access_t;
+
+  // HELPERS
+  function automatic logic [SLICE_W-1:0] home_slice(input logic [LINE_ADDR_W-1:0] line_addr);
+    logic [SLICE_W-1:0] folded;
+    logic [43:0] padded;
+    padded = {2'b00, line_addr};
+    folded = '0;
+    for (int k = 0; k < 11; k++) begin
+      folded ^= padded[4*k+:4];
+    end
+    return folded;
+  endfunction
+
+  function automatic axi_resp_e worse_resp(input axi_resp_e a, input axi_resp_e b);
+    if (a == RESP_DECERR || b == RESP_DECERR) return RESP_DECERR;
+    if (a == RESP_SLVERR || b == RESP_SLVERR) return RESP_SLVERR;
+    return RESP_OKAY;
+  endfunction
+
+endpackage

@@ -1,0 +1,515 @@
+// Stash steering unit top level.
+module bss_top
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // UPSTREAM AXI4 SLAVE
+    input  logic                                 s_axi_awvalid,
+    output logic                                 s_axi_awready,
+    input  logic [AXI_ID_W-1:0]                  s_axi_awid,
+    input  logic [ADDR_W-1:0]                    s_axi_awaddr,
+    input  logic [AXI_LEN_W-1:0]                 s_axi_awlen,
+    input  logic [AXI_SIZE_W-1:0]                s_axi_awsize,
+    input  logic [AXI_BURST_W-1:0]               s_axi_awburst,
+    input  logic                                 s_axi_awlock,
+    input  logic [AXI_CACHE_W-1:0]               s_axi_awcache,
+    input  logic [AXI_PROT_W-1:0]                s_axi_awprot,
+    input  logic [AWUSER_W-1:0]                  s_axi_awuser,
+    input  logic                                 s_axi_wvalid,
+    output logic                                 s_axi_wready,
+    input  logic [DATA_W-1:0]                    s_axi_wdata,
+    input  logic [STRB_W-1:0]                    s_axi_wstrb,
+    input  logic                                 s_axi_wlast,
+    output logic                                 s_axi_bvalid,
+    input  logic                                 s_axi_bready,
+    output logic [AXI_ID_W-1:0]                  s_axi_bid,
+    output logic [AXI_RESP_W-1:0]                s_axi_bresp,
+    input  logic                                 s_axi_arvalid,
+    output logic                                 s_axi_arready,
+    input  logic [AXI_ID_W-1:0]                  s_axi_arid,
+    input  logic [ADDR_W-1:0]                    s_axi_araddr,
+    input  logic [AXI_LEN_W-1:0]                 s_axi_arlen,
+    input  logic [AXI_SIZE_W-1:0]                s_axi_arsize,
+    input  logic [AXI_BURST_W-1:0]               s_axi_arburst,
+    input  logic                                 s_axi_arlock,
+    input  logic [AXI_CACHE_W-1:0]               s_axi_arcache,
+    input  logic [AXI_PROT_W-1:0]                s_axi_arprot,
+    output logic                                 s_axi_rvalid,
+    input  logic                                 s_axi_rready,
+    output logic [AXI_ID_W-1:0]                  s_axi_rid,
+    output logic [DATA_W-1:0]                    s_axi_rdata,
+    output logic [AXI_RESP_W-1:0]                s_axi_rresp,
+    output logic                                 s_axi_rlast,
+
+    // SLICE PORTS
+    output logic [NUM_SLICES-1:0]                  slice_req_valid,
+    input  logic [NUM_SLICES-1:0]                  slice_req_ready,
+    output logic [NUM_SLICES-1:0][INDEX_W-1:0]     slice_req_tag,
+    output logic [NUM_SLICES-1:0][LINE_ADDR_W-1:0] slice_req_line_addr,
+    output logic [NUM_SLICES-1:0][DATA_W-1:0]      slice_req_data,
+    output logic [NUM_SLICES-1:0][STRB_W-1:0]      slice_req_strobe,
+    output logic [NUM_SLICES-1:0][PARTITION_W-1:0] slice_req_partition,
+    output logic [NUM_SLICES-1:0][WAY_W-1:0]       slice_req_way_mask,
+    output logic [NUM_SLICES-1:0]                  slice_req_restart,
+    input  logic [NUM_SLICES-1:0]                  slice_rsp_valid,
+    input  logic [NUM_SLICES-1:0][INDEX_W-1:0]     slice_rsp_tag,
+    input  logic [NUM_SLICES-1:0]                  slice_rsp_nack,
+    input  logic [NUM_SLICES-1:0]                  slice_credit_valid,
+    input  logic [NUM_SLICES-1:0][PARTITION_W-1:0] slice_credit_partition,
+
+    // MEMORY AXI4 MASTER
+    output logic                                 m_axi_awvalid,
+    input  logic                                 m_axi_awready,
+    output logic [AXI_ID_W-1:0]                  m_axi_awid,
+    output logic [ADDR_W-1:0]                    m_axi_awaddr,
+    output logic [AXI_LEN_W-1:0]                 m_axi_awlen,
+    output logic [AXI_SIZE_W-1:0]                m_axi_awsize,
+    output logic [AXI_BURST_W-1:0]               m_axi_awburst,
+    output logic                                 m_axi_awlock,
+    output logic [AXI_CACHE_W-1:0]               m_axi_awcache,
+    output logic [AXI_PROT_W-1:0]                m_axi_awprot,
+    output logic                                 m_axi_wvalid,
+    input  logic                                 m_axi_wready,
+    output logic [DATA_W-1:0]                    m_axi_wdata,
+    output logic [STRB_W-1:0]                    m_axi_wstrb,
+    output logic                                 m_axi_wlast,
+    input  logic                                 m_axi_bvalid,
+    output logic                                 m_axi_bready,
+    input  logic [AXI_ID_W-1:0]                  m_axi_bid,
+    input  logic [AXI_RESP_W-1:0]                m_axi_bresp,
+    output logic                                 m_axi_arvalid,
+    input  logic                                 m_axi_arready,
+    output logic [AXI_ID_W-1:0]                  m_axi_arid,
+    output logic [ADDR_W-1:0]                    m_axi_araddr,
+    output logic [AXI_LEN_W-1:0]                 m_axi_arlen,
+    output logic [AXI_SIZE_W-1:0]                m_axi_arsize,
+    output logic [AXI_BURST_W-1:0]               m_axi_arburst,
+    output logic                                 m_axi_arlock,
+    output logic [AXI_CACHE_W-1:0]               m_axi_arcache,
+    output logic [AXI_PROT_W-1:0]                m_axi_arprot,
+    input  logic                                 m_axi_rvalid,
+    output logic                                 m_axi_rready,
+    input  logic [AXI_ID_W-1:0]                  m_axi_rid,
+    input  logic [DATA_W-1:0]                    m_axi_rdata,
+    input  logic [AXI_RESP_W-1:0]                m_axi_rresp,
+    input  logic                                 m_axi_rlast,
+
+    // APB4 REGISTER PORT
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [3:0]            apb_pstrb,
+    input  logic [2:0]            apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    output logic irq
+);
+
+  // RESET
+  logic rst_sync_n;
+
+  bss_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n (rst_sync_n)
+  );
+
+  // INTERNAL NETS
+  logic init_done;
+  logic rcf_all_active_bank;
+  logic rcf_all_shadow_locked;
+  logic rcf_trk_commit;
+  logic [NUM_PARTITIONS-1:0] rcf_all_shrink;
+  logic rcf_rgs_commit_done;
+  logic rgs_rcf_commit;
+  bank_cfg_t [NUM_BANKS-1:0] rgs_all_bank_cfg;
+
+  logic ing_all_take_valid_c0;
+  logic [INDEX_W-1:0] ing_all_take_index_c0;
+  logic ing_all_take_epoch_c0;
+  logic [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0;
+  line_t ing_all_line_c1;
+  logic ing_dbuf_write_valid_c1;
+  logic [INDEX_W-1:0] ing_dbuf_write_index_c1;
+  buffer_word_t ing_dbuf_write_word_c1;
+
+  logic trk_ing_free_valid;
+  logic [INDEX_W-1:0] trk_ing_free_index;
+  retire_event_t [1:0] trk_ing_retire;
+
+  decision_t cls_trk_decision_c5;
+  part_event_t cls_rgs_fallback;
+  err_event_t cls_evt_sideband;
+  err_event_t cls_evt_reserved;
+  err_event_t [NUM_SLICES-1:0] cls_evt_credit;
+  tcam_access_t rgs_cls_tcam_access;
+  logic [APB_DATA_W-1:0] cls_rgs_tcam_rdata;
+  tag_access_t rgs_cls_tag_access;
+  logic [APB_DATA_W-1:0] cls_rgs_tag_rdata;
+
+  part_event_t [NUM_SLICES-1:0] trk_cls_nack_credit;
+  credit_event_t trk_cls_redirect_credit;
+  part_event_t [NUM_SLICES-1:0] trk_rgs_stash;
+  part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
+  part_event_t trk_rgs_redirect_fallback;
+  err_event_t trk_evt_mem;
+  logic [NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count;
+  logic [NUM_ENTRIES-1:0] trk_rgt_pending;
+  logic [NUM_ENTRIES-1:0] trk_rgt_retire;
+  logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr;
+
+  logic trk_dbuf_read_valid_c5;
+  logic [INDEX_W-1:0] trk_dbuf_read_index_c5;
+  buffer_word_t dbuf_all_read_word_c6;
+  logic [NUM_SLICES-1:0] trk_sp_pick_valid_c6;
+  logic trk_mm_pick_valid_c6;
+  pick_t trk_all_pick_c6;
+  logic [NUM_SLICES-1:0] sp_trk_ready;
+  logic mm_trk_ready;
+  index_event_t [NUM_SLICES-1:0] sp_trk_ack;
+  index_event_t [NUM_SLICES-1:0] sp_trk_nack;
+  err_event_t [NUM_SLICES-1:0] sp_evt_error;
+  logic mm_trk_b_valid;
+  logic [INDEX_W-1:0] mm_trk_b_index;
+  axi_resp_e mm_trk_b_resp;
+
+  logic rgt_mm_ar_valid;
+  logic mm_rgt_ar_ready;
+  logic [AXI_ID_W-1:0] rgt_mm_ar_id;
+  logic [ADDR_W-1:0] rgt_mm_ar_addr;
+  logic [AXI_LEN_W-1:0] rgt_mm_ar_len;
+  logic [AXI_SIZE_W-1:0] rgt_mm_ar_size;
+  logic [AXI_BURST_W-1:0] rgt_mm_ar_burst;
+  logic rgt_mm_ar_lock;
+  logic [AXI_CACHE_W-1:0] rgt_mm_ar_cache;
+  logic [AXI_PROT_W-1:0] rgt_mm_ar_prot;
+
+  err_event_t [NUM_ERR_SOURCES-1:0] all_evt_error;
+  logic rgs_evt_pop;
+  logic rgs_evt_clear_lost;
+  err_event_t evt_rgs_head;
+  logic [$clog2(ERRLOG_DEPTH+1)-1:0] evt_rgs_level;
+  logic [15:0] evt_rgs_lost;
+
+  // INGRESS
+  bss_ingress u_ingress (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .init_done                (init_done),
+      .s_axi_awvalid            (s_axi_awvalid),
+      .s_axi_awready            (s_axi_awready),
+      .s_axi_awid               (s_axi_awid),
+      .s_axi_awaddr             (s_axi_awaddr),
+      .s_axi_awlen              (s_axi_awlen),
+      .s_axi_awsize             (s_axi_awsize),
+      .s_axi_awburst            (s_axi_awburst),
+      .s_axi_awlock             (s_axi_awlock),
+      .s_axi_awcache            (s_axi_awcache),
+      .s_axi_awprot             (s_axi_awprot),
+      .s_axi_awuser             (s_axi_awuser),
+      .s_axi_wvalid             (s_axi_wvalid),
+      .s_axi_wready             (s_axi_wready),
+      .s_axi_wdata              (s_axi_wdata),
+      .s_axi_wstrb              (s_axi_wstrb),
+      .s_axi_wlast              (s_axi_wlast),
+      .s_axi_bvalid             (s_axi_bvalid),
+      .s_axi_bready             (s_axi_bready),
+      .s_axi_bid                (s_axi_bid),
+      .s_axi_bresp              (s_axi_bresp),
+      .rcf_ing_active_bank      (rcf_all_active_bank),
+      .trk_ing_free_valid       (trk_ing_free_valid),
+      .trk_ing_free_index       (trk_ing_free_index),
+      .trk_ing_retire           (trk_ing_retire),
+      .ing_all_take_valid_c0    (ing_all_take_valid_c0),
+      .ing_all_take_index_c0    (ing_all_take_index_c0),
+      .ing_all_take_epoch_c0    (ing_all_take_epoch_c0),
+      .ing_all_take_line_addr_c0(ing_all_take_line_addr_c0),
+      .ing_all_line_c1          (ing_all_line_c1),
+      .ing_dbuf_write_valid_c1  (ing_dbuf_write_valid_c1),
+      .ing_dbuf_write_index_c1  (ing_dbuf_write_index_c1),
+      .ing_dbuf_write_word_c1   (ing_dbuf_write_word_c1)
+  );
+
+  // READ GATE
+  bss_read_gate u_read_gate (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .init_done                (init_done),
+      .s_axi_arvalid            (s_axi_arvalid),
+      .s_axi_arready            (s_axi_arready),
+      .s_axi_arid               (s_axi_arid),
+      .s_axi_araddr             (s_axi_araddr),
+      .s_axi_arlen              (s_axi_arlen),
+      .s_axi_arsize             (s_axi_arsize),
+      .s_axi_arburst            (s_axi_arburst),
+      .s_axi_arlock             (s_axi_arlock),
+      .s_axi_arcache            (s_axi_arcache),
+      .s_axi_arprot             (s_axi_arprot),
+      .ing_all_take_valid_c0    (ing_all_take_valid_c0),
+      .ing_all_take_index_c0    (ing_all_take_index_c0),
+      .ing_all_take_line_addr_c0(ing_all_take_line_addr_c0),
+      .ing_all_line_c1          (ing_all_line_c1),
+      .trk_rgt_pending          (trk_rgt_pending),
+      .trk_rgt_retire           (trk_rgt_retire),
+      .trk_rgt_line_addr        (trk_rgt_line_addr),
+      .rgt_mm_ar_valid          (rgt_mm_ar_valid),
+      .mm_rgt_ar_ready          (mm_rgt_ar_ready),
+      .rgt_mm_ar_id             (rgt_mm_ar_id),
+      .rgt_mm_ar_addr           (rgt_mm_ar_addr),
+      .rgt_mm_ar_len            (rgt_mm_ar_len),
+      .rgt_mm_ar_size           (rgt_mm_ar_size),
+      .rgt_mm_ar_burst          (rgt_mm_ar_burst),
+      .rgt_mm_ar_lock           (rgt_mm_ar_lock),
+      .rgt_mm_ar_cache          (rgt_mm_ar_cache),
+      .rgt_mm_ar_prot           (rgt_mm_ar_prot)
+  );
+
+  // CLASSIFY PATH
+  bss_classify u_classify (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ing_cls_line_c1        (ing_all_line_c1),
+      .rgs_cls_bank_cfg       (rgs_all_bank_cfg),
+      .rcf_cls_active_bank    (rcf_all_active_bank),
+      .rcf_cls_shadow_locked  (rcf_all_shadow_locked),
+      .rcf_cls_shrink         (rcf_all_shrink),
+      .rgs_cls_tcam_access    (rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata     (cls_rgs_tcam_rdata),
+      .rgs_cls_tag_access     (rgs_cls_tag_access),
+      .cls_rgs_tag_rdata      (cls_rgs_tag_rdata),
+      .slice_credit_valid     (slice_credit_valid),
+      .slice_credit_partition (slice_credit_partition),
+      .trk_cls_nack_credit    (trk_cls_nack_credit),
+      .trk_cls_redirect_credit(trk_cls_redirect_credit),
+      .cls_all_init_done      (init_done),
+      .cls_trk_decision_c5    (cls_trk_decision_c5),
+      .cls_rgs_fallback       (cls_rgs_fallback),
+      .cls_evt_sideband       (cls_evt_sideband),
+      .cls_evt_reserved       (cls_evt_reserved),
+      .cls_evt_credit         (cls_evt_credit)
+  );
+
+  // WRITE TRACKER
+  bss_write_tracker u_write_tracker (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .ing_trk_take_valid_c0    (ing_all_take_valid_c0),
+      .ing_trk_take_epoch_c0    (ing_all_take_epoch_c0),
+      .ing_trk_line_c1          (ing_all_line_c1),
+      .trk_ing_free_valid       (trk_ing_free_valid),
+      .trk_ing_free_index       (trk_ing_free_index),
+      .trk_ing_retire           (trk_ing_retire),
+      .cls_trk_decision_c5      (cls_trk_decision_c5),
+      .rcf_trk_active_bank      (rcf_all_active_bank),
+      .rcf_trk_shadow_locked    (rcf_all_shadow_locked),
+      .rcf_trk_commit           (rcf_trk_commit),
+      .rcf_trk_shrink           (rcf_all_shrink),
+      .trk_rcf_inflight_count   (trk_rcf_inflight_count),
+      .sp_trk_ready             (sp_trk_ready),
+      .mm_trk_ready             (mm_trk_ready),
+      .trk_dbuf_read_valid_c5   (trk_dbuf_read_valid_c5),
+      .trk_dbuf_read_index_c5   (trk_dbuf_read_index_c5),
+      .trk_sp_pick_valid_c6     (trk_sp_pick_valid_c6),
+      .trk_mm_pick_valid_c6     (trk_mm_pick_valid_c6),
+      .trk_all_pick_c6          (trk_all_pick_c6),
+      .sp_trk_ack               (sp_trk_ack),
+      .sp_trk_nack              (sp_trk_nack),
+      .mm_trk_b_valid           (mm_trk_b_valid),
+      .mm_trk_b_index           (mm_trk_b_index),
+      .mm_trk_b_resp            (mm_trk_b_resp),
+      .trk_cls_nack_credit      (trk_cls_nack_credit),
+      .trk_cls_redirect_credit  (trk_cls_redirect_credit),
+      .trk_rgs_stash            (trk_rgs_stash),
+      .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
+      .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
+      .trk_evt_mem              (trk_evt_mem),
+      .trk_rgt_pending          (trk_rgt_pending),
+      .trk_rgt_retire           (trk_rgt_retire),
+      .trk_rgt_line_addr        (trk_rgt_line_addr)
+  );
+
+  // DATA BUFFER
+  bss_data_buffer u_data_buffer (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ing_dbuf_write_valid (ing_dbuf_write_valid_c1),
+      .ing_dbuf_write_index (ing_dbuf_write_index_c1),
+      .ing_dbuf_write_word  (ing_dbuf_write_word_c1),
+      .trk_dbuf_read_valid  (trk_dbuf_read_valid_c5),
+      .trk_dbuf_read_index  (trk_dbuf_read_index_c5),
+      .dbuf_all_read_word_c6(dbuf_all_read_word_c6)
+  );
+
+  // SLICE PORTS
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    bss_slice_port #(
+        .SLICE(s)
+    ) u_slice_port (
+        .clk                  (clk),
+        .rst_n                (rst_sync_n),
+        .trk_sp_pick_valid_c6 (trk_sp_pick_valid_c6[s]),
+        .trk_sp_pick_c6       (trk_all_pick_c6),
+        .dbuf_sp_word_c6      (dbuf_all_read_word_c6),
+        .sp_trk_ready         (sp_trk_ready[s]),
+        .slice_req_valid      (slice_req_valid[s]),
+        .slice_req_ready      (slice_req_ready[s]),
+        .slice_req_tag        (slice_req_tag[s]),
+        .slice_req_line_addr  (slice_req_line_addr[s]),
+        .slice_req_data       (slice_req_data[s]),
+        .slice_req_strobe     (slice_req_strobe[s]),
+        .slice_req_partition  (slice_req_partition[s]),
+        .slice_req_way_mask   (slice_req_way_mask[s]),
+        .slice_req_restart    (slice_req_restart[s]),
+        .slice_rsp_valid      (slice_rsp_valid[s]),
+        .slice_rsp_tag        (slice_rsp_tag[s]),
+        .slice_rsp_nack       (slice_rsp_nack[s]),
+        .sp_trk_ack           (sp_trk_ack[s]),
+        .sp_trk_nack          (sp_trk_nack[s]),
+        .sp_evt_error         (sp_evt_error[s])
+    );
+  end
+
+  // MEMORY MASTER
+  bss_mem_master u_mem_master (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .trk_mm_pick_valid_c6(trk_mm_pick_valid_c6),
+      .trk_mm_pick_c6      (trk_all_pick_c6),
+      .dbuf_mm_word_c6     (dbuf_all_read_word_c6),
+      .mm_trk_ready        (mm_trk_ready),
+      .mm_trk_b_valid      (mm_trk_b_valid),
+      .mm_trk_b_index      (mm_trk_b_index),
+      .mm_trk_b_resp       (mm_trk_b_resp),
+      .rgt_mm_ar_valid     (rgt_mm_ar_valid),
+      .mm_rgt_ar_ready     (mm_rgt_ar_ready),
+      .rgt_mm_ar_id        (rgt_mm_ar_id),
+      .rgt_mm_ar_addr      (rgt_mm_ar_addr),
+      .rgt_mm_ar_len       (rgt_mm_ar_len),
+      .rgt_mm_ar_size      (rgt_mm_ar_size),
+      .rgt_mm_ar_burst     (rgt_mm_ar_burst),
+      .rgt_mm_ar_lock      (rgt_mm_ar_lock),
+      .rgt_mm_ar_cache     (rgt_mm_ar_cache),
+      .rgt_mm_ar_prot      (rgt_mm_ar_prot),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awlock        (m_axi_awlock),
+      .m_axi_awcache       (m_axi_awcache),
+      .m_axi_awprot        (m_axi_awprot),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arlock        (m_axi_arlock),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .s_axi_rvalid        (s_axi_rvalid),
+      .s_axi_rready        (s_axi_rready),
+      .s_axi_rid           (s_axi_rid),
+      .s_axi_rdata         (s_axi_rdata),
+      .s_axi_rresp         (s_axi_rresp),
+      .s_axi_rlast         (s_axi_rlast)
+  );
+
+  // RECONFIGURATION
+  bss_reconfig u_reconfig (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .rgs_rcf_commit        (rgs_rcf_commit),
+      .rgs_rcf_bank_cfg      (rgs_all_bank_cfg),
+      .trk_rcf_inflight_count(trk_rcf_inflight_count),
+      .rcf_all_active_bank   (rcf_all_active_bank),
+      .rcf_all_shadow_locked (rcf_all_shadow_locked),
+      .rcf_trk_commit        (rcf_trk_commit),
+      .rcf_all_shrink        (rcf_all_shrink),
+      .rcf_rgs_commit_done   (rcf_rgs_commit_done)
+  );
+
+  // REGISTERS AND EVENTS
+  always_comb begin
+    all_evt_error = '0;
+    all_evt_error[ERR_SRC_SIDEBAND] = cls_evt_sideband;
+    all_evt_error[ERR_SRC_RESERVED] = cls_evt_reserved;
+    all_evt_error[ERR_SRC_MEM] = trk_evt_mem;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      all_evt_error[ERR_SRC_SLICE_RSP+s] = sp_evt_error[s];
+      all_evt_error[ERR_SRC_CREDIT+s] = cls_evt_credit[s];
+    end
+  end
+
+  bss_event_log u_event_log (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .all_evt_error     (all_evt_error),
+      .rgs_evt_pop       (rgs_evt_pop),
+      .rgs_evt_clear_lost(rgs_evt_clear_lost),
+      .evt_rgs_head      (evt_rgs_head),
+      .evt_rgs_level     (evt_rgs_level),
+      .evt_rgs_lost      (evt_rgs_lost)
+  );
+
+  bss_regs u_regs (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_paddr                (apb_paddr),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .init_done                (init_done),
+      .rcf_rgs_active_bank      (rcf_all_active_bank),
+      .rcf_rgs_shadow_locked    (rcf_all_shadow_locked),
+      .rcf_rgs_commit_done      (rcf_rgs_commit_done),
+      .rgs_rcf_commit           (rgs_rcf_commit),
+      .rgs_all_bank_cfg         (rgs_all_bank_cfg),
+      .rgs_cls_tcam_access      (rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata       (cls_rgs_tcam_rdata),
+      .rgs_cls_tag_access       (rgs_cls_tag_access),
+      .cls_rgs_tag_rdata        (cls_rgs_tag_rdata),
+      .trk_rgs_stash            (trk_rgs_stash),
+      .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
+      .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
+      .cls_rgs_fallback         (cls_rgs_fallback),
+      .trk_rgs_inflight_count   (trk_rcf_inflight_count),
+      .rgs_evt_pop              (rgs_evt_pop),
+      .rgs_evt_clear_lost       (rgs_evt_clear_lost),
+      .evt_rgs_head             (evt_rgs_head),
+      .evt_rgs_level            (evt_rgs_level),
+      .evt_rgs_lost             (evt_rgs_lost),
+      .irq                      (irq)
+  );
+
+endmodule
