@@ -1,0 +1,20 @@
+# SIMULATOR, SYSTEMVERILOG TESTBENCHES
+# $(call sim_sv,FILE_LIST,TESTBENCH,TOP,SEED,TIMEOUT_TICKS)
+SIM_SV := poppy sim
+sim_sv = $(SIM_SV) -f $(1) $(2) --top $(3) --seed $(4) -timeout $(5)
+
+# SIMULATOR, C++ HARNESS
+# $(call sim_cpp,FILE_LIST,TOP,SOURCES,OBJECT_DIR,BINARY_NAME,CFLAGS)
+SIM_CPP := poppy verilate
+sim_cpp = $(SIM_CPP) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
+	--top-module $(2) -f $(1) $(3) -CFLAGS "$(6)" -Mdir $(4) -o $(5)
+
+# SYNTHESIS READ-IN CHECK
+# Macro models are trusted and kept as black boxes, as the Liberty views are
+# in synthesis. $(call synth_elab,TOP,MODEL_FILES,RTL_FILES)
+SYNTH := gatesyn
+synth_elab = $(SYNTH) lint --top $(1) --rules chip --no-latches \
+	$(foreach model,$(2),--ours $(model) --blackbox $(basename $(notdir $(model)))) $(3)
+
+# COMMANDS THAT THE FLOW NEEDS ON PATH
+TOOL_COMMANDS := poppy gatesyn
