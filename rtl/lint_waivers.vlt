@@ -4,3 +4,7 @@
 // synchronous use beside the asynchronous reset of the flops. Only the reset
 // net itself is waived.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
+
+// The package holds constants for every unit, and a top that is only one unit
+// or primitive uses a few of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/bss_pkg.sv"

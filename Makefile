@@ -1,0 +1,186 @@
+include tools/tools.mk
+-include dv/murphi/model.mk
+
+BUILD ?= build
+JOBS ?= 2
+SEED ?= 1
+
+PRIMITIVES := bss_fifo bss_skid bss_rr_arbiter bss_find_first bss_reset_sync \
+	bss_ram_1rw bss_ram_1r1w
+
+# Tops for lint and elab. TOPS=primitives, or any list of module names, lints
+# those modules while the rest of the design is still being written.
+TOPS ?= bss_top
+override TOPS := $(patsubst primitives,$(PRIMITIVES),$(TOPS))
+
+# FILE LISTS
+# One level of nested -f is expanded, and // comments are dropped.
+file_list = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1) \
+	| sed -e 's://.*$$::' | awk 'NF')
+
+RTL_FILES := $(call file_list,rtl/bss.f)
+SIM_FILES := $(call file_list,rtl/bss_sim.f)
+MODEL_FILES := $(filter rtl/sim_models/%,$(SIM_FILES))
+
+ifeq ($(filter bss_top,$(TOPS)),)
+  RTL_FILES := $(foreach file,$(RTL_FILES),$(wildcard $(file)))
+  SIM_FILES := $(foreach file,$(SIM_FILES),$(wildcard $(file)))
+endif
+MISSING_FILES := $(filter-out $(wildcard $(SIM_FILES)),$(SIM_FILES))
+
+# LINT SETTINGS
+LINT_WAIVERS := rtl/lint_waivers.vlt
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
+SLANG_LINT := slang -Wextra -Werror -q
+
+.PHONY: all lint elab test test-unit test-top coverage model synth clean \
+	check-tools check-files unit-results top-results
+
+all: lint elab test
+
+check-tools:
+	@for tool in verilator verilator_coverage slang timeout $(TOOL_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
+	done
+
+check-files:
+	@if [ -n "$(strip $(MISSING_FILES))" ]; then \
+	  echo "Missing source files: $(MISSING_FILES)"; exit 1; fi
+
+# LINT
+lint: check-files
+	@set -e; for top in $(TOPS); do \
+	  echo "lint $$top"; \
+	  $(VERILATOR_LINT) --top-module $$top $(MODEL_FILES) $(RTL_FILES); \
+	  $(VERILATOR_LINT) --top-module $$top $(SIM_FILES); \
+	  $(SLANG_LINT) --top $$top $(MODEL_FILES) $(RTL_FILES); \
+	  $(SLANG_LINT) --top $$top $(SIM_FILES); \
+	done
+
+# ELAB
+elab: check-files
+	@mkdir -p $(BUILD)/elab
+	@set -e; for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  $(call synth_elab,$$top,$(MODEL_FILES),$(RTL_FILES)) > $(BUILD)/elab/$$top.log 2>&1 \
+	    || { cat $(BUILD)/elab/$$top.log; exit 1; }; \
+	done
+
+# UNIT TESTBENCHES
+# Every dv/unit/<group>/tb_<name>.sv runs with dv/unit/<group>/files.f. A test
+# passes when the simulator exits 0 and its last summary shows no failure.
+UNIT_TIMEOUT ?= 100000000
+UNIT_WALL_SECONDS ?= 600
+UNIT_TESTS := $(patsubst dv/unit/%.sv,%,$(wildcard dv/unit/*/tb_*.sv))
+UNIT_DIR := $(BUILD)/unit
+
+unit-results:
+	@rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
+	@for test in $(UNIT_TESTS); do \
+	  group=$${test%%/*}; top=$${test##*/}; log=$(UNIT_DIR)/$$group.$$top.log; \
+	  if timeout $(UNIT_WALL_SECONDS) \
+	       $(call sim_sv,dv/unit/$$group/files.f,dv/unit/$$test.sv,$$top,$(SEED),$(UNIT_TIMEOUT)) \
+	       > $$log 2>&1 \
+	     && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
+	    echo "PASS $$test" | tee $(UNIT_DIR)/$$group.$$top.result; \
+	  else \
+	    echo "FAIL $$test (see $$log)" | tee $(UNIT_DIR)/$$group.$$top.result; \
+	  fi; \
+	done
+
+# TOP-LEVEL TESTS
+# Each line of dv/tests/list.txt is "<name> <seed> [known]". The harness runs
+# as "<binary> +test=<name> +seed=<seed>" and passes by exiting 0.
+TOP_DIR := $(BUILD)/top
+TOP_BINARY := $(TOP_DIR)/obj/Vbss_top
+TEST_LIST := dv/tests/list.txt
+TOP_WALL_SECONDS ?= 1800
+HARNESS_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp)
+HARNESS_CFLAGS := -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
+
+# $(call run_list,BINARY,RESULT_DIR)
+define run_list
+while read -r name seed known rest; do \
+  case "$$name" in ''|'#'*) continue ;; esac; \
+  log=$(2)/$$name.$$seed.log; \
+  if timeout $(TOP_WALL_SECONDS) $(1) +test=$$name +seed=$$seed > $$log 2>&1 < /dev/null; then \
+    status=PASS; [ "$$known" = known ] && status=FIXED; \
+  else \
+    status=FAIL; [ "$$known" = known ] && status=KNOWN; \
+  fi; \
+  echo "$$status $$name seed $$seed" | tee $(2)/$$name.$$seed.result; \
+done < $(TEST_LIST)
+endef
+
+top-results:
+	@rm -rf $(TOP_DIR)/results && mkdir -p $(TOP_DIR)/results
+	@if [ ! -f $(TEST_LIST) ]; then \
+	  echo "FAIL $(TEST_LIST) is missing" | tee $(TOP_DIR)/results/list.result; \
+	elif [ -z "$(HARNESS_SOURCES)" ]; then \
+	  echo "FAIL no harness sources in dv/tb" | tee $(TOP_DIR)/results/harness.result; \
+	elif ! $(MAKE) --no-print-directory check-files TOPS=bss_top > $(TOP_DIR)/build.log 2>&1 \
+	  || ! $(call sim_cpp,rtl/bss_sim.f,bss_top,$(abspath $(HARNESS_SOURCES)),$(TOP_DIR)/obj,Vbss_top,$(HARNESS_CFLAGS)) \
+	       >> $(TOP_DIR)/build.log 2>&1; then \
+	  echo "FAIL harness build (see $(TOP_DIR)/build.log)" | tee $(TOP_DIR)/results/harness.result; \
+	else \
+	  $(call run_list,$(TOP_BINARY),$(TOP_DIR)/results); \
+	fi
+
+# SUMMARY
+# $(call summary,RESULT_FILES): one line of counts, failing on any FAIL.
+define summary
+cat /dev/null $(1) | awk ' \
+  $$1 == "PASS" || $$1 == "FIXED" { passed++ } \
+  $$1 == "FIXED" { print "known issue now passes: " $$2 " seed " $$4 } \
+  $$1 == "FAIL" { failed++ } \
+  $$1 == "KNOWN" { known++ } \
+  END { line = sprintf("%d passed, %d failed", passed, failed); \
+        if (known) line = line sprintf(" (%d known)", known); \
+        print line; exit (failed > 0 || passed + known == 0) }'
+endef
+
+test: unit-results top-results
+	@$(call summary,$(wildcard $(UNIT_DIR)/*.result $(TOP_DIR)/results/*.result))
+
+test-unit: unit-results
+	@$(call summary,$(wildcard $(UNIT_DIR)/*.result))
+
+test-top: top-results
+	@$(call summary,$(wildcard $(TOP_DIR)/results/*.result))
+
+# COVERAGE
+# Line and branch coverage of the same harness and tests, built with
+# Verilator. Toggle coverage is left off to keep the build small.
+COVERAGE_DIR := $(BUILD)/coverage
+
+coverage: check-files
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/results $(COVERAGE_DIR)/data
+	@test -f $(TEST_LIST) || { echo "$(TEST_LIST) is missing"; exit 1; }
+	@test -n "$(HARNESS_SOURCES)" || { echo "no harness sources in dv/tb"; exit 1; }
+	verilator --cc --exe --build -j $(JOBS) --assert --coverage-line -Wno-fatal \
+	  --top-module bss_top -f rtl/bss_sim.f $(abspath $(HARNESS_SOURCES)) \
+	  -CFLAGS "$(HARNESS_CFLAGS)" -Mdir $(COVERAGE_DIR)/obj -o Vbss_top > $(COVERAGE_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(COVERAGE_DIR)/build.log; exit 1; }
+	@$(call run_list,$(COVERAGE_DIR)/obj/Vbss_top +verilator+coverage+file+$(COVERAGE_DIR)/data/$$name.$$seed.dat,$(COVERAGE_DIR)/results)
+	@verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/data/*.dat
+	@awk -F'[:,]' ' \
+	  /^SF:/ { keep = ($$2 ~ /(^|\/)rtl\/bss_[^\/]*\.sv$$/) } \
+	  keep && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
+	  keep && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
+	  END { printf "line coverage %.1f%% (%d of %d), branch coverage %.1f%% (%d of %d)\n", \
+	    100 * lines_hit / (lines ? lines : 1), lines_hit, lines, \
+	    100 * branches_hit / (branches ? branches : 1), branches_hit, branches }' \
+	  $(COVERAGE_DIR)/coverage.info | tee $(COVERAGE_DIR)/summary.txt
+
+# MODEL CHECKING
+ifeq ($(wildcard dv/murphi/model.mk),)
+model:
+	@echo "dv/murphi/model.mk is missing, so the protocol models cannot be checked"; exit 1
+endif
+
+# SYNTHESIS
+synth:
+	@echo "synth: not set up yet"; exit 1
+
+clean:
+	rm -rf $(BUILD)

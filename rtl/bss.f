@@ -1,0 +1,27 @@
+rtl/bss_pkg.sv
+rtl/bss_fifo.sv
+rtl/bss_skid.sv
+rtl/bss_rr_arbiter.sv
+rtl/bss_find_first.sv
+rtl/bss_reset_sync.sv
+rtl/bss_ram_1rw.sv
+rtl/bss_ram_1r1w.sv
+rtl/bss_data_buffer.sv
+rtl/bss_ingress.sv
+rtl/bss_burst_record.sv
+rtl/bss_read_gate.sv
+rtl/bss_rule_tcam.sv
+rtl/bss_window_match.sv
+rtl/bss_tag_table.sv
+rtl/bss_slice_select.sv
+rtl/bss_credit_tracker.sv
+rtl/bss_classify.sv
+rtl/bss_hazard_cam.sv
+rtl/bss_write_tracker.sv
+rtl/bss_egress_sched.sv
+rtl/bss_slice_port.sv
+rtl/bss_mem_master.sv
+rtl/bss_reconfig.sv
+rtl/bss_regs.sv
+rtl/bss_event_log.sv
+rtl/bss_top.sv

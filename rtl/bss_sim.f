@@ -1,0 +1,13 @@
+-f rtl/bss.f
+rtl/sim_models/fakeram7_256x32.sv
+rtl/sim_models/fakeregfile_128x64.sv
+rtl/checkers/bss_fifo_checker.sv
+rtl/checkers/bss_fifo_bind.sv
+rtl/checkers/bss_skid_checker.sv
+rtl/checkers/bss_skid_bind.sv
+rtl/checkers/bss_rr_arbiter_checker.sv
+rtl/checkers/bss_rr_arbiter_bind.sv
+rtl/checkers/bss_ram_1rw_checker.sv
+rtl/checkers/bss_ram_1rw_bind.sv
+rtl/checkers/bss_ram_1r1w_checker.sv
+rtl/checkers/bss_ram_1r1w_bind.sv
