@@ -1,0 +1,91 @@
+Bingley-SSU microarchitecture
+=============================
+
+Bingley-SSU classifies every 64-byte line of a posted write once, in a fixed-latency pipeline that does not stall after the line is accepted, and then sends it to one LLC slice as a stash or to the memory controller. A 128-entry write tracker holds each line from acceptance until it lands. It keeps the order per AXI ID and per line across the 17 downstream channels and releases the burst's B response. The steering tables are double-banked, so a commit flips the active bank at one cycle boundary while the old bank drains.
+
+::
+
+              AXI4 slave (AWUSER = TPH, RID, PASID)                  APB4
+                   |                                                  |
+              +----v------+   +------------+   +-----------+    +-----v------+
+   AW/W/B --> | ingress   |-->| classify   |-->| credit    |    | registers  |
+   AR/R  <--> | bursts,   |   | TCAM, wins |   | tracker   |    | event log  |
+              | B records |   | tag table  |   | 16 x 32   |    +-----+------+
+              | read gate |   | slice sel  |   +-----+-----+          |
+              +----+------+   +-----+------+         |          +-----v------+
+                   |                |  decision      |          | reconfig   |
+              +----v----------------v----------------v---+      | banks,     |
+              | write tracker, hazard CAM, channel lists |<---->| epochs,    |
+              | egress pick, retirement                  |      | lock       |
+              +----+---------------+---------------------+      +------------+
+                   | data buffer   |
+              +----v-----+    +----v------+
+              | slice    |    | memory    |
+              | ports x16|    | master    |
+              +----------+    +-----------+
+
+Units
+-----
+
+=============================== ==================================================================
+unit                            modules
+=============================== ==================================================================
+Ingress                         ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
+Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``
+Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_hazard_cam``, ``bss_egress_sched``
+Slice port engine               ``bss_slice_port`` (16 instances)
+Memory fallback master          ``bss_mem_master``
+Reconfiguration manager         ``bss_reconfig``
+Registers and events            ``bss_regs``, ``bss_event_log``
+Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw``, ``bss_ram_1r1w``, ``bss_reset_sync``, ``bss_fifo``, ``bss_skid``, ``bss_rr_arbiter``, ``bss_find_first``, ``bss_top``
+=============================== ==================================================================
+
+Write path
+----------
+
+Ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burst is taken in its AW's cycle. Every W beat becomes a line write with its own beat address. The tracker offers a pre-selected free index every cycle, so the handshake needs no search. The line register, the data buffer write and the tracker allocation all happen in C1.
+
+The classify pipeline runs from C1 to C4 and never stalls:
+
+- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. The hazard CAM compares the line's AXI ID and line address against every unretired entry.
+- C2 priority-encodes the rule hits, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
+- C3 decodes the tag entry, chooses the slice and forms the effective way mask.
+- C4 reads the (slice, partition) used count, compares it with the bank's limit, falls back to the donor or to memory and consumes a credit.
+
+The decision is written to the tracker in C5, the egress pick can take the line in the same cycle when its channel list is empty, C6 reads the data buffer, and the slice request is valid in C7. That leaves one cycle of the 8-cycle latency budget.
+
+Ordering
+--------
+
+Every tracker entry keeps two predecessor bits, one for the youngest older line of the same AXI ID and one for the youngest older line of the same address. They are found by the hazard CAM in C1 and linked in C2. Events that land, free, NACK or redirect a predecessor during those two cycles are forwarded into the link, so an entry never waits on a freed or younger index.
+
+Each of the 17 channels has an issue list, linked through one next pointer per entry. An entry joins its channel's list when every predecessor has landed or already sits on the same channel. Otherwise it parks and joins when an event clears it. The egress scheduler picks one list head per cycle by round robin over the channels whose port has room and whose outstanding count is under its limit (32 per slice, 64 for memory). Old-epoch heads go first while a commit drains. A head whose predecessor left the channel since it joined, through a NACK or a redirect, returns to parking.
+
+A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
+
+NACK and restart
+----------------
+
+A slice that NACKs a request NACKs every later one until it sees a request with ``restart``. The port therefore stops sending after a NACK, waits until every request it had sent or had already been given has been answered and the tracker has applied the NACKs, and then marks the next request with ``restart``. Each NACKed entry becomes a memory write in its old order position, returns its credit and counts a fallback. Its successors see a predecessor that left their channel and wait for its B.
+
+Reconfiguration
+---------------
+
+Both banks hold every steering input: rules, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines, kept from the W handshake to landing, reaches zero. While the bank is locked:
+
+- APB cannot reach the shadow bank, so a tag-table macro never sees an APB access and a lookup in one cycle.
+- Old-epoch stashes for partitions that lost a way are redirected to memory.
+- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs at most one memory round trip.
+
+RAMs
+----
+
+=============== ============================= ==========================================================
+array           size                          implementation
+=============== ============================= ==========================================================
+data buffer     128 x 576 (data and strobe)   nine ``fakeregfile_128x64`` macros behind ``bss_ram_1r1w``
+tag table       2 banks x 1,024 x 32          four ``fakeram7_256x32`` macros per bank behind ``bss_ram_1rw``
+TCAM            2 banks x 64 rules            flops
+=============== ============================= ==========================================================
+
+The tag-table macros come out of reset with unknown contents, so a sweep writes every entry of both banks to zero (action MEMORY) in 256 cycles before the AXI ports open. The RAM wrappers carry our own simulation models of the macros.

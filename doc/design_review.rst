@@ -1,0 +1,82 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - Slice s has A then B outstanding and C, to B's line, queued. A is NACKed. C sees B as issued on s and goes next with ``restart``. The go-back-N window NACKs B, which reaches memory after C was ACKed, so per-line order breaks.
+     - high
+     - After a NACK the port sends nothing until every earlier request is answered, then the next request carries ``restart``.
+     - ``dr1_nack_same_line_queued``; Murphi cycle model (``make model``); ``tb_slice_port``
+   * - DR2
+     - X's hazard compare finds Y, and Y retires and frees its index before X's link is set. A new write takes the index and chains behind X, so X and W wait on each other, or X misses Y's NACK.
+     - high
+     - Retire, free, NACK and redirect events of the compare and link cycles are forwarded into the link. Waits are state bits cleared by events.
+     - ``dr2_retire_in_compare_cycle``; ``tb_write_tracker``; Murphi cycle model
+   * - DR3
+     - A W handshake in the COMMIT access cycle takes the old epoch before it is counted, so the lock clears while the line still reads the old bank. An AR one cycle after a W to the same line misses it.
+     - high
+     - The epoch count runs from the W handshake, and the read gate compares against lines in C0 and C1 as well.
+     - ``dr3_commit_in_w_cycle``, ``dr3_ar_after_w``
+   * - DR4
+     - Just after a commit, old-epoch lines read the old bank's one-port tag macros while APB reads the same bank as the new shadow.
+     - high
+     - Every APB access to the shadow bank gets PSLVERR while it is locked, and the lock covers lines from their handshake.
+     - ``dr4_shadow_access_after_commit``; tag-table checker assertion on one access per macro per cycle
+   * - DR5
+     - Beat 0 of a four-beat burst gets SLVERR and frees its entry. Later beats arrive late and the B says OKAY.
+     - medium
+     - A burst record from the first beat to the B holds the accumulated response.
+     - ``dr5_slverr_early_beat``
+   * - DR6
+     - A one-stage decision and a flat 128-entry egress round robin miss the 2,083 ps period, and W accepted a cycle after AW puts the slice request past cycle 8.
+     - high
+     - TCAM compare in C1, slice select in C3, credit decision in C4, per-channel lists with a 17-way pick, AW bypass. Slice request at cycle 7.
+     - ``perf_latency``; ``make synth`` timing
+   * - DR7
+     - One AXI ID whose lines change channel waits a round trip per change, and acceptance falls far below 95%.
+     - high
+     - No hardware fix, because these interfaces give no earlier ordering point than ACK or B. The 95% stream is defined with 256 IDs, and a 16-ID stream is reported without a target.
+     - ``perf_accept_95``, ``perf_accept_16id``
+   * - DR8
+     - The last old-epoch write is a STASH_HOME burst behind a memory write of its ID. It waits for the B and then one slice round trip per line, so the old bank is freed after about 283 cycles.
+     - high
+     - While the old bank is locked, an old-epoch stash that waits for a predecessor on another channel is redirected to memory.
+     - ``dr8_drain_chain`` (old bank release)
+   * - DR9
+     - A slice slot is held for about R + 3 cycles, so 32 outstanding sustain one line per cycle only to R = 29, and memory sustains 0.65 lines per cycle.
+     - medium
+     - Budgets corrected. The outstanding limits stay.
+     - ``perf_slice_latency_29``
+   * - R1
+     - A is outstanding on slice 3, and B (same line) is already valid with ready low when A's NACK arrives. If the pause ends at once, B is sent and NACKed while C goes with ``restart`` and is ACKed before B lands.
+     - high
+     - Requests already picked or valid at the NACK count as sent and go out with ``restart`` = 0. The pause ends only after they are answered and their NACKs are applied, so C parks behind B.
+     - ``rv1_nack_with_picked_request``; ``tb_slice_port``; Murphi cycle model
+   * - R2
+     - A stash to line X is ACKed, and a later read or fallback write of X goes to memory while slice 3 still holds the stash.
+     - medium
+     - The interface specification now states that the slices and the memory controller form one coherent memory, and the testbench models one memory image. The block does not move copies.
+     - ``rv2_coherent_downstream``
+   * - R3
+     - With BREADY held low, single-line bursts free their tracker entries but keep their burst records, and a burst is accepted with no record free.
+     - high
+     - 128 burst records. The first W beat of a burst is accepted only when a record is free.
+     - ``rv3_bready_low_records``
+   * - R4
+     - Old-epoch stashes parked before the commit keep their slice decisions, so an alternating chain holds the old bank for about 488 cycles.
+     - high
+     - The drain redirect covers every parked old-epoch stash while the bank is locked, including those parked before the commit.
+     - ``rv4_drain_parked``; Murphi message model
