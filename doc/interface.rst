@@ -38,7 +38,7 @@ Write path
 
 AW requests enter a queue of four. When the queue is empty, the first W beat of a burst can be accepted in the same cycle as its AW. ``s_axi_awready`` is high whenever the queue has room and the sweep is done.
 
-Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3 is treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned. Bursts that cross a 4 KB boundary are illegal AXI and get no special treatment.
+Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3, and a WRAP burst whose length is not 2, 4, 8 or 16 beats, are treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned. Bursts that cross a 4 KB boundary are illegal AXI and get no special treatment.
 
 A W beat is accepted (``s_axi_wready`` high) only when all of these hold:
 
@@ -61,7 +61,7 @@ Read path
 
 Reads pass through to the memory port. An AR is accepted into a queue of four (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads leave the queue in AR order. An AR is held until every write line that it must wait for has landed:
 
-- The AR waits for every unlanded line accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container).
+- The AR waits for every unlanded line accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container). Size, burst type and WRAP length are taken as in the write path.
 - A line accepted in the same cycle as the AR may or may not be waited for. Lines accepted after the AR are never waited for.
 
 All AR fields are passed to ``m_axi_ar*`` unchanged. R beats pass from ``m_axi_r*`` to ``s_axi_r*`` unchanged and without delay, and ``m_axi_rready`` follows ``s_axi_rready``.
@@ -176,7 +176,9 @@ Slice protocol errors. Each of these is logged with the slice number and handled
 
 - SLICE_RSP_IDLE: a response with nothing outstanding. It is dropped.
 - SLICE_RSP_TAG: a response whose tag is not the oldest outstanding tag. It is taken, with its ACK or NACK, as the response to the oldest outstanding request.
-- SLICE_ACK_IN_WINDOW: an ACK to a request sent after a NACK and before the next restart request. It is taken as an ACK.
+- SLICE_ACK_IN_WINDOW: an ACK to a request that comes after a NACKed request on the port and before the next restart request. It is taken as an ACK, and the window stays open until a restart request is answered.
+
+A response that has the wrong tag and is also an ACK inside a window is logged once, as SLICE_RSP_TAG.
 
 Memory port
 -----------
@@ -365,6 +367,13 @@ Ingress and tracker
 - ``ing_all_line_c1`` (``line_t``): registered line, valid exactly one cycle after the handshake. ``ing_dbuf_write_*_c1`` write the line's data and strobe at its index in the same cycle.
 - ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its burst record and response. Both may name the same record. Ingress sends the B of a record once the record has seen its last beat and every line has retired.
 
+Read gate and tracker
+~~~~~~~~~~~~~~~~~~~~~
+
+- ``trk_rgt_pending[i]``, ``trk_rgt_line_addr[i]``: registered. Entry i is pending from C2 of its line until the line lands, and its line address is valid while it is pending. Pending may fall before the retire pulse or with it.
+- ``trk_rgt_retire[i]``: a one-cycle pulse when the line of entry i lands. Pending is low from the next cycle until the entry is taken again.
+- The read gate captures an AR's wait vector in the cycle after the AR handshake, from the pending entries and the C1 line. The C0 take is not used there, because a line in C0 in that cycle was accepted after the AR.
+
 Classify and tracker
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -380,7 +389,8 @@ Egress and ports
 - ``trk_dbuf_read_valid_c5``, ``trk_dbuf_read_index_c5``: data buffer read for the pick made in C5. ``dbuf_all_read_word_c6`` is the data a cycle later.
 - ``trk_sp_pick_valid_c6[s]``, ``trk_mm_pick_valid_c6``, ``trk_all_pick_c6`` (``pick_t``): at most one pick per cycle, delivered with the data. A pick to port s in cycle t+1 is made only if ``sp_trk_ready[s]`` was high in cycle t. The tracker keeps the outstanding limits (32 per slice port, 64 for memory) from pick to response.
 - ``sp_trk_ack[s]``, ``sp_trk_nack[s]`` (``index_event_t``): the port's resolved response, registered, one cycle after the slice response, naming the tracker index of the oldest outstanding request. The tracker applies it by the end of that cycle. The port ends a NACK pause no earlier than two cycles after its last NACK event, so the egress pick sees the NACK applied.
-- ``mm_trk_b_valid``, ``mm_trk_b_index``, ``mm_trk_b_resp``: a memory B for the oldest outstanding write.
+- ``mm_trk_b_valid``, ``mm_trk_b_index``, ``mm_trk_b_resp``: a memory B for the oldest outstanding write, registered, one cycle after the B handshake.
+- ``sp_evt_error[s]``: a slice protocol error, registered, one cycle after the slice response.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~

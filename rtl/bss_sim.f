@@ -11,3 +11,9 @@ rtl/checkers/bss_ram_1rw_checker.sv
 rtl/checkers/bss_ram_1rw_bind.sv
 rtl/checkers/bss_ram_1r1w_checker.sv
 rtl/checkers/bss_ram_1r1w_bind.sv
+rtl/checkers/bss_ingress_checker.sv
+rtl/checkers/bss_ingress_bind.sv
+rtl/checkers/bss_burst_record_checker.sv
+rtl/checkers/bss_burst_record_bind.sv
+rtl/checkers/bss_read_gate_checker.sv
+rtl/checkers/bss_read_gate_bind.sv

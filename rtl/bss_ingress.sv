@@ -1,0 +1,259 @@
+// Upstream AXI4 write slave that turns every W beat into one line write.
+
+// The unused inputs and the checker-only count are waived for slang here and
+// named with their reasons below, where Verilator is waived too.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+// verilog_format: on
+module bss_ingress
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // AXI4 WRITE SLAVE
+    input  logic                   s_axi_awvalid,
+    output logic                   s_axi_awready,
+    input  logic [   AXI_ID_W-1:0] s_axi_awid,
+    input  logic [     ADDR_W-1:0] s_axi_awaddr,
+    input  logic [  AXI_LEN_W-1:0] s_axi_awlen,
+    input  logic [ AXI_SIZE_W-1:0] s_axi_awsize,
+    input  logic [AXI_BURST_W-1:0] s_axi_awburst,
+    // AWLOCK is ignored (no exclusive access) and the burst length, not WLAST,
+    // ends a burst.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   s_axi_awlock,
+    input  logic                   s_axi_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [AXI_CACHE_W-1:0] s_axi_awcache,
+    input  logic [ AXI_PROT_W-1:0] s_axi_awprot,
+    input  logic [   AWUSER_W-1:0] s_axi_awuser,
+    input  logic                   s_axi_wvalid,
+    output logic                   s_axi_wready,
+    input  logic [     DATA_W-1:0] s_axi_wdata,
+    input  logic [     STRB_W-1:0] s_axi_wstrb,
+    output logic                   s_axi_bvalid,
+    input  logic                   s_axi_bready,
+    output logic [   AXI_ID_W-1:0] s_axi_bid,
+    output logic [ AXI_RESP_W-1:0] s_axi_bresp,
+
+    // BANK, TRACKER AND PIPELINE
+    input  logic                            rcf_ing_active_bank,
+    input  logic                            trk_ing_free_valid,
+    input  logic          [    INDEX_W-1:0] trk_ing_free_index,
+    input  retire_event_t [            1:0] trk_ing_retire,
+    output logic                            ing_all_take_valid_c0,
+    output logic          [    INDEX_W-1:0] ing_all_take_index_c0,
+    output logic                            ing_all_take_epoch_c0,
+    output logic          [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0,
+    output line_t                           ing_all_line_c1,
+    output logic                            ing_dbuf_write_valid_c1,
+    output logic          [    INDEX_W-1:0] ing_dbuf_write_index_c1,
+    output buffer_word_t                    ing_dbuf_write_word_c1
+);
+
+  localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [ADDR_W-1:0]      addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    logic [AXI_CACHE_W-1:0] cache;
+    logic [AXI_PROT_W-1:0]  prot;
+    awuser_t                user;
+  } aw_request_t;
+
+  aw_request_t aw_incoming;
+  aw_request_t aw_head;
+  aw_request_t burst;  // burst of the W beat on offer
+  logic aw_queue_valid;
+  logic aw_queue_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_queue_count;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic aw_handshake;
+  logic aw_push;
+  logic aw_pop;
+  logic burst_available;
+
+  logic w_handshake;
+  logic first_beat;
+  logic last_beat;
+  logic [AXI_LEN_W-1:0] beat_count_q;  // beats of the head burst already taken
+  logic [ADDR_W-1:0] beat_addr_q;
+  logic [RECORD_W-1:0] burst_record_q;
+  logic [ADDR_W-1:0] beat_addr;
+  logic [ADDR_W-1:0] next_beat_addr;
+  logic [RECORD_W-1:0] beat_record;
+
+  logic record_free_valid;
+  logic [RECORD_W-1:0] record_free_index;
+  logic record_alloc;
+
+  logic line_valid_q;
+  line_t line_q;
+  buffer_word_t word_q;
+
+  // AW QUEUE
+  // The W channel works on the queue head, or on the AW port itself while the
+  // queue is empty. A single-beat burst taken that way never enters the queue.
+  assign aw_incoming = '{
+          id: s_axi_awid,
+          addr: s_axi_awaddr,
+          len: s_axi_awlen,
+          size: s_axi_awsize,
+          burst: s_axi_awburst,
+          cache: s_axi_awcache,
+          prot: s_axi_awprot,
+          user: awuser_t'(s_axi_awuser)
+      };
+
+  assign s_axi_awready = init_done && aw_queue_ready;
+  assign aw_handshake = s_axi_awvalid && s_axi_awready;
+  assign burst = aw_queue_valid ? aw_head : aw_incoming;
+  assign burst_available = aw_queue_valid || aw_handshake;
+  assign aw_push = aw_handshake && !(!aw_queue_valid && w_handshake && last_beat);
+  assign aw_pop = aw_queue_valid && w_handshake && last_beat;
+
+  bss_fifo #(
+      .WIDTH($bits(aw_request_t)),
+      .DEPTH(AW_QUEUE_DEPTH)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_push),
+      .in_ready (aw_queue_ready),
+      .in_data  (aw_incoming),
+      .out_valid(aw_queue_valid),
+      .out_ready(aw_pop),
+      .out_data (aw_head),
+      .count    (aw_queue_count)
+  );
+
+  // W ACCEPTANCE
+  assign first_beat = (beat_count_q == '0);
+  assign last_beat = (beat_count_q == burst.len);
+  assign s_axi_wready = init_done && burst_available && trk_ing_free_valid
+      && (!first_beat || record_free_valid);
+  assign w_handshake = s_axi_wvalid && s_axi_wready;
+  assign record_alloc = w_handshake && first_beat;
+
+  // BEAT ADDRESS
+  assign beat_addr = first_beat ? burst.addr : beat_addr_q;
+  assign beat_record = first_beat ? record_free_index : burst_record_q;
+
+  always_comb begin
+    logic [AXI_SIZE_W-1:0] size;
+    logic [ADDR_W-1:0] step;
+    logic [ADDR_W-1:0] aligned;
+    logic [ADDR_W-1:0] incremented;
+    logic [ADDR_W-1:0] wrap_mask;
+    logic wraps;
+
+    size = (burst.size > LineSize) ? LineSize : burst.size;
+    step = ADDR_W'(1'b1) << size;
+    aligned = beat_addr & ~(step - 1'b1);
+    incremented = aligned + step;
+    wrap_mask = (ADDR_W'(burst.len) << size) | (step - 1'b1);
+    wraps = (burst.burst == BURST_WRAP) && (burst.len == AXI_LEN_W'(1'b1)
+        || burst.len == AXI_LEN_W'(2'd3) || burst.len == AXI_LEN_W'(3'd7)
+        || burst.len == AXI_LEN_W'(4'd15));
+
+    if (burst.burst == BURST_FIXED) begin
+      next_beat_addr = beat_addr;
+    end else if (wraps) begin
+      next_beat_addr = (aligned & ~wrap_mask) | (incremented & wrap_mask);
+    end else begin
+      next_beat_addr = incremented;
+    end
+  end
+
+  // HEAD BURST STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q <= '0;
+    end else if (w_handshake) begin
+      beat_count_q <= last_beat ? '0 : beat_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_record_q <= '0;
+    end else if (record_alloc) begin
+      burst_record_q <= record_free_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_handshake && !last_beat) begin
+      beat_addr_q <= next_beat_addr;
+    end
+  end
+
+  // C0 TAKE
+  assign ing_all_take_valid_c0 = w_handshake;
+  assign ing_all_take_index_c0 = trk_ing_free_index;
+  assign ing_all_take_epoch_c0 = rcf_ing_active_bank;
+  assign ing_all_take_line_addr_c0 = beat_addr[ADDR_W-1:LINE_OFFSET_W];
+
+  // C1 LINE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= w_handshake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_handshake) begin
+      line_q <= '{
+          valid: 1'b1,
+          index: trk_ing_free_index,
+          record: beat_record,
+          epoch: rcf_ing_active_bank,
+          line_addr: beat_addr[ADDR_W-1:LINE_OFFSET_W],
+          awid: burst.id,
+          user: burst.user,
+          awprot: burst.prot,
+          awcache: burst.cache
+      };
+      word_q <= '{strobe: s_axi_wstrb, data: s_axi_wdata};
+    end
+  end
+
+  always_comb begin
+    ing_all_line_c1 = line_q;
+    ing_all_line_c1.valid = line_valid_q;
+  end
+
+  assign ing_dbuf_write_valid_c1 = line_valid_q;
+  assign ing_dbuf_write_index_c1 = line_q.index;
+  assign ing_dbuf_write_word_c1  = word_q;
+
+  // BURST RECORDS AND B RESPONSES
+  bss_burst_record u_burst_record (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (record_alloc),
+      .alloc_awid      (burst.id),
+      .alloc_line_count(BEAT_COUNT_W'(burst.len) + 1'b1),
+      .free_valid      (record_free_valid),
+      .free_index      (record_free_index),
+      .trk_ing_retire  (trk_ing_retire),
+      .s_axi_bvalid    (s_axi_bvalid),
+      .s_axi_bready    (s_axi_bready),
+      .s_axi_bid       (s_axi_bid),
+      .s_axi_bresp     (s_axi_bresp)
+  );
+
+endmodule
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

@@ -1,0 +1,291 @@
+// Read address queue that holds each AR until the earlier writes to its lines have landed.
+
+// The unused C0 inputs are waived for slang here and explained at the port
+// list, where Verilator is waived too.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+module bss_read_gate
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // AXI4 READ ADDRESS SLAVE
+    input  logic                   s_axi_arvalid,
+    output logic                   s_axi_arready,
+    input  logic [   AXI_ID_W-1:0] s_axi_arid,
+    input  logic [     ADDR_W-1:0] s_axi_araddr,
+    input  logic [  AXI_LEN_W-1:0] s_axi_arlen,
+    input  logic [ AXI_SIZE_W-1:0] s_axi_arsize,
+    input  logic [AXI_BURST_W-1:0] s_axi_arburst,
+    input  logic                   s_axi_arlock,
+    input  logic [AXI_CACHE_W-1:0] s_axi_arcache,
+    input  logic [ AXI_PROT_W-1:0] s_axi_arprot,
+
+    // WRITE LINES IN FLIGHT
+    // The wait vector is captured in the cycle after the AR handshake, when a
+    // line in C0 is younger than the AR and must not be waited for. The C0
+    // take is therefore left unused, and of the C1 line only its index and
+    // address are needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                     ing_all_take_valid_c0,
+    input logic  [    INDEX_W-1:0]                  ing_all_take_index_c0,
+    input logic  [LINE_ADDR_W-1:0]                  ing_all_take_line_addr_c0,
+    input line_t                                    ing_all_line_c1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  [NUM_ENTRIES-1:0]                  trk_rgt_pending,
+    input logic  [NUM_ENTRIES-1:0]                  trk_rgt_retire,
+    input logic  [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr,
+
+    // MEMORY MASTER READ ADDRESS
+    output logic                   rgt_mm_ar_valid,
+    input  logic                   mm_rgt_ar_ready,
+    output logic [   AXI_ID_W-1:0] rgt_mm_ar_id,
+    output logic [     ADDR_W-1:0] rgt_mm_ar_addr,
+    output logic [  AXI_LEN_W-1:0] rgt_mm_ar_len,
+    output logic [ AXI_SIZE_W-1:0] rgt_mm_ar_size,
+    output logic [AXI_BURST_W-1:0] rgt_mm_ar_burst,
+    output logic                   rgt_mm_ar_lock,
+    output logic [AXI_CACHE_W-1:0] rgt_mm_ar_cache,
+    output logic [ AXI_PROT_W-1:0] rgt_mm_ar_prot
+);
+
+  localparam int SlotW = $clog2(AR_QUEUE_DEPTH);
+  localparam int CountW = $clog2(AR_QUEUE_DEPTH + 1);
+  localparam int PageOffsetW = PAGE_LINE_W + LINE_OFFSET_W;
+  localparam int SpanW = PageOffsetW + 3;  // page offset plus up to 255 beats of 64 bytes
+  localparam logic [CountW-1:0] FullCount = CountW'(AR_QUEUE_DEPTH);
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(AR_QUEUE_DEPTH - 1);
+  localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [ADDR_W-1:0]      addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    logic                   lock;
+    logic [AXI_CACHE_W-1:0] cache;
+    logic [AXI_PROT_W-1:0]  prot;
+  } ar_request_t;
+
+  // QUEUE STATE
+  ar_request_t [AR_QUEUE_DEPTH-1:0] slot_request_q;
+  logic [AR_QUEUE_DEPTH-1:0] slot_valid_q;
+  logic [AR_QUEUE_DEPTH-1:0] slot_armed_q;  // wait vector captured
+  logic [AR_QUEUE_DEPTH-1:0] slot_clear_q;  // armed and waiting for nothing
+  logic [AR_QUEUE_DEPTH-1:0][NUM_ENTRIES-1:0] slot_wait_q;
+  logic [SlotW-1:0] write_slot_q;
+  logic [SlotW-1:0] read_slot_q;
+  logic [CountW-1:0] count_q;
+  logic capture_valid_q;
+  logic [SlotW-1:0] capture_slot_q;
+
+  logic ar_handshake;
+  logic issue;
+  ar_request_t incoming;
+  ar_request_t head;
+
+  // CAPTURE
+  logic [ADDR_W-1:0] capture_addr;
+  logic [AXI_LEN_W-1:0] capture_len;
+  logic [AXI_SIZE_W-1:0] capture_size;
+  logic [AXI_BURST_W-1:0] capture_burst;
+  logic [ADDR_W-1:PageOffsetW] capture_page;
+  logic [PAGE_LINE_W-1:0] lowest_line;
+  logic [PAGE_LINE_W-1:0] highest_line;
+  logic [NUM_ENTRIES-1:0] line_match;
+  logic [NUM_ENTRIES-1:0] c1_hit;
+  logic [NUM_ENTRIES-1:0] capture_wait;
+
+  // HANDSHAKES
+  assign s_axi_arready = init_done && (count_q != FullCount);
+  assign ar_handshake = s_axi_arvalid && s_axi_arready;
+  assign head = slot_request_q[read_slot_q];
+  assign rgt_mm_ar_valid = slot_valid_q[read_slot_q] && slot_clear_q[read_slot_q];
+  assign issue = rgt_mm_ar_valid && mm_rgt_ar_ready;
+
+  assign incoming = '{
+          id: s_axi_arid,
+          addr: s_axi_araddr,
+          len: s_axi_arlen,
+          size: s_axi_arsize,
+          burst: s_axi_arburst,
+          lock: s_axi_arlock,
+          cache: s_axi_arcache,
+          prot: s_axi_arprot
+      };
+
+  // POINTERS AND COUNT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_slot_q <= '0;
+    end else if (ar_handshake) begin
+      write_slot_q <= (write_slot_q == LastSlot) ? '0 : write_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_slot_q <= '0;
+    end else if (issue) begin
+      read_slot_q <= (read_slot_q == LastSlot) ? '0 : read_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (ar_handshake != issue) begin
+      count_q <= ar_handshake ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid_q <= 1'b0;
+      capture_slot_q  <= '0;
+    end else begin
+      capture_valid_q <= ar_handshake;
+      if (ar_handshake) begin
+        capture_slot_q <= write_slot_q;
+      end
+    end
+  end
+
+  // LINE RANGE OF THE CAPTURED AR
+  // A WRAP burst covers its wrap container. An INCR burst that runs past its
+  // page is cut at the page end, since the line match only looks inside the
+  // AR's own page.
+  assign capture_addr  = slot_request_q[capture_slot_q].addr;
+  assign capture_len   = slot_request_q[capture_slot_q].len;
+  assign capture_size  = slot_request_q[capture_slot_q].size;
+  assign capture_burst = slot_request_q[capture_slot_q].burst;
+  assign capture_page  = capture_addr[ADDR_W-1:PageOffsetW];
+
+  always_comb begin
+    logic [AXI_SIZE_W-1:0] size;
+    logic [PageOffsetW-1:0] offset;
+    logic [PageOffsetW-1:0] step_mask;
+    logic [PageOffsetW-1:0] aligned_offset;
+    logic [PAGE_LINE_W-1:0] offset_line;
+    logic [PAGE_LINE_W-1:0] wrap_lines;
+    logic [SpanW-LINE_OFFSET_W-1:0] last_line;
+    logic wraps;
+
+    size = (capture_size > LineSize) ? LineSize : capture_size;
+    offset = capture_addr[PageOffsetW-1:0];
+    offset_line = offset[PageOffsetW-1:LINE_OFFSET_W];
+    step_mask = (PageOffsetW'(1'b1) << size) - 1'b1;
+    aligned_offset = offset & ~step_mask;
+    wrap_lines = PAGE_LINE_W'((PageOffsetW'(capture_len[3:0]) << size) >> LINE_OFFSET_W);
+    last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(capture_len) << size))
+        >> LINE_OFFSET_W);
+    wraps = (capture_burst == BURST_WRAP) && (capture_len == AXI_LEN_W'(1'b1)
+        || capture_len == AXI_LEN_W'(2'd3) || capture_len == AXI_LEN_W'(3'd7)
+        || capture_len == AXI_LEN_W'(4'd15));
+
+    if (capture_burst == BURST_FIXED) begin
+      lowest_line  = offset_line;
+      highest_line = offset_line;
+    end else if (wraps) begin
+      lowest_line  = offset_line & ~wrap_lines;
+      highest_line = offset_line | wrap_lines;
+    end else begin
+      lowest_line = offset_line;
+      highest_line = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
+          : last_line[PAGE_LINE_W-1:0];
+    end
+  end
+
+  // WAIT VECTOR CAPTURE
+  // Tracker entries are pending from C2, so in the cycle after the AR they
+  // cover every line accepted before it. The C1 line was accepted with the AR
+  // and is waited for too, which the ordering rules allow.
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
+    logic [LINE_ADDR_W-1:0] entry_line;
+
+    assign entry_line = trk_rgt_line_addr[i];
+    assign line_match[i] = (entry_line[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page)
+        && (entry_line[PAGE_LINE_W-1:0] >= lowest_line)
+        && (entry_line[PAGE_LINE_W-1:0] <= highest_line);
+    assign c1_hit[i] = ing_all_line_c1.valid && (ing_all_line_c1.index == INDEX_W'($unsigned(i)));
+  end
+
+  always_comb begin
+    logic c1_in_range;
+
+    c1_in_range = (ing_all_line_c1.line_addr[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page)
+        && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] >= lowest_line)
+        && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] <= highest_line);
+    capture_wait = ((trk_rgt_pending & line_match) | (c1_in_range ? c1_hit : '0)) & ~trk_rgt_retire;
+  end
+
+  // SLOTS
+  for (genvar s = 0; s < AR_QUEUE_DEPTH; s++) begin : g_slot
+    logic fill;
+    logic capture_here;
+    logic leave;
+
+    assign fill = ar_handshake && (write_slot_q == SlotW'($unsigned(s)));
+    assign capture_here = capture_valid_q && (capture_slot_q == SlotW'($unsigned(s)));
+    assign leave = issue && (read_slot_q == SlotW'($unsigned(s)));
+
+    always_ff @(posedge clk) begin
+      if (fill) begin
+        slot_request_q[s] <= incoming;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid_q[s] <= 1'b0;
+      end else if (fill || leave) begin
+        slot_valid_q[s] <= fill;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_armed_q[s] <= 1'b0;
+      end else if (capture_here || leave) begin
+        slot_armed_q[s] <= capture_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_wait_q[s] <= '0;
+      end else if (capture_here) begin
+        slot_wait_q[s] <= capture_wait;
+      end else if (slot_armed_q[s]) begin
+        slot_wait_q[s] <= slot_wait_q[s] & ~trk_rgt_retire;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_clear_q[s] <= 1'b0;
+      end else begin
+        slot_clear_q[s] <= slot_armed_q[s] && !leave && ((slot_wait_q[s] & ~trk_rgt_retire) == '0);
+      end
+    end
+  end
+
+  // MEMORY MASTER OUTPUTS
+  assign rgt_mm_ar_id = head.id;
+  assign rgt_mm_ar_addr = head.addr;
+  assign rgt_mm_ar_len = head.len;
+  assign rgt_mm_ar_size = head.size;
+  assign rgt_mm_ar_burst = head.burst;
+  assign rgt_mm_ar_lock = head.lock;
+  assign rgt_mm_ar_cache = head.cache;
+  assign rgt_mm_ar_prot = head.prot;
+
+endmodule
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

@@ -1,0 +1,27 @@
+// Binds the read gate checker into bss_read_gate.
+bind bss_read_gate bss_read_gate_checker u_bss_read_gate_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .s_axi_arvalid  (s_axi_arvalid),
+    .s_axi_arready  (s_axi_arready),
+    .s_axi_arid     (s_axi_arid),
+    .s_axi_araddr   (s_axi_araddr),
+    .s_axi_arlen    (s_axi_arlen),
+    .s_axi_arsize   (s_axi_arsize),
+    .s_axi_arburst  (s_axi_arburst),
+    .line_c1_valid  (ing_all_line_c1.valid),
+    .line_c1_index  (ing_all_line_c1.index),
+    .trk_rgt_pending(trk_rgt_pending),
+    .trk_rgt_retire (trk_rgt_retire),
+    .rgt_mm_ar_valid(rgt_mm_ar_valid),
+    .mm_rgt_ar_ready(mm_rgt_ar_ready),
+    .rgt_mm_ar_id   (rgt_mm_ar_id),
+    .rgt_mm_ar_addr (rgt_mm_ar_addr),
+    .rgt_mm_ar_len  (rgt_mm_ar_len),
+    .rgt_mm_ar_size (rgt_mm_ar_size),
+    .rgt_mm_ar_burst(rgt_mm_ar_burst),
+    .count          (count_q),
+    .head_wait      (slot_wait_q[read_slot_q]),
+    .head_armed     (slot_armed_q[read_slot_q])
+);
