@@ -17,3 +17,15 @@ rtl/checkers/bss_burst_record_checker.sv
 rtl/checkers/bss_burst_record_bind.sv
 rtl/checkers/bss_read_gate_checker.sv
 rtl/checkers/bss_read_gate_bind.sv
+rtl/checkers/bss_rule_tcam_checker.sv
+rtl/checkers/bss_rule_tcam_bind.sv
+rtl/checkers/bss_window_match_checker.sv
+rtl/checkers/bss_window_match_bind.sv
+rtl/checkers/bss_tag_table_checker.sv
+rtl/checkers/bss_tag_table_bind.sv
+rtl/checkers/bss_credit_tracker_checker.sv
+rtl/checkers/bss_credit_tracker_bind.sv
+rtl/checkers/bss_classify_checker.sv
+rtl/checkers/bss_classify_bind.sv
+rtl/checkers/bss_write_tracker_checker.sv
+rtl/checkers/bss_write_tracker_bind.sv

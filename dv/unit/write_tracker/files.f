@@ -1,0 +1,10 @@
+rtl/bss_pkg.sv
+rtl/bss_rr_arbiter.sv
+rtl/bss_find_first.sv
+rtl/bss_hazard_cam.sv
+rtl/bss_egress_sched.sv
+rtl/bss_write_tracker.sv
+rtl/checkers/bss_rr_arbiter_checker.sv
+rtl/checkers/bss_rr_arbiter_bind.sv
+rtl/checkers/bss_write_tracker_checker.sv
+rtl/checkers/bss_write_tracker_bind.sv

@@ -1,0 +1,956 @@
+// Write tracker testbench with slice and memory responders and an ordering model.
+module tb_write_tracker;
+  import bss_pkg::*;
+
+  localparam int MaxCycles = 120000;
+  localparam int StallLimit = 3000;
+  localparam int DrainSlack = 140;  // cycles for the one-per-cycle redirects to reach a stash
+
+  logic clk;
+  logic rst_n;
+  int passed;
+  int failed;
+  longint cycle;
+
+  // DUT PORTS
+  logic ing_trk_take_valid_c0;
+  logic ing_trk_take_epoch_c0;
+  line_t ing_trk_line_c1;
+  logic trk_ing_free_valid;
+  logic [INDEX_W-1:0] trk_ing_free_index;
+  retire_event_t [1:0] trk_ing_retire;
+  decision_t cls_trk_decision_c5;
+  logic rcf_trk_active_bank;
+  logic rcf_trk_shadow_locked;
+  logic rcf_trk_commit;
+  logic [NUM_PARTITIONS-1:0] rcf_trk_shrink;
+  logic [NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count;
+  logic [NUM_SLICES-1:0] sp_trk_ready;
+  logic mm_trk_ready;
+  logic trk_dbuf_read_valid_c5;
+  logic [INDEX_W-1:0] trk_dbuf_read_index_c5;
+  logic [NUM_SLICES-1:0] trk_sp_pick_valid_c6;
+  logic trk_mm_pick_valid_c6;
+  pick_t trk_all_pick_c6;
+  index_event_t [NUM_SLICES-1:0] sp_trk_ack;
+  index_event_t [NUM_SLICES-1:0] sp_trk_nack;
+  logic mm_trk_b_valid;
+  logic [INDEX_W-1:0] mm_trk_b_index;
+  axi_resp_e mm_trk_b_resp;
+  part_event_t [NUM_SLICES-1:0] trk_cls_nack_credit;
+  credit_event_t trk_cls_redirect_credit;
+  part_event_t [NUM_SLICES-1:0] trk_rgs_stash;
+  part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
+  part_event_t trk_rgs_redirect_fallback;
+  err_event_t trk_evt_mem;
+  logic [NUM_ENTRIES-1:0] trk_rgt_pending;
+  logic [NUM_ENTRIES-1:0] trk_rgt_retire;
+  logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr;
+
+  bss_write_tracker u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ing_trk_take_valid_c0    (ing_trk_take_valid_c0),
+      .ing_trk_take_epoch_c0    (ing_trk_take_epoch_c0),
+      .ing_trk_line_c1          (ing_trk_line_c1),
+      .trk_ing_free_valid       (trk_ing_free_valid),
+      .trk_ing_free_index       (trk_ing_free_index),
+      .trk_ing_retire           (trk_ing_retire),
+      .cls_trk_decision_c5      (cls_trk_decision_c5),
+      .rcf_trk_active_bank      (rcf_trk_active_bank),
+      .rcf_trk_shadow_locked    (rcf_trk_shadow_locked),
+      .rcf_trk_commit           (rcf_trk_commit),
+      .rcf_trk_shrink           (rcf_trk_shrink),
+      .trk_rcf_inflight_count   (trk_rcf_inflight_count),
+      .sp_trk_ready             (sp_trk_ready),
+      .mm_trk_ready             (mm_trk_ready),
+      .trk_dbuf_read_valid_c5   (trk_dbuf_read_valid_c5),
+      .trk_dbuf_read_index_c5   (trk_dbuf_read_index_c5),
+      .trk_sp_pick_valid_c6     (trk_sp_pick_valid_c6),
+      .trk_mm_pick_valid_c6     (trk_mm_pick_valid_c6),
+      .trk_all_pick_c6          (trk_all_pick_c6),
+      .sp_trk_ack               (sp_trk_ack),
+      .sp_trk_nack              (sp_trk_nack),
+      .mm_trk_b_valid           (mm_trk_b_valid),
+      .mm_trk_b_index           (mm_trk_b_index),
+      .mm_trk_b_resp            (mm_trk_b_resp),
+      .trk_cls_nack_credit      (trk_cls_nack_credit),
+      .trk_cls_redirect_credit  (trk_cls_redirect_credit),
+      .trk_rgs_stash            (trk_rgs_stash),
+      .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
+      .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
+      .trk_evt_mem              (trk_evt_mem),
+      .trk_rgt_pending          (trk_rgt_pending),
+      .trk_rgt_retire           (trk_rgt_retire),
+      .trk_rgt_line_addr        (trk_rgt_line_addr)
+  );
+
+  // CLOCK, RESET AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "watchdog: no result after %0d cycles", MaxCycles);
+  end
+
+  function automatic void check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // MODEL STATE
+  typedef struct {
+    int index;
+    int awid;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    bit epoch;
+    int record;
+    int rid;
+    int awprot;
+    int awcache;
+    longint take_cycle;
+    longint decide_cycle;
+    bit stash;
+    int slice;
+    int partition;
+    int way_mask;
+    bit nacked;
+    bit redirected;
+    int id_pred;
+    int line_pred;
+    bit outstanding;
+    int pick_channel;
+    longint pick_cycle;
+    bit landed;
+    longint land_cycle;
+    int land_channel;
+    axi_resp_e resp;
+    bit reported;
+  } line_rec_t;
+
+  typedef struct {
+    int serial;
+    longint due;
+    bit restart;
+  } request_t;
+
+  typedef struct {
+    int awid;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    bit stash;
+    int slice;
+    int partition;
+    bit ack_trigger;  // ACK the head of ack_slice in this line's C1 cycle
+    int ack_slice;
+  } script_t;
+
+  typedef struct {
+    longint at;
+    bit [NUM_PARTITIONS-1:0] shrink;
+    longint unlock;  // first unlocked cycle, -1 while locked
+  } commit_t;
+
+  line_rec_t lines[$];
+  int occupant[NUM_ENTRIES];
+  int last_by_id[int];
+  int last_by_line[logic [LINE_ADDR_W-1:0]];
+  int decide_at[longint];
+  int c1_serial;
+  script_t script[$];
+  request_t slice_queue[NUM_SLICES][$];
+  request_t mem_queue[$];
+  bit window[NUM_SLICES];
+  bit pause[NUM_SLICES];
+  bit restart_owed[NUM_SLICES];
+  longint last_nack[NUM_SLICES];
+  logic [NUM_SLICES-1:0] frozen;
+  bit force_not_ready[NUM_SLICES];
+  bit force_nack[NUM_SLICES];
+  longint forced_ack_cycle[NUM_SLICES];
+  bit mem_frozen;
+  commit_t commits[$];
+  bit commit_request;
+  bit commit_flip_pending;
+  bit unlock_pending;
+  bit [NUM_PARTITIONS-1:0] commit_shrink_request;
+  int expected_count[NUM_BANKS];
+  part_event_t [NUM_SLICES-1:0] expect_stash;
+  part_event_t [NUM_SLICES-1:0] expect_nack;
+  err_event_t expect_mem_error;
+  credit_event_t redirects_seen[$];
+  bit previous_locked;
+  bit dbuf_seen;
+  int dbuf_index;
+  longint last_progress;
+  int in_flight;
+
+  // Knobs
+  bit traffic_on;
+  int take_percent;
+  int stash_percent;
+  int slice_span;
+  int id_span;
+  int line_span;
+  int partition_span;
+  int nack_percent;
+  int ready_percent;
+  int mem_ready_percent;
+  int slice_latency_max;
+  int mem_latency_min;
+  int mem_latency_max;
+  int error_percent;
+  int commit_percent;
+  int shrink_percent;
+
+  // Coverage of the cases the directed phases aim at
+  int cover_cross_channel;
+  int cover_same_channel;
+  int cover_nack;
+  int cover_redirect;
+  int cover_full;
+  int cover_reuse;
+  int cover_commit;
+  int cover_shrink_redirect;
+  int cover_drain_redirect;
+  int reuse_index;
+
+  function automatic bit old_in_commit(input int serial, output int commit_slot);
+    commit_slot = -1;
+    foreach (commits[k]) begin
+      if (commits[k].at >= lines[serial].take_cycle) begin
+        commit_slot = k;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit locked_in(input int commit_slot, input longint at);
+    return at > commits[commit_slot].at
+        && (commits[commit_slot].unlock < 0 || at < commits[commit_slot].unlock);
+  endfunction
+
+  // LANDING CHECKS
+  // Ordered lines land in acceptance order. A predecessor on the same channel
+  // sent its final request first, and one on another channel landed before
+  // the later line's final request was sent.
+  function automatic void land(input int serial, input int channel, input axi_resp_e resp);
+    check(lines[serial].outstanding && lines[serial].pick_channel == channel, $sformatf(
+          "line %0d lands on channel %0d without a request there", serial, channel));
+    check(!lines[serial].landed, $sformatf("line %0d lands twice", serial));
+    for (int kind = 0; kind < 2; kind++) begin
+      int pred;
+      pred = (kind == 0) ? lines[serial].id_pred : lines[serial].line_pred;
+      if (pred >= 0) begin
+        check(lines[pred].landed && lines[pred].land_cycle < cycle, $sformatf(
+              "line %0d lands before its predecessor %0d", serial, pred));
+        if (lines[pred].landed) begin
+          if (lines[pred].land_channel == channel) begin
+            cover_same_channel++;
+            check(lines[pred].pick_cycle < lines[serial].pick_cycle, $sformatf(
+                  "line %0d was sent before its predecessor %0d on one channel", serial, pred));
+          end else begin
+            int slot;
+            cover_cross_channel++;
+            check(lines[pred].land_cycle < lines[serial].pick_cycle, $sformatf(
+                  "line %0d was sent before its predecessor %0d landed", serial, pred));
+            if (channel != MEM_CHANNEL && old_in_commit(
+                    serial, slot
+                ) && locked_in(
+                    slot, lines[pred].land_cycle
+                )) begin
+              longint start;
+              start = (commits[slot].at > lines[serial].decide_cycle) ? commits[slot].at
+                  : lines[serial].decide_cycle;
+              check(lines[pred].land_cycle <= start + DrainSlack, $sformatf(
+                    "old-epoch stash %0d waited for predecessor %0d while the old bank was locked",
+                    serial,
+                    pred
+                    ));
+            end
+          end
+        end
+      end
+    end
+    lines[serial].landed = 1'b1;
+    lines[serial].outstanding = 1'b0;
+    lines[serial].land_cycle = cycle;
+    lines[serial].land_channel = channel;
+    lines[serial].resp = resp;
+    expected_count[lines[serial].epoch]--;
+    in_flight--;
+    last_progress = cycle;
+  endfunction
+
+  function automatic bit same_event(input part_event_t seen, input part_event_t expected);
+    return seen.valid == expected.valid && (!seen.valid || seen.partition == expected.partition);
+  endfunction
+
+  // OBSERVE REGISTERED OUTPUTS
+  task automatic observe();
+    // In-flight counts
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      check(int'(trk_rcf_inflight_count[bank]) == expected_count[bank], $sformatf(
+            "bank %0d in-flight count %0d, expected %0d",
+            bank,
+            trk_rcf_inflight_count[bank],
+            expected_count[bank]
+            ));
+    end
+
+    // Counter, credit and error events
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      check(
+          same_event(trk_rgs_stash[slice], expect_stash[slice]), $sformatf(
+          "slice %0d stash event %p, expected %p", slice, trk_rgs_stash[slice], expect_stash[slice]
+          ));
+      check(same_event(trk_cls_nack_credit[slice], expect_nack[slice]) && same_event(
+            trk_rgs_nack_fallback[slice], expect_nack[slice]), $sformatf(
+            "slice %0d NACK credit or fallback event is wrong", slice));
+    end
+    check(
+        trk_evt_mem.valid == expect_mem_error.valid &&
+          (!expect_mem_error.valid || trk_evt_mem == expect_mem_error),
+        $sformatf("memory error event %p, expected %p", trk_evt_mem, expect_mem_error));
+
+    // Redirects come while locked, with a matching fallback event
+    check(
+        trk_cls_redirect_credit.valid == trk_rgs_redirect_fallback.valid &&
+          (!trk_cls_redirect_credit.valid ||
+           trk_cls_redirect_credit.partition == trk_rgs_redirect_fallback.partition),
+        "redirect credit and fallback events disagree");
+    if (trk_cls_redirect_credit.valid) begin
+      check(previous_locked, "redirect while the old bank was not locked");
+      redirects_seen.push_back(trk_cls_redirect_credit);
+    end
+
+    // Retire reports
+    for (int port = 0; port < 2; port++) begin
+      if (trk_ing_retire[port].valid) begin
+        bit found;
+        found = 1'b0;
+        for (int index = 0; index < NUM_ENTRIES && !found; index++) begin
+          int serial;
+          serial = occupant[index];
+          if (serial >= 0 && lines[serial].landed && !lines[serial].reported
+              && lines[serial].record == int'(trk_ing_retire[port].record)
+              && lines[serial].resp == trk_ing_retire[port].resp) begin
+            lines[serial].reported = 1'b1;
+            found = 1'b1;
+          end
+        end
+        check(found, $sformatf("retire report %p matches no landed line", trk_ing_retire[port]));
+      end
+    end
+
+    // Read gate view
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      int serial;
+      bit pending;
+      bit retire;
+      serial  = occupant[index];
+      pending = serial >= 0 && !lines[serial].landed && lines[serial].take_cycle + 2 <= cycle;
+      retire  = serial >= 0 && lines[serial].landed && lines[serial].land_cycle == cycle - 1;
+      check(trk_rgt_pending[index] == pending && trk_rgt_retire[index] == retire, $sformatf(
+            "entry %0d pending %0b retire %0b, expected %0b %0b",
+            index,
+            trk_rgt_pending[index],
+            trk_rgt_retire[index],
+            pending,
+            retire
+            ));
+      if (pending) begin
+        check(trk_rgt_line_addr[index] == lines[serial].line_addr, $sformatf(
+              "entry %0d line address is wrong", index));
+      end
+    end
+
+    // Picks delivered in this cycle
+    check($onehot0({trk_sp_pick_valid_c6, trk_mm_pick_valid_c6}), "two picks in one cycle");
+    if (|trk_sp_pick_valid_c6 || trk_mm_pick_valid_c6) begin
+      int serial;
+      int channel;
+      channel = MEM_CHANNEL;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (trk_sp_pick_valid_c6[slice]) begin
+          channel = slice;
+        end
+      end
+      check(dbuf_seen && dbuf_index == int'(trk_all_pick_c6.tag),
+            "pick without the matching data buffer read");
+      serial = occupant[trk_all_pick_c6.tag];
+      check(serial >= 0, "pick of an empty entry");
+      if (serial >= 0) begin
+        check(!lines[serial].landed && !lines[serial].outstanding, $sformatf(
+              "line %0d picked while landed or outstanding", serial));
+        check(
+            trk_all_pick_c6.line_addr == lines[serial].line_addr &&
+              int'(trk_all_pick_c6.awprot) == lines[serial].awprot &&
+              int'(trk_all_pick_c6.awcache) == lines[serial].awcache,
+            $sformatf("pick payload of line %0d is wrong", serial));
+        if (channel != MEM_CHANNEL) begin
+          int slot;
+          check(
+              lines[serial].stash && !lines[serial].nacked && !lines[serial].redirected &&
+                lines[serial].slice == channel,
+              $sformatf("line %0d picked for slice %0d", serial, channel));
+          check(
+              int'(trk_all_pick_c6.partition) == lines[serial].partition &&
+                int'(trk_all_pick_c6.way_mask) == lines[serial].way_mask,
+              $sformatf("slice pick payload of line %0d is wrong", serial));
+          if (old_in_commit(
+                  serial, slot
+              ) && locked_in(
+                  slot, cycle - 1
+              ) && commits[slot].shrink[lines[serial].partition]) begin
+            check(1'b0, $sformatf("line %0d of a shrunk partition picked for a slice", serial));
+          end
+          if (restart_owed[channel] && !pause[channel]) begin
+            restart_owed[channel] = 1'b0;
+            slice_queue[channel].push_back('{serial, cycle + $urandom_range(1, slice_latency_max),
+                                           1'b1});
+          end else begin
+            slice_queue[channel].push_back('{serial, cycle + $urandom_range(1, slice_latency_max),
+                                           1'b0});
+          end
+        end else begin
+          if (lines[serial].stash && !lines[serial].nacked && !lines[serial].redirected) begin
+            bit found;
+            found = 1'b0;
+            foreach (redirects_seen[k]) begin
+              if (!found && int'(redirects_seen[k].slice) == lines[serial].slice
+                  && int'(redirects_seen[k].partition) == lines[serial].partition) begin
+                redirects_seen.delete(k);
+                found = 1'b1;
+              end
+            end
+            check(found, $sformatf("stash line %0d sent to memory without a redirect", serial));
+            lines[serial].redirected = 1'b1;
+            cover_redirect++;
+          end
+          mem_queue.push_back('{serial, cycle + $urandom_range(mem_latency_min, mem_latency_max),
+                              1'b0});
+        end
+        lines[serial].outstanding  = 1'b1;
+        lines[serial].pick_channel = channel;
+        lines[serial].pick_cycle   = cycle;
+      end
+    end else begin
+      check(!dbuf_seen, "data buffer read without a pick");
+    end
+  endtask
+
+  // RESPONDERS
+  task automatic respond();
+    sp_trk_ack = '0;
+    sp_trk_nack = '0;
+    expect_stash = '0;
+    expect_nack = '0;
+    expect_mem_error = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      bit forced;
+      forced = forced_ack_cycle[slice] == cycle;
+      if (slice_queue[slice].size() > 0
+          && ((!frozen[slice] && slice_queue[slice][0].due <= cycle) || forced || force_nack[slice]))
+      begin
+        request_t request;
+        int serial;
+        bit nack;
+        request = slice_queue[slice].pop_front();
+        serial  = request.serial;
+        if (request.restart) begin
+          window[slice] = 1'b0;
+        end
+        nack = !forced &&
+            (window[slice] || force_nack[slice] || ($urandom_range(0, 99) < nack_percent));
+        force_nack[slice] = 1'b0;
+        if (nack) begin
+          window[slice] = 1'b1;
+          sp_trk_nack[slice] = '{1'b1, INDEX_W'(lines[serial].index)};
+          expect_nack[slice] = '{1'b1, PARTITION_W'(lines[serial].partition)};
+          lines[serial].nacked = 1'b1;
+          lines[serial].outstanding = 1'b0;
+          pause[slice] = 1'b1;
+          restart_owed[slice] = 1'b1;
+          last_nack[slice] = cycle;
+          cover_nack++;
+        end else begin
+          sp_trk_ack[slice]   = '{1'b1, INDEX_W'(lines[serial].index)};
+          expect_stash[slice] = '{1'b1, PARTITION_W'(lines[serial].partition)};
+          land(serial, slice, RESP_OKAY);
+        end
+      end
+      if (pause[slice] && slice_queue[slice].size() == 0 && cycle >= last_nack[slice] + 2) begin
+        pause[slice] = 1'b0;
+      end
+      sp_trk_ready[slice] = !pause[slice] && !force_not_ready[slice] &&
+          ($urandom_range(0, 99) < ready_percent);
+    end
+
+    mm_trk_b_valid = 1'b0;
+    mm_trk_b_index = '0;
+    mm_trk_b_resp  = RESP_OKAY;
+    if (!mem_frozen && mem_queue.size() > 0 && mem_queue[0].due <= cycle) begin
+      request_t  request;
+      axi_resp_e resp;
+      request = mem_queue.pop_front();
+      resp = RESP_OKAY;
+      if ($urandom_range(0, 99) < error_percent) begin
+        resp = $urandom_range(0, 1) ? RESP_SLVERR : RESP_DECERR;
+      end
+      mm_trk_b_valid = 1'b1;
+      mm_trk_b_index = INDEX_W'(lines[request.serial].index);
+      mm_trk_b_resp  = resp;
+      if (resp != RESP_OKAY) begin
+        expect_mem_error = '{
+            1'b1,
+            ERR_MEM_WRITE,
+            16'(lines[request.serial].rid),
+            lines[request.serial].line_addr
+        };
+      end
+      land(request.serial, MEM_CHANNEL, resp);
+    end
+    mm_trk_ready = $urandom_range(0, 99) < mem_ready_percent;
+  endtask
+
+  // RECONFIGURATION
+  task automatic reconfigure();
+    rcf_trk_commit = 1'b0;
+    if (unlock_pending) begin
+      unlock_pending = 1'b0;
+      rcf_trk_shadow_locked = 1'b0;
+      rcf_trk_shrink = '0;
+      commits[$].unlock = cycle;
+    end
+    if (commit_flip_pending) begin
+      commit_flip_pending = 1'b0;
+      rcf_trk_active_bank = !rcf_trk_active_bank;
+      rcf_trk_shadow_locked = 1'b1;
+      rcf_trk_commit = 1'b1;
+      rcf_trk_shrink = commits[$].shrink;
+    end else if (rcf_trk_shadow_locked && trk_rcf_inflight_count[!rcf_trk_active_bank] == 0) begin
+      unlock_pending = 1'b1;
+    end
+  endtask
+
+  task automatic maybe_commit();
+    if (!rcf_trk_shadow_locked && !commit_flip_pending && !unlock_pending
+        && (commit_request || ($urandom_range(
+            0, 999
+        ) < commit_percent))) begin
+      bit [NUM_PARTITIONS-1:0] shrink;
+      shrink = commit_shrink_request;
+      if (!commit_request) begin
+        for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+          shrink[partition] = $urandom_range(0, 99) < shrink_percent;
+        end
+      end
+      commits.push_back('{cycle, shrink, -1});
+      commit_request = 1'b0;
+      commit_flip_pending = 1'b1;
+      cover_commit++;
+    end
+  endtask
+
+  // INGRESS AND CLASSIFY
+  task automatic drive_ingress();
+    int serial;
+    ing_trk_line_c1 = '0;
+    if (c1_serial >= 0) begin
+      serial = c1_serial;
+      ing_trk_line_c1.valid = 1'b1;
+      ing_trk_line_c1.index = INDEX_W'(lines[serial].index);
+      ing_trk_line_c1.record = RECORD_W'(lines[serial].record);
+      ing_trk_line_c1.epoch = lines[serial].epoch;
+      ing_trk_line_c1.line_addr = lines[serial].line_addr;
+      ing_trk_line_c1.awid = AXI_ID_W'(lines[serial].awid);
+      ing_trk_line_c1.user.rid = RID_W'(lines[serial].rid);
+      ing_trk_line_c1.awprot = AXI_PROT_W'(lines[serial].awprot);
+      ing_trk_line_c1.awcache = AXI_CACHE_W'(lines[serial].awcache);
+    end
+    c1_serial = -1;
+
+    // C5 decision, kept to the classify contract for shrunk partitions
+    cls_trk_decision_c5 = '0;
+    if (decide_at.exists(cycle)) begin
+      int slot;
+      serial = decide_at[cycle];
+      decide_at.delete(cycle);
+      if (lines[serial].stash && old_in_commit(
+              serial, slot
+          ) && cycle >= commits[slot].at + 2 && commits[slot].shrink[lines[serial].partition] &&
+              locked_in(
+              slot, cycle - 1
+          )) begin
+        lines[serial].stash = 1'b0;
+      end
+      lines[serial].decide_cycle = cycle;
+      cls_trk_decision_c5.valid = 1'b1;
+      cls_trk_decision_c5.index = INDEX_W'(lines[serial].index);
+      cls_trk_decision_c5.epoch = lines[serial].epoch;
+      cls_trk_decision_c5.stash = lines[serial].stash;
+      cls_trk_decision_c5.slice = SLICE_W'(lines[serial].slice);
+      cls_trk_decision_c5.partition = PARTITION_W'(lines[serial].partition);
+      cls_trk_decision_c5.way_mask = WAY_W'(lines[serial].way_mask);
+    end
+
+    // C0 take
+    ing_trk_take_valid_c0 = 1'b0;
+    ing_trk_take_epoch_c0 = rcf_trk_active_bank;
+    if (trk_ing_free_valid && (script.size() > 0 || (traffic_on && $urandom_range(
+            0, 99
+        ) < take_percent))) begin
+      line_rec_t line;
+      int index;
+      index = int'(trk_ing_free_index);
+      check(
+          occupant[index] < 0 || (lines[occupant[index]].landed && lines[occupant[index]].reported),
+          $sformatf("free index %0d still holds an unreported line", index));
+      line = '{default: 0, resp: RESP_OKAY};
+      line.index = index;
+      line.epoch = rcf_trk_active_bank;
+      line.record = $urandom_range(0, NUM_RECORDS - 1);
+      line.rid = $urandom_range(0, 65535);
+      line.awprot = $urandom_range(0, 7);
+      line.awcache = $urandom_range(0, 15);
+      line.take_cycle = cycle;
+      line.way_mask = $urandom_range(1, 65535);
+      line.id_pred = -1;
+      line.line_pred = -1;
+      if (script.size() > 0) begin
+        script_t item;
+        item = script.pop_front();
+        line.awid = item.awid;
+        line.line_addr = item.line_addr;
+        line.stash = item.stash;
+        line.slice = item.slice;
+        line.partition = item.partition;
+        if (item.ack_trigger) begin
+          forced_ack_cycle[item.ack_slice] = cycle + 1;
+        end
+      end else begin
+        line.awid = $urandom_range(0, id_span - 1);
+        line.line_addr = LINE_ADDR_W'(64'h100 + $urandom_range(0, line_span - 1));
+        line.stash = $urandom_range(0, 99) < stash_percent;
+        line.slice = $urandom_range(0, slice_span - 1);
+        line.partition = $urandom_range(0, partition_span - 1);
+      end
+      if (last_by_id.exists(line.awid)) begin
+        line.id_pred = last_by_id[line.awid];
+      end
+      if (last_by_line.exists(line.line_addr)) begin
+        line.line_pred = last_by_line[line.line_addr];
+      end
+      if (occupant[index] >= 0 && reuse_index == index) begin
+        cover_reuse++;
+      end
+      lines.push_back(line);
+      serial = lines.size() - 1;
+      last_by_id[line.awid] = serial;
+      last_by_line[line.line_addr] = serial;
+      occupant[index] = serial;
+      c1_serial = serial;
+      decide_at[cycle+5] = serial;
+      ing_trk_take_valid_c0 = 1'b1;
+      expected_count[line.epoch]++;
+      in_flight++;
+      last_progress = cycle;
+    end
+  endtask
+
+  // CYCLE LOOP
+  // Every input is set just after the falling edge and every registered
+  // output is read there, so one pass models one cycle of the unit.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      dbuf_seen  <= trk_dbuf_read_valid_c5;
+      dbuf_index <= int'(trk_dbuf_read_index_c5);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      observe();
+      reconfigure();
+      previous_locked = rcf_trk_shadow_locked;
+      respond();
+      drive_ingress();
+      maybe_commit();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        check(expected_count[bank] >= 0, "negative in-flight count in the model");
+      end
+      if (in_flight > 0 && cycle - last_progress > StallLimit && mem_frozen == 1'b0
+          && frozen == '0) begin
+        $fatal(1, "cycle %0d: no line landed for %0d cycles with %0d in flight", cycle, StallLimit,
+               in_flight);
+      end
+    end
+  end
+
+  // PHASES
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic drain(input string phase);
+    longint start;
+    bit busy;
+    traffic_on = 1'b0;
+    start = cycle;
+    do begin
+      wait_cycles(1);
+      busy = script.size() > 0 || in_flight > 0;
+      foreach (occupant[index]) begin
+        if (occupant[index] >= 0 && !lines[occupant[index]].reported) begin
+          busy = 1'b1;
+        end
+      end
+      busy |= rcf_trk_shadow_locked || commit_flip_pending;
+    end while (busy && cycle - start < 20000);
+    check(!busy, $sformatf("%s: tracker did not drain", phase));
+    check(redirects_seen.size() == 0, $sformatf("%s: redirects without a memory write", phase));
+  endtask
+
+  task automatic set_defaults();
+    take_percent = 70;
+    stash_percent = 70;
+    slice_span = NUM_SLICES;
+    id_span = 32;
+    line_span = 64;
+    partition_span = NUM_PARTITIONS;
+    nack_percent = 3;
+    ready_percent = 90;
+    mem_ready_percent = 90;
+    slice_latency_max = 24;
+    mem_latency_min = 20;
+    mem_latency_max = 60;
+    error_percent = 5;
+    commit_percent = 0;
+    shrink_percent = 20;
+  endtask
+
+  function automatic script_t item(input int awid, input int line, input bit stash, input int slice,
+                                   input int partition);
+    return '{awid, LINE_ADDR_W'(line), stash, slice, partition, 1'b0, 0};
+  endfunction
+
+  function automatic int serial_of(input int awid, input int line);
+    for (int serial = lines.size() - 1; serial >= 0; serial--) begin
+      if (lines[serial].awid == awid && lines[serial].line_addr == LINE_ADDR_W'(line)) begin
+        return serial;
+      end
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    c1_serial = -1;
+    reuse_index = -1;
+    traffic_on = 1'b0;
+    foreach (occupant[index]) occupant[index] = -1;
+    foreach (forced_ack_cycle[slice]) forced_ack_cycle[slice] = -1;
+    set_defaults();
+    ing_trk_take_valid_c0 = 1'b0;
+    ing_trk_take_epoch_c0 = 1'b0;
+    ing_trk_line_c1 = '0;
+    cls_trk_decision_c5 = '0;
+    rcf_trk_active_bank = 1'b0;
+    rcf_trk_shadow_locked = 1'b0;
+    rcf_trk_commit = 1'b0;
+    rcf_trk_shrink = '0;
+    sp_trk_ready = '0;
+    mm_trk_ready = 1'b0;
+    sp_trk_ack = '0;
+    sp_trk_nack = '0;
+    mm_trk_b_valid = 1'b0;
+    mm_trk_b_index = '0;
+    mm_trk_b_resp = RESP_OKAY;
+    expect_stash = '0;
+    expect_nack = '0;
+    expect_mem_error = '0;
+    frozen = '0;
+    mem_frozen = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Random traffic over every slice
+    traffic_on = 1'b1;
+    wait_cycles(5000);
+    drain("random");
+
+    // Few IDs and lines, so chains cross channels and NACKs hit queued successors
+    id_span = 4;
+    line_span = 6;
+    slice_span = 3;
+    stash_percent = 60;
+    nack_percent = 10;
+    traffic_on = 1'b1;
+    wait_cycles(5000);
+    drain("chains");
+    set_defaults();
+
+    // Commits with shrink and drain under chained traffic
+    id_span = 8;
+    line_span = 16;
+    slice_span = 4;
+    partition_span = 4;
+    commit_percent = 15;
+    shrink_percent = 40;
+    nack_percent = 5;
+    traffic_on = 1'b1;
+    wait_cycles(8000);
+    drain("commits");
+    set_defaults();
+
+    // Tracker full: nothing answers until every entry is in use
+    frozen = '1;
+    mem_frozen = 1'b1;
+    take_percent = 100;
+    traffic_on = 1'b1;
+    wait_cycles(400);
+    check(in_flight == NUM_ENTRIES && !trk_ing_free_valid, $sformatf(
+          "full phase holds %0d lines", in_flight));
+    if (in_flight == NUM_ENTRIES) cover_full++;
+    traffic_on = 1'b0;
+    frozen = '0;
+    mem_frozen = 1'b0;
+    drain("full");
+    set_defaults();
+
+    // NACK with the next write to the same line queued on the same slice:
+    // A and B are outstanding on slice 0, C waits behind B, and A is NACKed.
+    frozen[0] = 1'b1;
+    script.push_back(item(1, 'h500, 1'b1, 0, 3));
+    script.push_back(item(2, 'h501, 1'b1, 0, 3));
+    wait_cycles(20);
+    force_not_ready[0] = 1'b1;
+    script.push_back(item(3, 'h501, 1'b1, 0, 3));
+    wait_cycles(20);
+    force_nack[0] = 1'b1;
+    frozen[0] = 1'b0;
+    force_not_ready[0] = 1'b0;
+    drain("nack-queued");
+    begin
+      int line_b;
+      int line_c;
+      line_b = serial_of(2, 'h501);
+      line_c = serial_of(3, 'h501);
+      check(line_b >= 0 && lines[line_b].land_channel == MEM_CHANNEL && lines[line_b].nacked,
+            "nack-queued: B was not NACKed to memory");
+      check(line_c >= 0 && lines[line_b].land_cycle < lines[line_c].land_cycle,
+            "nack-queued: C landed before B");
+    end
+
+    // Predecessor lands in the compare cycle and its index is reused at once
+    frozen = '1;
+    for (int fill = 0; fill < NUM_ENTRIES - 2; fill++) begin
+      script.push_back(item(fill, 'h1000 + fill, 1'b1, 1 + fill % 4, 1));
+    end
+    script.push_back(item(200, 'h2000, 1'b1, 0, 2));
+    wait_cycles(200);
+    reuse_index = lines[serial_of(200, 'h2000)].index;
+    begin
+      script_t follower;
+      follower = item(200, 'h2001, 1'b0, 0, 2);
+      follower.ack_trigger = 1'b1;
+      follower.ack_slice = 0;
+      script.push_back(follower);
+    end
+    script.push_back(item(200, 'h2002, 1'b1, 0, 2));
+    wait_cycles(40);
+    check(lines[serial_of(200, 'h2002)].index == reuse_index,
+          "compare-cycle: the landed predecessor's index was not reused");
+    frozen = '0;
+    drain("compare-cycle");
+
+    // Drain redirect: B waits behind A on memory when the commit comes
+    mem_frozen = 1'b1;
+    script.push_back(item(9, 'h600, 1'b0, 0, 5));
+    script.push_back(item(9, 'h601, 1'b1, 2, 5));
+    wait_cycles(20);
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    wait_cycles(20);
+    mem_frozen = 1'b0;
+    drain("drain-redirect");
+    begin
+      int line_b;
+      line_b = serial_of(9, 'h601);
+      check(lines[line_b].redirected && lines[line_b].land_channel == MEM_CHANNEL,
+            "drain-redirect: the parked stash was not redirected");
+      if (lines[line_b].redirected) cover_drain_redirect++;
+    end
+
+    // Shrink redirect: A of the shrunk partition heads the list of slice 3,
+    // C (same ID, another partition) waits behind it and B is unrelated. The
+    // port is ready again just as A leaves, so C must park, not issue.
+    nack_percent = 0;
+    force_not_ready[3] = 1'b1;
+    script.push_back(item(10, 'h700, 1'b1, 3, 6));
+    script.push_back(item(10, 'h702, 1'b1, 3, 7));
+    script.push_back(item(11, 'h701, 1'b1, 3, 7));
+    wait_cycles(20);
+    commit_shrink_request = '0;
+    commit_shrink_request[6] = 1'b1;
+    commit_request = 1'b1;
+    begin
+      int commits_before;
+      commits_before = commits.size();
+      while (commits.size() == commits_before) wait_cycles(1);
+    end
+    wait_cycles(1);
+    force_not_ready[3] = 1'b0;
+    ready_percent = 100;
+    drain("shrink-redirect");
+    begin
+      int line_a;
+      int line_b;
+      int line_c;
+      line_a = serial_of(10, 'h700);
+      line_b = serial_of(11, 'h701);
+      line_c = serial_of(10, 'h702);
+      check(lines[line_a].redirected && lines[line_a].land_channel == MEM_CHANNEL,
+            "shrink-redirect: the shrunk stash was not redirected");
+      check(!lines[line_b].redirected && lines[line_b].land_channel == 3,
+            "shrink-redirect: a stash of another partition was redirected");
+      check(lines[line_c].land_cycle > lines[line_a].land_cycle,
+            "shrink-redirect: the successor landed before the redirected stash");
+      if (lines[line_a].redirected) cover_shrink_redirect++;
+    end
+    set_defaults();
+
+    // Every line landed and was reported exactly once
+    foreach (lines[serial]) begin
+      check(lines[serial].landed && lines[serial].reported, $sformatf(
+            "line %0d never landed or was never reported", serial));
+    end
+    check(
+        cover_cross_channel > 0 && cover_same_channel > 0 && cover_nack > 0
+          && cover_redirect > 0 && cover_full > 0 && cover_reuse > 0 && cover_commit > 0,
+        "a planned case was never reached");
+    $display("lines %0d, chains across channels %0d, on one channel %0d, NACKs %0d", lines.size(),
+             cover_cross_channel, cover_same_channel, cover_nack);
+    $display("redirects %0d (drain %0d, shrink %0d), commits %0d, full %0d, index reuse %0d",
+             cover_redirect, cover_drain_redirect, cover_shrink_redirect, cover_commit, cover_full,
+             cover_reuse);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "%0d checks failed", failed);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,231 @@
+// Channel issue lists and the one-per-cycle egress pick over their heads.
+module bss_egress_sched
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ENTRY ATTRIBUTES
+    input logic [NUM_ENTRIES-1:0] entry_hold,     // a predecessor left the channel
+    input logic [NUM_ENTRIES-1:0] entry_blocked,  // shrunk partition, no slice issue
+    input logic [NUM_ENTRIES-1:0] entry_old,      // old epoch while the old bank is locked
+
+    // JOINS
+    input logic                 unpark_valid,
+    input logic [  INDEX_W-1:0] unpark_index,
+    input logic [CHANNEL_W-1:0] unpark_channel,
+    input logic                 join_valid,      // C5 decision that joins
+    input logic [  INDEX_W-1:0] join_index,
+    input logic [CHANNEL_W-1:0] join_channel,
+    input logic                 join_old,
+
+    // REDIRECT OF A BLOCKED HEAD
+    input logic               redirect_valid,
+    input logic [INDEX_W-1:0] redirect_index,
+
+    // PORTS
+    input logic [NUM_SLICES-1:0] sp_ready,
+    input logic                  mm_ready,
+    input logic [NUM_SLICES-1:0] slice_done,  // ACK or NACK event
+    input logic                  mem_done,    // B event
+
+    // PICK
+    output logic                 pick_valid,
+    output logic [  INDEX_W-1:0] pick_index,
+    output logic [CHANNEL_W-1:0] pick_channel,
+    output logic                 pick_bypass,   // the C5 decision itself was picked
+
+    // HEADS
+    output logic [NUM_ENTRIES-1:0] head_vector,
+    output logic [NUM_ENTRIES-1:0] park_vector   // heads sent back to parking
+);
+
+  localparam logic [SLICE_OUTSTANDING_W-1:0] SliceLimit = SLICE_OUTSTANDING_W'(SLICE_OUTSTANDING);
+  localparam logic [MEM_OUTSTANDING_W-1:0] MemLimit = MEM_OUTSTANDING_W'(MEM_OUTSTANDING);
+
+  logic [NUM_CHANNELS-1:0] nonempty_q;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_q;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_q;
+  logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_q;
+  logic [NUM_SLICES-1:0][SLICE_OUTSTANDING_W-1:0] slice_count_q;
+  logic [MEM_OUTSTANDING_W-1:0] mem_count_q;
+
+  logic [NUM_CHANNELS-1:0] room;
+  logic [NUM_CHANNELS-1:0] head_hold;
+  logic [NUM_CHANNELS-1:0] bypass;
+  logic [NUM_CHANNELS-1:0] candidate;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] candidate_index;
+  logic [NUM_CHANNELS-1:0] candidate_old;
+  logic [NUM_CHANNELS-1:0] eligible;
+  logic [NUM_CHANNELS-1:0] request;
+  logic [NUM_CHANNELS-1:0] grant;
+  logic grant_valid;
+  logic [CHANNEL_W-1:0] grant_index;
+
+  logic [NUM_CHANNELS-1:0] pop;
+  logic [NUM_CHANNELS-1:0] append_unpark;
+  logic [NUM_CHANNELS-1:0] append_join;
+  logic [NUM_CHANNELS-1:0] nonempty_d;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_d;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_d;
+  logic [NUM_ENTRIES-1:0] next_write;
+  logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_d;
+
+  // PORT ROOM
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit);
+    end
+    room[MEM_CHANNEL] = mm_ready && (mem_count_q < MemLimit);
+  end
+
+  // CANDIDATES
+  // An empty list offers the C5 decision directly, unless a parked entry
+  // joins the same list in this cycle and so goes ahead of it.
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      head_hold[channel] = nonempty_q[channel] && entry_hold[head_q[channel]];
+      bypass[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel))) && !nonempty_q[channel]
+          && !(unpark_valid && (unpark_channel == CHANNEL_W'(unsigned'(channel))));
+      if (nonempty_q[channel]) begin
+        candidate[channel] = !entry_hold[head_q[channel]] && !entry_blocked[head_q[channel]];
+        candidate_index[channel] = head_q[channel];
+        candidate_old[channel] = entry_old[head_q[channel]];
+      end else begin
+        candidate[channel] = bypass[channel];
+        candidate_index[channel] = join_index;
+        candidate_old[channel] = join_old;
+      end
+    end
+  end
+
+  // PICK
+  // Old-epoch heads go first while the old bank is locked.
+  assign eligible = candidate & room;
+  assign request  = (|(eligible & candidate_old)) ? (eligible & candidate_old) : eligible;
+
+  bss_rr_arbiter #(
+      .NUM(NUM_CHANNELS)
+  ) u_channel_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (grant_valid),
+      .grant      (grant),
+      .grant_valid(grant_valid),
+      .grant_index(grant_index)
+  );
+
+  assign pick_valid   = grant_valid;
+  assign pick_channel = grant_index;
+  assign pick_bypass  = |(grant & ~nonempty_q);
+
+  always_comb begin
+    pick_index = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pick_index |= grant[channel] ? candidate_index[channel] : '0;
+    end
+  end
+
+  // HEADS
+  always_comb begin
+    head_vector = '0;
+    park_vector = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (nonempty_q[channel]) begin
+        head_vector[head_q[channel]] = 1'b1;
+        park_vector[head_q[channel]] = head_hold[channel];
+      end
+    end
+  end
+
+  // LIST UPDATE
+  // A list takes at most two appends per cycle, the parked entry first and
+  // then the C5 decision, beside one pop of its head.
+  always_comb begin
+    next_write = '0;
+    next_d = next_q;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic remaining;
+      logic [INDEX_W-1:0] first;
+      logic [INDEX_W-1:0] last;
+
+      pop[channel] = nonempty_q[channel] && (grant[channel] || head_hold[channel]
+          || (redirect_valid && (redirect_index == head_q[channel])));
+      append_unpark[channel] = unpark_valid && (unpark_channel == CHANNEL_W'(unsigned'(channel)));
+      append_join[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel)))
+          && !(grant[channel] && bypass[channel]);
+
+      remaining = nonempty_q[channel] && !(pop[channel] && (head_q[channel] == tail_q[channel]));
+      first = append_unpark[channel] ? unpark_index : join_index;
+      last = append_join[channel] ? join_index : unpark_index;
+
+      head_d[channel] = pop[channel] ? next_q[head_q[channel]] : head_q[channel];
+      tail_d[channel] = tail_q[channel];
+      nonempty_d[channel] = remaining;
+
+      if (append_unpark[channel] || append_join[channel]) begin
+        if (!remaining) begin
+          head_d[channel] = first;
+        end else begin
+          next_write[tail_q[channel]] = 1'b1;
+          next_d[tail_q[channel]] = first;
+        end
+        if (append_unpark[channel] && append_join[channel]) begin
+          next_write[unpark_index] = 1'b1;
+          next_d[unpark_index] = join_index;
+        end
+        tail_d[channel] = last;
+        nonempty_d[channel] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      nonempty_q <= nonempty_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (next_write[entry]) begin
+          next_q[entry] <= next_d[entry];
+        end
+      end
+    end
+  end
+
+  // OUTSTANDING COUNTS
+  // A slot is held from the pick to its response, a NACK included.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_count_q <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (grant[slice] != slice_done[slice]) begin
+          slice_count_q[slice] <= grant[slice] ? slice_count_q[slice] + 1'b1
+              : slice_count_q[slice] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_count_q <= '0;
+    end else if (grant[MEM_CHANNEL] != mem_done) begin
+      mem_count_q <= grant[MEM_CHANNEL] ? mem_count_q + 1'b1 : mem_count_q - 1'b1;
+    end
+  end
+
+endmodule

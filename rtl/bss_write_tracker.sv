@@ -1,0 +1,681 @@
+// Write tracker that holds every line from acceptance until it has landed, in order.
+module bss_write_tracker
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // INGRESS
+    input  logic                        ing_trk_take_valid_c0,
+    input  logic                        ing_trk_take_epoch_c0,
+    input  line_t                       ing_trk_line_c1,
+    output logic                        trk_ing_free_valid,
+    output logic          [INDEX_W-1:0] trk_ing_free_index,
+    output retire_event_t [        1:0] trk_ing_retire,
+
+    // CLASSIFY
+    input decision_t cls_trk_decision_c5,
+
+    // RECONFIGURATION
+    input  logic                                 rcf_trk_active_bank,
+    input  logic                                 rcf_trk_shadow_locked,
+    input  logic                                 rcf_trk_commit,
+    input  logic [NUM_PARTITIONS-1:0]            rcf_trk_shrink,
+    output logic [     NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count,
+
+    // EGRESS
+    input  logic  [NUM_SLICES-1:0] sp_trk_ready,
+    input  logic                   mm_trk_ready,
+    output logic                   trk_dbuf_read_valid_c5,
+    output logic  [   INDEX_W-1:0] trk_dbuf_read_index_c5,
+    output logic  [NUM_SLICES-1:0] trk_sp_pick_valid_c6,
+    output logic                   trk_mm_pick_valid_c6,
+    output pick_t                  trk_all_pick_c6,
+
+    // RESPONSES
+    input index_event_t [NUM_SLICES-1:0] sp_trk_ack,
+    input index_event_t [NUM_SLICES-1:0] sp_trk_nack,
+    input logic                          mm_trk_b_valid,
+    input logic         [   INDEX_W-1:0] mm_trk_b_index,
+    input axi_resp_e                     mm_trk_b_resp,
+
+    // CREDITS, COUNTERS AND ERRORS
+    output part_event_t   [NUM_SLICES-1:0] trk_cls_nack_credit,
+    output credit_event_t                  trk_cls_redirect_credit,
+    output part_event_t   [NUM_SLICES-1:0] trk_rgs_stash,
+    output part_event_t   [NUM_SLICES-1:0] trk_rgs_nack_fallback,
+    output part_event_t                    trk_rgs_redirect_fallback,
+    output err_event_t                     trk_evt_mem,
+
+    // READ GATE
+    output logic [NUM_ENTRIES-1:0]                  trk_rgt_pending,
+    output logic [NUM_ENTRIES-1:0]                  trk_rgt_retire,
+    output logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr
+);
+
+  localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
+
+  typedef struct packed {
+    logic [RECORD_W-1:0]    record;
+    logic                   epoch;
+    logic [RID_W-1:0]       rid;
+    logic [AXI_PROT_W-1:0]  awprot;
+    logic [AXI_CACHE_W-1:0] awcache;
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;
+    axi_resp_e              resp;
+  } entry_info_t;
+
+  // Link to one predecessor, 0 by AXI ID and 1 by line address. The flags
+  // are kept by events only, so an index is never read after it was freed.
+  typedef struct packed {
+    logic               valid;       // predecessor not yet landed
+    logic [INDEX_W-1:0] index;
+    logic               on_channel;  // predecessor listed or issued on our channel
+    logic               on_memory;   // predecessor listed or issued on memory
+  } pred_link_t;
+
+  // ENTRY STATE
+  entry_state_e [NUM_ENTRIES-1:0] state_q;
+  entry_state_e [NUM_ENTRIES-1:0] state_d;
+  logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q;
+  logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_d;
+  entry_info_t [NUM_ENTRIES-1:0] info_q;
+  pred_link_t [NUM_ENTRIES-1:0][1:0] link_q;
+  pred_link_t [NUM_ENTRIES-1:0][1:0] link_d;
+  logic [NUM_ENTRIES-1:0] pred_left_q;
+  logic [NUM_ENTRIES-1:0] pred_left_d;
+  logic [NUM_ENTRIES-1:0] reserved_q;
+
+  // ENTRY VECTORS
+  logic [NUM_ENTRIES-1:0] free_vector;
+  logic [NUM_ENTRIES-1:0] pending_vector;
+  logic [NUM_ENTRIES-1:0] parked_vector;
+  logic [NUM_ENTRIES-1:0] listed_vector;
+  logic [NUM_ENTRIES-1:0] placed_vector;
+  logic [NUM_ENTRIES-1:0] placed_mem_vector;
+  logic [NUM_ENTRIES-1:0] retired_vector;
+  logic [NUM_ENTRIES-1:0] stash_vector;
+  logic [NUM_ENTRIES-1:0] old_vector;
+  logic [NUM_ENTRIES-1:0] blocked_vector;
+  logic [NUM_ENTRIES-1:0] ready_vector;
+  logic [NUM_ENTRIES-1:0] hold_vector;
+  logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
+
+  // EVENT VECTORS
+  logic [NUM_ENTRIES-1:0] ack_vector;
+  logic [NUM_ENTRIES-1:0] nack_vector;
+  logic [NUM_ENTRIES-1:0] b_vector;
+  logic [NUM_ENTRIES-1:0] land_vector;
+  logic [NUM_ENTRIES-1:0] leave_vector;
+  logic [NUM_ENTRIES-1:0] alloc_vector;
+  logic [NUM_ENTRIES-1:0] take_vector;
+  logic [NUM_ENTRIES-1:0] report_vector;
+  logic [NUM_ENTRIES-1:0] unpark_vector;
+  logic [NUM_ENTRIES-1:0] redirect_vector;
+  logic [NUM_ENTRIES-1:0] pick_vector;
+  logic [NUM_ENTRIES-1:0] join_mem_vector;
+  logic [NUM_ENTRIES-1:0] head_vector;
+  logic [NUM_ENTRIES-1:0] park_vector;
+
+  // LINK FROM THE CAM
+  logic link_valid_c2;
+  logic [INDEX_W-1:0] link_index_c2;
+  logic [1:0] link_pred_valid_c2;
+  logic [1:0][INDEX_W-1:0] link_pred_index_c2;
+  logic [1:0] link_pred_mem_c2;
+
+  // DECISION
+  decision_t decision;
+  logic [CHANNEL_W-1:0] decision_channel;
+  logic decision_blocked;
+  logic [1:0] decision_on_channel;
+  logic [1:0] decision_pred_ok;
+  logic decision_join;
+  logic decision_placed;
+
+  // JOINS, PICK AND REDIRECT
+  logic unpark_valid;
+  logic [INDEX_W-1:0] unpark_index;
+  logic [NUM_ENTRIES-1:0] unpark_candidates;
+  logic [NUM_ENTRIES-1:0] redirect_candidates;
+  logic redirect_valid;
+  logic [INDEX_W-1:0] redirect_index;
+  logic pick_valid;
+  logic [INDEX_W-1:0] pick_index;
+  logic [CHANNEL_W-1:0] pick_channel;
+  logic pick_bypass;
+  logic [NUM_SLICES-1:0] slice_done;
+
+  // FREE INDEX AND RETIRE REPORT
+  logic free_valid_q;
+  logic [INDEX_W-1:0] free_index_q;
+  logic [NUM_ENTRIES-1:0] free_onehot_q;
+  logic [NUM_ENTRIES-1:0] free_available;
+  logic free_found;
+  logic [INDEX_W-1:0] free_next;
+  logic [NUM_ENTRIES-1:0] free_next_onehot;
+  logic [NUM_ENTRIES-1:0] retire_low_onehot;
+  logic [NUM_ENTRIES-1:0] retire_high_onehot;
+  logic retire_low_found;
+  logic [INDEX_W-1:0] retire_low_index;
+  logic retire_high_found;
+  logic [INDEX_W-1:0] retire_high_reversed;
+  logic [INDEX_W-1:0] retire_high_index;
+  logic [NUM_ENTRIES-1:0] retired_reversed;
+
+  // ENTRY VECTORS
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      free_vector[entry] = state_q[entry] == ENTRY_FREE;
+      parked_vector[entry] = state_q[entry] == ENTRY_PARKED;
+      listed_vector[entry] = state_q[entry] == ENTRY_LISTED;
+      retired_vector[entry] = state_q[entry] == ENTRY_RETIRED;
+      placed_vector[entry] = (state_q[entry] == ENTRY_LISTED) || (state_q[entry] == ENTRY_ISSUED);
+      pending_vector[entry] = !free_vector[entry] && !retired_vector[entry];
+      placed_mem_vector[entry] = placed_vector[entry] && (channel_q[entry] == MemChannel);
+      stash_vector[entry] = channel_q[entry] != MemChannel;
+      old_vector[entry] = rcf_trk_shadow_locked && (info_q[entry].epoch != rcf_trk_active_bank);
+      blocked_vector[entry] = old_vector[entry] && stash_vector[entry]
+          && rcf_trk_shrink[info_q[entry].partition];
+      ready_vector[entry] = parked_vector[entry]
+          && (!link_q[entry][0].valid || link_q[entry][0].on_channel)
+          && (!link_q[entry][1].valid || link_q[entry][1].on_channel);
+    end
+  end
+
+  // RESPONSE EVENTS
+  always_comb begin
+    ack_vector  = '0;
+    nack_vector = '0;
+    b_vector    = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (sp_trk_ack[slice].valid) begin
+        ack_vector[sp_trk_ack[slice].index] = 1'b1;
+      end
+      if (sp_trk_nack[slice].valid) begin
+        nack_vector[sp_trk_nack[slice].index] = 1'b1;
+      end
+      slice_done[slice] = sp_trk_ack[slice].valid || sp_trk_nack[slice].valid;
+    end
+    if (mm_trk_b_valid) begin
+      b_vector[mm_trk_b_index] = 1'b1;
+    end
+  end
+
+  assign land_vector  = ack_vector | b_vector;
+
+  // A head that goes back to parking or is redirected leaves its channel as a
+  // NACKed entry does, and its listed successors must not issue ahead of it.
+  assign leave_vector = nack_vector | park_vector | (redirect_vector & listed_vector);
+
+  // Only a NACK is forwarded into the head check. Heads that leave in this
+  // cycle have no listed successor at a head, so the others wait a cycle.
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      hold_vector[entry] = pred_left_q[entry];
+      for (int kind = 0; kind < 2; kind++) begin
+        hold_vector[entry] |= link_q[entry][kind].valid && nack_vector[link_q[entry][kind].index];
+      end
+    end
+  end
+
+  // HAZARD CAM
+  assign decision = cls_trk_decision_c5;
+  assign decision_channel = decision.stash ? CHANNEL_W'(decision.slice) : MemChannel;
+  assign decision_placed = decision_join;
+
+  always_comb begin
+    join_mem_vector = '0;
+    if (unpark_valid && (channel_q[unpark_index] == MemChannel)) begin
+      join_mem_vector[unpark_index] = 1'b1;
+    end
+    if (decision_placed && (decision_channel == MemChannel)) begin
+      join_mem_vector[decision.index] = 1'b1;
+    end
+  end
+
+  bss_hazard_cam u_hazard_cam (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .line_valid_c1     (ing_trk_line_c1.valid),
+      .line_index_c1     (ing_trk_line_c1.index),
+      .line_awid_c1      (ing_trk_line_c1.awid),
+      .line_addr_c1      (ing_trk_line_c1.line_addr),
+      .entry_pending     (pending_vector),
+      .entry_land        (land_vector),
+      .entry_placed_mem  (placed_mem_vector),
+      .entry_join_mem    (join_mem_vector),
+      .entry_line_addr   (line_addr),
+      .link_valid_c2     (link_valid_c2),
+      .link_index_c2     (link_index_c2),
+      .link_pred_valid_c2(link_pred_valid_c2),
+      .link_pred_index_c2(link_pred_index_c2),
+      .link_pred_mem_c2  (link_pred_mem_c2)
+  );
+
+  // C5 DECISION
+  // Classify sends a shrunk partition's old-epoch stash to memory from the
+  // first decision that leaves C4 after the commit, so only the decision seen
+  // with the commit pulse can still be one. It must not join, because an
+  // empty list would pick it in this cycle.
+  assign decision_blocked = rcf_trk_commit && decision.stash
+      && (decision.epoch != rcf_trk_active_bank) && rcf_trk_shrink[decision.partition];
+
+  // The predecessor's placement is read through the link only while the link
+  // is valid, and a parked entry that joins in this cycle counts as placed
+  // because it is appended ahead of the decision.
+  always_comb begin
+    for (int kind = 0; kind < 2; kind++) begin
+      logic [INDEX_W-1:0] pred;
+      pred = link_q[decision.index][kind].index;
+      decision_on_channel[kind] = (placed_vector[pred] && (channel_q[pred] == decision_channel))
+          || (unpark_valid && (unpark_index == pred) && (channel_q[pred] == decision_channel));
+      decision_pred_ok[kind] = !link_q[decision.index][kind].valid || decision_on_channel[kind];
+    end
+  end
+
+  assign decision_join = decision.valid && (&decision_pred_ok) && !decision_blocked;
+
+  // UNPARK
+  // Blocked stashes stay parked until they are redirected.
+  assign unpark_candidates = ready_vector & ~blocked_vector;
+
+  bss_rr_arbiter #(
+      .NUM(NUM_ENTRIES)
+  ) u_unpark_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (unpark_candidates),
+      .advance    (unpark_valid),
+      .grant      (unpark_vector),
+      .grant_valid(unpark_valid),
+      .grant_index(unpark_index)
+  );
+
+  // REDIRECT
+  // While the old bank is locked, an old-epoch stash that waits for a
+  // predecessor on another channel, or belongs to a shrunk partition, goes to
+  // memory. Listed ones are taken at their list head, one per cycle.
+  assign redirect_candidates = (parked_vector & stash_vector & old_vector
+      & (~ready_vector | blocked_vector))
+      | (head_vector & listed_vector & blocked_vector & ~hold_vector);
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_redirect_select (
+      .in_vector(redirect_candidates),
+      .found    (redirect_valid),
+      .index    (redirect_index),
+      .one_hot  (redirect_vector)
+  );
+
+  // EGRESS
+  bss_egress_sched u_egress_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_hold    (hold_vector),
+      .entry_blocked (blocked_vector),
+      .entry_old     (old_vector),
+      .unpark_valid  (unpark_valid),
+      .unpark_index  (unpark_index),
+      .unpark_channel(channel_q[unpark_index]),
+      .join_valid    (decision_join),
+      .join_index    (decision.index),
+      .join_channel  (decision_channel),
+      .join_old      (rcf_trk_shadow_locked && (decision.epoch != rcf_trk_active_bank)),
+      .redirect_valid(redirect_valid),
+      .redirect_index(redirect_index),
+      .sp_ready      (sp_trk_ready),
+      .mm_ready      (mm_trk_ready),
+      .slice_done    (slice_done),
+      .mem_done      (mm_trk_b_valid),
+      .pick_valid    (pick_valid),
+      .pick_index    (pick_index),
+      .pick_channel  (pick_channel),
+      .pick_bypass   (pick_bypass),
+      .head_vector   (head_vector),
+      .park_vector   (park_vector)
+  );
+
+  always_comb begin
+    pick_vector = '0;
+    pick_vector[pick_index] = pick_valid;
+  end
+
+  // ALLOCATION AND REPORT VECTORS
+  always_comb begin
+    alloc_vector = '0;
+    alloc_vector[ing_trk_line_c1.index] = ing_trk_line_c1.valid;
+    take_vector = ing_trk_take_valid_c0 ? free_onehot_q : '0;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      report_vector[entry] = retire_low_onehot[entry] || retire_high_onehot[NUM_ENTRIES-1-entry];
+    end
+  end
+
+  // STATE AND LINK UPDATE
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      logic is_decision;
+      logic to_memory;
+      logic leave_seen;
+
+      state_d[entry] = state_q[entry];
+      channel_d[entry] = channel_q[entry];
+      is_decision = decision.valid && (decision.index == INDEX_W'(unsigned'(entry)));
+      to_memory = nack_vector[entry] || redirect_vector[entry];
+
+      case (state_q[entry])
+        ENTRY_FREE: begin
+          if (alloc_vector[entry]) begin
+            state_d[entry] = ENTRY_CLASSIFY;
+          end
+        end
+        ENTRY_CLASSIFY: begin
+          if (is_decision) begin
+            channel_d[entry] = decision_channel;
+            if (!decision_join) begin
+              state_d[entry] = ENTRY_PARKED;
+            end else if (pick_vector[entry]) begin
+              state_d[entry] = ENTRY_ISSUED;
+            end else begin
+              state_d[entry] = ENTRY_LISTED;
+            end
+          end
+        end
+        ENTRY_PARKED: begin
+          if (unpark_vector[entry]) begin
+            state_d[entry] = ENTRY_LISTED;
+          end
+        end
+        ENTRY_LISTED: begin
+          if (pick_vector[entry]) begin
+            state_d[entry] = ENTRY_ISSUED;
+          end else if (park_vector[entry] || redirect_vector[entry]) begin
+            state_d[entry] = ENTRY_PARKED;
+          end
+        end
+        ENTRY_ISSUED: begin
+          if (land_vector[entry]) begin
+            state_d[entry] = ENTRY_RETIRED;
+          end else if (nack_vector[entry]) begin
+            state_d[entry] = ENTRY_PARKED;
+          end
+        end
+        ENTRY_RETIRED: begin
+          if (report_vector[entry]) begin
+            state_d[entry] = ENTRY_FREE;
+          end
+        end
+        default: state_d[entry] = ENTRY_FREE;
+      endcase
+
+      if (to_memory) begin
+        channel_d[entry] = MemChannel;
+      end
+
+      // Predecessor links
+      leave_seen = 1'b0;
+      for (int kind = 0; kind < 2; kind++) begin
+        pred_link_t link;
+        logic pred_leaves;
+        logic joins_unpark;
+        logic joins_decision;
+
+        link = link_q[entry][kind];
+        pred_leaves = link.valid && leave_vector[link.index];
+        joins_unpark = link.valid && unpark_valid && (unpark_index == link.index);
+        joins_decision = link.valid && decision_placed && (decision.index == link.index);
+        leave_seen |= pred_leaves;
+
+        if (is_decision) begin
+          link.on_channel = decision_on_channel[kind];
+        end else if (to_memory) begin
+          link.on_channel = link.on_memory;
+        end
+        link.on_channel &= !pred_leaves;
+        if (joins_unpark) begin
+          link.on_channel |= channel_q[unpark_index] == channel_d[entry];
+          link.on_memory |= channel_q[unpark_index] == MemChannel;
+        end
+        if (joins_decision) begin
+          link.on_channel |= decision_channel == channel_d[entry];
+          link.on_memory |= decision_channel == MemChannel;
+        end
+        link.valid &= !land_vector[link.index];
+
+        if (link_valid_c2 && (link_index_c2 == INDEX_W'(unsigned'(entry)))) begin
+          link.valid = link_pred_valid_c2[kind];
+          link.index = link_pred_index_c2[kind];
+          link.on_channel = 1'b0;
+          link.on_memory = link_pred_mem_c2[kind];
+        end
+        link_d[entry][kind] = link;
+      end
+
+      // A listed entry remembers that a predecessor left, even one that
+      // came back to the same channel later and so sits behind it now.
+      pred_left_d[entry] = (state_d[entry] == ENTRY_LISTED)
+          && ((pred_left_q[entry] && (state_q[entry] == ENTRY_LISTED)) || leave_seen);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        state_q[entry] <= ENTRY_FREE;
+      end
+      channel_q <= '0;
+      link_q <= '0;
+      pred_left_q <= '0;
+    end else begin
+      state_q <= state_d;
+      channel_q <= channel_d;
+      link_q <= link_d;
+      pred_left_q <= pred_left_d;
+    end
+  end
+
+  // ENTRY PAYLOAD
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (alloc_vector[entry]) begin
+        info_q[entry].record <= ing_trk_line_c1.record;
+        info_q[entry].epoch <= ing_trk_line_c1.epoch;
+        info_q[entry].rid <= ing_trk_line_c1.user.rid;
+        info_q[entry].awprot <= ing_trk_line_c1.awprot;
+        info_q[entry].awcache <= ing_trk_line_c1.awcache;
+        info_q[entry].resp <= RESP_OKAY;
+      end
+      if (decision.valid && (decision.index == INDEX_W'(unsigned'(entry)))) begin
+        info_q[entry].partition <= decision.partition;
+        info_q[entry].way_mask  <= decision.way_mask;
+      end
+      if (b_vector[entry]) begin
+        info_q[entry].resp <= mm_trk_b_resp;
+      end
+    end
+  end
+
+  // FREE INDEX
+  // The index taken in this cycle stays reserved until its line is written,
+  // so the next cycle always shows a different one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else if (ing_trk_take_valid_c0 || ing_trk_line_c1.valid) begin
+      reserved_q <= (reserved_q | take_vector) & ~alloc_vector;
+    end
+  end
+
+  assign free_available = free_vector & ~reserved_q & ~take_vector;
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_free_select (
+      .in_vector(free_available),
+      .found    (free_found),
+      .index    (free_next),
+      .one_hot  (free_next_onehot)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q  <= 1'b0;
+      free_index_q  <= '0;
+      free_onehot_q <= '0;
+    end else begin
+      free_valid_q  <= free_found;
+      free_index_q  <= free_next;
+      free_onehot_q <= free_next_onehot;
+    end
+  end
+
+  assign trk_ing_free_valid = free_valid_q;
+  assign trk_ing_free_index = free_index_q;
+
+  // RETIRE REPORT
+  // The lowest and the highest retired entry are reported in one cycle.
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      retired_reversed[entry] = retired_vector[NUM_ENTRIES-1-entry];
+    end
+  end
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_retire_low (
+      .in_vector(retired_vector),
+      .found    (retire_low_found),
+      .index    (retire_low_index),
+      .one_hot  (retire_low_onehot)
+  );
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_retire_high (
+      .in_vector(retired_reversed),
+      .found    (retire_high_found),
+      .index    (retire_high_reversed),
+      .one_hot  (retire_high_onehot)
+  );
+
+  assign retire_high_index = ~retire_high_reversed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_ing_retire <= '0;
+    end else begin
+      trk_ing_retire[0].valid  <= retire_low_found;
+      trk_ing_retire[0].record <= info_q[retire_low_index].record;
+      trk_ing_retire[0].resp   <= info_q[retire_low_index].resp;
+      trk_ing_retire[1].valid  <= retire_high_found && (retire_high_index != retire_low_index);
+      trk_ing_retire[1].record <= info_q[retire_high_index].record;
+      trk_ing_retire[1].resp   <= info_q[retire_high_index].resp;
+    end
+  end
+
+  // PICK OUTPUTS
+  assign trk_dbuf_read_valid_c5 = pick_valid;
+  assign trk_dbuf_read_index_c5 = pick_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_sp_pick_valid_c6 <= '0;
+      trk_mm_pick_valid_c6 <= 1'b0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        trk_sp_pick_valid_c6[slice] <= pick_valid && (pick_channel == CHANNEL_W'(unsigned'(slice)));
+      end
+      trk_mm_pick_valid_c6 <= pick_valid && (pick_channel == MemChannel);
+    end
+  end
+
+  // The decision fields of a bypassed pick are taken from the decision, since
+  // the entry is written with them only at the end of this cycle.
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      trk_all_pick_c6.tag <= pick_index;
+      trk_all_pick_c6.line_addr <= line_addr[pick_index];
+      trk_all_pick_c6.partition <= pick_bypass ? decision.partition : info_q[pick_index].partition;
+      trk_all_pick_c6.way_mask <= pick_bypass ? decision.way_mask : info_q[pick_index].way_mask;
+      trk_all_pick_c6.awprot <= info_q[pick_index].awprot;
+      trk_all_pick_c6.awcache <= info_q[pick_index].awcache;
+    end
+  end
+
+  // RESPONSE OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_rgs_stash <= '0;
+      trk_cls_nack_credit <= '0;
+      trk_rgs_nack_fallback <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        logic [INDEX_W-1:0] answered;
+        answered = sp_trk_ack[slice].valid ? sp_trk_ack[slice].index : sp_trk_nack[slice].index;
+        trk_rgs_stash[slice].valid <= sp_trk_ack[slice].valid;
+        trk_rgs_stash[slice].partition <= info_q[answered].partition;
+        trk_cls_nack_credit[slice].valid <= sp_trk_nack[slice].valid;
+        trk_cls_nack_credit[slice].partition <= info_q[answered].partition;
+        trk_rgs_nack_fallback[slice].valid <= sp_trk_nack[slice].valid;
+        trk_rgs_nack_fallback[slice].partition <= info_q[answered].partition;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_cls_redirect_credit   <= '0;
+      trk_rgs_redirect_fallback <= '0;
+    end else begin
+      trk_cls_redirect_credit.valid <= redirect_valid;
+      trk_cls_redirect_credit.slice <= channel_q[redirect_index][SLICE_W-1:0];
+      trk_cls_redirect_credit.partition <= info_q[redirect_index].partition;
+      trk_rgs_redirect_fallback.valid <= redirect_valid;
+      trk_rgs_redirect_fallback.partition <= info_q[redirect_index].partition;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_evt_mem <= '0;
+    end else begin
+      trk_evt_mem.valid <= mm_trk_b_valid
+          && ((mm_trk_b_resp == RESP_SLVERR) || (mm_trk_b_resp == RESP_DECERR));
+      trk_evt_mem.cause <= ERR_MEM_WRITE;
+      trk_evt_mem.source <= info_q[mm_trk_b_index].rid;
+      trk_evt_mem.line_addr <= line_addr[mm_trk_b_index];
+    end
+  end
+
+  // IN-FLIGHT COUNTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_rcf_inflight_count <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic [INDEX_W:0] landed;
+        landed = '0;
+        for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+          landed += (INDEX_W + 1)'(land_vector[entry] && (info_q[entry].epoch == bank[0]));
+        end
+        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - landed
+            + (INDEX_W + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
+      end
+    end
+  end
+
+  // READ GATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_rgt_retire <= '0;
+    end else begin
+      trk_rgt_retire <= land_vector;
+    end
+  end
+
+  assign trk_rgt_pending   = pending_vector;
+  assign trk_rgt_line_addr = line_addr;
+
+endmodule

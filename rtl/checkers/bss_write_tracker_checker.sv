@@ -1,0 +1,336 @@
+// Ordering, pick and list assertions for bss_write_tracker.
+module bss_write_tracker_checker
+  import bss_pkg::*;
+#(
+    parameter int LinkW = INDEX_W + 3  // valid, index, on_channel, on_memory
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PORTS
+    input logic                          ing_trk_take_valid_c0,
+    input logic                          line_valid_c1,
+    input logic         [   INDEX_W-1:0] line_index_c1,
+    input logic                          trk_ing_free_valid,
+    input logic         [   INDEX_W-1:0] trk_ing_free_index,
+    input logic                          decision_valid_c5,
+    input logic         [   INDEX_W-1:0] decision_index_c5,
+    input logic         [NUM_SLICES-1:0] sp_trk_ready,
+    input logic                          mm_trk_ready,
+    input logic         [NUM_SLICES-1:0] trk_sp_pick_valid_c6,
+    input logic                          trk_mm_pick_valid_c6,
+    input logic         [   INDEX_W-1:0] pick_tag_c6,
+    input index_event_t [NUM_SLICES-1:0] sp_trk_ack,
+    input index_event_t [NUM_SLICES-1:0] sp_trk_nack,
+    input logic                          mm_trk_b_valid,
+    input logic         [   INDEX_W-1:0] mm_trk_b_index,
+
+    // ENTRY STATE
+    input entry_state_e [        NUM_ENTRIES-1:0]                state_q,
+    input logic         [        NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q,
+    input logic         [NUM_ENTRIES*2*LinkW-1:0]                link_bits,
+    input logic         [        NUM_ENTRIES-1:0]                hold_vector,
+    input logic         [        NUM_ENTRIES-1:0]                blocked_vector,
+
+    // PICK
+    input logic                 pick_valid,
+    input logic [  INDEX_W-1:0] pick_index,
+    input logic [CHANNEL_W-1:0] pick_channel,
+    input logic                 pick_bypass,
+
+    // LISTS
+    input logic [NUM_CHANNELS-1:0]              list_nonempty,
+    input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_head,
+    input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_tail,
+    input logic [ NUM_ENTRIES-1:0][INDEX_W-1:0] entry_next
+);
+
+  localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
+
+  logic armed_q;
+  logic take_q;
+  logic [INDEX_W-1:0] take_index_q;
+  logic [NUM_SLICES-1:0] sp_ready_q;
+  logic mm_ready_q;
+  logic [NUM_SLICES-1:0][7:0] slice_outstanding_q;
+  logic [7:0] mem_outstanding_q;
+  logic [NUM_ENTRIES-1:0] landed_q;
+  longint unsigned sequence_q[NUM_ENTRIES];
+  longint unsigned alloc_count_q;
+
+  typedef logic [NUM_ENTRIES-1:0][1:0][LinkW-1:0] link_array_t;
+
+  link_array_t link_q;
+  logic [NUM_ENTRIES-1:0] land_now;
+  logic [NUM_ENTRIES-1:0] ack_wrong;
+  logic [NUM_ENTRIES-1:0] nack_wrong;
+  logic b_wrong;
+  logic link_wrong;
+  logic lists_wrong;
+  logic twice_landed;
+  logic freed_unlanded;
+
+  assign link_q = link_array_t'(link_bits);
+
+  // PREVIOUS CYCLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      take_q <= 1'b0;
+      take_index_q <= '0;
+      sp_ready_q <= '0;
+      mm_ready_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+      take_q <= ing_trk_take_valid_c0;
+      take_index_q <= trk_ing_free_index;
+      sp_ready_q <= sp_trk_ready;
+      mm_ready_q <= mm_trk_ready;
+    end
+  end
+
+  // ONE PICK, TO A READY PORT
+  pick_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {trk_sp_pick_valid_c6, trk_mm_pick_valid_c6}
+  ))
+  else $error("more than one pick in a cycle");
+
+  pick_slice_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> (trk_sp_pick_valid_c6 & ~sp_ready_q) == '0)
+  else
+    $error(
+        "pick to a slice port that was not ready: %b ready %b", trk_sp_pick_valid_c6, sp_ready_q
+    );
+
+  pick_mem_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && trk_mm_pick_valid_c6 |-> mm_ready_q)
+  else $error("pick to the memory port that was not ready");
+
+  pick_tag_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|trk_sp_pick_valid_c6 || trk_mm_pick_valid_c6)
+      |-> state_q[pick_tag_c6] == ENTRY_ISSUED)
+  else $error("picked entry %0d is not issued", pick_tag_c6);
+
+  pick_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && (pick_channel != MemChannel) && !pick_bypass |-> !blocked_vector[pick_index])
+  else $error("entry %0d of a shrunk partition picked for a slice", pick_index);
+
+  // OUTSTANDING LIMITS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_outstanding_q <= '0;
+      mem_outstanding_q   <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        slice_outstanding_q[slice] <= slice_outstanding_q[slice]
+            + 8'(trk_sp_pick_valid_c6[slice])
+            - 8'(sp_trk_ack[slice].valid || sp_trk_nack[slice].valid);
+      end
+      mem_outstanding_q <= mem_outstanding_q + 8'(trk_mm_pick_valid_c6) - 8'(mm_trk_b_valid);
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    slice_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slice_outstanding_q[slice] <= 8'(unsigned'(SLICE_OUTSTANDING)))
+    else $error("slice %0d has %0d outstanding", slice, slice_outstanding_q[slice]);
+
+    slice_response_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sp_trk_ack[slice].valid || sp_trk_nack[slice].valid
+        |-> slice_outstanding_q[slice] != '0)
+    else $error("slice %0d answered with nothing outstanding", slice);
+
+    slice_one_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(sp_trk_ack[slice].valid && sp_trk_nack[slice].valid))
+    else $error("slice %0d sent ACK and NACK together", slice);
+  end
+
+  mem_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_outstanding_q <= 8'(unsigned'(MEM_OUTSTANDING)))
+  else $error("memory has %0d outstanding", mem_outstanding_q);
+
+  // FREE INDEX AND ALLOCATION
+  free_index_changes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_take_valid_c0 |=> !trk_ing_free_valid || trk_ing_free_index != take_index_q)
+  else $error("free index %0d shown again after it was taken", take_index_q);
+
+  free_index_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ing_free_valid |-> state_q[trk_ing_free_index] == ENTRY_FREE)
+  else $error("free index %0d names a busy entry", trk_ing_free_index);
+
+  take_needs_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_take_valid_c0 |-> trk_ing_free_valid)
+  else $error("ingress took an index while none was free");
+
+  line_follows_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> line_valid_c1 == take_q
+      && (!take_q || line_index_c1 == take_index_q))
+  else $error("C1 line does not match the index taken in C0");
+
+  decision_for_classify :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid_c5 |-> state_q[decision_index_c5] == ENTRY_CLASSIFY)
+  else $error("decision for entry %0d that is not waiting for one", decision_index_c5);
+
+  // RESPONSES NAME ISSUED ENTRIES
+  always_comb begin
+    ack_wrong  = '0;
+    nack_wrong = '0;
+    land_now   = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (sp_trk_ack[slice].valid) begin
+        land_now[sp_trk_ack[slice].index] = 1'b1;
+        ack_wrong[sp_trk_ack[slice].index] = state_q[sp_trk_ack[slice].index] != ENTRY_ISSUED
+            || channel_q[sp_trk_ack[slice].index] != CHANNEL_W'(unsigned'(slice));
+      end
+      if (sp_trk_nack[slice].valid) begin
+        nack_wrong[sp_trk_nack[slice].index] = state_q[sp_trk_nack[slice].index] != ENTRY_ISSUED
+            || channel_q[sp_trk_nack[slice].index] != CHANNEL_W'(unsigned'(slice));
+      end
+    end
+    if (mm_trk_b_valid) begin
+      land_now[mm_trk_b_index] = 1'b1;
+    end
+    b_wrong = mm_trk_b_valid
+        && (state_q[mm_trk_b_index] != ENTRY_ISSUED || channel_q[mm_trk_b_index] != MemChannel);
+  end
+
+  responses_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_wrong == '0 && nack_wrong == '0)
+  else $error("slice response for an entry not issued on that slice");
+
+  b_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) !b_wrong)
+  else $error("memory B for entry %0d not issued on memory", mm_trk_b_index);
+
+  // EXACTLY ONE LANDING PER ALLOCATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+      alloc_count_q <= 0;
+    end else begin
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (line_valid_c1 && line_index_c1 == INDEX_W'(unsigned'(entry))) begin
+          landed_q[entry]   <= 1'b0;
+          sequence_q[entry] <= alloc_count_q;
+        end else if (land_now[entry]) begin
+          landed_q[entry] <= 1'b1;
+        end
+      end
+      if (line_valid_c1) begin
+        alloc_count_q <= alloc_count_q + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    twice_landed   = |(land_now & landed_q);
+    freed_unlanded = 1'b0;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      freed_unlanded |= state_q[entry] == ENTRY_RETIRED && !landed_q[entry];
+    end
+  end
+
+  land_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !twice_landed)
+  else $error("an entry landed twice");
+
+  retired_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) !freed_unlanded)
+  else $error("an entry retired without landing");
+
+  alloc_from_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid_c1 |-> state_q[line_index_c1] == ENTRY_FREE)
+  else $error("line allocated into busy entry %0d", line_index_c1);
+
+  // LINKS
+  // A valid link names an older entry that has not landed.
+  always_comb begin
+    link_wrong = 1'b0;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [INDEX_W-1:0] pred;
+        pred = link_q[entry][kind][LinkW-2:2];
+        if (state_q[entry] != ENTRY_FREE && state_q[entry] != ENTRY_RETIRED
+            && link_q[entry][kind][LinkW-1]) begin
+          if (state_q[pred] == ENTRY_FREE || state_q[pred] == ENTRY_RETIRED
+              || sequence_q[pred] >= sequence_q[entry]) begin
+            link_wrong = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  link_older_unlanded :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_wrong)
+  else $error("an entry is linked to a free, landed or younger entry");
+
+  memory_never_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_vector & listed_on_memory()) == '0)
+  else $error("a listed memory write lost a predecessor from its channel");
+
+  function automatic logic [NUM_ENTRIES-1:0] listed_on_memory();
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      listed_on_memory[entry] = state_q[entry] == ENTRY_LISTED && channel_q[entry] == MemChannel;
+    end
+  endfunction
+
+  // LIST POINTERS
+  // Every list, walked from its head, holds exactly the listed entries of its
+  // channel and ends at its tail.
+  always_comb begin
+    lists_wrong = 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      int members;
+      int walked;
+      logic [INDEX_W-1:0] cursor;
+      logic done;
+      members = 0;
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (state_q[entry] == ENTRY_LISTED && channel_q[entry] == CHANNEL_W'(unsigned'(channel)))
+        begin
+          members++;
+        end
+      end
+      walked = 0;
+      done   = !list_nonempty[channel];
+      cursor = list_head[channel];
+      for (int step = 0; step < NUM_ENTRIES; step++) begin
+        if (!done) begin
+          walked++;
+          if (state_q[cursor] != ENTRY_LISTED
+              || channel_q[cursor] != CHANNEL_W'(unsigned'(channel))) begin
+            lists_wrong = 1'b1;
+          end
+          if (cursor == list_tail[channel]) begin
+            done = 1'b1;
+          end else begin
+            cursor = entry_next[cursor];
+          end
+        end
+      end
+      if (!done || walked != members) begin
+        lists_wrong = 1'b1;
+      end
+    end
+  end
+
+  lists_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) !lists_wrong)
+  else $error("channel lists and listed entries disagree");
+
+endmodule
