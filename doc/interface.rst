@@ -208,6 +208,9 @@ several slices ACK one partition in one cycle every ACK is counted
 APB access to the shadow bank while locked    PSLVERR, no effect, PRDATA 0
 COMMIT while locked or before INIT_DONE       PSLVERR, no effect
 several errors in one cycle                   the lowest source is logged, the others count as lost
+an error within two cycles of ERRLOG_POP      free: the error may find the log full or not
+an error within two cycles of a LOST clear    free: the error may count in LOST before or after the clear
+commit done in the cycle of a COMMIT_DONE W1C COMMIT_DONE stays set
 ============================================= ====================================================================
 
 Downstream coherence. The LLC slices and the memory controller form one coherent memory behind the block. A line that landed on a slice or in memory is what every later read through the memory port returns and what every later write to the line, on any path, overwrites. The block relies on this and does not move or clean copies itself. The testbench models the downstream as one memory image.
@@ -219,7 +222,7 @@ Every banked table and register has two banks. One is active and is used by new 
 
 If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
 
-The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. When the last old-epoch line lands, the lock clears in the following cycle and ``IRQ_STATUS.COMMIT_DONE`` is set.
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line lands, the lock clears in the following cycle and ``IRQ_STATUS.COMMIT_DONE`` is set.
 
 Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is picked for a slice. Those that were decided but not yet sent are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice request for such a stash therefore never becomes valid for the first time later than cycle t+2. Stashes already sent complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
@@ -230,7 +233,7 @@ A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its parti
 Registers
 ---------
 
-The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for tag-table accesses before INIT_DONE. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. Reserved bits read 0. Writes to read-only registers are ignored without an error.
+The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for tag-table accesses before INIT_DONE. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. An address whose two low bits are not zero is not in the map. Reserved bits read 0. Writes to read-only registers are ignored without an error.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -293,28 +296,30 @@ address       name                  access reset fields
 0x0480 + 4p   FALLBACK_COUNT[p]     RO     0     stash lines of partition p that went to memory
 ============= ===================== ====== ===== ================================================
 
-A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly once, when it lands:
+A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly once:
 
-- in STASH_COUNT of the partition on its ACKed request, or
-- in FALLBACK_COUNT of the partition it was last given, when it is written to memory. That is the donor partition for a donor stash that was later NACKed or redirected, and the entry's partition otherwise.
+- in STASH_COUNT of the partition on its request, when the slice ACKs it, or
+- in FALLBACK_COUNT of the partition it was last given, when it is sent to memory instead (at its decision, its NACK or its redirect). That is the donor partition for a donor stash that was later NACKed or redirected, and the entry's partition otherwise.
+
+A counter can lag its event by a few cycles. Counters read after the block is idle are exact.
 
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. One error is logged per cycle. When several errors arise in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF.
+The error log is a FIFO of 16 entries. One error is logged per cycle. When several errors arise in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF. While the log is empty, ERRLOG_INFO, ERRLOG_ADDR_LO and ERRLOG_ADDR_HI read 0.
 
-===== ====================== ====================================== ====================== ============
-cause name                   raised when                            SOURCE                 line address
-===== ====================== ====================================== ====================== ============
-1     SIDEBAND_ST_RANGE      TPH mode, TPH = 1, ST >= 1024          RID                    the line's
-2     SIDEBAND_NO_TPH        TPH = 0 with PH or ST nonzero          RID                    the line's
-3     RESERVED_ACTION        tag entry action 3                     RID                    the line's
-4     SLICE_RSP_IDLE         response with nothing outstanding      [3:0] slice, [14:8] tag 0
-5     SLICE_RSP_TAG          response tag not the oldest            [3:0] slice, [14:8] tag 0
-6     SLICE_ACK_IN_WINDOW    ACK inside a go-back-N window          [3:0] slice, [14:8] tag 0
+===== ====================== ====================================== ============================= ============
+cause name                   raised when                            SOURCE                        line address
+===== ====================== ====================================== ============================= ============
+1     SIDEBAND_ST_RANGE      TPH mode, TPH = 1, ST >= 1024          RID                           the line's
+2     SIDEBAND_NO_TPH        TPH = 0 with PH or ST nonzero          RID                           the line's
+3     RESERVED_ACTION        tag entry action 3                     RID                           the line's
+4     SLICE_RSP_IDLE         response with nothing outstanding      [3:0] slice, [14:8] tag       0
+5     SLICE_RSP_TAG          response tag not the oldest            [3:0] slice, [14:8] tag       0
+6     SLICE_ACK_IN_WINDOW    ACK inside a go-back-N window          [3:0] slice, [14:8] tag       0
 7     CREDIT_UNDERFLOW       credit return to a zero count          [3:0] slice, [12:8] partition 0
-8     MEM_WRITE              memory B with SLVERR or DECERR         RID                    the line's
-===== ====================== ====================================== ====================== ============
+8     MEM_WRITE              memory B with SLVERR or DECERR         RID                           the line's
+===== ====================== ====================================== ============================= ============
 
 Sources in priority order: sideband errors, reserved action, memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response.
 
@@ -378,8 +383,10 @@ Classify and tracker
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its handshake. ``partition`` is the partition charged (the donor for a donor stash).
-- ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition.
+- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_reserved``: registered, in the cycle of the line's decision.
+- ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition. It must come no later than the cycle after ``sp_trk_nack``.
 - ``trk_cls_redirect_credit``: a redirected stash returns the credit of its slice and partition. At most one per cycle.
+- The credit tracker registers every return, so a return offered in cycle c is seen by lines whose C4 is in cycle c+2 or later. ``cls_evt_credit[s]`` comes in cycle c+2 for a credit-port return in cycle c.
 - ``cls_all_init_done``: registered, high from the end of the tag-table sweep until reset.
 
 Egress and ports

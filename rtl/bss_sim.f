@@ -29,3 +29,9 @@ rtl/checkers/bss_classify_checker.sv
 rtl/checkers/bss_classify_bind.sv
 rtl/checkers/bss_write_tracker_checker.sv
 rtl/checkers/bss_write_tracker_bind.sv
+rtl/checkers/bss_reconfig_checker.sv
+rtl/checkers/bss_reconfig_bind.sv
+rtl/checkers/bss_regs_checker.sv
+rtl/checkers/bss_regs_bind.sv
+rtl/checkers/bss_event_log_checker.sv
+rtl/checkers/bss_event_log_bind.sv

@@ -1,0 +1,361 @@
+// Directed and random testbench for bss_rule_tcam against a rule-list model.
+module tb_bss_rule_tcam;
+  import bss_pkg::*;
+
+  localparam int RandomLookups = 6000;
+  localparam int RandomAccesses = 3000;
+  localparam int WordControl = 8;
+
+  logic clk;
+  logic rst_n;
+  int passed;
+  int failed;
+  int cycle;
+
+  logic active_bank;
+  logic lookup_valid_c1;
+  logic lookup_epoch_c1;
+  class_key_t lookup_key_c1;
+  logic hit_c2;
+  logic [TAG_INDEX_W-1:0] tag_index_c2;
+  tcam_access_t rgs_cls_tcam_access;
+  logic [APB_DATA_W-1:0] cls_rgs_tcam_rdata;
+
+  bss_rule_tcam u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active_bank        (active_bank),
+      .lookup_valid_c1    (lookup_valid_c1),
+      .lookup_epoch_c1    (lookup_epoch_c1),
+      .lookup_key_c1      (lookup_key_c1),
+      .hit_c2             (hit_c2),
+      .tag_index_c2       (tag_index_c2),
+      .rgs_cls_tcam_access(rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
+  );
+
+  // MODEL
+  logic [KEY_W-1:0] model_value[NUM_BANKS][NUM_RULES];
+  logic [KEY_W-1:0] model_mask[NUM_BANKS][NUM_RULES];
+  bit model_valid[NUM_BANKS][NUM_RULES];
+  logic [TAG_INDEX_W-1:0] model_tag[NUM_BANKS][NUM_RULES];
+
+  // Expectations two edges after the inputs were driven
+  bit expect_lookup[2];
+  bit expect_hit[2];
+  logic [TAG_INDEX_W-1:0] expect_tag[2];
+  bit expect_read[2];
+  logic [APB_DATA_W-1:0] expect_rdata[2];
+
+  // Coverage of the cases the plan asks for
+  int multi_match_lookups;
+  int dont_care_hits;
+  int hits_by_bank[NUM_BANKS];
+  int misses;
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (100000) @(posedge clk);
+    $fatal(1, "watchdog: no result after 100000 cycles");
+  end
+
+  function automatic void check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int model_first_match(input bit bank, input logic [KEY_W-1:0] key,
+                                           output int match_count);
+    int first;
+    first = -1;
+    match_count = 0;
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      logic [KEY_W-1:0] differ;
+      differ = (key ^ model_value[bank][rule]) & model_mask[bank][rule];
+      if (model_valid[bank][rule] && differ == '0) begin
+        match_count++;
+        if (first < 0) first = rule;
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] model_read(input bit bank, input int rule,
+                                                       input int word);
+    logic [4*APB_DATA_W-1:0] value;
+    logic [4*APB_DATA_W-1:0] mask;
+    value = {16'b0, model_value[bank][rule]};
+    mask  = {16'b0, model_mask[bank][rule]};
+    if (word < 4) return value[word*APB_DATA_W+:APB_DATA_W];
+    if (word < 8) return mask[(word-4)*APB_DATA_W+:APB_DATA_W];
+    if (word == WordControl) return {model_valid[bank][rule], 21'b0, model_tag[bank][rule]};
+    return '0;
+  endfunction
+
+  function automatic void model_write(input bit bank, input int rule, input int word,
+                                      input logic [APB_DATA_W-1:0] data);
+    logic [4*APB_DATA_W-1:0] value;
+    logic [4*APB_DATA_W-1:0] mask;
+    value = {16'b0, model_value[bank][rule]};
+    mask  = {16'b0, model_mask[bank][rule]};
+    if (word < 4) value[word*APB_DATA_W+:APB_DATA_W] = data;
+    else if (word < 8) mask[(word-4)*APB_DATA_W+:APB_DATA_W] = data;
+    else if (word == WordControl) begin
+      model_valid[bank][rule] = data[31];
+      model_tag[bank][rule]   = data[TAG_INDEX_W-1:0];
+    end
+    model_value[bank][rule] = value[KEY_W-1:0];
+    model_mask[bank][rule]  = mask[KEY_W-1:0];
+  endfunction
+
+  // ONE CYCLE
+  // Outputs are checked before this edge's inputs are driven, and the model
+  // is read before this cycle's write lands, as the design does.
+  task automatic step(input bit do_lookup, input bit epoch, input logic [KEY_W-1:0] key,
+                      input bit do_access, input bit write, input int rule, input int word,
+                      input logic [APB_DATA_W-1:0] data);
+    int first;
+    int match_count;
+
+    @(posedge clk);
+    cycle++;
+    if (expect_lookup[1]) begin
+      check(hit_c2 == expect_hit[1], $sformatf("hit %0b, expected %0b", hit_c2, expect_hit[1]));
+      if (expect_hit[1]) begin
+        check(tag_index_c2 == expect_tag[1], $sformatf(
+              "tag index %0d, expected %0d", tag_index_c2, expect_tag[1]));
+      end
+    end else begin
+      check(!hit_c2, "hit without a lookup");
+    end
+    if (expect_read[1]) begin
+      check(cls_rgs_tcam_rdata == expect_rdata[1], $sformatf(
+            "read data %h, expected %h", cls_rgs_tcam_rdata, expect_rdata[1]));
+    end
+
+    expect_lookup[1] = expect_lookup[0];
+    expect_hit[1] = expect_hit[0];
+    expect_tag[1] = expect_tag[0];
+    expect_read[1] = expect_read[0];
+    expect_rdata[1] = expect_rdata[0];
+
+    expect_lookup[0] = do_lookup;
+    expect_hit[0] = 1'b0;
+    expect_read[0] = do_access && !write;
+    if (do_lookup) begin
+      first = model_first_match(epoch, key, match_count);
+      expect_hit[0] = (first >= 0);
+      expect_tag[0] = (first >= 0) ? model_tag[epoch][first] : '0;
+      if (match_count > 1) multi_match_lookups++;
+      if (first >= 0 && model_mask[epoch][first] == '0) dont_care_hits++;
+      if (first >= 0) hits_by_bank[epoch]++;
+      else misses++;
+    end
+    if (do_access && !write) begin
+      expect_rdata[0] = model_read(!active_bank, rule, word);
+    end
+    if (do_access && write) begin
+      model_write(!active_bank, rule, word, data);
+    end
+
+    lookup_valid_c1 <= do_lookup;
+    lookup_epoch_c1 <= epoch;
+    lookup_key_c1 <= key;
+    rgs_cls_tcam_access.valid <= do_access;
+    rgs_cls_tcam_access.write <= write;
+    rgs_cls_tcam_access.rule <= RULE_W'(rule);
+    rgs_cls_tcam_access.word <= 4'(word);
+    rgs_cls_tcam_access.wdata <= data;
+  endtask
+
+  task automatic idle();
+    step(1'b0, 1'b0, '0, 1'b0, 1'b0, 0, 0, '0);
+  endtask
+
+  task automatic write_word(input int rule, input int word, input logic [APB_DATA_W-1:0] data);
+    step(1'b0, 1'b0, '0, 1'b1, 1'b1, rule, word, data);
+  endtask
+
+  task automatic read_word(input int rule, input int word);
+    step(1'b0, 1'b0, '0, 1'b1, 1'b0, rule, word, '0);
+  endtask
+
+  task automatic lookup(input bit epoch, input logic [KEY_W-1:0] key);
+    step(1'b1, epoch, key, 1'b0, 1'b0, 0, 0, '0);
+  endtask
+
+  task automatic write_rule(input int rule, input logic [KEY_W-1:0] value,
+                            input logic [KEY_W-1:0] mask, input bit valid,
+                            input logic [TAG_INDEX_W-1:0] tag);
+    logic [4*APB_DATA_W-1:0] value_words;
+    logic [4*APB_DATA_W-1:0] mask_words;
+    value_words = {16'b0, value};
+    mask_words  = {16'b0, mask};
+    for (int word = 0; word < 4; word++) begin
+      write_word(rule, word, value_words[word*APB_DATA_W+:APB_DATA_W]);
+      write_word(rule, 4 + word, mask_words[word*APB_DATA_W+:APB_DATA_W]);
+    end
+    write_word(rule, WordControl, {valid, 21'($urandom), tag});
+  endtask
+
+  // Idle cycles on both sides keep every expectation on one side of the flip.
+  task automatic set_active(input bit bank);
+    repeat (2) idle();
+    active_bank <= bank;
+    idle();
+  endtask
+
+  function automatic logic [KEY_W-1:0] random_key();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // A sparse mask compares a few fields, so random keys still hit.
+  function automatic logic [KEY_W-1:0] random_mask();
+    logic [KEY_W-1:0] mask;
+    case ($urandom_range(
+        5
+    ))
+      0: mask = '0;
+      1: mask = random_key();
+      default: begin
+        mask = '0;
+        repeat ($urandom_range(1, 6)) mask[$urandom_range(KEY_W-1)] = 1'b1;
+      end
+    endcase
+    return mask;
+  endfunction
+
+  // A key built from a rule with its don't-care bits randomized, or one
+  // compared bit flipped for a near miss.
+  function automatic logic [KEY_W-1:0] key_near_rule(input bit bank);
+    int rule;
+    logic [KEY_W-1:0] key;
+    rule = $urandom_range(NUM_RULES - 1);
+    key = (model_value[bank][rule] & model_mask[bank][rule])
+        | (random_key() & ~model_mask[bank][rule]);
+    if ($urandom_range(3) == 0) key[$urandom_range(KEY_W-1)] ^= 1'b1;
+    return key;
+  endfunction
+
+  task automatic program_random_bank();
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      write_rule(rule, random_key(), random_mask(), ($urandom_range(7) != 0),
+                 TAG_INDEX_W'($urandom));
+    end
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    logic [KEY_W-1:0] key;
+
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    active_bank = 1'b1;
+    lookup_valid_c1 = 1'b0;
+    lookup_epoch_c1 = 1'b0;
+    lookup_key_c1 = '0;
+    rgs_cls_tcam_access = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int rule = 0; rule < NUM_RULES; rule++) begin
+        model_value[bank][rule] = '0;
+        model_mask[bank][rule]  = '0;
+        model_valid[bank][rule] = 1'b0;
+        model_tag[bank][rule]   = '0;
+      end
+    end
+    expect_lookup = '{default: 0};
+    expect_read   = '{default: 0};
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset state: every rule invalid and every word zero, in both banks
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      set_active(!bank);
+      for (int rule = 0; rule < NUM_RULES; rule += 9) begin
+        for (int word = 0; word <= WordControl; word++) read_word(rule, word);
+      end
+      lookup(bank, random_key());
+      lookup(bank, '0);
+    end
+
+    // PRIORITY AMONG OVERLAPPING RULES
+    // Bank 0 is the shadow while bank 1 is active.
+    set_active(1'b1);
+    key = random_key();
+    write_rule(40, '0, '0, 1'b1, 10'd400);
+    write_rule(9, key, {KEY_W{1'b1}}, 1'b1, 10'd90);
+    write_rule(5, key & {{LINE_ADDR_W{1'b1}}, {(KEY_W - LINE_ADDR_W) {1'b0}}}, {
+               {LINE_ADDR_W{1'b1}}, {(KEY_W - LINE_ADDR_W) {1'b0}}}, 1'b1, 10'd50);
+    write_rule(7, key, {KEY_W{1'b1}}, 1'b0, 10'd70);
+    lookup(1'b0, key);
+    lookup(1'b0, key ^ 1'b1);
+    lookup(1'b0, key ^ {1'b1, {(KEY_W - 1) {1'b0}}});
+    write_word(5, WordControl, 32'd50);
+    lookup(1'b0, key);
+    write_word(9, WordControl, 32'd90);
+    lookup(1'b0, key);
+    write_word(7, WordControl, {1'b1, 31'd70});
+    lookup(1'b0, key);
+    lookup(1'b0, random_key());
+    write_word(40, WordControl, 32'd400);
+    lookup(1'b0, random_key());
+    lookup(1'b1, key);
+    repeat (2) idle();
+
+    // Each rule alone matches only its own key, and every slot can win
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      write_rule(rule, random_key(), {KEY_W{1'b1}}, 1'b1, TAG_INDEX_W'(rule * 13 + 1));
+    end
+    for (int rule = NUM_RULES - 1; rule >= 0; rule--) begin
+      lookup(1'b0, model_value[0][rule]);
+    end
+
+    // BOTH BANKS, RANDOM RULES
+    program_random_bank();
+    set_active(1'b0);
+    program_random_bank();
+    write_rule(NUM_RULES - 1, '0, '0, 1'b1, 10'd1023);
+    repeat (2) idle();
+    for (int lookup_count = 0; lookup_count < RandomLookups; lookup_count++) begin
+      bit epoch;
+      epoch = 1'($urandom);
+      lookup(epoch, ($urandom_range(3) == 0) ? random_key() : key_near_rule(epoch));
+    end
+
+    // APB ACCESS WHILE THE ACTIVE BANK IS LOOKED UP
+    for (int access_count = 0; access_count < RandomAccesses; access_count++) begin
+      bit epoch;
+      epoch = active_bank;
+      step(1'($urandom), epoch, key_near_rule(epoch), 1'b1, 1'($urandom), $urandom_range(
+           NUM_RULES - 1), $urandom_range(WordControl), $urandom);
+      if (access_count % 1000 == 999) set_active(!active_bank);
+    end
+    repeat (3) idle();
+
+    // RESULT
+    check(multi_match_lookups > 100, $sformatf(
+          "only %0d lookups matched several rules", multi_match_lookups));
+    check(dont_care_hits > 10, $sformatf("only %0d all-don't-care hits", dont_care_hits));
+    check(hits_by_bank[0] > 100 && hits_by_bank[1] > 100, "a bank saw few hits");
+    check(misses > 100, $sformatf("only %0d misses", misses));
+    $display("lookups with several matches %0d, all-don't-care hits %0d, misses %0d",
+             multi_match_lookups, dont_care_hits, misses);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_bss_rule_tcam failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,405 @@
+// Classify pipeline from the registered line to the steering decision.
+module bss_classify
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // The line's burst record is only for the tracker and stays unread here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input line_t                          ing_cls_line_c1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input bank_cfg_t [     NUM_BANKS-1:0] rgs_cls_bank_cfg,
+    input logic                           rcf_cls_active_bank,
+    input logic                           rcf_cls_shadow_locked,
+    input logic      [NUM_PARTITIONS-1:0] rcf_cls_shrink,
+
+    // TABLE ACCESS FROM APB
+    input  tcam_access_t                  rgs_cls_tcam_access,
+    output logic         [APB_DATA_W-1:0] cls_rgs_tcam_rdata,
+    input  tag_access_t                   rgs_cls_tag_access,
+    output logic         [APB_DATA_W-1:0] cls_rgs_tag_rdata,
+
+    // CREDIT RETURNS
+    input logic          [NUM_SLICES-1:0]                  slice_credit_valid,
+    input logic          [NUM_SLICES-1:0][PARTITION_W-1:0] slice_credit_partition,
+    input part_event_t   [NUM_SLICES-1:0]                  trk_cls_nack_credit,
+    input credit_event_t                                   trk_cls_redirect_credit,
+
+    output logic                         cls_all_init_done,
+    output decision_t                    cls_trk_decision_c5,
+    output part_event_t                  cls_rgs_fallback,
+    output err_event_t                   cls_evt_sideband,
+    output err_event_t                   cls_evt_reserved,
+    output err_event_t  [NUM_SLICES-1:0] cls_evt_credit
+);
+
+  typedef struct packed {
+    logic [INDEX_W-1:0]     index;
+    logic                   epoch;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [RID_W-1:0]       rid;
+    logic                   tph;
+    logic [TAG_INDEX_W-1:0] st_index;
+    err_cause_e             sideband;   // ERR_NONE for a well-formed line
+  } stage_c2_t;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0]     index;
+    logic                   epoch;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [RID_W-1:0]       rid;
+    logic                   lookup;     // tag entry read for this line
+    err_cause_e             sideband;
+  } stage_c3_t;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0]     index;
+    logic                   epoch;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [RID_W-1:0]       rid;
+    err_cause_e             sideband;
+    logic                   reserved;
+    logic                   stash;           // STASH_NEAR or STASH_HOME
+    logic [SLICE_W-1:0]     slice;
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;
+    logic                   way_mask_valid;
+    logic [CREDIT_W-1:0]    limit;
+    logic                   donor_enabled;   // DONOR fallback with a nonzero donor mask
+    logic [PARTITION_W-1:0] donor;
+    logic [WAY_W-1:0]       donor_way_mask;
+    logic [CREDIT_W-1:0]    donor_limit;
+  } stage_c4_t;
+
+  awuser_t user_c1;
+  steer_mode_e steer_mode_c1;
+  class_key_t key_c1;
+  err_cause_e sideband_c1;
+
+  logic valid_c2_q;
+  stage_c2_t stage_c2_q;
+  steer_mode_e steer_mode_c2;
+  logic rule_hit_c2;
+  logic [TAG_INDEX_W-1:0] rule_tag_index_c2;
+  logic window_hit_c2;
+  logic [TAG_INDEX_W-1:0] window_tag_index_c2;
+  logic lookup_c2;
+  logic [TAG_INDEX_W-1:0] tag_index_c2;
+
+  logic valid_c3_q;
+  stage_c3_t stage_c3_q;
+  fallback_mode_e fallback_mode_c3;
+  logic [PARTITION_W-1:0] donor_c3;
+  partition_cfg_t [NUM_PARTITIONS-1:0] partitions_c3;
+  tag_entry_t entry_c3;
+  tag_entry_t used_entry_c3;
+  tag_action_e action_c3;
+  logic [SLICE_W-1:0] slice_c3;
+  logic [WAY_W-1:0] way_mask_c3;
+  stage_c4_t stage_c4_next;
+
+  logic valid_c4_q;
+  stage_c4_t stage_c4_q;
+  logic primary_available;
+  logic donor_available;
+  logic old_locked_c4;
+  logic primary_ok_c4;
+  logic donor_ok_c4;
+  logic stash_primary_c4;
+  logic stash_donor_c4;
+  decision_t decision_c4;
+  part_event_t fallback_c4;
+  err_event_t sideband_event_c4;
+  err_event_t reserved_event_c4;
+
+  // C1 KEY AND SIDEBAND
+  assign user_c1 = ing_cls_line_c1.user;
+  assign steer_mode_c1 = rgs_cls_bank_cfg[ing_cls_line_c1.epoch].mode.steer_mode;
+
+  assign key_c1 = '{
+          line_addr: ing_cls_line_c1.line_addr,
+          rid: user_c1.rid,
+          pasid: user_c1.pasid,
+          tph: user_c1.tph,
+          ph: user_c1.ph,
+          st: user_c1.st,
+          awid: ing_cls_line_c1.awid,
+          awprot: ing_cls_line_c1.awprot,
+          awcache: ing_cls_line_c1.awcache
+      };
+
+  always_comb begin
+    sideband_c1 = ERR_NONE;
+    if (!user_c1.tph && (user_c1.ph != '0 || user_c1.st != '0)) begin
+      sideband_c1 = ERR_SIDEBAND_NO_TPH;
+    end else if (user_c1.tph && steer_mode_c1 == STEER_TPH
+                 && user_c1.st[ST_W-1:TAG_INDEX_W] != '0) begin
+      sideband_c1 = ERR_SIDEBAND_ST_RANGE;
+    end
+  end
+
+  bss_rule_tcam u_rule_tcam (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active_bank        (rcf_cls_active_bank),
+      .lookup_valid_c1    (ing_cls_line_c1.valid),
+      .lookup_epoch_c1    (ing_cls_line_c1.epoch),
+      .lookup_key_c1      (key_c1),
+      .hit_c2             (rule_hit_c2),
+      .tag_index_c2       (rule_tag_index_c2),
+      .rgs_cls_tcam_access(rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
+  );
+
+  bss_window_match u_window_match (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .windows        ({rgs_cls_bank_cfg[1].windows, rgs_cls_bank_cfg[0].windows}),
+      .lookup_valid_c1(ing_cls_line_c1.valid),
+      .lookup_epoch_c1(ing_cls_line_c1.epoch),
+      .line_addr_c1   (ing_cls_line_c1.line_addr),
+      .hit_c2         (window_hit_c2),
+      .tag_index_c2   (window_tag_index_c2)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c2_q <= 1'b0;
+    end else begin
+      valid_c2_q <= ing_cls_line_c1.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_c2_q <= '0;
+    end else if (ing_cls_line_c1.valid) begin
+      stage_c2_q <= '{
+          index: ing_cls_line_c1.index,
+          epoch: ing_cls_line_c1.epoch,
+          line_addr: ing_cls_line_c1.line_addr,
+          rid: user_c1.rid,
+          tph: user_c1.tph,
+          st_index: ing_cls_line_c1.user.st[TAG_INDEX_W-1:0],
+          sideband: sideband_c1
+      };
+    end
+  end
+
+  // C2 TAG INDEX BY MODE
+  assign steer_mode_c2 = rgs_cls_bank_cfg[stage_c2_q.epoch].mode.steer_mode;
+
+  always_comb begin
+    lookup_c2 = 1'b0;
+    tag_index_c2 = stage_c2_q.st_index;
+    case (steer_mode_c2)
+      STEER_TPH: begin
+        lookup_c2 = stage_c2_q.tph;
+      end
+      STEER_RULE: begin
+        lookup_c2 = rule_hit_c2;
+        tag_index_c2 = rule_tag_index_c2;
+      end
+      STEER_WINDOW: begin
+        lookup_c2 = window_hit_c2;
+        tag_index_c2 = window_tag_index_c2;
+      end
+      STEER_OFF: begin
+        lookup_c2 = 1'b0;
+      end
+    endcase
+    lookup_c2 = lookup_c2 && valid_c2_q && (stage_c2_q.sideband == ERR_NONE);
+  end
+
+  bss_tag_table u_tag_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active_bank       (rcf_cls_active_bank),
+      .lookup_valid_c2   (lookup_c2),
+      .lookup_epoch_c2   (stage_c2_q.epoch),
+      .lookup_index_c2   (tag_index_c2),
+      .entry_c3          (entry_c3),
+      .rgs_cls_tag_access(rgs_cls_tag_access),
+      .cls_rgs_tag_rdata (cls_rgs_tag_rdata),
+      .cls_all_init_done (cls_all_init_done)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c3_q <= 1'b0;
+    end else begin
+      valid_c3_q <= valid_c2_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_c3_q <= '0;
+    end else if (valid_c2_q) begin
+      stage_c3_q <= '{
+          index: stage_c2_q.index,
+          epoch: stage_c2_q.epoch,
+          line_addr: stage_c2_q.line_addr,
+          rid: stage_c2_q.rid,
+          lookup: lookup_c2,
+          sideband: stage_c2_q.sideband
+      };
+    end
+  end
+
+  // C3 SLICE AND MASK
+  assign fallback_mode_c3 = rgs_cls_bank_cfg[stage_c3_q.epoch].mode.fallback_mode;
+  assign donor_c3 = rgs_cls_bank_cfg[stage_c3_q.epoch].mode.donor;
+  assign partitions_c3 = rgs_cls_bank_cfg[stage_c3_q.epoch].partitions;
+  assign used_entry_c3 = stage_c3_q.lookup ? entry_c3 : '0;
+  assign action_c3 = used_entry_c3.action;
+
+  bss_slice_select u_slice_select (
+      .entry      (used_entry_c3),
+      .line_addr  (stage_c3_q.line_addr),
+      .cluster_map(rgs_cls_bank_cfg[stage_c3_q.epoch].cluster_map),
+      .partitions (partitions_c3),
+      .slice      (slice_c3),
+      .way_mask   (way_mask_c3)
+  );
+
+  always_comb begin
+    stage_c4_next = '{
+        index: stage_c3_q.index,
+        epoch: stage_c3_q.epoch,
+        line_addr: stage_c3_q.line_addr,
+        rid: stage_c3_q.rid,
+        sideband: stage_c3_q.sideband,
+        reserved: (action_c3 == ACTION_RESERVED),
+        stash: (action_c3 == ACTION_STASH_NEAR || action_c3 == ACTION_STASH_HOME),
+        slice: slice_c3,
+        partition: used_entry_c3.partition,
+        way_mask: way_mask_c3,
+        way_mask_valid: (way_mask_c3 != '0),
+        limit: partitions_c3[used_entry_c3.partition].credit_limit,
+        donor_enabled:
+        (
+        fallback_mode_c3 == FALLBACK_DONOR
+        ) && (
+        partitions_c3[donor_c3].way_mask != '0
+        ),
+        donor: donor_c3,
+        donor_way_mask: partitions_c3[donor_c3].way_mask,
+        donor_limit: partitions_c3[donor_c3].credit_limit
+    };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c4_q <= 1'b0;
+    end else begin
+      valid_c4_q <= valid_c3_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_c4_q <= '0;
+    end else if (valid_c3_q) begin
+      stage_c4_q <= stage_c4_next;
+    end
+  end
+
+  // C4 CREDIT CHECK
+  bss_credit_tracker u_credit_tracker (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .check_slice            (stage_c4_q.slice),
+      .primary_partition      (stage_c4_q.partition),
+      .primary_limit          (stage_c4_q.limit),
+      .primary_available      (primary_available),
+      .donor_partition        (stage_c4_q.donor),
+      .donor_limit            (stage_c4_q.donor_limit),
+      .donor_available        (donor_available),
+      .consume_valid          (stash_primary_c4 || stash_donor_c4),
+      .consume_donor          (stash_donor_c4),
+      .slice_credit_valid     (slice_credit_valid),
+      .slice_credit_partition (slice_credit_partition),
+      .trk_cls_nack_credit    (trk_cls_nack_credit),
+      .trk_cls_redirect_credit(trk_cls_redirect_credit),
+      .cls_evt_credit         (cls_evt_credit)
+  );
+
+  // The shrink check follows the fallback choice, so a donor stash is held
+  // back only when the donor partition itself lost a way.
+  assign old_locked_c4 = rcf_cls_shadow_locked && (stage_c4_q.epoch != rcf_cls_active_bank);
+  assign primary_ok_c4 = valid_c4_q && stage_c4_q.stash && stage_c4_q.way_mask_valid
+      && primary_available;
+  assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && !primary_ok_c4
+      && stage_c4_q.donor_enabled && donor_available;
+  assign stash_primary_c4 = primary_ok_c4
+      && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.partition]);
+  assign stash_donor_c4 = donor_ok_c4 && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.donor]);
+
+  // C4 DECISION
+  always_comb begin
+    decision_c4 = '0;
+    decision_c4.valid = valid_c4_q;
+    decision_c4.index = stage_c4_q.index;
+    decision_c4.epoch = stage_c4_q.epoch;
+    if (stash_primary_c4) begin
+      decision_c4.stash = 1'b1;
+      decision_c4.slice = stage_c4_q.slice;
+      decision_c4.partition = stage_c4_q.partition;
+      decision_c4.way_mask = stage_c4_q.way_mask;
+    end else if (stash_donor_c4) begin
+      decision_c4.stash = 1'b1;
+      decision_c4.slice = stage_c4_q.slice;
+      decision_c4.partition = stage_c4_q.donor;
+      decision_c4.way_mask = stage_c4_q.donor_way_mask;
+    end
+    if (!valid_c4_q) begin
+      decision_c4 = '0;
+    end
+  end
+
+  always_comb begin
+    fallback_c4 = '0;
+    if (valid_c4_q && stage_c4_q.stash && !stash_primary_c4 && !stash_donor_c4) begin
+      fallback_c4.valid = 1'b1;
+      fallback_c4.partition = stage_c4_q.partition;
+    end
+  end
+
+  // C4 ERROR EVENTS
+  // A line with bad sideband never reads the tag table, so at most one of
+  // the two events is raised per cycle.
+  always_comb begin
+    sideband_event_c4 = '0;
+    reserved_event_c4 = '0;
+    if (valid_c4_q && stage_c4_q.sideband != ERR_NONE) begin
+      sideband_event_c4.valid = 1'b1;
+      sideband_event_c4.cause = stage_c4_q.sideband;
+      sideband_event_c4.source = stage_c4_q.rid;
+      sideband_event_c4.line_addr = stage_c4_q.line_addr;
+    end
+    if (valid_c4_q && stage_c4_q.reserved) begin
+      reserved_event_c4.valid = 1'b1;
+      reserved_event_c4.cause = ERR_RESERVED_ACTION;
+      reserved_event_c4.source = stage_c4_q.rid;
+      reserved_event_c4.line_addr = stage_c4_q.line_addr;
+    end
+  end
+
+  // C5 OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_trk_decision_c5 <= '0;
+      cls_rgs_fallback <= '0;
+      cls_evt_sideband <= '0;
+      cls_evt_reserved <= '0;
+    end else begin
+      cls_trk_decision_c5 <= decision_c4;
+      cls_rgs_fallback <= fallback_c4;
+      cls_evt_sideband <= sideband_event_c4;
+      cls_evt_reserved <= reserved_event_c4;
+    end
+  end
+
+endmodule

@@ -1,0 +1,180 @@
+// Double-banked rule TCAM held in flops.
+module bss_rule_tcam
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic active_bank,
+
+    // LOOKUP
+    input  logic                         lookup_valid_c1,
+    input  logic                         lookup_epoch_c1,
+    input  class_key_t                   lookup_key_c1,
+    output logic                         hit_c2,
+    output logic       [TAG_INDEX_W-1:0] tag_index_c2,
+
+    // APB ACCESS TO THE SHADOW BANK
+    input  tcam_access_t                  rgs_cls_tcam_access,
+    output logic         [APB_DATA_W-1:0] cls_rgs_tcam_rdata
+);
+
+  localparam int ValueWords = 4;
+  localparam int LastWordW = KEY_W - (ValueWords - 1) * APB_DATA_W;  // 16 key bits in word 3
+  localparam logic [3:0] WordMask0 = 4'd4;
+  localparam logic [3:0] WordControl = 4'd8;
+  localparam int ControlValidBit = 31;
+
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0] valid_q;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0][TAG_INDEX_W-1:0] tag_index_q;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0][KEY_W-1:0] value_q;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0][KEY_W-1:0] mask_q;
+
+  logic shadow_bank;
+  logic [8:0] write_word;
+  logic [KEY_W-1:0] write_bits;
+
+  logic [NUM_RULES-1:0] match_c1;
+  logic lookup_valid_c2_q;
+  logic lookup_epoch_c2_q;
+  logic [NUM_RULES-1:0] match_c2_q;
+  logic [NUM_RULES-1:0] first_one_hot;
+
+  logic read_bank_q;
+  logic [RULE_W-1:0] read_rule_q;
+  logic [3:0] read_word_q;
+
+  // APB WRITE DECODE
+  // Every value and mask word lands on the same key bits, so one replicated
+  // copy of the write data serves all four words.
+  assign shadow_bank = !active_bank;
+  assign write_bits = {
+    rgs_cls_tcam_access.wdata[LastWordW-1:0], {(ValueWords - 1) {rgs_cls_tcam_access.wdata}}
+  };
+
+  always_comb begin
+    write_word = '0;
+    if (rgs_cls_tcam_access.valid && rgs_cls_tcam_access.write) begin
+      for (int word = 0; word <= int'(WordControl); word++) begin
+        write_word[word] = (rgs_cls_tcam_access.word == 4'(word));
+      end
+    end
+  end
+
+  // RULE STORAGE
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_rule
+      logic selected;
+
+      assign selected = (shadow_bank == 1'(bank)) && (rgs_cls_tcam_access.rule == RULE_W'(rule));
+
+      for (genvar word = 0; word < ValueWords; word++) begin : g_word
+        localparam int Low = word * APB_DATA_W;
+        localparam int Width = (word == ValueWords - 1) ? LastWordW : APB_DATA_W;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            value_q[bank][rule][Low+:Width] <= '0;
+          end else if (selected && write_word[word]) begin
+            value_q[bank][rule][Low+:Width] <= write_bits[Low+:Width];
+          end
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            mask_q[bank][rule][Low+:Width] <= '0;
+          end else if (selected && write_word[int'(WordMask0)+word]) begin
+            mask_q[bank][rule][Low+:Width] <= write_bits[Low+:Width];
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q[bank][rule] <= 1'b0;
+          tag_index_q[bank][rule] <= '0;
+        end else if (selected && write_word[WordControl]) begin
+          valid_q[bank][rule] <= rgs_cls_tcam_access.wdata[ControlValidBit];
+          tag_index_q[bank][rule] <= rgs_cls_tcam_access.wdata[TAG_INDEX_W-1:0];
+        end
+      end
+    end
+  end
+
+  // APB READ
+  // The read address is registered and the word is selected from the rules
+  // in the next cycle. Selecting it in the access cycle put the APB decode
+  // in series with the 128-rule mux and missed timing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+      read_rule_q <= '0;
+      read_word_q <= '0;
+    end else if (rgs_cls_tcam_access.valid && !rgs_cls_tcam_access.write) begin
+      read_bank_q <= shadow_bank;
+      read_rule_q <= rgs_cls_tcam_access.rule;
+      read_word_q <= rgs_cls_tcam_access.word;
+    end
+  end
+
+  always_comb begin
+    logic [ValueWords*APB_DATA_W-1:0] value;
+    logic [ValueWords*APB_DATA_W-1:0] mask;
+
+    value = {{(ValueWords * APB_DATA_W - KEY_W) {1'b0}}, value_q[read_bank_q][read_rule_q]};
+    mask = {{(ValueWords * APB_DATA_W - KEY_W) {1'b0}}, mask_q[read_bank_q][read_rule_q]};
+    cls_rgs_tcam_rdata = '0;
+    if (read_word_q == WordControl) begin
+      cls_rgs_tcam_rdata[ControlValidBit] = valid_q[read_bank_q][read_rule_q];
+      cls_rgs_tcam_rdata[TAG_INDEX_W-1:0] = tag_index_q[read_bank_q][read_rule_q];
+    end else if (read_word_q < WordMask0) begin
+      cls_rgs_tcam_rdata = value[read_word_q[1:0]*APB_DATA_W+:APB_DATA_W];
+    end else if (read_word_q < WordControl) begin
+      cls_rgs_tcam_rdata = mask[read_word_q[1:0]*APB_DATA_W+:APB_DATA_W];
+    end
+  end
+
+  // C1 COMPARE
+  for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_compare
+    logic rule_valid;
+    logic [KEY_W-1:0] rule_value;
+    logic [KEY_W-1:0] rule_mask;
+
+    assign rule_valid = valid_q[lookup_epoch_c1][rule];
+    assign rule_value = value_q[lookup_epoch_c1][rule];
+    assign rule_mask = mask_q[lookup_epoch_c1][rule];
+    assign match_c1[rule] = rule_valid && ((lookup_key_c1 ^ rule_value) & rule_mask) == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_c2_q <= 1'b0;
+    end else begin
+      lookup_valid_c2_q <= lookup_valid_c1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_epoch_c2_q <= 1'b0;
+      match_c2_q <= '0;
+    end else if (lookup_valid_c1) begin
+      lookup_epoch_c2_q <= lookup_epoch_c1;
+      match_c2_q <= match_c1;
+    end
+  end
+
+  // C2 PRIORITY ENCODE
+  // Adding one to the inverted vector carries up to the lowest set bit, which
+  // leaves that bit alone in the AND.
+  assign first_one_hot = match_c2_q & (~match_c2_q + 1'b1);
+
+  always_comb begin
+    tag_index_c2 = '0;
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      tag_index_c2 |= tag_index_q[lookup_epoch_c2_q][rule] & {TAG_INDEX_W{first_one_hot[rule]}};
+    end
+  end
+
+  assign hit_c2 = lookup_valid_c2_q && (match_c2_q != '0);
+
+endmodule

@@ -1,0 +1,11 @@
+// Binds the TCAM checker into bss_rule_tcam.
+bind bss_rule_tcam bss_rule_tcam_checker u_bss_rule_tcam_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lookup_valid_c1    (lookup_valid_c1),
+    .lookup_epoch_c1    (lookup_epoch_c1),
+    .lookup_valid_c2_q  (lookup_valid_c2_q),
+    .hit_c2             (hit_c2),
+    .first_one_hot      (first_one_hot),
+    .rgs_cls_tcam_access(rgs_cls_tcam_access)
+);
