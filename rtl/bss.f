@@ -22,6 +22,8 @@ rtl/bss_egress_sched.sv
 rtl/bss_slice_port.sv
 rtl/bss_mem_master.sv
 rtl/bss_reconfig.sv
+rtl/bss_regs_bank.sv
+rtl/bss_regs_counters.sv
 rtl/bss_regs.sv
 rtl/bss_event_log.sv
 rtl/bss_top.sv

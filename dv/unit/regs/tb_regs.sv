@@ -1,0 +1,1085 @@
+// Registers, event log and reconfiguration against a register-map model.
+module tb_regs;
+  import bss_pkg::*;
+
+  localparam int MaxCycles = 150000;
+  localparam int SweepCycles = 40;
+  localparam int RandomTransfers = 4000;
+  localparam int CounterCycles = 2000;
+  localparam int QuietCycles = 5;
+  localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
+
+  // Holes of the map next to mapped registers
+  localparam int HoleAddresses[16] = '{
+      'h001C,
+      'h0034,
+      'h003C,
+      'h004C,
+      'h005C,
+      'h0300,
+      'h0500,
+      'h0814,
+      'h081C,
+      'h1024,
+      'h103C,
+      'h2000,
+      'h5000,
+      'h4001,
+      'h0060,
+      'h0074
+  };
+
+  // CLOCK, RESET AND WATCHDOG
+  logic clk;
+  logic rst_n;
+  int   passed;
+  int   failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "watchdog: no result after %0d cycles", MaxCycles);
+  end
+
+  function automatic void check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", message);
+    end
+  endfunction
+
+  // DESIGN
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  logic init_done;
+  logic rcf_all_active_bank;
+  logic rcf_all_shadow_locked;
+  logic rcf_trk_commit;
+  logic [NUM_PARTITIONS-1:0] rcf_all_shrink;
+  logic rcf_rgs_commit_done;
+  logic rgs_rcf_commit;
+  bank_cfg_t [NUM_BANKS-1:0] rgs_all_bank_cfg;
+  tcam_access_t rgs_cls_tcam_access;
+  logic [APB_DATA_W-1:0] cls_rgs_tcam_rdata;
+  tag_access_t rgs_cls_tag_access;
+  logic [APB_DATA_W-1:0] cls_rgs_tag_rdata;
+  part_event_t [NUM_SLICES-1:0] trk_rgs_stash;
+  part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
+  part_event_t trk_rgs_redirect_fallback;
+  part_event_t cls_rgs_fallback;
+  logic [NUM_BANKS-1:0][INDEX_W:0] inflight_count;
+  err_event_t [NUM_ERR_SOURCES-1:0] all_evt_error;
+  logic rgs_evt_pop;
+  logic rgs_evt_clear_lost;
+  err_event_t evt_rgs_head;
+  logic [LevelW-1:0] evt_rgs_level;
+  logic [15:0] evt_rgs_lost;
+
+  bss_reconfig u_reconfig (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rgs_rcf_commit        (rgs_rcf_commit),
+      .rgs_rcf_bank_cfg      (rgs_all_bank_cfg),
+      .trk_rcf_inflight_count(inflight_count),
+      .rcf_all_active_bank   (rcf_all_active_bank),
+      .rcf_all_shadow_locked (rcf_all_shadow_locked),
+      .rcf_trk_commit        (rcf_trk_commit),
+      .rcf_all_shrink        (rcf_all_shrink),
+      .rcf_rgs_commit_done   (rcf_rgs_commit_done)
+  );
+
+  bss_event_log u_event_log (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .all_evt_error     (all_evt_error),
+      .rgs_evt_pop       (rgs_evt_pop),
+      .rgs_evt_clear_lost(rgs_evt_clear_lost),
+      .evt_rgs_head      (evt_rgs_head),
+      .evt_rgs_level     (evt_rgs_level),
+      .evt_rgs_lost      (evt_rgs_lost)
+  );
+
+  bss_regs u_regs (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_paddr                (apb_paddr),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .init_done                (init_done),
+      .rcf_rgs_active_bank      (rcf_all_active_bank),
+      .rcf_rgs_shadow_locked    (rcf_all_shadow_locked),
+      .rcf_rgs_commit_done      (rcf_rgs_commit_done),
+      .rgs_rcf_commit           (rgs_rcf_commit),
+      .rgs_all_bank_cfg         (rgs_all_bank_cfg),
+      .rgs_cls_tcam_access      (rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata       (cls_rgs_tcam_rdata),
+      .rgs_cls_tag_access       (rgs_cls_tag_access),
+      .cls_rgs_tag_rdata        (cls_rgs_tag_rdata),
+      .trk_rgs_stash            (trk_rgs_stash),
+      .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
+      .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
+      .cls_rgs_fallback         (cls_rgs_fallback),
+      .trk_rgs_inflight_count   (inflight_count),
+      .rgs_evt_pop              (rgs_evt_pop),
+      .rgs_evt_clear_lost       (rgs_evt_clear_lost),
+      .evt_rgs_head             (evt_rgs_head),
+      .evt_rgs_level            (evt_rgs_level),
+      .evt_rgs_lost             (evt_rgs_lost),
+      .irq                      (irq)
+  );
+
+  // TABLE STAND-INS
+  // Both banks of the TCAM words and the tag table as plain arrays. The tag
+  // array clears on reset, as the sweep does, and init_done rises after it.
+  logic [APB_DATA_W-1:0] tcam_words[NUM_BANKS][NUM_RULES][9];
+  logic [APB_DATA_W-1:0] tag_entries[NUM_BANKS][NUM_TAGS];
+  int sweep_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done   <= 1'b0;
+      sweep_count <= 0;
+    end else if (!init_done) begin
+      sweep_count <= sweep_count + 1;
+      init_done   <= (sweep_count == SweepCycles - 1);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int r = 0; r < NUM_RULES; r++) begin
+          for (int k = 0; k < 9; k++) tcam_words[b][r][k] = '0;
+        end
+        for (int i = 0; i < NUM_TAGS; i++) tag_entries[b][i] = '0;
+      end
+      cls_rgs_tcam_rdata <= '0;
+      cls_rgs_tag_rdata  <= '0;
+    end else begin
+      if (rgs_cls_tcam_access.valid) begin
+        check(rgs_cls_tcam_access.word <= 8, "TCAM access to a word above 8");
+        if (rgs_cls_tcam_access.write) begin
+          tcam_words[!rcf_all_active_bank][rgs_cls_tcam_access.rule][rgs_cls_tcam_access.word] =
+              rgs_cls_tcam_access.wdata;
+        end else begin
+          cls_rgs_tcam_rdata <=
+              tcam_words[!rcf_all_active_bank][rgs_cls_tcam_access.rule][rgs_cls_tcam_access.word];
+        end
+      end
+      if (rgs_cls_tag_access.valid) begin
+        check(init_done, "tag-table access before init_done");
+        if (rgs_cls_tag_access.write) begin
+          tag_entries[!rcf_all_active_bank][rgs_cls_tag_access.index] = rgs_cls_tag_access.wdata;
+        end else begin
+          cls_rgs_tag_rdata <= tag_entries[!rcf_all_active_bank][rgs_cls_tag_access.index];
+        end
+      end
+    end
+  end
+
+  // REGISTER MAP MODEL
+  // Built from the register tables of the interface specification. Shadow
+  // and active registers are keyed by their shadow address.
+  typedef enum int {
+    K_ID,
+    K_VERSION,
+    K_STATUS,
+    K_COMMIT,
+    K_IRQ_STATUS,
+    K_IRQ_ENABLE,
+    K_OLD_INFLIGHT,
+    K_ERRLOG_STATUS,
+    K_ERRLOG_INFO,
+    K_ERRLOG_ADDR_LO,
+    K_ERRLOG_ADDR_HI,
+    K_ERRLOG_POP,
+    K_SHADOW,
+    K_ACTIVE,
+    K_STASH_COUNT,
+    K_FALLBACK_COUNT
+  } reg_kind_e;
+
+  typedef struct {
+    reg_kind_e kind;
+    int shadow_address;
+    int index;
+  } map_entry_t;
+
+  typedef struct {
+    logic [3:0] cause;
+    logic [15:0] source;
+    logic [LINE_ADDR_W-1:0] line_addr;
+  } log_entry_t;
+
+  map_entry_t address_map[int];
+  int mapped_addresses[$];
+
+  function automatic void add_register(input int address, input reg_kind_e kind,
+                                       input int shadow_address, input int index);
+    map_entry_t entry;
+    entry.kind = kind;
+    entry.shadow_address = shadow_address;
+    entry.index = index;
+    address_map[address] = entry;
+    mapped_addresses.push_back(address);
+  endfunction
+
+  function automatic void build_map();
+    add_register('h0000, K_ID, 0, 0);
+    add_register('h0004, K_VERSION, 0, 0);
+    add_register('h0008, K_STATUS, 0, 0);
+    add_register('h000C, K_COMMIT, 0, 0);
+    add_register('h0010, K_IRQ_STATUS, 0, 0);
+    add_register('h0014, K_IRQ_ENABLE, 0, 0);
+    add_register('h0018, K_OLD_INFLIGHT, 0, 0);
+    add_register('h0020, K_ERRLOG_STATUS, 0, 0);
+    add_register('h0024, K_ERRLOG_INFO, 0, 0);
+    add_register('h0028, K_ERRLOG_ADDR_LO, 0, 0);
+    add_register('h002C, K_ERRLOG_ADDR_HI, 0, 0);
+    add_register('h0030, K_ERRLOG_POP, 0, 0);
+    for (int k = 0; k < 3; k++) begin
+      add_register('h0040 + 4 * k, K_SHADOW, 'h0040 + 4 * k, 0);
+      add_register('h0050 + 4 * k, K_ACTIVE, 'h0040 + 4 * k, 0);
+    end
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        add_register('h0100 + 8 * p + 4 * k, K_SHADOW, 'h0100 + 8 * p + 4 * k, p);
+        add_register('h0200 + 8 * p + 4 * k, K_ACTIVE, 'h0100 + 8 * p + 4 * k, p);
+      end
+      add_register('h0400 + 4 * p, K_STASH_COUNT, 0, p);
+      add_register('h0480 + 4 * p, K_FALLBACK_COUNT, 0, p);
+    end
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      for (int k = 0; k < 5; k++) begin
+        add_register('h0800 + 32 * w + 4 * k, K_SHADOW, 'h0800 + 32 * w + 4 * k, w);
+      end
+    end
+    for (int r = 0; r < NUM_RULES; r++) begin
+      for (int k = 0; k < 9; k++) begin
+        add_register('h1000 + 64 * r + 4 * k, K_SHADOW, 'h1000 + 64 * r + 4 * k, r);
+      end
+    end
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      add_register('h4000 + 4 * i, K_SHADOW, 'h4000 + 4 * i, i);
+    end
+  endfunction
+
+  function automatic logic [31:0] field_mask(input int address);
+    int word;
+    if (address == 'h0040) return 32'h0000_1F13;
+    if (address == 'h0044 || address == 'h0048) return 32'hFFFF_FFFF;
+    if (address >= 'h0100 && address < 'h0200) begin
+      return (address % 8 == 0) ? 32'h0000_FFFF : 32'h0000_0FFF;
+    end
+    if (address >= 'h0800 && address < 'h0A00) begin
+      word = (address % 32) / 4;
+      if (word == 0 || word == 2) return 32'hFFFF_FFFF;
+      if (word == 1 || word == 3) return 32'h0000_03FF;
+      return 32'h8000_03FF;
+    end
+    if (address >= 'h1000 && address < 'h2000) begin
+      word = (address % 64) / 4;
+      if (word == 8) return 32'h8000_03FF;
+      if (word == 3 || word == 7) return 32'h0000_FFFF;
+      return 32'hFFFF_FFFF;
+    end
+    return 32'hFFFF_FFFF;
+  endfunction
+
+  function automatic logic [31:0] reset_value(input int address);
+    if (address == 'h0044) return 32'h7654_3210;
+    if (address == 'h0048) return 32'hFEDC_BA98;
+    if (address >= 'h0100 && address < 'h0200 && address % 8 == 0) return 32'h0000_FFFF;
+    return '0;
+  endfunction
+
+  // Model state
+  logic [31:0] bank_store[int];  // key bank * 'h10000 + shadow address
+  bit m_active;
+  bit m_locked;
+  bit m_commit_last;
+  bit m_commit_done;
+  logic [1:0] m_irq_enable;
+  logic [NUM_PARTITIONS-1:0] m_shrink;
+  logic [31:0] m_stash[NUM_PARTITIONS];
+  logic [31:0] m_fallback[NUM_PARTITIONS];
+  log_entry_t m_log[$];
+  int m_lost;
+  int commits_seen;
+  int releases_seen;
+  int locked_errors_seen;
+  int tag_waits_seen;
+  bit m_irq_next;
+  int quiet_count;
+
+  // While log_free is set the log contents are not predicted cycle by cycle.
+  // The monitor only records what each error cycle could have logged.
+  bit log_free;
+  log_entry_t free_candidates[$];
+  int free_arrivals;
+
+  function automatic logic [31:0] stored(input bit bank, input int address);
+    int key = int'(bank) * 'h10000 + address;
+    return bank_store.exists(key) ? bank_store[key] : reset_value(address);
+  endfunction
+
+  function automatic void model_reset();
+    bank_store.delete();
+    m_active = 1'b0;
+    m_locked = 1'b0;
+    m_commit_last = 1'b0;
+    m_commit_done = 1'b0;
+    m_irq_enable = '0;
+    m_shrink = '0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      m_stash[p] = '0;
+      m_fallback[p] = '0;
+    end
+    m_log.delete();
+    m_lost = 0;
+    m_irq_next = 1'b0;
+  endfunction
+
+  function automatic bank_cfg_t model_bank_cfg(input bit bank);
+    bank_cfg_t cfg;
+    logic [31:0] word;
+    word = stored(bank, 'h0040);
+    cfg.mode.steer_mode = steer_mode_e'(word[1:0]);
+    cfg.mode.fallback_mode = fallback_mode_e'(word[4]);
+    cfg.mode.donor = word[12:8];
+    cfg.cluster_map = {stored(bank, 'h0048), stored(bank, 'h0044)};
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      word = stored(bank, 'h0100 + 8 * p);
+      cfg.partitions[p].way_mask = word[15:0];
+      word = stored(bank, 'h0104 + 8 * p);
+      cfg.partitions[p].credit_limit = word[11:0];
+    end
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      word = stored(bank, 'h0804 + 32 * w);
+      cfg.windows[w].base = {word[9:0], stored(bank, 'h0800 + 32 * w)};
+      word = stored(bank, 'h080C + 32 * w);
+      cfg.windows[w].limit = {word[9:0], stored(bank, 'h0808 + 32 * w)};
+      word = stored(bank, 'h0810 + 32 * w);
+      cfg.windows[w].valid = word[31];
+      cfg.windows[w].tag_index = word[9:0];
+    end
+    return cfg;
+  endfunction
+
+  function automatic bit is_log_register(input int address);
+    return address == 'h0010 || (address >= 'h0020 && address <= 'h002C);
+  endfunction
+
+  function automatic bit is_shadow(input int address);
+    return address_map.exists(address) && address_map[address].kind == K_SHADOW;
+  endfunction
+
+  // Expected read data and error, from the model state at the setup phase
+  function automatic void expect_access(input int address, input bit write,
+                                        output logic [31:0] data, output bit error);
+    map_entry_t entry;
+    data  = '0;
+    error = 1'b0;
+    if (!address_map.exists(address)) begin
+      error = 1'b1;
+      return;
+    end
+    entry = address_map[address];
+    if (entry.kind == K_SHADOW && m_locked) begin
+      error = 1'b1;
+      return;
+    end
+    if (entry.kind == K_COMMIT && write && (m_locked || !init_done)) begin
+      error = 1'b1;
+      return;
+    end
+    if (write) return;
+    case (entry.kind)
+      K_ID: data = 32'h4253_5355;
+      K_VERSION: data = 32'h0001_0000;
+      K_STATUS: data = {29'b0, m_locked, m_active, init_done};
+      K_IRQ_STATUS: data = {30'b0, m_commit_done, m_log.size() != 0};
+      K_IRQ_ENABLE: data = {30'b0, m_irq_enable};
+      K_OLD_INFLIGHT: data = m_locked ? 32'(inflight_count[!m_active]) : '0;
+      K_ERRLOG_STATUS: data = {16'(m_lost), 11'b0, 5'(m_log.size())};
+      K_ERRLOG_INFO: begin
+        if (m_log.size() != 0) data = {1'b1, 3'b0, m_log[0].cause, 8'b0, m_log[0].source};
+      end
+      K_ERRLOG_ADDR_LO: if (m_log.size() != 0) data = m_log[0].line_addr[31:0];
+      K_ERRLOG_ADDR_HI: if (m_log.size() != 0) data = {22'b0, m_log[0].line_addr[41:32]};
+      K_SHADOW: data = stored(!m_active, entry.shadow_address);
+      K_ACTIVE: data = stored(m_active, entry.shadow_address);
+      K_STASH_COUNT: data = m_stash[entry.index];
+      K_FALLBACK_COUNT: data = m_fallback[entry.index];
+      default: data = '0;
+    endcase
+  endfunction
+
+  function automatic void apply_write(input int address, input logic [31:0] data);
+    map_entry_t entry = address_map[address];
+    case (entry.kind)
+      K_COMMIT: begin
+        if (data[0]) begin
+          for (int p = 0; p < NUM_PARTITIONS; p++) begin
+            m_shrink[p] = |(stored(m_active, 'h0100 + 8 * p) & ~stored(!m_active, 'h0100 + 8 * p));
+          end
+          m_active = !m_active;
+          m_locked = 1'b1;
+          m_commit_last = 1'b1;
+          commits_seen++;
+        end
+      end
+      K_IRQ_STATUS: if (data[1]) m_commit_done = 1'b0;
+      K_IRQ_ENABLE: m_irq_enable = data[1:0];
+      K_ERRLOG_STATUS: m_lost = 0;
+      K_ERRLOG_POP: if (m_log.size() != 0) void'(m_log.pop_front());
+      K_SHADOW: begin
+        bank_store[int'(!m_active)*'h10000+address] = data & field_mask(address);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // MONITOR
+  // One process watches the bus and the outputs, and keeps the model. At each
+  // edge it reads the values of the cycle that ends there, checks them, then
+  // moves the model on.
+  bit mon_busy;
+  bit mon_write;
+  bit mon_tag_wait;
+  int mon_address;
+  logic [31:0] mon_data;
+  bit mon_error;
+
+  always @(posedge clk) begin
+    logic [31:0] expected_data;
+    bit expected_error;
+    bit expected_done;
+    int arrivals;
+    int first;
+    if (!rst_n) begin
+      check(!apb_pready, "apb_pready high in reset");
+      model_reset();
+      mon_busy = 1'b0;
+      mon_tag_wait = 1'b0;
+      quiet_count = 0;
+    end else begin
+      // Reconfiguration outputs
+      expected_done = m_locked && inflight_count[!m_active] == '0;
+      check(rcf_all_active_bank == m_active, "active bank differs from the model");
+      check(rcf_all_shadow_locked == m_locked, "shadow lock differs from the model");
+      check(rcf_rgs_commit_done == expected_done, "commit done differs from the model");
+      check(rcf_trk_commit == m_commit_last, "rcf_trk_commit differs from the model");
+      check(rcf_all_shrink == (m_locked ? m_shrink : '0), $sformatf(
+            "shrink mask %h, expected %h", rcf_all_shrink, m_locked ? m_shrink : '0));
+      m_commit_last = 1'b0;
+
+      // Exported tables
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        check(rgs_all_bank_cfg[b] == model_bank_cfg(1'(b)), $sformatf(
+              "bank %0d tables differ from the model", b));
+      end
+
+      // Interrupt, once the error log has caught up
+      if (quiet_count >= QuietCycles && !log_free) begin
+        check(irq == m_irq_next, $sformatf("irq %0b, expected %0b", irq, m_irq_next));
+      end
+      m_irq_next = |({m_commit_done, m_log.size() != 0} & m_irq_enable);
+
+      // APB
+      if (apb_psel && !mon_busy) begin
+        mon_busy = 1'b1;
+        mon_write = apb_pwrite;
+        mon_address = int'(apb_paddr);
+        expect_access(mon_address, apb_pwrite, mon_data, mon_error);
+        mon_tag_wait = !mon_error && !init_done && apb_paddr >= 'h4000 && apb_paddr < 'h5000;
+        if (mon_tag_wait) tag_waits_seen++;
+        if (mon_error && m_locked && is_shadow(mon_address)) locked_errors_seen++;
+      end else if (mon_busy && apb_psel && apb_penable) begin
+        check(apb_pready == !mon_tag_wait, $sformatf(
+              "apb_pready %0b at %h, tag wait %0b", apb_pready, mon_address, mon_tag_wait));
+        if (apb_pready) begin
+          check(apb_pslverr == mon_error, $sformatf(
+                "pslverr %0b at %h, expected %0b", apb_pslverr, mon_address, mon_error));
+          if (!mon_write && !(log_free && is_log_register(mon_address))) begin
+            check(apb_prdata == mon_data, $sformatf(
+                  "read %h: %h, expected %h", mon_address, apb_prdata, mon_data));
+          end else if (!mon_error) begin
+            apply_write(mon_address, apb_pwdata);
+          end
+          mon_busy = 1'b0;
+        end else if (mon_tag_wait && init_done) begin
+          mon_tag_wait = 1'b0;
+        end
+      end
+
+      // Lock release, after the APB write so a release beats a W1C
+      if (expected_done) begin
+        m_locked = 1'b0;
+        m_commit_done = 1'b1;
+        releases_seen++;
+      end
+
+      // Counter events
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (trk_rgs_stash[s].valid) m_stash[trk_rgs_stash[s].partition]++;
+        if (trk_rgs_nack_fallback[s].valid) m_fallback[trk_rgs_nack_fallback[s].partition]++;
+      end
+      if (trk_rgs_redirect_fallback.valid) m_fallback[trk_rgs_redirect_fallback.partition]++;
+      if (cls_rgs_fallback.valid) m_fallback[cls_rgs_fallback.partition]++;
+
+      // Error events
+      arrivals = 0;
+      first = -1;
+      for (int k = 0; k < NUM_ERR_SOURCES; k++) begin
+        if (all_evt_error[k].valid) begin
+          arrivals++;
+          if (first < 0) first = k;
+        end
+      end
+      if (first >= 0 && log_free) begin
+        free_candidates.push_back('{all_evt_error[first].cause, all_evt_error[first].source,
+                                  all_evt_error[first].line_addr});
+        free_arrivals += arrivals;
+      end
+      if (first >= 0) begin
+        if (m_log.size() < ERRLOG_DEPTH) begin
+          m_log.push_back('{all_evt_error[first].cause, all_evt_error[first].source,
+                          all_evt_error[first].line_addr});
+          arrivals--;
+        end
+        m_lost = (m_lost + arrivals > 'hFFFF) ? 'hFFFF : m_lost + arrivals;
+        quiet_count = 0;
+      end else if (quiet_count < QuietCycles) begin
+        quiet_count++;
+      end
+    end
+  end
+
+  // STIMULUS HELPERS
+  // Inputs change one time unit after a clock edge, with blocking
+  // assignments, and outputs are sampled at the edge. Back-to-back transfers
+  // keep PSEL low only between edges, which the design never samples.
+  task automatic apb_access(input bit write, input int address, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    #1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = APB_ADDR_W'(address);
+    apb_pwdata = wdata;
+    apb_pstrb = 4'($urandom);
+    apb_pprot = 3'($urandom);
+    @(posedge clk);
+    #1 apb_penable = 1'b1;
+    do @(posedge clk); while (rst_n && !apb_pready);
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input int address, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    apb_access(1'b1, address, wdata, rdata, error);
+  endtask
+
+  task automatic apb_read(input int address, output logic [31:0] rdata);
+    bit error;
+    apb_access(1'b0, address, '0, rdata, error);
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  function automatic int unmapped_address();
+    int address;
+    do begin
+      address = $urandom_range('hFFFF);
+      if ($urandom_range(3) == 0) address = address & 'hFFFC;
+    end while (address_map.exists(
+        address
+    ));
+    return address;
+  endfunction
+
+  task automatic read_all();
+    logic [31:0] rdata;
+    foreach (mapped_addresses[k]) apb_read(mapped_addresses[k], rdata);
+  endtask
+
+  // Writes every mapped register except COMMIT
+  task automatic write_all(input bit all_ones);
+    foreach (mapped_addresses[k]) begin
+      if (address_map[mapped_addresses[k]].kind != K_COMMIT) begin
+        apb_write(mapped_addresses[k], all_ones ? '1 : $urandom);
+      end
+    end
+  endtask
+
+  task automatic clear_events();
+    #1;
+    trk_rgs_stash = '0;
+    trk_rgs_nack_fallback = '0;
+    trk_rgs_redirect_fallback = '0;
+    cls_rgs_fallback = '0;
+    all_evt_error = '0;
+  endtask
+
+  function automatic err_event_t random_error(input int source);
+    err_event_t event_value;
+    event_value.valid = 1'b1;
+    event_value.cause = err_cause_e'($urandom_range(8, 1));
+    event_value.source = 16'(source * 'h101 + $urandom_range('hFF));
+    event_value.line_addr = {10'($urandom), 32'($urandom)};
+    return event_value;
+  endfunction
+
+  // Raises the given error sources for one cycle
+  task automatic raise_errors(input logic [NUM_ERR_SOURCES-1:0] sources);
+    #1;
+    for (int k = 0; k < NUM_ERR_SOURCES; k++) begin
+      all_evt_error[k] = sources[k] ? random_error(k) : '0;
+    end
+    @(posedge clk);
+    #1 all_evt_error = '0;
+  endtask
+
+  task automatic pulse_reset(input int cycles);
+    #1 rst_n = 1'b0;
+    clear_events();
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // SCENARIOS
+  task automatic test_first_access_and_sweep();
+    logic [31:0] rdata;
+    bit error;
+    // First cycle out of reset, then table and commit accesses during the sweep
+    apb_read('h0000, rdata);
+    check(rdata == 32'h4253_5355, "ID read in the first cycle after reset");
+    apb_access(1'b1, 'h000C, 32'h1, rdata, error);
+    check(error, "COMMIT before init_done got no PSLVERR");
+    apb_write('h4000 + 4 * 17, 32'hC0DE_0017);
+    apb_read('h4000 + 4 * 17, rdata);
+    apb_read('h4000 + 4 * 18, rdata);
+    check(init_done, "tag-table access completed before init_done");
+    apb_read('h1000 + 64 * 3 + 4 * 8, rdata);
+  endtask
+
+  task automatic test_lock();
+    logic [31:0] rdata;
+    bit error;
+    apb_write('h0014, 32'h3);
+    apb_write('h0010, 32'h2);
+
+    // Commit with old-epoch lines in flight
+    inflight_count[0] = 8'd5;
+    inflight_count[1] = 8'd0;
+    apb_write('h0100 + 8 * 3, 32'h0000_FFF0);
+    apb_write('h0100 + 8 * 7, 32'h0000_00FF);
+    apb_write('h0100 + 8 * 9, 32'h0000_FFFF);
+    apb_write('h000C, 32'h1);
+    apb_access(1'b1, 'h0100, 32'h1234, rdata, error);
+    check(error, "shadow write while locked got no PSLVERR");
+    apb_access(1'b0, 'h1000, '0, rdata, error);
+    check(error && rdata == '0, "TCAM read while locked");
+    apb_access(1'b0, 'h4000, '0, rdata, error);
+    check(error && rdata == '0, "tag read while locked");
+    apb_access(1'b1, 'h000C, 32'h1, rdata, error);
+    check(error, "COMMIT while locked got no PSLVERR");
+    apb_read('h0200 + 8 * 7, rdata);
+    apb_read('h0018, rdata);
+    check(rdata == 32'd5, "OLD_INFLIGHT while locked");
+    apb_read('h0008, rdata);
+    idle(10);
+    check(rcf_all_shadow_locked, "lock cleared with lines in flight");
+
+    // Release
+    inflight_count[0] = 8'd0;
+    idle(3);
+    check(!rcf_all_shadow_locked, "lock held after the old bank drained");
+    idle(QuietCycles);
+    check(irq, "commit done raised no irq");
+    apb_read('h0010, rdata);
+    apb_write('h0010, 32'h2);
+    idle(QuietCycles);
+    check(!irq, "irq held after COMMIT_DONE was cleared");
+
+    // Release in the access phase of a COMMIT_DONE clear: the new event wins
+    inflight_count = {8'd3, 8'd3};
+    apb_write('h000C, 32'h1);
+    idle(4);
+    fork
+      apb_write('h0010, 32'h2);
+      begin
+        @(posedge clk);
+        #1 inflight_count = '0;
+      end
+    join
+    apb_read('h0010, rdata);
+    check(rdata[1], "COMMIT_DONE lost to a clear in its release cycle");
+    apb_write('h0010, 32'h2);
+
+    // Commit with nothing in flight releases a cycle later, and the next
+    // shadow access still sees the lock from its setup phase
+    apb_write('h0100 + 8 * 5, 32'h0000_0F0F);
+    apb_write('h000C, 32'h1);
+    apb_access(1'b1, 'h0100 + 8 * 5, 32'h0, rdata, error);
+    check(error, "shadow write right after COMMIT got no PSLVERR");
+    apb_read('h0100 + 8 * 5, rdata);
+    apb_read('h0200 + 8 * 5, rdata);
+
+    // COMMIT of 0 does nothing
+    apb_write('h000C, 32'h0);
+    idle(2);
+    apb_read('h0008, rdata);
+  endtask
+
+  task automatic test_counters();
+    int partition;
+    for (int cycle = 0; cycle < CounterCycles; cycle++) begin
+      #1;
+      if (cycle % 50 == 0) begin
+        // Every source on one partition
+        partition = $urandom_range(NUM_PARTITIONS - 1);
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          trk_rgs_stash[s] = '{1'b1, PARTITION_W'(partition)};
+          trk_rgs_nack_fallback[s] = '{1'b1, PARTITION_W'(partition)};
+        end
+        trk_rgs_redirect_fallback = '{1'b1, PARTITION_W'(partition)};
+        cls_rgs_fallback = '{1'b1, PARTITION_W'(partition)};
+      end else begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          trk_rgs_stash[s] = '{1'($urandom), PARTITION_W'($urandom_range(3))};
+          trk_rgs_nack_fallback[s] = '{1'($urandom), PARTITION_W'($urandom)};
+        end
+        trk_rgs_redirect_fallback = '{1'($urandom), PARTITION_W'($urandom)};
+        cls_rgs_fallback = '{1'($urandom), PARTITION_W'($urandom_range(3))};
+      end
+      @(posedge clk);
+    end
+    clear_events();
+    idle(QuietCycles);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      logic [31:0] rdata;
+      apb_read('h0400 + 4 * p, rdata);
+      apb_read('h0480 + 4 * p, rdata);
+    end
+  endtask
+
+  task automatic read_log_entry(input bit pop);
+    logic [31:0] rdata;
+    apb_read('h0024, rdata);
+    apb_read('h0028, rdata);
+    apb_read('h002C, rdata);
+    apb_read('h0020, rdata);
+    if (pop) apb_write('h0030, $urandom);
+  endtask
+
+  // Level and LOST against the error and pop counts, then the remaining
+  // entries against the candidates, in order
+  task automatic check_free_log(input int pops);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] address_low;
+    logic [31:0] address_high;
+    int level;
+    int lost;
+    int position;
+    apb_read('h0020, status);
+    level = int'(status[4:0]);
+    lost  = int'(status[31:16]);
+    check(level <= ERRLOG_DEPTH, $sformatf("level %0d after errors while popping", level));
+    check(level + lost <= free_arrivals && level + lost + pops >= free_arrivals, $sformatf(
+          "level %0d and lost %0d do not account for %0d errors and %0d pops",
+          level,
+          lost,
+          free_arrivals,
+          pops
+          ));
+    position = 0;
+    for (int k = 0; k < level; k++) begin
+      apb_read('h0024, info);
+      apb_read('h0028, address_low);
+      apb_read('h002C, address_high);
+      apb_write('h0030, '0);
+      while (position < free_candidates.size()
+             && !(info[31] && info[27:24] == free_candidates[position].cause
+                  && info[15:0] == free_candidates[position].source
+                  && {address_high[9:0], address_low} == free_candidates[position].line_addr)) begin
+        position++;
+      end
+      check(position < free_candidates.size(), $sformatf(
+            "entry %0d (info %h) is not a later lowest-source error", k, info));
+      position++;
+    end
+    apb_read('h0020, status);
+    check(status[4:0] == '0, "log not empty after reading every entry");
+    apb_write('h0020, '0);
+    idle(2);
+    m_log.delete();
+    m_lost   = 0;
+    log_free = 1'b0;
+  endtask
+
+  task automatic test_error_log();
+    logic [31:0] rdata;
+    logic [NUM_ERR_SOURCES-1:0] sources;
+    apb_write('h0014, 32'h1);
+    idle(QuietCycles);
+    check(!irq, "irq with an empty log");
+
+    // Priority: one cycle with several sources
+    sources = '0;
+    sources[ERR_SRC_CREDIT+4] = 1'b1;
+    sources[ERR_SRC_MEM] = 1'b1;
+    sources[ERR_SRC_SLICE_RSP+2] = 1'b1;
+    raise_errors(sources);
+    sources = '0;
+    sources[ERR_SRC_SLICE_RSP+9] = 1'b1;
+    sources[ERR_SRC_CREDIT] = 1'b1;
+    raise_errors(sources);
+    raise_errors(NUM_ERR_SOURCES'(1) << ERR_SRC_SIDEBAND);
+    idle(QuietCycles);
+    check(irq, "irq not raised by a non-empty log");
+    read_log_entry(1'b1);
+    read_log_entry(1'b1);
+    read_log_entry(1'b0);
+
+    // Overflow: twenty single errors on consecutive cycles
+    for (int k = 0; k < 20; k++) begin
+      raise_errors(NUM_ERR_SOURCES'(1) << $urandom_range(NUM_ERR_SOURCES - 1));
+    end
+    idle(QuietCycles);
+    apb_read('h0020, rdata);
+    for (int k = 0; k < ERRLOG_DEPTH + 2; k++) read_log_entry(1'b1);
+    idle(QuietCycles);
+    check(!irq, "irq held after the log was emptied");
+
+    // Errors while popping. Which errors meet a full log here depends on
+    // cycle timing that the specification leaves free, so the log is checked
+    // by conservation and by order instead.
+    apb_write('h0020, '0);
+    free_candidates.delete();
+    free_arrivals = 0;
+    log_free = 1'b1;
+    for (int k = 0; k < 60; k++) begin
+      sources = '0;
+      repeat ($urandom_range(3, 1)) sources[$urandom_range(NUM_ERR_SOURCES-1)] = 1'b1;
+      fork
+        raise_errors(sources);
+        if (k % 3 != 2) apb_write('h0030, '0);
+      join
+    end
+    idle(QuietCycles);
+    check_free_log(40);
+
+    // Saturation of LOST, then clear
+    for (int cycle = 0; cycle < 2000; cycle++) begin
+      #1;
+      for (int k = 0; k < NUM_ERR_SOURCES; k++) all_evt_error[k] = random_error(k);
+      @(posedge clk);
+    end
+    clear_events();
+    idle(QuietCycles);
+    apb_read('h0020, rdata);
+    check(rdata[31:16] == 16'hFFFF, "LOST did not saturate");
+    apb_write('h0020, '0);
+    apb_read('h0020, rdata);
+    for (int k = 0; k < ERRLOG_DEPTH; k++) read_log_entry(1'b1);
+  endtask
+
+  // Random transfers while the in-flight counts change at random. Events
+  // stay idle so every read sees settled counters and log.
+  task automatic test_random();
+    logic [31:0] rdata;
+    bit error;
+    bit running;
+    int address;
+    int pick;
+    running = 1'b1;
+    fork
+      begin
+        for (int n = 0; n < RandomTransfers; n++) begin
+          pick = $urandom_range(99);
+          if (pick < 8) begin
+            address = 'h000C;
+          end else if (pick < 20) begin
+            address = unmapped_address();
+          end else if (pick < 60) begin
+            address = mapped_addresses[$urandom_range(mapped_addresses.size()-1)];
+          end else begin
+            // The control, mode, partition, counter and window registers
+            address = mapped_addresses[$urandom_range(12+6+6*NUM_PARTITIONS+5*NUM_WINDOWS-1)];
+          end
+          apb_access(1'($urandom), address, (address == 'h000C) ? 32'($urandom_range(1)) : $urandom,
+                     rdata, error);
+          if ($urandom_range(3) == 0) idle($urandom_range(3));
+        end
+        running = 1'b0;
+      end
+      while (running) begin
+        @(posedge clk);
+        #1;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if ($urandom_range(19) == 0) begin
+            inflight_count[b] = ($urandom_range(1) == 0) ? '0 : 8'($urandom_range(128, 1));
+          end
+        end
+      end
+    join
+    #1 inflight_count = '0;
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    logic [31:0] rdata;
+    bit ignored_error;
+    build_map();
+    rst_n = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    apb_pprot = '0;
+    inflight_count = '0;
+    log_free = 1'b0;
+    trk_rgs_stash = '0;
+    trk_rgs_nack_fallback = '0;
+    trk_rgs_redirect_fallback = '0;
+    cls_rgs_fallback = '0;
+    all_evt_error = '0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    test_first_access_and_sweep();
+    idle(2);
+    read_all();
+
+    // Register behaviour, then unmapped addresses and a full readback
+    write_all(1'b1);
+    read_all();
+    write_all(1'b0);
+    read_all();
+    for (int k = 0; k < 300; k++) begin
+      apb_access(1'($urandom), unmapped_address(), $urandom, rdata, ignored_error);
+    end
+    foreach (HoleAddresses[k]) begin
+      apb_access(1'b0, HoleAddresses[k], '0, rdata, ignored_error);
+      apb_access(1'b1, HoleAddresses[k], $urandom, rdata, ignored_error);
+    end
+    read_all();
+
+    $display("%0t: lock", $time);
+    test_lock();
+    $display("%0t: counters", $time);
+    test_counters();
+    $display("%0t: error log", $time);
+    test_error_log();
+    $display("%0t: random", $time);
+
+    test_random();
+    idle(3);
+    read_all();
+
+    // Reset with both banks written and events running, then an access in
+    // the first cycle out of reset
+    fork
+      begin
+        for (int cycle = 0; cycle < 60; cycle++) begin
+          #1;
+          trk_rgs_stash[cycle%NUM_SLICES] = '{1'b1, PARTITION_W'(cycle)};
+          all_evt_error[cycle%NUM_ERR_SOURCES] = random_error(cycle % NUM_ERR_SOURCES);
+          @(posedge clk);
+        end
+      end
+      begin
+        idle(20);
+        apb_write('h000C, 32'h1);
+        apb_write('h0100, 32'h0000_00FF);
+        apb_access(1'b0, 'h0000, '0, rdata, ignored_error);
+        pulse_reset(3);
+        test_first_access_and_sweep();
+      end
+    join
+    clear_events();
+    idle(QuietCycles);
+    read_all();
+
+    // Reset while a tag-table read waits for the sweep
+    pulse_reset(2);
+    fork
+      apb_access(1'b0, 'h4000, '0, rdata, ignored_error);
+      begin
+        idle(5);
+        pulse_reset(2);
+      end
+    join
+    apb_read('h0008, rdata);
+    idle(SweepCycles + 2);
+    read_all();
+
+    // An access phase held through a reset is answered once reset ends
+    #1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1 apb_penable = 1'b1;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    check(apb_prdata == 32'h4253_5355, "ID read held through a reset");
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    idle(SweepCycles + 2);
+    read_all();
+
+    check(commits_seen >= 10 && releases_seen >= 10, $sformatf(
+          "random phase made %0d commits and %0d releases", commits_seen, releases_seen));
+    check(locked_errors_seen >= 10, $sformatf("only %0d locked accesses", locked_errors_seen));
+    check(tag_waits_seen >= 3, $sformatf("only %0d tag accesses waited", tag_waits_seen));
+
+    $display("commits %0d, releases %0d, locked accesses %0d, tag waits %0d", commits_seen,
+             releases_seen, locked_errors_seen, tag_waits_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_regs failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,249 @@
+#ifndef BSS_REGS_H
+#define BSS_REGS_H
+
+#include <stdint.h>
+
+/* CONTROL AND STATUS */
+#define BSS_REG_ID 0x0000u
+#define BSS_REG_VERSION 0x0004u
+#define BSS_REG_STATUS 0x0008u
+#define BSS_REG_COMMIT 0x000Cu
+#define BSS_REG_IRQ_STATUS 0x0010u
+#define BSS_REG_IRQ_ENABLE 0x0014u
+#define BSS_REG_OLD_INFLIGHT 0x0018u
+#define BSS_REG_ERRLOG_STATUS 0x0020u
+#define BSS_REG_ERRLOG_INFO 0x0024u
+#define BSS_REG_ERRLOG_ADDR_LO 0x0028u
+#define BSS_REG_ERRLOG_ADDR_HI 0x002Cu
+#define BSS_REG_ERRLOG_POP 0x0030u
+
+#define BSS_ID_VALUE 0x42535355u
+#define BSS_VERSION_VALUE 0x00010000u
+
+#define BSS_STATUS_INIT_DONE_SHIFT 0
+#define BSS_STATUS_INIT_DONE_MASK 0x00000001u
+#define BSS_STATUS_ACTIVE_BANK_SHIFT 1
+#define BSS_STATUS_ACTIVE_BANK_MASK 0x00000002u
+#define BSS_STATUS_SHADOW_LOCKED_SHIFT 2
+#define BSS_STATUS_SHADOW_LOCKED_MASK 0x00000004u
+
+#define BSS_COMMIT_GO_SHIFT 0
+#define BSS_COMMIT_GO_MASK 0x00000001u
+
+/* IRQ_STATUS and IRQ_ENABLE share the layout */
+#define BSS_IRQ_ERRLOG_NOT_EMPTY_SHIFT 0
+#define BSS_IRQ_ERRLOG_NOT_EMPTY_MASK 0x00000001u
+#define BSS_IRQ_COMMIT_DONE_SHIFT 1
+#define BSS_IRQ_COMMIT_DONE_MASK 0x00000002u
+
+#define BSS_OLD_INFLIGHT_COUNT_SHIFT 0
+#define BSS_OLD_INFLIGHT_COUNT_MASK 0x000000FFu
+
+#define BSS_ERRLOG_STATUS_LEVEL_SHIFT 0
+#define BSS_ERRLOG_STATUS_LEVEL_MASK 0x0000001Fu
+#define BSS_ERRLOG_STATUS_LOST_SHIFT 16
+#define BSS_ERRLOG_STATUS_LOST_MASK 0xFFFF0000u
+
+#define BSS_ERRLOG_INFO_VALID_SHIFT 31
+#define BSS_ERRLOG_INFO_VALID_MASK 0x80000000u
+#define BSS_ERRLOG_INFO_CAUSE_SHIFT 24
+#define BSS_ERRLOG_INFO_CAUSE_MASK 0x0F000000u
+#define BSS_ERRLOG_INFO_SOURCE_SHIFT 0
+#define BSS_ERRLOG_INFO_SOURCE_MASK 0x0000FFFFu
+
+#define BSS_ERRLOG_ADDR_HI_SHIFT 0
+#define BSS_ERRLOG_ADDR_HI_MASK 0x000003FFu
+
+#define BSS_ERRLOG_DEPTH 16u
+#define BSS_ERRLOG_LOST_MAX 0xFFFFu
+
+/* Error causes in ERRLOG_INFO.CAUSE */
+#define BSS_ERR_SIDEBAND_ST_RANGE 1u
+#define BSS_ERR_SIDEBAND_NO_TPH 2u
+#define BSS_ERR_RESERVED_ACTION 3u
+#define BSS_ERR_SLICE_RSP_IDLE 4u
+#define BSS_ERR_SLICE_RSP_TAG 5u
+#define BSS_ERR_SLICE_ACK_IN_WINDOW 6u
+#define BSS_ERR_CREDIT_UNDERFLOW 7u
+#define BSS_ERR_MEM_WRITE 8u
+
+/* SOURCE of slice errors: slice, and the response tag or credit partition */
+#define BSS_ERR_SOURCE_SLICE_SHIFT 0
+#define BSS_ERR_SOURCE_SLICE_MASK 0x000Fu
+#define BSS_ERR_SOURCE_TAG_SHIFT 8
+#define BSS_ERR_SOURCE_TAG_MASK 0x7F00u
+#define BSS_ERR_SOURCE_PARTITION_SHIFT 8
+#define BSS_ERR_SOURCE_PARTITION_MASK 0x1F00u
+
+/* SHADOW AND ACTIVE REGISTERS */
+#define BSS_REG_MODE 0x0040u
+#define BSS_REG_CLUSTER_MAP_LO 0x0044u
+#define BSS_REG_CLUSTER_MAP_HI 0x0048u
+#define BSS_REG_ACTIVE_MODE 0x0050u
+#define BSS_REG_ACTIVE_CLUSTER_MAP_LO 0x0054u
+#define BSS_REG_ACTIVE_CLUSTER_MAP_HI 0x0058u
+
+#define BSS_MODE_STEER_SHIFT 0
+#define BSS_MODE_STEER_MASK 0x00000003u
+#define BSS_MODE_FALLBACK_SHIFT 4
+#define BSS_MODE_FALLBACK_MASK 0x00000010u
+#define BSS_MODE_DONOR_SHIFT 8
+#define BSS_MODE_DONOR_MASK 0x00001F00u
+
+#define BSS_STEER_TPH 0u
+#define BSS_STEER_RULE 1u
+#define BSS_STEER_WINDOW 2u
+#define BSS_STEER_OFF 3u
+#define BSS_FALLBACK_MEMORY 0u
+#define BSS_FALLBACK_DONOR 1u
+
+#define BSS_CLUSTER_MAP_LO_RESET 0x76543210u
+#define BSS_CLUSTER_MAP_HI_RESET 0xFEDCBA98u
+#define BSS_CLUSTER_MAP_SLICE_MASK 0xFu
+#define BSS_CLUSTER_MAP_CLUSTERS_PER_REG 8u
+
+#define BSS_NUM_PARTITIONS 32u
+#define BSS_REG_PART_WAYS_BASE 0x0100u
+#define BSS_REG_PART_LIMIT_BASE 0x0104u
+#define BSS_REG_ACTIVE_PART_WAYS_BASE 0x0200u
+#define BSS_REG_ACTIVE_PART_LIMIT_BASE 0x0204u
+#define BSS_PART_STRIDE 0x8u
+
+#define BSS_PART_WAYS_SHIFT 0
+#define BSS_PART_WAYS_MASK 0x0000FFFFu
+#define BSS_PART_WAYS_RESET 0x0000FFFFu
+#define BSS_PART_LIMIT_SHIFT 0
+#define BSS_PART_LIMIT_MASK 0x00000FFFu
+
+#define BSS_NUM_WINDOWS 16u
+#define BSS_REG_WIN_BASE_LO_BASE 0x0800u
+#define BSS_REG_WIN_BASE_HI_BASE 0x0804u
+#define BSS_REG_WIN_LIMIT_LO_BASE 0x0808u
+#define BSS_REG_WIN_LIMIT_HI_BASE 0x080Cu
+#define BSS_REG_WIN_CTRL_BASE 0x0810u
+#define BSS_WIN_STRIDE 0x20u
+
+#define BSS_WIN_ADDR_HI_SHIFT 0
+#define BSS_WIN_ADDR_HI_MASK 0x000003FFu
+#define BSS_WIN_CTRL_VALID_SHIFT 31
+#define BSS_WIN_CTRL_VALID_MASK 0x80000000u
+#define BSS_WIN_CTRL_TAG_INDEX_SHIFT 0
+#define BSS_WIN_CTRL_TAG_INDEX_MASK 0x000003FFu
+
+/* RULE TCAM */
+#define BSS_NUM_RULES 64u
+#define BSS_REG_RULE_VALUE_BASE 0x1000u
+#define BSS_REG_RULE_MASK_BASE 0x1010u
+#define BSS_REG_RULE_CTRL_BASE 0x1020u
+#define BSS_RULE_STRIDE 0x40u
+#define BSS_RULE_KEY_WORDS 4u
+#define BSS_RULE_KEY_TOP_WORD_MASK 0x0000FFFFu
+
+#define BSS_RULE_CTRL_VALID_SHIFT 31
+#define BSS_RULE_CTRL_VALID_MASK 0x80000000u
+#define BSS_RULE_CTRL_TAG_INDEX_SHIFT 0
+#define BSS_RULE_CTRL_TAG_INDEX_MASK 0x000003FFu
+
+/* Key fields, as bit positions in the 112-bit key */
+#define BSS_KEY_AWCACHE_SHIFT 0
+#define BSS_KEY_AWPROT_SHIFT 4
+#define BSS_KEY_AWID_SHIFT 7
+#define BSS_KEY_ST_SHIFT 15
+#define BSS_KEY_PH_SHIFT 31
+#define BSS_KEY_TPH_SHIFT 33
+#define BSS_KEY_PASID_SHIFT 34
+#define BSS_KEY_RID_SHIFT 54
+#define BSS_KEY_LINE_ADDR_SHIFT 70
+#define BSS_KEY_WIDTH 112
+
+/* STEERING-TAG TABLE */
+#define BSS_NUM_TAGS 1024u
+#define BSS_REG_TAG_ENTRY_BASE 0x4000u
+#define BSS_TAG_STRIDE 0x4u
+
+#define BSS_TAG_ACTION_SHIFT 30
+#define BSS_TAG_ACTION_MASK 0xC0000000u
+#define BSS_TAG_FORCED_VALID_SHIFT 29
+#define BSS_TAG_FORCED_VALID_MASK 0x20000000u
+#define BSS_TAG_FORCED_SLICE_SHIFT 25
+#define BSS_TAG_FORCED_SLICE_MASK 0x1E000000u
+#define BSS_TAG_CLUSTER_SHIFT 21
+#define BSS_TAG_CLUSTER_MASK 0x01E00000u
+#define BSS_TAG_PARTITION_SHIFT 16
+#define BSS_TAG_PARTITION_MASK 0x001F0000u
+#define BSS_TAG_WAY_MASK_SHIFT 0
+#define BSS_TAG_WAY_MASK_MASK 0x0000FFFFu
+
+#define BSS_ACTION_MEMORY 0u
+#define BSS_ACTION_STASH_NEAR 1u
+#define BSS_ACTION_STASH_HOME 2u
+#define BSS_ACTION_RESERVED 3u
+
+/* COUNTERS */
+#define BSS_REG_STASH_COUNT_BASE 0x0400u
+#define BSS_REG_FALLBACK_COUNT_BASE 0x0480u
+#define BSS_COUNT_STRIDE 0x4u
+
+/* ADDRESS HELPERS */
+static inline uint32_t bss_reg_part_ways(uint32_t p) {
+  return BSS_REG_PART_WAYS_BASE + BSS_PART_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_part_limit(uint32_t p) {
+  return BSS_REG_PART_LIMIT_BASE + BSS_PART_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_active_part_ways(uint32_t p) {
+  return BSS_REG_ACTIVE_PART_WAYS_BASE + BSS_PART_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_active_part_limit(uint32_t p) {
+  return BSS_REG_ACTIVE_PART_LIMIT_BASE + BSS_PART_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_stash_count(uint32_t p) {
+  return BSS_REG_STASH_COUNT_BASE + BSS_COUNT_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_fallback_count(uint32_t p) {
+  return BSS_REG_FALLBACK_COUNT_BASE + BSS_COUNT_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_win_base_lo(uint32_t w) {
+  return BSS_REG_WIN_BASE_LO_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_base_hi(uint32_t w) {
+  return BSS_REG_WIN_BASE_HI_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_limit_lo(uint32_t w) {
+  return BSS_REG_WIN_LIMIT_LO_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_limit_hi(uint32_t w) {
+  return BSS_REG_WIN_LIMIT_HI_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_ctrl(uint32_t w) {
+  return BSS_REG_WIN_CTRL_BASE + BSS_WIN_STRIDE * w;
+}
+
+/* k selects the 32-bit key word, 0 to 3 */
+static inline uint32_t bss_reg_rule_value(uint32_t r, uint32_t k) {
+  return BSS_REG_RULE_VALUE_BASE + BSS_RULE_STRIDE * r + 4u * k;
+}
+
+static inline uint32_t bss_reg_rule_mask(uint32_t r, uint32_t k) {
+  return BSS_REG_RULE_MASK_BASE + BSS_RULE_STRIDE * r + 4u * k;
+}
+
+static inline uint32_t bss_reg_rule_ctrl(uint32_t r) {
+  return BSS_REG_RULE_CTRL_BASE + BSS_RULE_STRIDE * r;
+}
+
+static inline uint32_t bss_reg_tag_entry(uint32_t i) {
+  return BSS_REG_TAG_ENTRY_BASE + BSS_TAG_STRIDE * i;
+}
+
+#endif

@@ -1,0 +1,470 @@
+// APB4 register port, control registers and the shadow and active tables.
+
+// PSTRB and PPROT are unused ports, waived for slang here and for Verilator
+// at the ports.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+module bss_regs
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    // Every write writes the whole register, and PPROT is not checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    // RECONFIGURATION
+    input  logic                          init_done,
+    input  logic                          rcf_rgs_active_bank,
+    input  logic                          rcf_rgs_shadow_locked,
+    input  logic                          rcf_rgs_commit_done,
+    output logic                          rgs_rcf_commit,
+    output bank_cfg_t    [ NUM_BANKS-1:0] rgs_all_bank_cfg,
+    output tcam_access_t                  rgs_cls_tcam_access,
+    input  logic         [APB_DATA_W-1:0] cls_rgs_tcam_rdata,
+    output tag_access_t                   rgs_cls_tag_access,
+    input  logic         [APB_DATA_W-1:0] cls_rgs_tag_rdata,
+
+    // COUNTER EVENTS
+    input part_event_t [NUM_SLICES-1:0]            trk_rgs_stash,
+    input part_event_t [NUM_SLICES-1:0]            trk_rgs_nack_fallback,
+    input part_event_t                             trk_rgs_redirect_fallback,
+    input part_event_t                             cls_rgs_fallback,
+    input logic        [ NUM_BANKS-1:0][INDEX_W:0] trk_rgs_inflight_count,
+
+    // ERROR LOG
+    output logic                                    rgs_evt_pop,
+    output logic                                    rgs_evt_clear_lost,
+    input  err_event_t                              evt_rgs_head,
+    input  logic       [$clog2(ERRLOG_DEPTH+1)-1:0] evt_rgs_level,
+    input  logic       [                      15:0] evt_rgs_lost,
+
+    output logic irq
+);
+
+  // CONTROL REGISTER WORDS (address bits [5:2] of page 0)
+  localparam logic [3:0] WordId = 4'h0;
+  localparam logic [3:0] WordVersion = 4'h1;
+  localparam logic [3:0] WordStatus = 4'h2;
+  localparam logic [3:0] WordCommit = 4'h3;
+  localparam logic [3:0] WordIrqStatus = 4'h4;
+  localparam logic [3:0] WordIrqEnable = 4'h5;
+  localparam logic [3:0] WordOldInflight = 4'h6;
+  localparam logic [3:0] WordErrlogStatus = 4'h8;
+  localparam logic [3:0] WordErrlogInfo = 4'h9;
+  localparam logic [3:0] WordErrlogAddrLo = 4'hA;
+  localparam logic [3:0] WordErrlogAddrHi = 4'hB;
+  localparam logic [3:0] WordErrlogPop = 4'hC;
+
+  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0000;
+
+  // FIELDS
+  localparam int IrqErrlogBit = 0;
+  localparam int IrqCommitDoneBit = 1;
+  localparam int NumIrqs = 2;
+  localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
+  localparam int LostLsb = 16;
+  localparam int InfoValidBit = 31;
+  localparam int InfoCauseLsb = 24;
+  localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
+  localparam logic [3:0] TcamLastWord = 4'd8;
+  localparam logic [2:0] WindowLastWord = 3'd4;
+
+  // Reserved bits of the TCAM words, cleared on read
+  localparam logic [APB_DATA_W-1:0] TcamHighWordMask = 32'h0000_FFFF;
+  localparam logic [APB_DATA_W-1:0] TcamCtrlMask = 32'h8000_03FF;
+
+  typedef enum logic [2:0] {
+    REGION_NONE,
+    REGION_CONTROL,
+    REGION_SHADOW,
+    REGION_ACTIVE,
+    REGION_COUNTER,
+    REGION_TCAM,
+    REGION_TAG
+  } region_e;
+
+  typedef enum logic [2:0] {
+    TARGET_NONE,
+    TARGET_COMMIT,
+    TARGET_IRQ_STATUS,
+    TARGET_IRQ_ENABLE,
+    TARGET_ERRLOG_STATUS,
+    TARGET_ERRLOG_POP,
+    TARGET_BANK
+  } target_e;
+
+  typedef enum logic [1:0] {
+    TABLE_NONE,
+    TABLE_TCAM,
+    TABLE_TAG
+  } table_read_e;
+
+  // Setup decode
+  logic capture;
+  logic complete;
+  region_e region;
+  logic [3:0] control_word;
+  logic control_mapped;
+  logic locked_error;
+  logic commit_error;
+  logic setup_error;
+  target_e setup_target;
+  table_read_e setup_table_read;
+  logic [APB_DATA_W-1:0] setup_table_mask;
+  logic [APB_DATA_W-1:0] setup_rdata;
+  logic [APB_DATA_W-1:0] control_rdata;
+  tag_access_t setup_tag_access;
+
+  // Banks and counters
+  logic [APB_ADDR_W-1:0] bank_read_offset;
+  logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_read_data;
+  logic [NUM_BANKS-1:0] bank_write_valid;
+  logic [APB_DATA_W-1:0] counter_read_data;
+  logic shadow_bank;
+
+  // Transfer state
+  logic busy_q;
+  logic error_q;
+  target_e target_q;
+  table_read_e table_read_q;
+  logic [APB_DATA_W-1:0] table_mask_q;
+  logic [APB_DATA_W-1:0] rdata_q;
+  logic [APB_ADDR_W-1:0] offset_q;
+  logic tag_wait_q;
+  tag_access_t tag_pending_q;
+  logic tag_issue_late;
+
+  // Interrupts
+  logic commit_done_q;
+  logic [NumIrqs-1:0] irq_enable_q;
+  logic [NumIrqs-1:0] irq_status;
+  logic irq_q;
+
+  // TRANSFER PHASES
+  // A transfer is taken on its first cycle with PSEL high, normally the setup
+  // phase. One that was already in its access phase when reset ended is taken
+  // there instead and answered a cycle later, so it cannot hang.
+  assign capture = apb_psel && !busy_q;
+  assign complete = busy_q && apb_psel && apb_penable && !tag_wait_q;
+  assign shadow_bank = !rcf_rgs_active_bank;
+
+  // ADDRESS DECODE
+  assign control_word = apb_paddr[5:2];
+
+  always_comb begin
+    control_mapped = 1'b0;
+    case (control_word)
+      WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
+      WordOldInflight, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
+      WordErrlogAddrHi, WordErrlogPop:
+      control_mapped = 1'b1;
+      default: control_mapped = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    region = REGION_NONE;
+    if (apb_paddr[1:0] == 2'b00) begin
+      if (apb_paddr[15:6] == '0) begin
+        region = control_mapped ? REGION_CONTROL : REGION_NONE;
+      end else if (apb_paddr[15:6] == 10'h001) begin
+        // 0x40 to 0x48 shadow, 0x50 to 0x58 active
+        if (apb_paddr[3:2] != 2'b11) begin
+          region = apb_paddr[5:4] == 2'b00 ? REGION_SHADOW
+                 : apb_paddr[5:4] == 2'b01 ? REGION_ACTIVE : REGION_NONE;
+        end
+      end else if (apb_paddr[15:8] == 8'h01) begin
+        region = REGION_SHADOW;
+      end else if (apb_paddr[15:8] == 8'h02) begin
+        region = REGION_ACTIVE;
+      end else if (apb_paddr[15:8] == 8'h04) begin
+        region = REGION_COUNTER;
+      end else if (apb_paddr[15:9] == 7'h04) begin
+        region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
+      end else if (apb_paddr[15:12] == 4'h1) begin
+        region = (apb_paddr[5:2] <= TcamLastWord) ? REGION_TCAM : REGION_NONE;
+      end else if (apb_paddr[15:12] == 4'h4) begin
+        region = REGION_TAG;
+      end
+    end
+  end
+
+  // ERRORS AND TARGET
+  // The lock is sampled once, in the setup phase, and the decision holds for
+  // the whole transfer.
+  assign locked_error = rcf_rgs_shadow_locked
+      && (region == REGION_SHADOW || region == REGION_TCAM || region == REGION_TAG);
+  assign commit_error = apb_pwrite && region == REGION_CONTROL && control_word == WordCommit
+      && (rcf_rgs_shadow_locked || !init_done);
+  assign setup_error = (region == REGION_NONE) || locked_error || commit_error;
+
+  always_comb begin
+    setup_target = TARGET_NONE;
+    if (apb_pwrite && !setup_error) begin
+      if (region == REGION_SHADOW) begin
+        setup_target = TARGET_BANK;
+      end else if (region == REGION_CONTROL) begin
+        case (control_word)
+          WordCommit: setup_target = TARGET_COMMIT;
+          WordIrqStatus: setup_target = TARGET_IRQ_STATUS;
+          WordIrqEnable: setup_target = TARGET_IRQ_ENABLE;
+          WordErrlogStatus: setup_target = TARGET_ERRLOG_STATUS;
+          WordErrlogPop: setup_target = TARGET_ERRLOG_POP;
+          default: setup_target = TARGET_NONE;
+        endcase
+      end
+    end
+  end
+
+  // TABLE ACCESSES
+  always_comb begin
+    rgs_cls_tcam_access = '0;
+    if (capture && region == REGION_TCAM && !locked_error) begin
+      rgs_cls_tcam_access.valid = 1'b1;
+      rgs_cls_tcam_access.write = apb_pwrite;
+      rgs_cls_tcam_access.rule  = apb_paddr[11:6];
+      rgs_cls_tcam_access.word  = apb_paddr[5:2];
+      rgs_cls_tcam_access.wdata = apb_pwdata;
+    end
+  end
+
+  always_comb begin
+    setup_tag_access = '0;
+    setup_tag_access.valid = capture && region == REGION_TAG && !locked_error;
+    setup_tag_access.write = apb_pwrite;
+    setup_tag_access.index = apb_paddr[TAG_INDEX_W+1:2];
+    setup_tag_access.wdata = apb_pwdata;
+  end
+
+  // A tag-table access taken before the sweep ends waits here and goes out
+  // in the first cycle with init_done high.
+  assign tag_issue_late = tag_wait_q && init_done;
+
+  always_comb begin
+    rgs_cls_tag_access = '0;
+    if (tag_issue_late) begin
+      rgs_cls_tag_access = tag_pending_q;
+    end else if (setup_tag_access.valid && init_done) begin
+      rgs_cls_tag_access = setup_tag_access;
+    end
+  end
+
+  always_comb begin
+    setup_table_read = TABLE_NONE;
+    setup_table_mask = '1;
+    if (!apb_pwrite && !setup_error) begin
+      if (region == REGION_TCAM) begin
+        setup_table_read = TABLE_TCAM;
+        if (apb_paddr[5:2] == TcamLastWord) begin
+          setup_table_mask = TcamCtrlMask;
+        end else if (apb_paddr[3:2] == 2'b11) begin
+          setup_table_mask = TcamHighWordMask;
+        end
+      end else if (region == REGION_TAG) begin
+        setup_table_read = TABLE_TAG;
+      end
+    end
+  end
+
+  // BANKS
+  // Active registers read the active bank through the shadow address.
+  always_comb begin
+    bank_read_offset = apb_paddr;
+    if (region == REGION_ACTIVE) begin
+      if (apb_paddr[15:8] == 8'h02) begin
+        bank_read_offset[15:8] = 8'h01;
+      end else begin
+        bank_read_offset[4] = 1'b0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    localparam logic Bank = 1'(b);
+    assign bank_write_valid[b] = complete && target_q == TARGET_BANK && shadow_bank == Bank;
+
+    bss_regs_bank u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_valid (bank_write_valid[b]),
+        .write_offset(offset_q),
+        .write_data  (apb_pwdata),
+        .read_offset (bank_read_offset),
+        .read_data   (bank_read_data[b]),
+        .bank_cfg    (rgs_all_bank_cfg[b])
+    );
+  end
+
+  // COUNTERS
+  bss_regs_counters u_counters (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .trk_rgs_stash            (trk_rgs_stash),
+      .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
+      .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
+      .cls_rgs_fallback         (cls_rgs_fallback),
+      .read_fallback            (apb_paddr[7]),
+      .read_partition           (apb_paddr[6:2]),
+      .read_data                (counter_read_data)
+  );
+
+  // READ DATA
+  assign irq_status[IrqErrlogBit] = (evt_rgs_level != '0);
+  assign irq_status[IrqCommitDoneBit] = commit_done_q;
+
+  always_comb begin
+    control_rdata = '0;
+    case (control_word)
+      WordId: control_rdata = IdValue;
+      WordVersion: control_rdata = VersionValue;
+      WordStatus: control_rdata[2:0] = {rcf_rgs_shadow_locked, rcf_rgs_active_bank, init_done};
+      WordIrqStatus: control_rdata[NumIrqs-1:0] = irq_status;
+      WordIrqEnable: control_rdata[NumIrqs-1:0] = irq_enable_q;
+      WordOldInflight: begin
+        if (rcf_rgs_shadow_locked) begin
+          control_rdata[INDEX_W:0] = trk_rgs_inflight_count[!rcf_rgs_active_bank];
+        end
+      end
+      WordErrlogStatus: begin
+        control_rdata[LevelW-1:0]  = evt_rgs_level;
+        control_rdata[LostLsb+:16] = evt_rgs_lost;
+      end
+      WordErrlogInfo: begin
+        control_rdata[InfoValidBit] = evt_rgs_head.valid;
+        control_rdata[InfoCauseLsb+:4] = evt_rgs_head.cause;
+        control_rdata[15:0] = evt_rgs_head.source;
+      end
+      WordErrlogAddrLo: control_rdata = evt_rgs_head.line_addr[APB_DATA_W-1:0];
+      WordErrlogAddrHi:
+      control_rdata[AddrHighW-1:0] = evt_rgs_head.line_addr[LINE_ADDR_W-1:APB_DATA_W];
+      default: control_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    setup_rdata = '0;
+    if (!apb_pwrite && !setup_error) begin
+      if (region == REGION_CONTROL) begin
+        setup_rdata = control_rdata;
+      end else if (region == REGION_SHADOW) begin
+        setup_rdata = bank_read_data[shadow_bank];
+      end else if (region == REGION_ACTIVE) begin
+        setup_rdata = bank_read_data[rcf_rgs_active_bank];
+      end else if (region == REGION_COUNTER) begin
+        setup_rdata = counter_read_data;
+      end
+    end
+  end
+
+  // TRANSFER STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else if (capture || complete || !apb_psel) begin
+      busy_q <= capture;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      target_q <= TARGET_NONE;
+      table_read_q <= TABLE_NONE;
+      table_mask_q <= '0;
+      rdata_q <= '0;
+      offset_q <= '0;
+    end else if (capture) begin
+      error_q <= setup_error;
+      target_q <= setup_target;
+      table_read_q <= setup_table_read;
+      table_mask_q <= setup_table_mask;
+      rdata_q <= setup_rdata;
+      offset_q <= apb_paddr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wait_q <= 1'b0;
+    end else if ((setup_tag_access.valid && !init_done) || tag_issue_late) begin
+      tag_wait_q <= !tag_issue_late;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_pending_q <= '0;
+    end else if (setup_tag_access.valid) begin
+      tag_pending_q <= setup_tag_access;
+    end
+  end
+
+  // APB OUTPUTS
+  always_comb begin
+    if (table_read_q == TABLE_TCAM) begin
+      apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
+    end else if (table_read_q == TABLE_TAG) begin
+      apb_prdata = cls_rgs_tag_rdata;
+    end else begin
+      apb_prdata = rdata_q;
+    end
+  end
+
+  assign apb_pready = busy_q && !tag_wait_q;
+  assign apb_pslverr = error_q;
+
+  // ACCESS-PHASE ACTIONS
+  assign rgs_rcf_commit = complete && target_q == TARGET_COMMIT && apb_pwdata[0];
+  assign rgs_evt_pop = complete && target_q == TARGET_ERRLOG_POP;
+  assign rgs_evt_clear_lost = complete && target_q == TARGET_ERRLOG_STATUS;
+
+  // INTERRUPTS
+  // A commit-done event in the cycle of a clearing write keeps the bit set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_done_q <= 1'b0;
+    end else if (rcf_rgs_commit_done
+                 || (complete && target_q == TARGET_IRQ_STATUS && apb_pwdata[IrqCommitDoneBit])) begin
+      commit_done_q <= rcf_rgs_commit_done;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (complete && target_q == TARGET_IRQ_ENABLE) begin
+      irq_enable_q <= apb_pwdata[NumIrqs-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

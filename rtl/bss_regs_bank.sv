@@ -1,0 +1,204 @@
+// One bank of the flop-based steering tables with its register window.
+module bss_regs_bank
+  import bss_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       write_valid,
+    input  logic      [APB_ADDR_W-1:0] write_offset,  // shadow register address
+    input  logic      [APB_DATA_W-1:0] write_data,
+    input  logic      [APB_ADDR_W-1:0] read_offset,   // shadow register address
+    output logic      [APB_DATA_W-1:0] read_data,
+    output bank_cfg_t                  bank_cfg
+);
+
+  // ADDRESSES
+  localparam logic [APB_ADDR_W-1:0] AddrMode = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] AddrClusterMapLo = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] AddrClusterMapHi = 16'h0048;
+  localparam logic [7:0] PartitionPage = 8'h01;  // 0x0100 + 8p
+  localparam logic [6:0] WindowPage = 7'h04;  // 0x0800 + 32w
+
+  localparam int WordW = 3;
+  localparam logic [WordW-1:0] WordBaseLo = 3'd0;
+  localparam logic [WordW-1:0] WordBaseHi = 3'd1;
+  localparam logic [WordW-1:0] WordLimitLo = 3'd2;
+  localparam logic [WordW-1:0] WordLimitHi = 3'd3;
+  localparam logic [WordW-1:0] WordCtrl = 3'd4;
+
+  // FIELDS
+  localparam int ModeSteerLsb = 0;
+  localparam int ModeFallbackBit = 4;
+  localparam int ModeDonorLsb = 8;
+  localparam int CtrlValidBit = 31;
+  localparam int HalfClusters = NUM_CLUSTERS / 2;
+  localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
+
+  mode_cfg_t mode_q;
+  logic [NUM_CLUSTERS-1:0][SLICE_W-1:0] cluster_map_q;
+  partition_cfg_t [NUM_PARTITIONS-1:0] partitions_q;
+  window_t [NUM_WINDOWS-1:0] windows_q;
+
+  logic write_partition_page;
+  logic write_window_page;
+  logic [PARTITION_W-1:0] write_partition;
+  logic [WINDOW_W-1:0] write_window;
+  logic [WordW-1:0] write_word;
+
+  logic read_partition_page;
+  logic read_window_page;
+  partition_cfg_t read_partition;
+  window_t read_window;
+  logic [WordW-1:0] read_word;
+
+  // WRITE DECODE
+  assign write_partition_page = (write_offset[15:8] == PartitionPage);
+  assign write_window_page = (write_offset[15:9] == WindowPage);
+  assign write_partition = write_offset[7:3];
+  assign write_window = write_offset[8:5];
+  assign write_word = write_offset[4:2];
+
+  // MODE AND CLUSTER MAP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= '{steer_mode: STEER_TPH, fallback_mode: FALLBACK_MEMORY, donor: '0};
+    end else if (write_valid && write_offset == AddrMode) begin
+      mode_q.steer_mode <= steer_mode_e'(write_data[ModeSteerLsb+:2]);
+      mode_q.fallback_mode <= fallback_mode_e'(write_data[ModeFallbackBit]);
+      mode_q.donor <= write_data[ModeDonorLsb+:PARTITION_W];
+    end
+  end
+
+  // Cluster c resets to slice c. The low register holds clusters 0 to 7.
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    localparam logic [APB_ADDR_W-1:0] Address = c < HalfClusters ? AddrClusterMapLo
+                                                                  : AddrClusterMapHi;
+    localparam int Lsb = SLICE_W * (c % HalfClusters);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cluster_map_q[c] <= SLICE_W'(c);
+      end else if (write_valid && write_offset == Address) begin
+        cluster_map_q[c] <= write_data[Lsb+:SLICE_W];
+      end
+    end
+  end
+
+  // PARTITIONS
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_partition
+    localparam logic [PARTITION_W-1:0] Index = PARTITION_W'(p);
+    logic selected;
+    assign selected = write_valid && write_partition_page && (write_partition == Index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        partitions_q[p].way_mask <= '1;
+      end else if (selected && !write_offset[2]) begin
+        partitions_q[p].way_mask <= write_data[WAY_W-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        partitions_q[p].credit_limit <= '0;
+      end else if (selected && write_offset[2]) begin
+        partitions_q[p].credit_limit <= write_data[CREDIT_W-1:0];
+      end
+    end
+  end
+
+  // WINDOWS
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window
+    localparam logic [WINDOW_W-1:0] Index = WINDOW_W'(w);
+    logic selected;
+    assign selected = write_valid && write_window_page && (write_window == Index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windows_q[w].base[APB_DATA_W-1:0] <= '0;
+      end else if (selected && write_word == WordBaseLo) begin
+        windows_q[w].base[APB_DATA_W-1:0] <= write_data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windows_q[w].base[LINE_ADDR_W-1:APB_DATA_W] <= '0;
+      end else if (selected && write_word == WordBaseHi) begin
+        windows_q[w].base[LINE_ADDR_W-1:APB_DATA_W] <= write_data[AddrHighW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windows_q[w].limit[APB_DATA_W-1:0] <= '0;
+      end else if (selected && write_word == WordLimitLo) begin
+        windows_q[w].limit[APB_DATA_W-1:0] <= write_data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windows_q[w].limit[LINE_ADDR_W-1:APB_DATA_W] <= '0;
+      end else if (selected && write_word == WordLimitHi) begin
+        windows_q[w].limit[LINE_ADDR_W-1:APB_DATA_W] <= write_data[AddrHighW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windows_q[w].valid <= 1'b0;
+        windows_q[w].tag_index <= '0;
+      end else if (selected && write_word == WordCtrl) begin
+        windows_q[w].valid <= write_data[CtrlValidBit];
+        windows_q[w].tag_index <= write_data[TAG_INDEX_W-1:0];
+      end
+    end
+  end
+
+  // READ
+  assign read_partition_page = (read_offset[15:8] == PartitionPage);
+  assign read_window_page = (read_offset[15:9] == WindowPage);
+  assign read_partition = partitions_q[read_offset[7:3]];
+  assign read_window = windows_q[read_offset[8:5]];
+  assign read_word = read_offset[4:2];
+
+  always_comb begin
+    read_data = '0;
+    if (read_offset == AddrMode) begin
+      read_data[ModeSteerLsb+:2] = mode_q.steer_mode;
+      read_data[ModeFallbackBit] = mode_q.fallback_mode;
+      read_data[ModeDonorLsb+:PARTITION_W] = mode_q.donor;
+    end else if (read_offset == AddrClusterMapLo || read_offset == AddrClusterMapHi) begin
+      for (int c = 0; c < HalfClusters; c++) begin
+        read_data[SLICE_W*c+:SLICE_W] = cluster_map_q[read_offset[3]?c+HalfClusters : c];
+      end
+    end else if (read_partition_page) begin
+      if (read_offset[2]) begin
+        read_data[CREDIT_W-1:0] = read_partition.credit_limit;
+      end else begin
+        read_data[WAY_W-1:0] = read_partition.way_mask;
+      end
+    end else if (read_window_page) begin
+      case (read_word)
+        WordBaseLo: read_data = read_window.base[APB_DATA_W-1:0];
+        WordBaseHi: read_data[AddrHighW-1:0] = read_window.base[LINE_ADDR_W-1:APB_DATA_W];
+        WordLimitLo: read_data = read_window.limit[APB_DATA_W-1:0];
+        WordLimitHi: read_data[AddrHighW-1:0] = read_window.limit[LINE_ADDR_W-1:APB_DATA_W];
+        WordCtrl: begin
+          read_data[CtrlValidBit] = read_window.valid;
+          read_data[TAG_INDEX_W-1:0] = read_window.tag_index;
+        end
+        default: read_data = '0;
+      endcase
+    end
+  end
+
+  assign bank_cfg = '{
+          mode: mode_q,
+          cluster_map: cluster_map_q,
+          partitions: partitions_q,
+          windows: windows_q
+      };
+
+endmodule

@@ -1,0 +1,105 @@
+// Per-partition stash and fallback counters.
+module bss_regs_counters
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input part_event_t [NUM_SLICES-1:0] trk_rgs_stash,
+    input part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback,
+    input part_event_t trk_rgs_redirect_fallback,
+    input part_event_t cls_rgs_fallback,
+    input logic read_fallback,  // 0 STASH_COUNT, 1 FALLBACK_COUNT
+    input logic [PARTITION_W-1:0] read_partition,
+    output logic [APB_DATA_W-1:0] read_data
+);
+
+  localparam int StashSources = NUM_SLICES;
+  localparam int FallbackSources = NUM_SLICES + 2;
+  localparam int StashSumWidth = $clog2(StashSources + 1);
+  localparam int FallbackSumWidth = $clog2(FallbackSources + 1);
+  localparam int CounterWidth = APB_DATA_W;
+
+  part_event_t [StashSources-1:0] stash_events;
+  part_event_t [FallbackSources-1:0] fallback_events;
+
+  part_event_t [StashSources-1:0] stash_events_s1;
+  part_event_t [FallbackSources-1:0] fallback_events_s1;
+  logic [NUM_PARTITIONS-1:0][StashSumWidth-1:0] stash_sum;
+  logic [NUM_PARTITIONS-1:0][FallbackSumWidth-1:0] fallback_sum;
+
+  logic [NUM_PARTITIONS-1:0][StashSumWidth-1:0] stash_sum_s2;
+  logic [NUM_PARTITIONS-1:0][FallbackSumWidth-1:0] fallback_sum_s2;
+  logic [NUM_PARTITIONS-1:0][CounterWidth-1:0] stash_count_q;
+  logic [NUM_PARTITIONS-1:0][CounterWidth-1:0] fallback_count_q;
+
+  // EVENT REGISTER
+  assign stash_events = trk_rgs_stash;
+  assign fallback_events[NUM_SLICES-1:0] = trk_rgs_nack_fallback;
+  assign fallback_events[NUM_SLICES] = trk_rgs_redirect_fallback;
+  assign fallback_events[NUM_SLICES+1] = cls_rgs_fallback;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_events_s1    <= '0;
+      fallback_events_s1 <= '0;
+    end else begin
+      stash_events_s1    <= stash_events;
+      fallback_events_s1 <= fallback_events;
+    end
+  end
+
+  // PER-PARTITION POPCOUNT
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      stash_sum[p] = '0;
+      for (int k = 0; k < StashSources; k++) begin
+        stash_sum[p] += StashSumWidth'(stash_events_s1[k].valid
+                                       && (stash_events_s1[k].partition == p[PARTITION_W-1:0]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      fallback_sum[p] = '0;
+      for (int k = 0; k < FallbackSources; k++) begin
+        fallback_sum[p] += FallbackSumWidth'(fallback_events_s1[k].valid
+                                             && (fallback_events_s1[k].partition == p[PARTITION_W-1:0]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_sum_s2    <= '0;
+      fallback_sum_s2 <= '0;
+    end else begin
+      stash_sum_s2    <= stash_sum;
+      fallback_sum_s2 <= fallback_sum;
+    end
+  end
+
+  // COUNTERS
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stash_count_q[p] <= '0;
+      end else if (stash_sum_s2[p] != '0) begin
+        stash_count_q[p] <= stash_count_q[p] + CounterWidth'(stash_sum_s2[p]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fallback_count_q[p] <= '0;
+      end else if (fallback_sum_s2[p] != '0) begin
+        fallback_count_q[p] <= fallback_count_q[p] + CounterWidth'(fallback_sum_s2[p]);
+      end
+    end
+  end
+
+  // READ PORT
+  assign read_data = read_fallback ? fallback_count_q[read_partition]
+                                   : stash_count_q[read_partition];
+
+endmodule

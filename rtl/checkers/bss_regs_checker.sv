@@ -1,0 +1,119 @@
+// APB, lock and table-access assertions for bss_regs.
+module bss_regs_checker
+  import bss_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      apb_psel,
+    input logic                      apb_penable,
+    input logic                      apb_pwrite,
+    input logic                      apb_pready,
+    input logic                      apb_pslverr,
+    input logic                      init_done,
+    input logic                      rcf_rgs_active_bank,
+    input logic                      rcf_rgs_shadow_locked,
+    input logic                      rgs_rcf_commit,
+    input bank_cfg_t [NUM_BANKS-1:0] rgs_all_bank_cfg,
+    input logic                      rgs_cls_tcam_valid,
+    input logic                      rgs_cls_tag_valid,
+    input logic                      rgs_evt_pop,
+    input logic                      rgs_evt_clear_lost,
+    input logic                      irq
+);
+
+  logic armed_q;
+  logic locked_q;
+  bank_cfg_t [NUM_BANKS-1:0] bank_cfg_q;
+  logic access_done;
+
+  assign access_done = apb_psel && apb_penable && apb_pready;
+
+  // PREVIOUS CYCLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    locked_q   <= rcf_rgs_shadow_locked;
+    bank_cfg_q <= rgs_all_bank_cfg;
+  end
+
+  // RESET
+  // Sampled without disable iff, because the check is about the reset itself.
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  else $error("apb_pready high during reset");
+
+  // COMMIT
+  commit_is_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_rcf_commit |-> init_done && !rcf_rgs_shadow_locked)
+  else $error("commit raised while locked or before init_done");
+
+  commit_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_rcf_commit |-> access_done && apb_pwrite && !apb_pslverr)
+  else $error("commit raised outside an error-free write access phase");
+
+  // TABLE ACCESSES
+  tcam_access_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tcam_valid |-> !rcf_rgs_shadow_locked)
+  else $error("TCAM access while the shadow bank is locked");
+
+  tag_access_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tag_valid |-> init_done && !rcf_rgs_shadow_locked)
+  else $error("tag-table access while locked or before init_done");
+
+  one_table_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rgs_cls_tcam_valid && rgs_cls_tag_valid))
+  else $error("TCAM and tag-table accesses in one cycle");
+
+  // SHADOW AND ACTIVE BANKS
+  // The active bank never changes, and the shadow bank holds still while
+  // locked, so no line ever sees its tables move.
+  active_bank_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> rgs_all_bank_cfg[rcf_rgs_active_bank] == bank_cfg_q[rcf_rgs_active_bank])
+  else $error("active bank tables changed");
+
+  shadow_bank_held_while_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && locked_q |-> rgs_all_bank_cfg[!rcf_rgs_active_bank] == bank_cfg_q[!rcf_rgs_active_bank])
+  else $error("shadow bank tables changed while locked");
+
+  // ERROR LOG STROBES
+  pop_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) rgs_evt_pop |-> access_done && apb_pwrite)
+  else $error("error log pop outside a write access phase");
+
+  clear_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_evt_clear_lost |-> access_done && apb_pwrite)
+  else $error("lost clear outside a write access phase");
+
+  // KNOWN OUTPUTS
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        apb_pready,
+        rgs_rcf_commit,
+        rgs_cls_tcam_valid,
+        rgs_cls_tag_valid,
+        rgs_evt_pop,
+        rgs_evt_clear_lost,
+        irq
+      }
+  ))
+  else $error("register control output is unknown");
+
+  completion_known :
+  assert property (@(posedge clk) disable iff (!rst_n) access_done |-> !$isunknown(apb_pslverr))
+  else $error("apb_pslverr unknown at completion");
+
+endmodule
