@@ -8,3 +8,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 // The package holds constants for every unit, and a top that is only one unit
 // or primitive uses a few of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/bss_pkg.sv"
+
+// At the top the synchronized reset is the flop output of the reset
+// synchronizer, so the same checker use shows up on that flop.
+lint_off -rule SYNCASYNCNET -file "*rtl/bss_reset_sync.sv" -match "*stage_second_q*"
