@@ -35,3 +35,9 @@ rtl/checkers/bss_regs_checker.sv
 rtl/checkers/bss_regs_bind.sv
 rtl/checkers/bss_event_log_checker.sv
 rtl/checkers/bss_event_log_bind.sv
+rtl/checkers/bss_data_buffer_checker.sv
+rtl/checkers/bss_data_buffer_bind.sv
+rtl/checkers/bss_slice_port_checker.sv
+rtl/checkers/bss_slice_port_bind.sv
+rtl/checkers/bss_mem_master_checker.sv
+rtl/checkers/bss_mem_master_bind.sv

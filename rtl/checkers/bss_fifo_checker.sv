@@ -46,7 +46,7 @@ module bss_fifo_checker #(
 
   // OCCUPANCY
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FullCount)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
   else $error("count %0d above depth %0d", count, DEPTH);
 
   count_tracks_handshakes :

@@ -1,0 +1,292 @@
+// AXI4 master to the memory controller for fallback writes and passed-through reads.
+module bss_mem_master
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // PICKS FROM THE TRACKER
+    input  logic                       trk_mm_pick_valid_c6,
+    input  pick_t                      trk_mm_pick_c6,
+    input  buffer_word_t               dbuf_mm_word_c6,
+    output logic                       mm_trk_ready,
+    output logic                       mm_trk_b_valid,
+    output logic         [INDEX_W-1:0] mm_trk_b_index,
+    output axi_resp_e                  mm_trk_b_resp,
+
+    // READS FROM THE READ GATE
+    input  logic                   rgt_mm_ar_valid,
+    output logic                   mm_rgt_ar_ready,
+    input  logic [   AXI_ID_W-1:0] rgt_mm_ar_id,
+    input  logic [     ADDR_W-1:0] rgt_mm_ar_addr,
+    input  logic [  AXI_LEN_W-1:0] rgt_mm_ar_len,
+    input  logic [ AXI_SIZE_W-1:0] rgt_mm_ar_size,
+    input  logic [AXI_BURST_W-1:0] rgt_mm_ar_burst,
+    input  logic                   rgt_mm_ar_lock,
+    input  logic [AXI_CACHE_W-1:0] rgt_mm_ar_cache,
+    input  logic [ AXI_PROT_W-1:0] rgt_mm_ar_prot,
+
+    // MEMORY AXI4 MASTER
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [     ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic                   m_axi_awlock,
+    output logic [AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] m_axi_awprot,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    output logic [     DATA_W-1:0] m_axi_wdata,
+    output logic [     STRB_W-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    // All writes use ID 0, so BID carries nothing.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    output logic [   AXI_ID_W-1:0] m_axi_arid,
+    output logic [     ADDR_W-1:0] m_axi_araddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
+    output logic [AXI_BURST_W-1:0] m_axi_arburst,
+    output logic                   m_axi_arlock,
+    output logic [AXI_CACHE_W-1:0] m_axi_arcache,
+    output logic [ AXI_PROT_W-1:0] m_axi_arprot,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
+    input  logic [   AXI_ID_W-1:0] m_axi_rid,
+    input  logic [     DATA_W-1:0] m_axi_rdata,
+    input  logic [ AXI_RESP_W-1:0] m_axi_rresp,
+    input  logic                   m_axi_rlast,
+
+    // UPSTREAM READ DATA
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [    DATA_W-1:0] s_axi_rdata,
+    output logic [AXI_RESP_W-1:0] s_axi_rresp,
+    output logic                  s_axi_rlast
+);
+
+  localparam int QueueDepth = 3;  // behind the output register, four in all
+  localparam int QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam logic [2:0] ReadyLimit = 3'd2;
+
+  typedef struct packed {
+    pick_t        pick;
+    buffer_word_t word;
+  } mem_write_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [ADDR_W-1:0]      addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    logic                   lock;
+    logic [AXI_CACHE_W-1:0] cache;
+    logic [AXI_PROT_W-1:0]  prot;
+  } read_request_t;
+
+  // Set on the first edge after reset. BREADY and the R path are held low
+  // until then.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // WRITE QUEUE
+  mem_write_t pick_write_c6;
+  mem_write_t queue_write;
+  mem_write_t write_q;
+  logic write_valid_q;
+  logic aw_pending_q;
+  logic w_pending_q;
+  logic write_done;
+  logic write_load;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_valid;
+  logic [QueueCountWidth-1:0] queue_count;
+  logic [2:0] occupancy;
+
+  assign pick_write_c6.pick = trk_mm_pick_c6;
+  assign pick_write_c6.word = dbuf_mm_word_c6;
+
+  // AW and W of the head write complete independently, in either order.
+  assign write_done = write_valid_q && (!aw_pending_q || m_axi_awready)
+      && (!w_pending_q || m_axi_wready);
+  assign write_load = !write_valid_q || write_done;
+  assign queue_pop = write_load && queue_valid;
+  assign queue_push = trk_mm_pick_valid_c6 && (queue_valid || !write_load);
+
+  // The tracker never delivers a pick without room, so the queue's own
+  // in_ready is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bss_fifo #(
+      .WIDTH($bits(mem_write_t)),
+      .DEPTH(QueueDepth)
+  ) u_write_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_push),
+      .in_ready (),
+      .in_data  (pick_write_c6),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_write),
+      .count    (queue_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign occupancy = 3'(queue_count) + 3'(write_valid_q);
+  assign mm_trk_ready = occupancy <= ReadyLimit;
+
+  // HEAD WRITE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else if (write_load) begin
+      write_valid_q <= queue_valid || trk_mm_pick_valid_c6;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_pending_q <= 1'b0;
+    end else if (write_load || m_axi_awready) begin
+      aw_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c6) : 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_pending_q <= 1'b0;
+    end else if (write_load || m_axi_wready) begin
+      w_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c6) : 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_load && (queue_valid || trk_mm_pick_valid_c6)) begin
+      write_q <= queue_valid ? queue_write : pick_write_c6;
+    end
+  end
+
+  // AW AND W CHANNELS
+  assign m_axi_awvalid = aw_pending_q;
+  assign m_axi_awid = '0;
+  assign m_axi_awaddr = {write_q.pick.line_addr, LINE_OFFSET_W'(0)};
+  assign m_axi_awlen = '0;
+  assign m_axi_awsize = AXI_SIZE_W'(LINE_SIZE_CODE);
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = write_q.pick.awcache;
+  assign m_axi_awprot = write_q.pick.awprot;
+
+  assign m_axi_wvalid = w_pending_q;
+  assign m_axi_wdata = write_q.word.data;
+  assign m_axi_wstrb = write_q.word.strobe;
+  assign m_axi_wlast = 1'b1;
+
+  // OUTSTANDING WRITES
+  logic b_taken;
+  logic outstanding_valid;
+  logic [INDEX_W-1:0] oldest_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MEM_OUTSTANDING_W-1:0] outstanding_count;  // for the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_axi_bready = active_q;
+  assign b_taken = m_axi_bvalid && active_q && outstanding_valid;
+
+  // The tracker holds at most MEM_OUTSTANDING picks from pick to B, so this
+  // FIFO cannot fill while a write completes.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bss_fifo #(
+      .WIDTH(INDEX_W),
+      .DEPTH(MEM_OUTSTANDING)
+  ) u_outstanding (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (write_done),
+      .in_ready (),
+      .in_data  (write_q.pick.tag),
+      .out_valid(outstanding_valid),
+      .out_ready(b_taken),
+      .out_data (oldest_index),
+      .count    (outstanding_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // B TO THE TRACKER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_trk_b_valid <= 1'b0;
+      mm_trk_b_index <= '0;
+      mm_trk_b_resp  <= RESP_OKAY;
+    end else begin
+      mm_trk_b_valid <= b_taken;
+      if (b_taken) begin
+        mm_trk_b_index <= oldest_index;
+        mm_trk_b_resp  <= axi_resp_e'(m_axi_bresp);
+      end
+    end
+  end
+
+  // READ ADDRESS
+  read_request_t read_in;
+  read_request_t read_out;
+
+  assign read_in.id = rgt_mm_ar_id;
+  assign read_in.addr = rgt_mm_ar_addr;
+  assign read_in.len = rgt_mm_ar_len;
+  assign read_in.size = rgt_mm_ar_size;
+  assign read_in.burst = rgt_mm_ar_burst;
+  assign read_in.lock = rgt_mm_ar_lock;
+  assign read_in.cache = rgt_mm_ar_cache;
+  assign read_in.prot = rgt_mm_ar_prot;
+
+  bss_skid #(
+      .WIDTH($bits(read_request_t))
+  ) u_read_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rgt_mm_ar_valid),
+      .in_ready (mm_rgt_ar_ready),
+      .in_data  (read_in),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (read_out)
+  );
+
+  assign m_axi_arid = read_out.id;
+  assign m_axi_araddr = read_out.addr;
+  assign m_axi_arlen = read_out.len;
+  assign m_axi_arsize = read_out.size;
+  assign m_axi_arburst = read_out.burst;
+  assign m_axi_arlock = read_out.lock;
+  assign m_axi_arcache = read_out.cache;
+  assign m_axi_arprot = read_out.prot;
+
+  // READ DATA
+  assign s_axi_rvalid = m_axi_rvalid && active_q;
+  assign m_axi_rready = s_axi_rready && active_q;
+  assign s_axi_rid = m_axi_rid;
+  assign s_axi_rdata = m_axi_rdata;
+  assign s_axi_rresp = m_axi_rresp;
+  assign s_axi_rlast = m_axi_rlast;
+
+endmodule

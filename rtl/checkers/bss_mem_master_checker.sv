@@ -1,0 +1,192 @@
+// Handshake and write ordering assertions for bss_mem_master.
+module bss_mem_master_checker
+  import bss_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         trk_mm_pick_valid_c6,
+    input logic                         mm_trk_ready,
+    input logic                         mm_trk_b_valid,
+    input logic [          INDEX_W-1:0] mm_trk_b_index,
+    input logic                         m_axi_awvalid,
+    input logic                         m_axi_awready,
+    input logic [           ADDR_W-1:0] m_axi_awaddr,
+    input logic [         AXI_ID_W-1:0] m_axi_awid,
+    input logic [        AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [       AXI_SIZE_W-1:0] m_axi_awsize,
+    input logic [      AXI_BURST_W-1:0] m_axi_awburst,
+    input logic [      AXI_CACHE_W-1:0] m_axi_awcache,
+    input logic [       AXI_PROT_W-1:0] m_axi_awprot,
+    input logic                         m_axi_wvalid,
+    input logic                         m_axi_wready,
+    input logic [           DATA_W-1:0] m_axi_wdata,
+    input logic [           STRB_W-1:0] m_axi_wstrb,
+    input logic                         m_axi_wlast,
+    input logic                         m_axi_bvalid,
+    input logic                         m_axi_bready,
+    input logic                         m_axi_arvalid,
+    input logic                         m_axi_arready,
+    input logic [           ADDR_W-1:0] m_axi_araddr,
+    input logic [         AXI_ID_W-1:0] m_axi_arid,
+    input logic [        AXI_LEN_W-1:0] m_axi_arlen,
+    input logic                         write_load,
+    input logic                         queue_valid,
+    input logic                         write_done,
+    input logic [          INDEX_W-1:0] write_index,
+    input logic [                  2:0] occupancy,
+    input logic [MEM_OUTSTANDING_W-1:0] outstanding_count
+);
+
+  localparam int PointerWidth = $clog2(MEM_OUTSTANDING);
+  localparam logic [2:0] Capacity = 3'd4;
+  localparam logic [MEM_OUTSTANDING_W-1:0] OutstandingLimit = MEM_OUTSTANDING_W'(MEM_OUTSTANDING);
+  localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
+
+  logic armed_q;
+  logic ready_q;
+  logic write_start_q;
+  logic aw_stalled_q;
+  logic w_stalled_q;
+  logic ar_stalled_q;
+  logic [ADDR_W+AXI_CACHE_W+AXI_PROT_W-1:0] aw_payload_q;
+  logic [DATA_W+STRB_W-1:0] w_payload_q;
+  logic [ADDR_W+AXI_ID_W+AXI_LEN_W-1:0] ar_payload_q;
+  logic b_taken;
+
+  assign b_taken = m_axi_bvalid && m_axi_bready;
+
+  // PREVIOUS CYCLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      ready_q <= 1'b0;
+      write_start_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+      ready_q <= mm_trk_ready;
+      write_start_q <= write_load && (queue_valid || trk_mm_pick_valid_c6);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    aw_stalled_q <= m_axi_awvalid && !m_axi_awready;
+    w_stalled_q  <= m_axi_wvalid && !m_axi_wready;
+    ar_stalled_q <= m_axi_arvalid && !m_axi_arready;
+    aw_payload_q <= {m_axi_awaddr, m_axi_awcache, m_axi_awprot};
+    w_payload_q  <= {m_axi_wdata, m_axi_wstrb};
+    ar_payload_q <= {m_axi_araddr, m_axi_arid, m_axi_arlen};
+  end
+
+  // WRITES IN ORDER
+  logic [MEM_OUTSTANDING-1:0][INDEX_W-1:0] done_index_q;
+  logic [PointerWidth-1:0] done_write_q;
+  logic [PointerWidth-1:0] done_read_q;
+  logic [MEM_OUTSTANDING_W-1:0] done_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_write_q <= '0;
+      done_read_q  <= '0;
+      done_count_q <= '0;
+    end else begin
+      if (write_done) begin
+        done_write_q <= done_write_q + 1'b1;
+      end
+      if (mm_trk_b_valid) begin
+        done_read_q <= done_read_q + 1'b1;
+      end
+      done_count_q <= done_count_q + MEM_OUTSTANDING_W'(write_done)
+          - MEM_OUTSTANDING_W'(mm_trk_b_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_done) begin
+      done_index_q[done_write_q] <= write_index;
+    end
+  end
+
+  // PICKS
+  pick_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && trk_mm_pick_valid_c6 |-> ready_q)
+  else $error("memory pick delivered without ready");
+
+  queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mm_pick_valid_c6 |-> occupancy < Capacity)
+  else $error("memory pick arrived with %0d writes queued", $sampled(occupancy));
+
+  // AW AND W
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && aw_stalled_q |-> m_axi_awvalid
+      && {m_axi_awaddr, m_axi_awcache, m_axi_awprot} == aw_payload_q)
+  else $error("AW changed while stalled");
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && w_stalled_q |-> m_axi_wvalid && {m_axi_wdata, m_axi_wstrb} == w_payload_q)
+  else $error("W changed while stalled");
+
+  aw_and_w_offered_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_start_q |-> m_axi_awvalid && m_axi_wvalid)
+  else $error("a new write did not offer AW and W together");
+
+  write_attributes_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awid == '0 && m_axi_awlen == '0
+      && m_axi_awsize == LineSize && m_axi_awburst == BURST_INCR
+      && m_axi_awaddr[LINE_OFFSET_W-1:0] == '0)
+  else $error("AW attributes differ from a single full-line INCR write");
+
+  w_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast)
+  else $error("W beat without WLAST");
+
+  // OUTSTANDING WRITES AND B
+  outstanding_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_done |-> outstanding_count < OutstandingLimit)
+  else $error("write completed with %0d outstanding", $sampled(outstanding_count));
+
+  b_only_when_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) b_taken |-> outstanding_count != '0)
+  else $error("B with no write outstanding");
+
+  b_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_trk_b_valid |-> done_count_q != '0 && mm_trk_b_index == done_index_q[done_read_q])
+  else $error("B reported for index %0d out of order", $sampled(mm_trk_b_index));
+
+  bready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> m_axi_bready)
+  else $error("BREADY low after reset");
+
+  // AR
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && ar_stalled_q |-> m_axi_arvalid
+      && {m_axi_araddr, m_axi_arid, m_axi_arlen} == ar_payload_q)
+  else $error("AR changed while stalled");
+
+  // KNOWN CONTROLS
+  controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        trk_mm_pick_valid_c6,
+        mm_trk_ready,
+        mm_trk_b_valid,
+        m_axi_awvalid,
+        m_axi_awready,
+        m_axi_wvalid,
+        m_axi_wready,
+        m_axi_bvalid,
+        m_axi_bready,
+        m_axi_arvalid,
+        m_axi_arready
+      }
+  ))
+  else $error("memory port handshake signal is unknown");
+
+endmodule
