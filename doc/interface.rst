@@ -8,7 +8,7 @@ Clock and reset
 
 There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``). The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Because there is only one clock domain, a reset always resets the whole block. The APB port runs on the same clock.
 
-While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
+While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset, and is then answered normally. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
 
 After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY), which takes 256 cycles. Until the sweep is done:
 
@@ -168,7 +168,7 @@ Go-back-N. Once a slice NACKs a request, it must NACK every later request on the
 
 The block's side of the rule:
 
-- After it sees a NACK, the port sends no new request until every request sent before the NACK has been answered. A request that is already valid when the NACK arrives, or that was already picked for the port, counts as sent. It stays valid, unchanged, with ``restart`` = 0, and its answer is waited for too.
+- After it sees a NACK, the port sends no new request until every request sent before the NACK has been answered. A request that is already valid when the NACK arrives, or that was already issued to the port, counts as sent. It stays valid, unchanged, with ``restart`` = 0, and its answer is waited for too. Because a port holds at most six issued requests that the slice has not accepted, at most six requests with ``restart`` = 0 follow a NACK before the restart request.
 - The first request sent after that carries ``restart`` = 1. Every other request carries 0.
 - Every NACKed request is turned into a memory write in its original order position (see Ordering). Its credit is returned, and it counts in ``FALLBACK_COUNT`` of its partition.
 
@@ -222,9 +222,9 @@ Every banked table and register has two banks. One is active and is used by new 
 
 If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
 
-The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line lands, the lock clears in the following cycle and ``IRQ_STATUS.COMMIT_DONE`` is set.
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line lands in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set no earlier than cycle L+1 and no later than cycle L+4. STATUS shows the change from the cycle after.
 
-Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is picked for a slice. Those that were decided but not yet sent are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice request for such a stash therefore never becomes valid for the first time later than cycle t+2. Stashes already sent complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
+Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
 Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel cannot then hold the old bank for more than one memory round trip.
 
