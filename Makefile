@@ -33,8 +33,8 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
 SLANG_LINT := slang -Wextra -Werror -q
 
-.PHONY: all lint elab test test-unit test-top coverage model synth clean \
-	check-tools check-files unit-results top-results
+.PHONY: all lint elab test test-unit test-top coverage model synth mutants clean \
+	check-tools check-files unit-results unit-build top-results
 
 all: lint elab test
 
@@ -88,6 +88,12 @@ unit-results:
 	  fi; \
 	done
 
+# TEST=<group>/tb_<name> only compiles one testbench, so a mutant run can tell
+# a copy that does not build from a test that fails.
+unit-build:
+	@group=$(firstword $(subst /, ,$(TEST))); top=$(notdir $(TEST)); \
+	$(call sim_sv_build,dv/unit/$$group/files.f,dv/unit/$(TEST).sv,$$top)
+
 # TOP-LEVEL TESTS
 # Each line of dv/tests/list.txt is "<name> <seed> [known]". The harness runs
 # as "<binary> +test=<name> +seed=<seed>" and passes by exiting 0.
@@ -95,7 +101,7 @@ TOP_DIR := $(BUILD)/top
 TOP_BINARY := $(TOP_DIR)/obj/Vbss_top
 TEST_LIST := dv/tests/list.txt
 TOP_WALL_SECONDS ?= 1800
-HARNESS_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp)
+HARNESS_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp)
 HARNESS_CFLAGS := -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
 
 # $(call run_list,BINARY,RESULT_DIR)
@@ -179,8 +185,32 @@ model:
 endif
 
 # SYNTHESIS
-synth:
-	@echo "synth: not set up yet"; exit 1
+# The full-size design at the slow corner, with the tag-table and data-buffer
+# macros as Liberty cells. TOPS=<module> synthesizes one unit instead.
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_256x32.lib fakeregfile_128x64.lib)
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DIR := $(BUILD)/synth
+
+synth: check-files
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@for lib in $(SLOW_LIBS) $(MACRO_LIBS); do \
+	  test -f $$lib || { echo "Liberty file $$lib not found"; exit 1; }; \
+	done
+	@$(call synth_run,$(firstword $(TOPS)),syn/constraints.sdc,$(abspath $(SYNTH_DIR)),$(RTL_FILES)) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt
+	@awk '$$1 == "worst" && $$2 == "setup" { exit ($$4 < 0) }' $(SYNTH_DIR)/summary.txt \
+	  || { echo "negative setup slack"; exit 1; }
+
+# MUTANTS
+# Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to its
+# own copy of rtl/ and run against the test that must catch it.
+mutants:
+	@MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

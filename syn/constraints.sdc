@@ -1,0 +1,36 @@
+# CLOCK
+# ASAP7 Liberty times are in picoseconds. 2083 ps is 480 MHz.
+set clock_period 2083
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# PORT BUDGETS
+# The block sits between registered SoC interfaces. Each side gets 30% of the
+# period, which leaves 40% for the read data and ready paths that pass
+# straight through the block.
+set input_max [expr {0.30 * $clock_period}]
+set input_min 40
+set output_max [expr {0.30 * $clock_period}]
+set output_min 0
+
+set clock_ports [get_ports clk]
+set data_inputs [delete_from_list [all_inputs] $clock_ports]
+
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# EXCEPTIONS
+# rst_n is asserted asynchronously and only reaches the two flops of the reset
+# synchronizer, which resolve its release, so no path from it is timed.
+set_false_path -from [get_ports -quiet rst_n]
+
+# Before placement the synchronized reset is one unbuffered net to every flop,
+# so its recovery checks are cut until the layout has buffered it. Synthesis
+# sets before_placement. Every later stage times these pins.
+if {[info exists before_placement] && $before_placement} {
+  set_false_path -to [all_registers -async_pins]
+}
