@@ -162,7 +162,7 @@ signal                     width dir    meaning
 ``slice_credit_partition`` 5     in     partition of the returned credit
 ========================== ===== ====== =============================================
 
-A request keeps its payload stable while valid is high and ready is low. A slice answers every request exactly once, in request order, no earlier than the cycle after the request handshake. ACK means the line is in the LLC. NACK means it was not taken. An ACKed stash holds a credit of its (slice, partition) pair until the slice returns it on the credit port.
+A request keeps its payload stable while valid is high and ready is low. A slice answers every request exactly once, in request order, no earlier than the cycle after the request handshake. ACK means the line is in the LLC. NACK means it was not taken. An ACKed stash holds a credit of its (slice, partition) pair until the slice returns it on the credit port. A slice returns a credit only for a stash it ACKed. The block itself returns the credit of a NACKed or redirected stash.
 
 Go-back-N. Once a slice NACKs a request, it must NACK every later request on the port until a request with ``restart`` = 1 arrives. The restart request is handled normally and may itself be ACKed or NACKed.
 
@@ -193,7 +193,7 @@ There are 17 ordered channels: the 16 slice ports and the memory write port. A l
 - If the earlier line lands on the same channel as the later one, its final request (the one that landed) is sent before the later line's final request.
 - Otherwise the later line's final request is sent only after the earlier line has landed.
 
-Lines that are not ordered may land in any order. Every accepted line lands exactly once. A line never lands both on a slice and in memory, and a NACKed request is not a landing.
+Lines that are not ordered may land in any order. This includes lines that move to the memory channel in the same cycle (NACKed, redirected or unparked lines), which are never ordered against each other. Every accepted line lands exactly once. A line never lands both on a slice and in memory, and a NACKed request is not a landing.
 
 Where requests meet on one address or resource, the outcome is:
 

@@ -1,0 +1,837 @@
+const
+  NENTRIES: 3;
+  NWRITES: 3;
+  NSLICES: 2;
+  MEM: 2;                               -- memory channel index
+  NO_PICK: 3;
+  NCOMMITS: 1;
+  ANSWER_NONE: 0;
+  ANSWER_ACK: 1;
+  ANSWER_NACK: 2;
+  COMMIT_NONE: 0;
+  COMMIT_KEEP: 1;
+  COMMIT_SHRINK: 2;
+
+type
+  entry_index: 0..NENTRIES-1;
+  entry_count: 0..NENTRIES;
+  channel: 0..MEM;
+  pick_choice: 0..NO_PICK;
+  slice_index: 0..NSLICES-1;
+  axi_id: 0..1;
+  line_addr: 0..1;
+  epoch: 0..1;
+  write_count: 0..NWRITES;
+  commit_count: 0..NCOMMITS;
+  input_choice: 0..4;                   -- 0 idle, else 1 + 2 * id + line
+  answer_choice: ANSWER_NONE..ANSWER_NACK;
+  commit_choice: COMMIT_NONE..COMMIT_SHRINK;
+  flight_count: 0..NENTRIES + 1;
+
+  entry_state: enum {E_FREE, E_PIPE, E_PARKED, E_LISTED, E_ISSUED};
+
+  entry: record
+    state: entry_state;
+    stage: 2..5;                        -- classify stage while E_PIPE
+    id: axi_id;
+    line: line_addr;
+    epoch: epoch;
+    dest: channel;                      -- valid from C5
+    id_pred: entry_index;
+    line_pred: entry_index;
+    id_wait: boolean;
+    line_wait: boolean;
+    id_tail: boolean;
+    line_tail: boolean;
+    pred_left: boolean;                 -- a predecessor left this list after we joined
+    blocked: boolean;                   -- redirect to memory pending
+  end;
+
+  c1_line: record
+    valid: boolean;
+    id: axi_id;
+    line: line_addr;
+    epoch: epoch;
+    index: entry_index;
+  end;
+
+  issue_list: record
+    fill: entry_count;
+    slot: array [entry_index] of entry_index;
+  end;
+
+  port_slot: record
+    valid: boolean;
+    index: entry_index;
+    restart: boolean;
+  end;
+
+  port_response: record
+    valid: boolean;
+    index: entry_index;
+    nack: boolean;
+  end;
+
+  slice_port: record
+    pick_c6: port_slot;
+    request_c7: port_slot;
+    need_restart: boolean;
+    response: port_response;            -- registered, applied next cycle
+  end;
+
+  slice_request: record
+    index: entry_index;
+    restart: boolean;
+  end;
+
+  slice_model: record
+    fill: entry_count;
+    slot: array [entry_index] of slice_request;
+    window: boolean;                    -- go-back-N window open
+  end;
+
+  memory_port: record
+    pick_c6: port_slot;
+    request_c7: port_slot;
+    pending: issue_list;                -- sent, waiting for B
+    response: port_response;
+  end;
+
+  entry_flags: array [entry_index] of boolean;
+
+  downstream_choice: record
+    answer0: answer_choice;
+    answer1: answer_choice;
+    ready0: boolean;
+    ready1: boolean;
+    memory_b: boolean;
+  end;
+  entry_table: array [entry_index] of entry;
+
+var
+  entries: entry_table;
+  c1: c1_line;
+  lists: array [channel] of issue_list;
+  ports: array [slice_index] of slice_port;
+  slices: array [slice_index] of slice_model;
+  memory: memory_port;
+  written: write_count;
+  active: epoch;
+  commits: commit_count;
+  shrink_old: boolean;
+  in_flight: array [epoch] of flight_count;
+  chosen: boolean;                      -- downstream behaviour of this cycle is fixed
+  downstream: downstream_choice;
+  landed: entry_flags;                  -- checker only
+  before: array [entry_index] of entry_flags;   -- checker only: row must land after column
+
+-- STATE QUERIES
+
+function live(e: entry_index): boolean;
+begin
+  return entries[e].state != E_FREE;
+end;
+
+function locked(): boolean;
+begin
+  return in_flight[1 - active] > 0;
+end;
+
+function old_line(e: entry_index): boolean;
+begin
+  return entries[e].epoch != active;
+end;
+
+function on_channel(p: entry_index; c: channel): boolean;
+begin
+  return (entries[p].state = E_LISTED | entries[p].state = E_ISSUED) & entries[p].dest = c;
+end;
+
+function waits_allow(e: entry_index; c: channel): boolean;
+begin
+  return (!entries[e].id_wait | on_channel(entries[e].id_pred, c))
+       & (!entries[e].line_wait | on_channel(entries[e].line_pred, c));
+end;
+
+function waits_allowed(now: entry_table; e: entry_index; c: channel): boolean;
+begin
+  return (!now[e].id_wait
+          | (now[now[e].id_pred].state = E_LISTED | now[now[e].id_pred].state = E_ISSUED)
+            & now[now[e].id_pred].dest = c)
+       & (!now[e].line_wait
+          | (now[now[e].line_pred].state = E_LISTED | now[now[e].line_pred].state = E_ISSUED)
+            & now[now[e].line_pred].dest = c);
+end;
+
+-- Where a line leaving C5, a NACK or a re-park settles, on the state at the start of the cycle.
+function settle_dest(e: entry_index; d: channel): channel;
+begin
+  if d != MEM & old_line(e) & (entries[e].blocked | (!waits_allow(e, d) & locked())) then
+    return MEM;
+  end;
+  return d;
+end;
+
+function c5_entry(): entry_count;
+begin
+  for e: entry_index do
+    if entries[e].state = E_PIPE then
+      if entries[e].stage = 5 then
+        return e;
+      end;
+    end;
+  end;
+  return NENTRIES;
+end;
+
+function c4_present(): boolean;
+begin
+  return exists e: entry_index do entries[e].state = E_PIPE & entries[e].stage = 4 endexists;
+end;
+
+function free_index(): entry_count;
+begin
+  for e: entry_index do
+    if entries[e].state = E_FREE & !(c1.valid & c1.index = e) then
+      return e;
+    end;
+  end;
+  return NENTRIES;
+end;
+
+-- EGRESS ELIGIBILITY
+
+function port_room(c: channel; ready0: boolean; ready1: boolean): boolean;
+var ready: boolean;
+begin
+  if c = MEM then
+    return true;
+  end;
+  ready := (c = 0) ? ready0 : ready1;
+  if ports[c].need_restart then
+    return !ports[c].pick_c6.valid & !ports[c].request_c7.valid
+         & slices[c].fill = 0 & !ports[c].response.valid;
+  end;
+  return !ports[c].pick_c6.valid | !ports[c].request_c7.valid | ready;
+end;
+
+-- Entry the scheduler would take from channel c, or NENTRIES.
+function pick_candidate(c: channel): entry_count;
+var e: entry_count;
+var h: entry_index;
+begin
+  if lists[c].fill > 0 then
+    h := lists[c].slot[0];
+    if entries[h].pred_left | entries[h].blocked then
+      return NENTRIES;
+    end;
+    return h;
+  end;
+  e := c5_entry();
+  if e != NENTRIES then
+    if settle_dest(e, entries[e].dest) = c & waits_allow(e, c) then
+      return e;
+    end;
+  end;
+  return NENTRIES;
+end;
+
+function eligible(c: channel; ready0: boolean; ready1: boolean): boolean;
+begin
+  return pick_candidate(c) != NENTRIES & port_room(c, ready0, ready1);
+end;
+
+function downstream_legal(answer0: answer_choice; answer1: answer_choice;
+                          ready0: boolean; ready1: boolean; memory_b: boolean): boolean;
+begin
+  if answer0 != ANSWER_NONE then
+    if slices[0].fill = 0 then
+      return false;
+    end;
+    if answer0 = ANSWER_ACK & slices[0].window & !slices[0].slot[0].restart then
+      return false;
+    end;
+  end;
+  if answer1 != ANSWER_NONE then
+    if slices[1].fill = 0 then
+      return false;
+    end;
+    if answer1 = ANSWER_ACK & slices[1].window & !slices[1].slot[0].restart then
+      return false;
+    end;
+  end;
+  if memory_b & memory.pending.fill = 0 then
+    return false;
+  end;
+  if !ready0 & !ports[0].request_c7.valid then
+    return false;
+  end;
+  if !ready1 & !ports[1].request_c7.valid then
+    return false;
+  end;
+  return true;
+end;
+
+function cycle_legal(input: input_choice; target: channel;
+                     pick: pick_choice; commit: commit_choice): boolean;
+begin
+  if commit != COMMIT_NONE then
+    if commits = NCOMMITS then
+      return false;
+    end;
+    if locked() then
+      return false;
+    end;
+  end;
+  if input != 0 then
+    if written = NWRITES then
+      return false;
+    end;
+    if free_index() = NENTRIES then
+      return false;
+    end;
+  end;
+  if target != 0 then
+    if !c4_present() then
+      return false;
+    end;
+  end;
+  if pick = NO_PICK then
+    return forall c: channel do !eligible(c, downstream.ready0, downstream.ready1) endforall;
+  end;
+  return eligible(pick, downstream.ready0, downstream.ready1);
+end;
+
+-- CHECKER
+
+procedure land(e: entry_index; var landing: entry_flags);
+begin
+  assert live(e) "landing of a free entry";
+  assert !landed[e] "write landed twice";
+  for v: entry_index do
+    assert !before[e][v] "write landed ahead of an older write of its ID or line";
+  end;
+  assert !landing[e] "write landed twice in a cycle";
+  landing[e] := true;
+end;
+
+-- LIST HELPERS
+
+procedure list_pop(var list: issue_list);
+begin
+  for i: entry_index do
+    if i + 1 < list.fill then
+      list.slot[i] := list.slot[i + 1];
+    end;
+  end;
+  list.fill := list.fill - 1;
+  undefine list.slot[list.fill];
+end;
+
+procedure list_push(var list: issue_list; e: entry_index);
+begin
+  assert list.fill < NENTRIES "issue list overflow";
+  list.slot[list.fill] := e;
+  list.fill := list.fill + 1;
+end;
+
+-- CLOCK
+
+procedure clock(input: input_choice; target: channel;
+                pick: pick_choice; commit: commit_choice);
+var now: entry_table;                  -- state at the start of the cycle
+var retire_event: entry_flags;
+var leave_event: entry_flags;
+var settle: entry_flags;               -- entry settles this cycle
+var settle_to: array [entry_index] of channel;
+var landing: entry_flags;
+var redirect: entry_count;
+var picked: entry_count;
+var c5: entry_count;
+var alloc: entry_count;
+var answer: answer_choice;
+var ready: boolean;
+var r: entry_index;
+var h: entry_index;
+var sent: boolean;
+var matches: 0..NENTRIES;
+var c0_index: entry_count;
+var restart: array [slice_index] of boolean;
+begin
+  now := entries;
+  c0_index := free_index();
+  picked := NENTRIES;
+  if pick != NO_PICK then
+    picked := pick_candidate(pick);
+    assert picked != NENTRIES "pick without a candidate";
+  end;
+  for s: slice_index do
+    restart[s] := ports[s].need_restart;
+  end;
+  for e: entry_index do
+    retire_event[e] := false;
+    leave_event[e] := false;
+    settle[e] := false;
+    undefine settle_to[e];
+    landing[e] := false;
+  end;
+
+  -- Registered responses
+  for s: slice_index do
+    if ports[s].response.valid then
+      r := ports[s].response.index;
+      if now[r].state != E_ISSUED | now[r].dest != s then
+        error "slice response for an entry not issued on that port";
+      end;
+      if ports[s].response.nack then
+        leave_event[r] := true;
+        settle[r] := true;
+        settle_to[r] := MEM;
+      else
+        retire_event[r] := true;
+      end;
+    end;
+  end;
+  if memory.response.valid then
+    r := memory.response.index;
+    if now[r].state != E_ISSUED | now[r].dest != MEM then
+      error "B for an entry not issued to memory";
+    end;
+    retire_event[r] := true;
+  end;
+
+  -- Heads that go back to parking
+  for c: channel do
+    if lists[c].fill > 0 then
+      h := lists[c].slot[0];
+      if now[h].pred_left then
+        leave_event[h] := true;
+        settle[h] := true;
+        settle_to[h] := settle_dest(h, now[h].dest);
+        list_pop(lists[c]);
+      end;
+    end;
+  end;
+
+  -- Redirect engine, one entry a cycle
+  redirect := NENTRIES;
+  for e: entry_index do
+    if redirect = NENTRIES & now[e].state != E_FREE then
+      if now[e].blocked & !settle[e] then
+        if now[e].state = E_PARKED then
+          redirect := e;
+        elsif now[e].state = E_LISTED then
+          if lists[now[e].dest].fill > 0 then
+            if lists[now[e].dest].slot[0] = e then
+              redirect := e;
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
+  if redirect != NENTRIES then
+    if now[redirect].state = E_LISTED then
+      leave_event[redirect] := true;
+      list_pop(lists[now[redirect].dest]);
+    end;
+    settle[redirect] := true;
+    settle_to[redirect] := MEM;
+  end;
+
+  -- C5 decision written, bypass pick
+  c5 := c5_entry();
+  if c5 != NENTRIES then
+    settle[c5] := true;
+    settle_to[c5] := settle_dest(c5, now[c5].dest);
+  end;
+
+  if pick != NO_PICK then
+    if pick != MEM then
+      assert !(old_line(picked) & shrink_old) "old-epoch stash issued after a shrinking commit";
+    end;
+    if lists[pick].fill > 0 then
+      list_pop(lists[pick]);
+    else
+      settle[picked] := false;
+    end;
+  end;
+
+  -- Slices answer the oldest request
+  for s: slice_index do
+    answer := (s = 0) ? downstream.answer0 : downstream.answer1;
+    undefine ports[s].response;
+    ports[s].response.valid := false;
+    if answer != ANSWER_NONE then
+      r := slices[s].slot[0].index;
+      if slices[s].slot[0].restart then
+        slices[s].window := false;
+      end;
+      if answer = ANSWER_NACK then
+        slices[s].window := true;
+        ports[s].need_restart := true;
+      else
+        land(r, landing);
+      end;
+      ports[s].response.valid := true;
+      ports[s].response.index := r;
+      ports[s].response.nack := answer = ANSWER_NACK;
+      for i: entry_index do
+        if i + 1 < slices[s].fill then
+          slices[s].slot[i] := slices[s].slot[i + 1];
+        end;
+      end;
+      slices[s].fill := slices[s].fill - 1;
+      undefine slices[s].slot[slices[s].fill];
+    end;
+  end;
+
+  -- Slice port stages C6 and C7
+  for s: slice_index do
+    ready := (s = 0) ? downstream.ready0 : downstream.ready1;
+    sent := ports[s].request_c7.valid & ready;
+    if sent then
+      slices[s].slot[slices[s].fill].index := ports[s].request_c7.index;
+      slices[s].slot[slices[s].fill].restart := ports[s].request_c7.restart;
+      slices[s].fill := slices[s].fill + 1;
+    end;
+    if !ports[s].request_c7.valid | sent then
+      ports[s].request_c7 := ports[s].pick_c6;
+      undefine ports[s].pick_c6;
+      ports[s].pick_c6.valid := false;
+    end;
+    if pick = s then
+      assert !ports[s].pick_c6.valid "pick into a full port stage";
+      ports[s].pick_c6.valid := true;
+      ports[s].pick_c6.index := picked;
+      ports[s].pick_c6.restart := restart[s];
+      if restart[s] then
+        ports[s].need_restart := false;
+      end;
+    end;
+    if !ports[s].request_c7.valid then
+      undefine ports[s].request_c7;
+      ports[s].request_c7.valid := false;
+    end;
+  end;
+
+  -- Memory port, always ready
+  if memory.request_c7.valid then
+    land(memory.request_c7.index, landing);
+    list_push(memory.pending, memory.request_c7.index);
+  end;
+  memory.request_c7 := memory.pick_c6;
+  undefine memory.pick_c6;
+  memory.pick_c6.valid := false;
+  if pick = MEM then
+    memory.pick_c6.valid := true;
+    memory.pick_c6.index := picked;
+    memory.pick_c6.restart := false;
+  end;
+  undefine memory.response;
+  memory.response.valid := false;
+  if downstream.memory_b then
+    memory.response.valid := true;
+    memory.response.index := memory.pending.slot[0];
+    list_pop(memory.pending);
+  end;
+
+  -- Entries
+  for e: entry_index do
+    if retire_event[e] then
+      assert landed[e] "retired before landing";
+      in_flight[now[e].epoch] := in_flight[now[e].epoch] - 1;
+      undefine entries[e];
+      entries[e].state := E_FREE;
+    elsif e = picked then
+      if pick = MEM & now[e].dest != MEM then
+        entries[e].blocked := false;
+      end;
+      entries[e].state := E_ISSUED;
+      entries[e].dest := pick;
+      entries[e].pred_left := false;
+    elsif settle[e] then
+      if settle_to[e] = MEM & entries[e].dest != MEM then
+        entries[e].blocked := false;
+      end;
+      entries[e].dest := settle_to[e];
+      entries[e].pred_left := false;
+      if waits_allowed(now, e, settle_to[e]) then
+        entries[e].state := E_LISTED;
+      else
+        entries[e].state := E_PARKED;
+      end;
+    elsif now[e].state = E_PARKED & !now[e].id_wait & !now[e].line_wait & !now[e].blocked then
+      entries[e].state := E_LISTED;
+      settle[e] := true;
+    elsif now[e].state = E_PIPE & now[e].stage < 5 then
+      entries[e].stage := now[e].stage + 1;
+      if now[e].stage = 4 then
+        entries[e].dest := (target != MEM & old_line(e) & shrink_old) ? MEM : target;
+      end;
+    end;
+  end;
+
+  -- Appends in index order; the entries are never ordered among themselves
+  for e: entry_index do
+    if settle[e] & entries[e].state = E_LISTED then
+      list_push(lists[entries[e].dest], e);
+    end;
+  end;
+
+  -- Events clear waits and mark left predecessors
+  for e: entry_index do
+    if entries[e].state != E_FREE then
+      if entries[e].id_wait then
+        if entries[e].state = E_LISTED & leave_event[entries[e].id_pred] then
+          entries[e].pred_left := true;
+        end;
+        if retire_event[entries[e].id_pred] then
+          entries[e].id_wait := false;
+          undefine entries[e].id_pred;
+        end;
+      end;
+      if entries[e].line_wait then
+        if entries[e].state = E_LISTED & leave_event[entries[e].line_pred] then
+          entries[e].pred_left := true;
+        end;
+        if retire_event[entries[e].line_pred] then
+          entries[e].line_wait := false;
+          undefine entries[e].line_pred;
+        end;
+      end;
+    end;
+  end;
+
+  -- Landing
+  for e: entry_index do
+    if landing[e] then
+      landed[e] := true;
+      for v: entry_index do
+        before[v][e] := false;
+      end;
+    end;
+  end;
+  for e: entry_index do
+    if retire_event[e] then
+      landed[e] := false;
+    end;
+  end;
+
+  -- C1 compare and allocate, forwarding this cycle's retirements
+  alloc := NENTRIES;
+  if c1.valid then
+    alloc := c1.index;
+    assert entries[alloc].state = E_FREE "allocation of a live entry";
+    entries[alloc].state := E_PIPE;
+    entries[alloc].stage := 2;
+    entries[alloc].id := c1.id;
+    entries[alloc].line := c1.line;
+    entries[alloc].epoch := c1.epoch;
+    entries[alloc].id_wait := false;
+    entries[alloc].line_wait := false;
+    entries[alloc].id_tail := true;
+    entries[alloc].line_tail := true;
+    entries[alloc].pred_left := false;
+    entries[alloc].blocked := false;
+    matches := 0;
+    for v: entry_index do
+      if now[v].state != E_FREE then
+        if now[v].id = c1.id & now[v].id_tail then
+          matches := matches + 1;
+          if !retire_event[v] then
+            entries[alloc].id_wait := true;
+            entries[alloc].id_pred := v;
+            entries[v].id_tail := false;
+          end;
+        end;
+      end;
+    end;
+    assert matches <= 1 "two ID chain tails";
+    matches := 0;
+    for v: entry_index do
+      if now[v].state != E_FREE then
+        if now[v].line = c1.line & now[v].line_tail then
+          matches := matches + 1;
+          if !retire_event[v] then
+            entries[alloc].line_wait := true;
+            entries[alloc].line_pred := v;
+            entries[v].line_tail := false;
+          end;
+        end;
+      end;
+    end;
+    assert matches <= 1 "two line chain tails";
+    for v: entry_index do
+      before[alloc][v] := false;
+      if entries[v].state != E_FREE & v != alloc & !landed[v] then
+        if entries[v].id = c1.id | entries[v].line = c1.line then
+          before[alloc][v] := true;
+        end;
+      end;
+    end;
+  end;
+
+  -- C0 handshake, counted in its epoch from here
+  undefine c1;
+  c1.valid := false;
+  if input != 0 then
+    c1.valid := true;
+    c1.id := (input - 1) / 2;
+    c1.line := (input - 1) % 2;
+    c1.epoch := active;
+    c1.index := c0_index;
+    in_flight[active] := in_flight[active] + 1;
+    written := written + 1;
+  end;
+
+  -- Commit at the cycle boundary
+  if commit != COMMIT_NONE then
+    commits := commits + 1;
+    active := 1 - active;
+    shrink_old := commit = COMMIT_SHRINK;
+    for e: entry_index do
+      if entries[e].state != E_FREE & commit = COMMIT_SHRINK then
+        if entries[e].state = E_PARKED | entries[e].state = E_LISTED
+           | (entries[e].state = E_PIPE & entries[e].stage = 5) then
+          if entries[e].dest != MEM then
+            entries[e].blocked := true;
+          end;
+        end;
+      end;
+    end;
+  end;
+
+  -- Drain redirect marks every parked old-epoch stash
+  for e: entry_index do
+    if entries[e].state = E_PARKED then
+      if entries[e].dest != MEM & old_line(e) & locked() then
+        entries[e].blocked := true;
+      end;
+    end;
+  end;
+end;
+
+-- INITIAL STATE
+
+startstate
+begin
+  for e: entry_index do
+    undefine entries[e];
+    entries[e].state := E_FREE;
+    landed[e] := false;
+    for v: entry_index do
+      before[e][v] := false;
+    end;
+  end;
+  undefine c1;
+  c1.valid := false;
+  for c: channel do
+    undefine lists[c];
+    lists[c].fill := 0;
+  end;
+  for s: slice_index do
+    undefine ports[s];
+    ports[s].pick_c6.valid := false;
+    ports[s].request_c7.valid := false;
+    ports[s].need_restart := false;
+    ports[s].response.valid := false;
+    undefine slices[s];
+    slices[s].fill := 0;
+    slices[s].window := false;
+  end;
+  undefine memory;
+  memory.pick_c6.valid := false;
+  memory.request_c7.valid := false;
+  memory.pending.fill := 0;
+  memory.response.valid := false;
+  written := 0;
+  active := 0;
+  commits := 0;
+  shrink_old := false;
+  in_flight[0] := 0;
+  in_flight[1] := 0;
+  chosen := false;
+  undefine downstream;
+end;
+
+-- The downstream side is chosen first to keep the rule count small.
+ruleset answer0: answer_choice; answer1: answer_choice;
+        ready0: boolean; ready1: boolean; memory_b: boolean do
+  rule "slices and memory"
+    !chosen & downstream_legal(answer0, answer1, ready0, ready1, memory_b)
+  ==>
+  begin
+    chosen := true;
+    downstream.answer0 := answer0;
+    downstream.answer1 := answer1;
+    downstream.ready0 := ready0;
+    downstream.ready1 := ready1;
+    downstream.memory_b := memory_b;
+  end;
+end;
+
+ruleset input: input_choice; target: channel; pick: pick_choice; commit: commit_choice do
+  rule "clock"
+    chosen & cycle_legal(input, target, pick, commit)
+  ==>
+  begin
+    clock(input, target, pick, commit);
+    chosen := false;
+    undefine downstream;
+  end;
+end;
+
+-- PROPERTIES
+
+invariant "old bank unlocked only with no old-epoch line in flight"
+  !locked() ->
+    !(c1.valid & c1.epoch != active)
+    & forall e: entry_index do entries[e].state = E_FREE | entries[e].epoch = active endforall;
+
+invariant "no old-epoch stash parked unmarked while the old bank is locked"
+  locked() -> forall e: entry_index do
+    entries[e].state = E_PARKED -> (entries[e].dest = MEM | entries[e].epoch = active | entries[e].blocked)
+  endforall;
+
+-- Deadlock: work remains, yet no stage, port, queue or list can move even with every
+-- downstream agent ready and answering.
+function can_move(): boolean;
+begin
+  if c1.valid | written < NWRITES & free_index() != NENTRIES then
+    return true;
+  end;
+  if memory.pick_c6.valid | memory.request_c7.valid | memory.pending.fill > 0 | memory.response.valid then
+    return true;
+  end;
+  for s: slice_index do
+    if ports[s].pick_c6.valid | ports[s].request_c7.valid | ports[s].response.valid | slices[s].fill > 0 then
+      return true;
+    end;
+  end;
+  for e: entry_index do
+    if entries[e].state = E_PIPE then
+      return true;
+    end;
+    if entries[e].state = E_PARKED then
+      if entries[e].blocked | !entries[e].id_wait & !entries[e].line_wait then
+        return true;
+      end;
+    end;
+  end;
+  for c: channel do
+    if lists[c].fill > 0 then
+      if entries[lists[c].slot[0]].pred_left | entries[lists[c].slot[0]].blocked then
+        return true;
+      end;
+    end;
+    if eligible(c, true, true) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+invariant "no deadlock"
+  !chosen & (written < NWRITES | exists e: entry_index do entries[e].state != E_FREE endexists)
+  -> can_move();
