@@ -8,7 +8,7 @@ Clock and reset
 
 There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``). The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Because there is only one clock domain, a reset always resets the whole block. The APB port runs on the same clock.
 
-While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset, and is then answered normally. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
+While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset. It completes, with ``apb_pready`` high, in the second cycle out of reset (the first being the cycle that starts with the synchronizer's release edge). A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
 
 After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY), which takes 256 cycles. Until the sweep is done:
 
@@ -222,7 +222,7 @@ Every banked table and register has two banks. One is active and is used by new 
 
 If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
 
-The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line lands in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set no earlier than cycle L+1 and no later than cycle L+4. STATUS shows the change from the cycle after.
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line lands in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When no old-epoch line is in flight at the commit, that cycle is t+1. STATUS and IRQ_STATUS show the change from the next cycle, and ``irq`` a cycle after that.
 
 Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
@@ -301,7 +301,7 @@ A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly onc
 - in STASH_COUNT of the partition on its request, when the slice ACKs it, or
 - in FALLBACK_COUNT of the partition it was last given, when it is sent to memory instead (at its decision, its NACK or its redirect). That is the donor partition for a donor stash that was later NACKed or redirected, and the entry's partition otherwise.
 
-A counter can lag its event by a few cycles. Counters read after the block is idle are exact.
+A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact.
 
 Error log
 ~~~~~~~~~
@@ -339,7 +339,7 @@ old bank release                 last old-epoch acceptance to SHADOW_LOCKED clea
 
 The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
 
-The latency is measured on an idle block with the AW and its first W beat offered in the same cycle and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 7.
+The latency is measured on an idle block with the AW and its first W beat offered in the same cycle and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 8.
 
 The commit stall is measured with a stream that keeps WREADY high without a commit, by committing under it and counting stalled cycles from the commit to 256 cycles after it.
 
@@ -359,9 +359,10 @@ C1    line register valid, TCAM and window compare, hazard compare, tracker allo
 C2    TCAM priority encode, tag index select, tag-table read address, chain links set
 C3    tag entry, slice select, effective mask
 C4    credit check and consume, fallback, decision
-C5    decision written to the tracker, list join, egress pick, data buffer read address
-C6    data buffer read data and pick to the port
-C7    slice request valid
+C5    decision written to the tracker, list join
+C6    egress pick from the list heads, data buffer read address
+C7    data buffer read data and pick to the port
+C8    slice request valid
 ===== ======================================================================================
 
 Ingress and tracker
@@ -393,9 +394,9 @@ Egress and ports
 ~~~~~~~~~~~~~~~~
 
 - ``sp_trk_ready[s]``, ``mm_trk_ready``: when high in cycle t, the port can take a pick delivered in cycle t+1 as well as one already delivered in cycle t. A slice port keeps it low during a NACK pause.
-- ``trk_dbuf_read_valid_c5``, ``trk_dbuf_read_index_c5``: data buffer read for the pick made in C5. ``dbuf_all_read_word_c6`` is the data a cycle later.
-- ``trk_sp_pick_valid_c6[s]``, ``trk_mm_pick_valid_c6``, ``trk_all_pick_c6`` (``pick_t``): at most one pick per cycle, delivered with the data. A pick to port s in cycle t+1 is made only if ``sp_trk_ready[s]`` was high in cycle t. The tracker keeps the outstanding limits (32 per slice port, 64 for memory) from pick to response.
-- ``sp_trk_ack[s]``, ``sp_trk_nack[s]`` (``index_event_t``): the port's resolved response, registered, one cycle after the slice response, naming the tracker index of the oldest outstanding request. The tracker applies it by the end of that cycle. The port ends a NACK pause no earlier than two cycles after its last NACK event, so the egress pick sees the NACK applied.
+- ``trk_dbuf_read_valid_c6``, ``trk_dbuf_read_index_c6``: data buffer read for the pick made in C6. ``dbuf_all_read_word_c7`` is the data a cycle later.
+- ``trk_sp_pick_valid_c7[s]``, ``trk_mm_pick_valid_c7``, ``trk_all_pick_c7`` (``pick_t``): at most one pick per cycle, delivered with the data. The valid bits are registered. ``trk_all_pick_c7`` is read from the tracker entry in the delivery cycle, as the data is read from the buffer, so the port registers both. A pick to port s in cycle t+1 is made only if ``sp_trk_ready[s]`` was high in cycle t. The tracker keeps the outstanding limits (32 per slice port, 64 for memory) from pick to response.
+- ``sp_trk_ack[s]``, ``sp_trk_nack[s]`` (``index_event_t``): the port's resolved response, registered, one cycle after the slice response, naming the tracker index of the oldest outstanding request. The tracker applies an ACK by the end of that cycle and a NACK by the end of the next cycle. The port ends a NACK pause no earlier than two cycles after its last NACK event, so the egress pick sees the NACK applied.
 - ``mm_trk_b_valid``, ``mm_trk_b_index``, ``mm_trk_b_resp``: a memory B for the oldest outstanding write, registered, one cycle after the B handshake.
 - ``sp_evt_error[s]``: a slice protocol error, registered, one cycle after the slice response.
 
