@@ -47,19 +47,19 @@ Ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burs
 
 The classify pipeline runs from C1 to C4 and never stalls:
 
-- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. The hazard CAM compares the line's AXI ID and line address against every unretired entry.
-- C2 priority-encodes the rule hits, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
+- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. Each group of eight rules keeps its lowest hit and that rule's tag index. The hazard CAM compares the line's AXI ID and line address against every unretired entry.
+- C2 picks the lowest group with a hit, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
 - C3 decodes the tag entry, chooses the slice and forms the effective way mask.
 - C4 reads the (slice, partition) used count, compares it with the bank's limit, falls back to the donor or to memory and consumes a credit.
 
-The decision is written to the tracker in C5, the egress pick can take the line in the same cycle when its channel list is empty, C6 reads the data buffer, and the slice request is valid in C7. That leaves one cycle of the 8-cycle latency budget.
+The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
 
 Ordering
 --------
 
 Every tracker entry keeps two predecessor bits, one for the youngest older line of the same AXI ID and one for the youngest older line of the same address. They are found by the hazard CAM in C1 and linked in C2. Events that land, free, NACK or redirect a predecessor during those two cycles are forwarded into the link, so an entry never waits on a freed or younger index.
 
-Each of the 17 channels has an issue list, linked through one next pointer per entry. An entry joins its channel's list when every predecessor has landed or already sits on the same channel. Otherwise it parks and joins when an event clears it. The egress scheduler picks one list head per cycle by round robin over the channels whose port has room and whose outstanding count is under its limit (32 per slice, 64 for memory). Old-epoch heads go first while a commit drains. A head whose predecessor left the channel since it joined, through a NACK or a redirect, returns to parking.
+Each of the 17 channels has an issue list, linked through one next pointer per entry. A parked entry joins its channel's list when every predecessor has landed or already sits on the same channel, and an event that clears the last one unparks it. A new decision joins its list in C5 without waiting for the predecessor check, which would not fit in that cycle. If the check fails, the entry is marked as held and goes back to parking when it reaches the head. The egress scheduler picks one list head per cycle by round robin over the channels whose port has room and whose outstanding count is under its limit (32 per slice, 64 for memory). Old-epoch heads go first while a commit drains. A head whose predecessor left the channel since it joined, through a NACK or a redirect, returns to parking.
 
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
@@ -76,6 +76,8 @@ Both banks hold every steering input: rules, windows, tag table, partitions, mod
 - APB cannot reach the shadow bank, so a tag-table macro never sees an APB access and a lookup in one cycle.
 - Old-epoch stashes for partitions that lost a way are redirected to memory.
 - Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs at most one memory round trip.
+
+The tracker keeps the old-epoch and shrunk-partition flags of every entry in registers, so the egress pick reads no table in its own cycle. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself.
 
 RAMs
 ----

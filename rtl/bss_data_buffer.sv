@@ -13,7 +13,7 @@ module bss_data_buffer
     input  buffer_word_t               ing_dbuf_write_word,
     input  logic                       trk_dbuf_read_valid,
     input  logic         [INDEX_W-1:0] trk_dbuf_read_index,
-    output buffer_word_t               dbuf_all_read_word_c6
+    output buffer_word_t               dbuf_all_read_word_c7
 );
 
   bss_ram_1r1w #(
@@ -26,7 +26,7 @@ module bss_data_buffer
       .write_data   (ing_dbuf_write_word),
       .read_enable  (trk_dbuf_read_valid),
       .read_address (trk_dbuf_read_index),
-      .read_data    (dbuf_all_read_word_c6)
+      .read_data    (dbuf_all_read_word_c7)
   );
 
 endmodule

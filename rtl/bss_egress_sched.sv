@@ -17,7 +17,6 @@ module bss_egress_sched
     input logic                 join_valid,      // C5 decision that joins
     input logic [  INDEX_W-1:0] join_index,
     input logic [CHANNEL_W-1:0] join_channel,
-    input logic                 join_old,
 
     // REDIRECT OF A BLOCKED HEAD
     input logic               redirect_valid,
@@ -26,6 +25,7 @@ module bss_egress_sched
     // PORTS
     input logic [NUM_SLICES-1:0] sp_ready,
     input logic                  mm_ready,
+    input logic                  slice_stop,  // no slice pick in this cycle
     input logic [NUM_SLICES-1:0] slice_done,  // ACK or NACK event
     input logic                  mem_done,    // B event
 
@@ -33,7 +33,6 @@ module bss_egress_sched
     output logic                 pick_valid,
     output logic [  INDEX_W-1:0] pick_index,
     output logic [CHANNEL_W-1:0] pick_channel,
-    output logic                 pick_bypass,   // the C5 decision itself was picked
 
     // HEADS
     output logic [NUM_ENTRIES-1:0] head_vector,
@@ -52,10 +51,9 @@ module bss_egress_sched
 
   logic [NUM_CHANNELS-1:0] room;
   logic [NUM_CHANNELS-1:0] head_hold;
-  logic [NUM_CHANNELS-1:0] bypass;
   logic [NUM_CHANNELS-1:0] candidate;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] candidate_index;
   logic [NUM_CHANNELS-1:0] candidate_old;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_next;
   logic [NUM_CHANNELS-1:0] eligible;
   logic [NUM_CHANNELS-1:0] request;
   logic [NUM_CHANNELS-1:0] grant;
@@ -70,32 +68,29 @@ module bss_egress_sched
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_d;
   logic [NUM_ENTRIES-1:0] next_write;
   logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_d;
+  logic unpark_link_valid;
+  logic [INDEX_W-1:0] unpark_link_entry;
+  logic join_link_valid;
+  logic [INDEX_W-1:0] join_link_entry;
 
   // PORT ROOM
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit);
+      room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit) && !slice_stop;
     end
     room[MEM_CHANNEL] = mm_ready && (mem_count_q < MemLimit);
   end
 
   // CANDIDATES
-  // An empty list offers the C5 decision directly, unless a parked entry
-  // joins the same list in this cycle and so goes ahead of it.
+  // Only list heads are offered and every bit read here is registered, so a
+  // decision joins its list in C5 and can be picked from C6 on.
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       head_hold[channel] = nonempty_q[channel] && entry_hold[head_q[channel]];
-      bypass[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel))) && !nonempty_q[channel]
-          && !(unpark_valid && (unpark_channel == CHANNEL_W'(unsigned'(channel))));
-      if (nonempty_q[channel]) begin
-        candidate[channel] = !entry_hold[head_q[channel]] && !entry_blocked[head_q[channel]];
-        candidate_index[channel] = head_q[channel];
-        candidate_old[channel] = entry_old[head_q[channel]];
-      end else begin
-        candidate[channel] = bypass[channel];
-        candidate_index[channel] = join_index;
-        candidate_old[channel] = join_old;
-      end
+      candidate[channel] = nonempty_q[channel] && !entry_hold[head_q[channel]]
+          && !entry_blocked[head_q[channel]];
+      candidate_old[channel] = entry_old[head_q[channel]];
+      head_next[channel] = next_q[head_q[channel]];
     end
   end
 
@@ -118,33 +113,32 @@ module bss_egress_sched
 
   assign pick_valid   = grant_valid;
   assign pick_channel = grant_index;
-  assign pick_bypass  = |(grant & ~nonempty_q);
 
   always_comb begin
     pick_index = '0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      pick_index |= grant[channel] ? candidate_index[channel] : '0;
+      pick_index |= grant[channel] ? head_q[channel] : '0;
     end
   end
 
   // HEADS
+  // An entry heads at most one list, so the decoded heads are simply ORed.
   always_comb begin
     head_vector = '0;
-    park_vector = '0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (nonempty_q[channel]) begin
-        head_vector[head_q[channel]] = 1'b1;
-        park_vector[head_q[channel]] = head_hold[channel];
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        head_vector[entry] |= nonempty_q[channel]
+            && (head_q[channel] == INDEX_W'(unsigned'(entry)));
       end
     end
   end
+
+  assign park_vector = head_vector & entry_hold;
 
   // LIST UPDATE
   // A list takes at most two appends per cycle, the parked entry first and
   // then the C5 decision, beside one pop of its head.
   always_comb begin
-    next_write = '0;
-    next_d = next_q;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       logic remaining;
       logic [INDEX_W-1:0] first;
@@ -153,31 +147,45 @@ module bss_egress_sched
       pop[channel] = nonempty_q[channel] && (grant[channel] || head_hold[channel]
           || (redirect_valid && (redirect_index == head_q[channel])));
       append_unpark[channel] = unpark_valid && (unpark_channel == CHANNEL_W'(unsigned'(channel)));
-      append_join[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel)))
-          && !(grant[channel] && bypass[channel]);
+      append_join[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel)));
 
       remaining = nonempty_q[channel] && !(pop[channel] && (head_q[channel] == tail_q[channel]));
       first = append_unpark[channel] ? unpark_index : join_index;
       last = append_join[channel] ? join_index : unpark_index;
 
-      head_d[channel] = pop[channel] ? next_q[head_q[channel]] : head_q[channel];
+      head_d[channel] = pop[channel] ? head_next[channel] : head_q[channel];
       tail_d[channel] = tail_q[channel];
       nonempty_d[channel] = remaining;
 
       if (append_unpark[channel] || append_join[channel]) begin
         if (!remaining) begin
           head_d[channel] = first;
-        end else begin
-          next_write[tail_q[channel]] = 1'b1;
-          next_d[tail_q[channel]] = first;
-        end
-        if (append_unpark[channel] && append_join[channel]) begin
-          next_write[unpark_index] = 1'b1;
-          next_d[unpark_index] = join_index;
         end
         tail_d[channel] = last;
         nonempty_d[channel] = 1'b1;
       end
+    end
+  end
+
+  // NEXT POINTERS
+  // At most two pointers are written per cycle: the old tail of the list
+  // that the parked entry joins, and the predecessor of the C5 decision in
+  // its list. The old tail is written even when the pop empties its list,
+  // because the pointer of a tail is never read.
+  always_comb begin
+    logic same_list;
+    same_list = unpark_valid && join_valid && (unpark_channel == join_channel);
+    unpark_link_valid = unpark_valid && nonempty_q[unpark_channel];
+    unpark_link_entry = tail_q[unpark_channel];
+    join_link_valid = join_valid && (same_list || nonempty_q[join_channel]);
+    join_link_entry = same_list ? unpark_index : tail_q[join_channel];
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      logic unpark_hit;
+      logic join_hit;
+      unpark_hit = unpark_link_valid && (unpark_link_entry == INDEX_W'(unsigned'(entry)));
+      join_hit = join_link_valid && (join_link_entry == INDEX_W'(unsigned'(entry)));
+      next_write[entry] = unpark_hit || join_hit;
+      next_d[entry] = join_hit ? join_index : unpark_index;
     end
   end
 

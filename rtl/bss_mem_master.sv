@@ -6,9 +6,9 @@ module bss_mem_master
     input logic rst_n,
 
     // PICKS FROM THE TRACKER
-    input  logic                       trk_mm_pick_valid_c6,
-    input  pick_t                      trk_mm_pick_c6,
-    input  buffer_word_t               dbuf_mm_word_c6,
+    input  logic                       trk_mm_pick_valid_c7,
+    input  pick_t                      trk_mm_pick_c7,
+    input  buffer_word_t               dbuf_mm_word_c7,
     output logic                       mm_trk_ready,
     output logic                       mm_trk_b_valid,
     output logic         [INDEX_W-1:0] mm_trk_b_index,
@@ -108,7 +108,7 @@ module bss_mem_master
   end
 
   // WRITE QUEUE
-  mem_write_t pick_write_c6;
+  mem_write_t pick_write_c7;
   mem_write_t queue_write;
   mem_write_t write_q;
   logic write_valid_q;
@@ -122,15 +122,15 @@ module bss_mem_master
   logic [QueueCountWidth-1:0] queue_count;
   logic [2:0] occupancy;
 
-  assign pick_write_c6.pick = trk_mm_pick_c6;
-  assign pick_write_c6.word = dbuf_mm_word_c6;
+  assign pick_write_c7.pick = trk_mm_pick_c7;
+  assign pick_write_c7.word = dbuf_mm_word_c7;
 
   // AW and W of the head write complete independently, in either order.
   assign write_done = write_valid_q && (!aw_pending_q || m_axi_awready)
       && (!w_pending_q || m_axi_wready);
   assign write_load = !write_valid_q || write_done;
   assign queue_pop = write_load && queue_valid;
-  assign queue_push = trk_mm_pick_valid_c6 && (queue_valid || !write_load);
+  assign queue_push = trk_mm_pick_valid_c7 && (queue_valid || !write_load);
 
   // The tracker never delivers a pick without room, so the queue's own
   // in_ready is not needed.
@@ -143,7 +143,7 @@ module bss_mem_master
       .rst_n    (rst_n),
       .in_valid (queue_push),
       .in_ready (),
-      .in_data  (pick_write_c6),
+      .in_data  (pick_write_c7),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data (queue_write),
@@ -159,7 +159,7 @@ module bss_mem_master
     if (!rst_n) begin
       write_valid_q <= 1'b0;
     end else if (write_load) begin
-      write_valid_q <= queue_valid || trk_mm_pick_valid_c6;
+      write_valid_q <= queue_valid || trk_mm_pick_valid_c7;
     end
   end
 
@@ -167,7 +167,7 @@ module bss_mem_master
     if (!rst_n) begin
       aw_pending_q <= 1'b0;
     end else if (write_load || m_axi_awready) begin
-      aw_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c6) : 1'b0;
+      aw_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c7) : 1'b0;
     end
   end
 
@@ -175,13 +175,13 @@ module bss_mem_master
     if (!rst_n) begin
       w_pending_q <= 1'b0;
     end else if (write_load || m_axi_wready) begin
-      w_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c6) : 1'b0;
+      w_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c7) : 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_load && (queue_valid || trk_mm_pick_valid_c6)) begin
-      write_q <= queue_valid ? queue_write : pick_write_c6;
+    if (write_load && (queue_valid || trk_mm_pick_valid_c7)) begin
+      write_q <= queue_valid ? queue_write : pick_write_c7;
     end
   end
 

@@ -8,12 +8,12 @@ module bss_slice_port
     input logic rst_n,
 
     // PICKS FROM THE TRACKER
-    input  logic         trk_sp_pick_valid_c6,
+    input  logic         trk_sp_pick_valid_c7,
     // AWPROT and AWCACHE of the pick are for the memory port only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pick_t        trk_sp_pick_c6,
+    input  pick_t        trk_sp_pick_c7,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  buffer_word_t dbuf_sp_word_c6,
+    input  buffer_word_t dbuf_sp_word_c7,
     output logic         sp_trk_ready,
 
     // SLICE REQUEST
@@ -49,18 +49,18 @@ module bss_slice_port
   } sent_t;
 
   // PICK INTAKE
-  slice_req_t pick_request_c6;
+  slice_req_t pick_request_c7;
   logic restart_owed_q;
   logic pause_q;
 
   always_comb begin
-    pick_request_c6.tag = trk_sp_pick_c6.tag;
-    pick_request_c6.line_addr = trk_sp_pick_c6.line_addr;
-    pick_request_c6.data = dbuf_sp_word_c6.data;
-    pick_request_c6.strobe = dbuf_sp_word_c6.strobe;
-    pick_request_c6.partition = trk_sp_pick_c6.partition;
-    pick_request_c6.way_mask = trk_sp_pick_c6.way_mask;
-    pick_request_c6.restart = restart_owed_q && !pause_q;
+    pick_request_c7.tag = trk_sp_pick_c7.tag;
+    pick_request_c7.line_addr = trk_sp_pick_c7.line_addr;
+    pick_request_c7.data = dbuf_sp_word_c7.data;
+    pick_request_c7.strobe = dbuf_sp_word_c7.strobe;
+    pick_request_c7.partition = trk_sp_pick_c7.partition;
+    pick_request_c7.way_mask = trk_sp_pick_c7.way_mask;
+    pick_request_c7.restart = restart_owed_q && !pause_q;
   end
 
   // REQUEST QUEUE
@@ -78,7 +78,7 @@ module bss_slice_port
   assign request_send = request_valid_q && slice_req_ready;
   assign request_load = !request_valid_q || slice_req_ready;
   assign queue_pop = request_load && queue_valid;
-  assign queue_push = trk_sp_pick_valid_c6 && (queue_valid || !request_load);
+  assign queue_push = trk_sp_pick_valid_c7 && (queue_valid || !request_load);
 
   // The tracker never delivers a pick without room, so the queue's own
   // in_ready is not needed.
@@ -91,7 +91,7 @@ module bss_slice_port
       .rst_n    (rst_n),
       .in_valid (queue_push),
       .in_ready (),
-      .in_data  (pick_request_c6),
+      .in_data  (pick_request_c7),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data (queue_request),
@@ -104,13 +104,13 @@ module bss_slice_port
     if (!rst_n) begin
       request_valid_q <= 1'b0;
     end else if (request_load) begin
-      request_valid_q <= queue_valid || trk_sp_pick_valid_c6;
+      request_valid_q <= queue_valid || trk_sp_pick_valid_c7;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (request_load && (queue_valid || trk_sp_pick_valid_c6)) begin
-      request_q <= queue_valid ? queue_request : pick_request_c6;
+    if (request_load && (queue_valid || trk_sp_pick_valid_c7)) begin
+      request_q <= queue_valid ? queue_request : pick_request_c7;
     end
   end
 
@@ -247,7 +247,7 @@ module bss_slice_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_owed_q <= 1'b0;
-    end else if (response_nack || (trk_sp_pick_valid_c6 && !pause_q)) begin
+    end else if (response_nack || (trk_sp_pick_valid_c7 && !pause_q)) begin
       restart_owed_q <= response_nack;
     end
   end

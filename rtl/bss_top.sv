@@ -164,12 +164,12 @@ module bss_top
   logic [NUM_ENTRIES-1:0] trk_rgt_retire;
   logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr;
 
-  logic trk_dbuf_read_valid_c5;
-  logic [INDEX_W-1:0] trk_dbuf_read_index_c5;
-  buffer_word_t dbuf_all_read_word_c6;
-  logic [NUM_SLICES-1:0] trk_sp_pick_valid_c6;
-  logic trk_mm_pick_valid_c6;
-  pick_t trk_all_pick_c6;
+  logic trk_dbuf_read_valid_c6;
+  logic [INDEX_W-1:0] trk_dbuf_read_index_c6;
+  buffer_word_t dbuf_all_read_word_c7;
+  logic [NUM_SLICES-1:0] trk_sp_pick_valid_c7;
+  logic trk_mm_pick_valid_c7;
+  pick_t trk_all_pick_c7;
   logic [NUM_SLICES-1:0] sp_trk_ready;
   logic mm_trk_ready;
   index_event_t [NUM_SLICES-1:0] sp_trk_ack;
@@ -313,11 +313,11 @@ module bss_top
       .trk_rcf_inflight_count   (trk_rcf_inflight_count),
       .sp_trk_ready             (sp_trk_ready),
       .mm_trk_ready             (mm_trk_ready),
-      .trk_dbuf_read_valid_c5   (trk_dbuf_read_valid_c5),
-      .trk_dbuf_read_index_c5   (trk_dbuf_read_index_c5),
-      .trk_sp_pick_valid_c6     (trk_sp_pick_valid_c6),
-      .trk_mm_pick_valid_c6     (trk_mm_pick_valid_c6),
-      .trk_all_pick_c6          (trk_all_pick_c6),
+      .trk_dbuf_read_valid_c6   (trk_dbuf_read_valid_c6),
+      .trk_dbuf_read_index_c6   (trk_dbuf_read_index_c6),
+      .trk_sp_pick_valid_c7     (trk_sp_pick_valid_c7),
+      .trk_mm_pick_valid_c7     (trk_mm_pick_valid_c7),
+      .trk_all_pick_c7          (trk_all_pick_c7),
       .sp_trk_ack               (sp_trk_ack),
       .sp_trk_nack              (sp_trk_nack),
       .mm_trk_b_valid           (mm_trk_b_valid),
@@ -341,9 +341,9 @@ module bss_top
       .ing_dbuf_write_valid (ing_dbuf_write_valid_c1),
       .ing_dbuf_write_index (ing_dbuf_write_index_c1),
       .ing_dbuf_write_word  (ing_dbuf_write_word_c1),
-      .trk_dbuf_read_valid  (trk_dbuf_read_valid_c5),
-      .trk_dbuf_read_index  (trk_dbuf_read_index_c5),
-      .dbuf_all_read_word_c6(dbuf_all_read_word_c6)
+      .trk_dbuf_read_valid  (trk_dbuf_read_valid_c6),
+      .trk_dbuf_read_index  (trk_dbuf_read_index_c6),
+      .dbuf_all_read_word_c7(dbuf_all_read_word_c7)
   );
 
   // SLICE PORTS
@@ -353,9 +353,9 @@ module bss_top
     ) u_slice_port (
         .clk                  (clk),
         .rst_n                (rst_sync_n),
-        .trk_sp_pick_valid_c6 (trk_sp_pick_valid_c6[s]),
-        .trk_sp_pick_c6       (trk_all_pick_c6),
-        .dbuf_sp_word_c6      (dbuf_all_read_word_c6),
+        .trk_sp_pick_valid_c7 (trk_sp_pick_valid_c7[s]),
+        .trk_sp_pick_c7       (trk_all_pick_c7),
+        .dbuf_sp_word_c7      (dbuf_all_read_word_c7),
         .sp_trk_ready         (sp_trk_ready[s]),
         .slice_req_valid      (slice_req_valid[s]),
         .slice_req_ready      (slice_req_ready[s]),
@@ -379,9 +379,9 @@ module bss_top
   bss_mem_master u_mem_master (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .trk_mm_pick_valid_c6(trk_mm_pick_valid_c6),
-      .trk_mm_pick_c6      (trk_all_pick_c6),
-      .dbuf_mm_word_c6     (dbuf_all_read_word_c6),
+      .trk_mm_pick_valid_c7(trk_mm_pick_valid_c7),
+      .trk_mm_pick_c7      (trk_all_pick_c7),
+      .dbuf_mm_word_c7     (dbuf_all_read_word_c7),
       .mm_trk_ready        (mm_trk_ready),
       .mm_trk_b_valid      (mm_trk_b_valid),
       .mm_trk_b_index      (mm_trk_b_index),

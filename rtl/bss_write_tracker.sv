@@ -26,11 +26,11 @@ module bss_write_tracker
     // EGRESS
     input  logic  [NUM_SLICES-1:0] sp_trk_ready,
     input  logic                   mm_trk_ready,
-    output logic                   trk_dbuf_read_valid_c5,
-    output logic  [   INDEX_W-1:0] trk_dbuf_read_index_c5,
-    output logic  [NUM_SLICES-1:0] trk_sp_pick_valid_c6,
-    output logic                   trk_mm_pick_valid_c6,
-    output pick_t                  trk_all_pick_c6,
+    output logic                   trk_dbuf_read_valid_c6,
+    output logic  [   INDEX_W-1:0] trk_dbuf_read_index_c6,
+    output logic  [NUM_SLICES-1:0] trk_sp_pick_valid_c7,
+    output logic                   trk_mm_pick_valid_c7,
+    output pick_t                  trk_all_pick_c7,
 
     // RESPONSES
     input index_event_t [NUM_SLICES-1:0] sp_trk_ack,
@@ -85,7 +85,12 @@ module bss_write_tracker
   pred_link_t [NUM_ENTRIES-1:0][1:0] link_d;
   logic [NUM_ENTRIES-1:0] pred_left_q;
   logic [NUM_ENTRIES-1:0] pred_left_d;
+  logic [NUM_ENTRIES-1:0] old_q;  // old epoch while the old bank is locked
+  logic [NUM_ENTRIES-1:0] old_d;
+  logic [NUM_ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
+  logic [NUM_ENTRIES-1:0] blocked_d;
   logic [NUM_ENTRIES-1:0] reserved_q;
+  index_event_t [NUM_SLICES-1:0] nack_q;
 
   // ENTRY VECTORS
   logic [NUM_ENTRIES-1:0] free_vector;
@@ -96,8 +101,6 @@ module bss_write_tracker
   logic [NUM_ENTRIES-1:0] placed_mem_vector;
   logic [NUM_ENTRIES-1:0] retired_vector;
   logic [NUM_ENTRIES-1:0] stash_vector;
-  logic [NUM_ENTRIES-1:0] old_vector;
-  logic [NUM_ENTRIES-1:0] blocked_vector;
   logic [NUM_ENTRIES-1:0] ready_vector;
   logic [NUM_ENTRIES-1:0] hold_vector;
   logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
@@ -128,23 +131,38 @@ module bss_write_tracker
   // DECISION
   decision_t decision;
   logic [CHANNEL_W-1:0] decision_channel;
-  logic decision_blocked;
   logic [1:0] decision_on_channel;
   logic [1:0] decision_pred_ok;
-  logic decision_join;
-  logic decision_placed;
+  logic decision_ok;
+  logic [1:0] decision_settled;
+
+  // DECISION SETTLE
+  // The predecessor check of a C5 decision is written into its entry in C6,
+  // and holds the entry from being picked in that cycle.
+  logic settle_valid_q;
+  logic [INDEX_W-1:0] settle_index_q;
+  logic settle_hold_q;
+  logic [1:0] settle_on_channel_q;
 
   // JOINS, PICK AND REDIRECT
   logic unpark_valid;
   logic [INDEX_W-1:0] unpark_index;
   logic [NUM_ENTRIES-1:0] unpark_candidates;
+  logic [NUM_ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
+  logic [NUM_ENTRIES-1:0] unpark_above;
+  logic [NUM_ENTRIES-1:0] unpark_above_onehot;
+  logic [NUM_ENTRIES-1:0] unpark_any_onehot;
+  logic [NUM_ENTRIES-1:0] unpark_below;
+  logic unpark_above_found;
+  logic [INDEX_W-1:0] unpark_above_index;
+  logic [INDEX_W-1:0] unpark_any_index;
   logic [NUM_ENTRIES-1:0] redirect_candidates;
   logic redirect_valid;
   logic [INDEX_W-1:0] redirect_index;
   logic pick_valid;
   logic [INDEX_W-1:0] pick_index;
   logic [CHANNEL_W-1:0] pick_channel;
-  logic pick_bypass;
+  logic [INDEX_W-1:0] pick_index_q;
   logic [NUM_SLICES-1:0] slice_done;
 
   // FREE INDEX AND RETIRE REPORT
@@ -152,9 +170,13 @@ module bss_write_tracker
   logic [INDEX_W-1:0] free_index_q;
   logic [NUM_ENTRIES-1:0] free_onehot_q;
   logic [NUM_ENTRIES-1:0] free_available;
+  logic [NUM_ENTRIES-1:0] free_available_taken;
   logic free_found;
   logic [INDEX_W-1:0] free_next;
   logic [NUM_ENTRIES-1:0] free_next_onehot;
+  logic free_found_taken;
+  logic [INDEX_W-1:0] free_next_taken;
+  logic [NUM_ENTRIES-1:0] free_next_onehot_taken;
   logic [NUM_ENTRIES-1:0] retire_low_onehot;
   logic [NUM_ENTRIES-1:0] retire_high_onehot;
   logic retire_low_found;
@@ -175,9 +197,6 @@ module bss_write_tracker
       pending_vector[entry] = !free_vector[entry] && !retired_vector[entry];
       placed_mem_vector[entry] = placed_vector[entry] && (channel_q[entry] == MemChannel);
       stash_vector[entry] = channel_q[entry] != MemChannel;
-      old_vector[entry] = rcf_trk_shadow_locked && (info_q[entry].epoch != rcf_trk_active_bank);
-      blocked_vector[entry] = old_vector[entry] && stash_vector[entry]
-          && rcf_trk_shrink[info_q[entry].partition];
       ready_vector[entry] = parked_vector[entry]
           && (!link_q[entry][0].valid || link_q[entry][0].on_channel)
           && (!link_q[entry][1].valid || link_q[entry][1].on_channel);
@@ -185,6 +204,17 @@ module bss_write_tracker
   end
 
   // RESPONSE EVENTS
+  // NACKs are applied a cycle after the port reports them. The port stays
+  // paused for two cycles after its last NACK event, so its next pick still
+  // sees every NACK applied.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nack_q <= '0;
+    end else begin
+      nack_q <= sp_trk_nack;
+    end
+  end
+
   always_comb begin
     ack_vector  = '0;
     nack_vector = '0;
@@ -193,8 +223,8 @@ module bss_write_tracker
       if (sp_trk_ack[slice].valid) begin
         ack_vector[sp_trk_ack[slice].index] = 1'b1;
       end
-      if (sp_trk_nack[slice].valid) begin
-        nack_vector[sp_trk_nack[slice].index] = 1'b1;
+      if (nack_q[slice].valid) begin
+        nack_vector[nack_q[slice].index] = 1'b1;
       end
       slice_done[slice] = sp_trk_ack[slice].valid || sp_trk_nack[slice].valid;
     end
@@ -209,28 +239,24 @@ module bss_write_tracker
   // NACKed entry does, and its listed successors must not issue ahead of it.
   assign leave_vector = nack_vector | park_vector | (redirect_vector & listed_vector);
 
-  // Only a NACK is forwarded into the head check. Heads that leave in this
-  // cycle have no listed successor at a head, so the others wait a cycle.
+  // Heads that leave in this cycle have no listed successor at a head, and
+  // the port of a NACKed request is still paused, so the head check needs no
+  // forwarding.
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      hold_vector[entry] = pred_left_q[entry];
-      for (int kind = 0; kind < 2; kind++) begin
-        hold_vector[entry] |= link_q[entry][kind].valid && nack_vector[link_q[entry][kind].index];
-      end
-    end
+    hold_vector = pred_left_q;
+    hold_vector[settle_index_q] |= settle_valid_q && settle_hold_q;
   end
 
   // HAZARD CAM
   assign decision = cls_trk_decision_c5;
   assign decision_channel = decision.stash ? CHANNEL_W'(decision.slice) : MemChannel;
-  assign decision_placed = decision_join;
 
   always_comb begin
     join_mem_vector = '0;
     if (unpark_valid && (channel_q[unpark_index] == MemChannel)) begin
       join_mem_vector[unpark_index] = 1'b1;
     end
-    if (decision_placed && (decision_channel == MemChannel)) begin
+    if (decision.valid && (decision_channel == MemChannel)) begin
       join_mem_vector[decision.index] = 1'b1;
     end
   end
@@ -255,13 +281,6 @@ module bss_write_tracker
   );
 
   // C5 DECISION
-  // Classify sends a shrunk partition's old-epoch stash to memory from the
-  // first decision that leaves C4 after the commit, so only the decision seen
-  // with the commit pulse can still be one. It must not join, because an
-  // empty list would pick it in this cycle.
-  assign decision_blocked = rcf_trk_commit && decision.stash
-      && (decision.epoch != rcf_trk_active_bank) && rcf_trk_shrink[decision.partition];
-
   // The predecessor's placement is read through the link only while the link
   // is valid, and a parked entry that joins in this cycle counts as placed
   // because it is appended ahead of the decision.
@@ -275,31 +294,85 @@ module bss_write_tracker
     end
   end
 
-  assign decision_join = decision.valid && (&decision_pred_ok) && !decision_blocked;
+  // Every decision joins its list at once to keep the predecessor lookup off
+  // the list update. One that should have parked is held, and it goes back to
+  // parking when it reaches the head.
+  assign decision_ok = &decision_pred_ok;
+
+  always_comb begin
+    for (int kind = 0; kind < 2; kind++) begin
+      logic [INDEX_W-1:0] pred;
+      pred = link_q[decision.index][kind].index;
+      decision_settled[kind] = decision_on_channel[kind] && !leave_vector[pred];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_valid_q <= 1'b0;
+      settle_index_q <= '0;
+      settle_hold_q <= 1'b0;
+      settle_on_channel_q <= '0;
+    end else begin
+      settle_valid_q <= decision.valid;
+      if (decision.valid) begin
+        settle_index_q <= decision.index;
+        settle_hold_q <= !decision_ok;
+        settle_on_channel_q <= decision_settled;
+      end
+    end
+  end
 
   // UNPARK
   // Blocked stashes stay parked until they are redirected.
-  assign unpark_candidates = ready_vector & ~blocked_vector;
+  assign unpark_candidates = ready_vector & ~blocked_q;
 
-  bss_rr_arbiter #(
-      .NUM(NUM_ENTRIES)
-  ) u_unpark_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (unpark_candidates),
-      .advance    (unpark_valid),
-      .grant      (unpark_vector),
-      .grant_valid(unpark_valid),
-      .grant_index(unpark_index)
+  // Round robin over 128 entries from two searches, so no carry chain runs
+  // across the vector.
+  assign unpark_above = unpark_candidates & unpark_mask_q;
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_unpark_above (
+      .in_vector(unpark_above),
+      .found    (unpark_above_found),
+      .index    (unpark_above_index),
+      .one_hot  (unpark_above_onehot)
   );
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_unpark_any (
+      .in_vector(unpark_candidates),
+      .found    (unpark_valid),
+      .index    (unpark_any_index),
+      .one_hot  (unpark_any_onehot)
+  );
+
+  assign unpark_vector = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
+  assign unpark_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
+
+  always_comb begin
+    unpark_below = unpark_vector;
+    for (int step = 0; step < INDEX_W; step++) begin
+      unpark_below |= unpark_below << (1 << step);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_mask_q <= '1;
+    end else if (unpark_valid) begin
+      unpark_mask_q <= unpark_below << 1;
+    end
+  end
 
   // REDIRECT
   // While the old bank is locked, an old-epoch stash that waits for a
   // predecessor on another channel, or belongs to a shrunk partition, goes to
   // memory. Listed ones are taken at their list head, one per cycle.
-  assign redirect_candidates = (parked_vector & stash_vector & old_vector
-      & (~ready_vector | blocked_vector))
-      | (head_vector & listed_vector & blocked_vector & ~hold_vector);
+  assign redirect_candidates = (parked_vector & stash_vector & old_q & (~ready_vector | blocked_q))
+      | (head_vector & listed_vector & blocked_q & ~hold_vector);
 
   bss_find_first #(
       .WIDTH(NUM_ENTRIES)
@@ -311,29 +384,30 @@ module bss_write_tracker
   );
 
   // EGRESS
+  // The shrink flags are registered, so they are first seen the cycle after
+  // the commit pulse. Slices get no pick in the pulse cycle itself.
   bss_egress_sched u_egress_sched (
       .clk           (clk),
       .rst_n         (rst_n),
       .entry_hold    (hold_vector),
-      .entry_blocked (blocked_vector),
-      .entry_old     (old_vector),
+      .entry_blocked (blocked_q),
+      .entry_old     (old_q),
       .unpark_valid  (unpark_valid),
       .unpark_index  (unpark_index),
       .unpark_channel(channel_q[unpark_index]),
-      .join_valid    (decision_join),
+      .join_valid    (decision.valid),
       .join_index    (decision.index),
       .join_channel  (decision_channel),
-      .join_old      (rcf_trk_shadow_locked && (decision.epoch != rcf_trk_active_bank)),
       .redirect_valid(redirect_valid),
       .redirect_index(redirect_index),
       .sp_ready      (sp_trk_ready),
       .mm_ready      (mm_trk_ready),
+      .slice_stop    (rcf_trk_commit),
       .slice_done    (slice_done),
       .mem_done      (mm_trk_b_valid),
       .pick_valid    (pick_valid),
       .pick_index    (pick_index),
       .pick_channel  (pick_channel),
-      .pick_bypass   (pick_bypass),
       .head_vector   (head_vector),
       .park_vector   (park_vector)
   );
@@ -357,12 +431,14 @@ module bss_write_tracker
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       logic is_decision;
+      logic is_settle;
       logic to_memory;
       logic leave_seen;
 
       state_d[entry] = state_q[entry];
       channel_d[entry] = channel_q[entry];
       is_decision = decision.valid && (decision.index == INDEX_W'(unsigned'(entry)));
+      is_settle = settle_valid_q && (settle_index_q == INDEX_W'(unsigned'(entry)));
       to_memory = nack_vector[entry] || redirect_vector[entry];
 
       case (state_q[entry])
@@ -374,13 +450,7 @@ module bss_write_tracker
         ENTRY_CLASSIFY: begin
           if (is_decision) begin
             channel_d[entry] = decision_channel;
-            if (!decision_join) begin
-              state_d[entry] = ENTRY_PARKED;
-            end else if (pick_vector[entry]) begin
-              state_d[entry] = ENTRY_ISSUED;
-            end else begin
-              state_d[entry] = ENTRY_LISTED;
-            end
+            state_d[entry]   = ENTRY_LISTED;
           end
         end
         ENTRY_PARKED: begin
@@ -425,15 +495,18 @@ module bss_write_tracker
         link = link_q[entry][kind];
         pred_leaves = link.valid && leave_vector[link.index];
         joins_unpark = link.valid && unpark_valid && (unpark_index == link.index);
-        joins_decision = link.valid && decision_placed && (decision.index == link.index);
+        joins_decision = link.valid && decision.valid && (decision.index == link.index);
         leave_seen |= pred_leaves;
 
         if (is_decision) begin
-          link.on_channel = decision_on_channel[kind];
+          link.on_channel = 1'b0;
+        end else if (is_settle) begin
+          link.on_channel = settle_on_channel_q[kind];
         end else if (to_memory) begin
           link.on_channel = link.on_memory;
         end
         link.on_channel &= !pred_leaves;
+        link.on_memory &= !pred_leaves;
         if (joins_unpark) begin
           link.on_channel |= channel_q[unpark_index] == channel_d[entry];
           link.on_memory |= channel_q[unpark_index] == MemChannel;
@@ -448,7 +521,7 @@ module bss_write_tracker
           link.valid = link_pred_valid_c2[kind];
           link.index = link_pred_index_c2[kind];
           link.on_channel = 1'b0;
-          link.on_memory = link_pred_mem_c2[kind];
+          link.on_memory = link_pred_mem_c2[kind] && !leave_vector[link_pred_index_c2[kind]];
         end
         link_d[entry][kind] = link;
       end
@@ -456,7 +529,14 @@ module bss_write_tracker
       // A listed entry remembers that a predecessor left, even one that
       // came back to the same channel later and so sits behind it now.
       pred_left_d[entry] = (state_d[entry] == ENTRY_LISTED)
-          && ((pred_left_q[entry] && (state_q[entry] == ENTRY_LISTED)) || leave_seen);
+          && ((pred_left_q[entry] && (state_q[entry] == ENTRY_LISTED)) || leave_seen
+          || (is_settle && settle_hold_q));
+
+      // Lock flags for the next cycle
+      old_d[entry] = rcf_trk_shadow_locked
+          && ((is_decision ? decision.epoch : info_q[entry].epoch) != rcf_trk_active_bank);
+      blocked_d[entry] = old_d[entry] && (channel_d[entry] != MemChannel)
+          && rcf_trk_shrink[is_decision ? decision.partition : info_q[entry].partition];
     end
   end
 
@@ -468,11 +548,15 @@ module bss_write_tracker
       channel_q <= '0;
       link_q <= '0;
       pred_left_q <= '0;
+      old_q <= '0;
+      blocked_q <= '0;
     end else begin
       state_q <= state_d;
       channel_q <= channel_d;
       link_q <= link_d;
       pred_left_q <= pred_left_d;
+      old_q <= old_d;
+      blocked_q <= blocked_d;
     end
   end
 
@@ -508,7 +592,10 @@ module bss_write_tracker
     end
   end
 
-  assign free_available = free_vector & ~reserved_q & ~take_vector;
+  // The take arrives late from the AXI handshake, so both outcomes are
+  // searched and it only selects between them.
+  assign free_available = free_vector & ~reserved_q;
+  assign free_available_taken = free_available & ~free_onehot_q;
 
   bss_find_first #(
       .WIDTH(NUM_ENTRIES)
@@ -519,11 +606,24 @@ module bss_write_tracker
       .one_hot  (free_next_onehot)
   );
 
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_free_select_taken (
+      .in_vector(free_available_taken),
+      .found    (free_found_taken),
+      .index    (free_next_taken),
+      .one_hot  (free_next_onehot_taken)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_valid_q  <= 1'b0;
       free_index_q  <= '0;
       free_onehot_q <= '0;
+    end else if (ing_trk_take_valid_c0) begin
+      free_valid_q  <= free_found_taken;
+      free_index_q  <= free_next_taken;
+      free_onehot_q <= free_next_onehot_taken;
     end else begin
       free_valid_q  <= free_found;
       free_index_q  <= free_next;
@@ -576,32 +676,38 @@ module bss_write_tracker
   end
 
   // PICK OUTPUTS
-  assign trk_dbuf_read_valid_c5 = pick_valid;
-  assign trk_dbuf_read_index_c5 = pick_index;
+  // The data buffer is read in the pick cycle. The payload is read from the
+  // entry in the delivery cycle and registered by the port.
+  assign trk_dbuf_read_valid_c6 = pick_valid;
+  assign trk_dbuf_read_index_c6 = pick_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trk_sp_pick_valid_c6 <= '0;
-      trk_mm_pick_valid_c6 <= 1'b0;
+      trk_sp_pick_valid_c7 <= '0;
+      trk_mm_pick_valid_c7 <= 1'b0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        trk_sp_pick_valid_c6[slice] <= pick_valid && (pick_channel == CHANNEL_W'(unsigned'(slice)));
+        trk_sp_pick_valid_c7[slice] <= pick_valid && (pick_channel == CHANNEL_W'(unsigned'(slice)));
       end
-      trk_mm_pick_valid_c6 <= pick_valid && (pick_channel == MemChannel);
+      trk_mm_pick_valid_c7 <= pick_valid && (pick_channel == MemChannel);
     end
   end
 
-  // The decision fields of a bypassed pick are taken from the decision, since
-  // the entry is written with them only at the end of this cycle.
-  always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      trk_all_pick_c6.tag <= pick_index;
-      trk_all_pick_c6.line_addr <= line_addr[pick_index];
-      trk_all_pick_c6.partition <= pick_bypass ? decision.partition : info_q[pick_index].partition;
-      trk_all_pick_c6.way_mask <= pick_bypass ? decision.way_mask : info_q[pick_index].way_mask;
-      trk_all_pick_c6.awprot <= info_q[pick_index].awprot;
-      trk_all_pick_c6.awcache <= info_q[pick_index].awcache;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_index_q <= '0;
+    end else if (pick_valid) begin
+      pick_index_q <= pick_index;
     end
+  end
+
+  always_comb begin
+    trk_all_pick_c7.tag = pick_index_q;
+    trk_all_pick_c7.line_addr = line_addr[pick_index_q];
+    trk_all_pick_c7.partition = info_q[pick_index_q].partition;
+    trk_all_pick_c7.way_mask = info_q[pick_index_q].way_mask;
+    trk_all_pick_c7.awprot = info_q[pick_index_q].awprot;
+    trk_all_pick_c7.awcache = info_q[pick_index_q].awcache;
   end
 
   // RESPONSE OUTPUTS
@@ -656,9 +762,10 @@ module bss_write_tracker
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         logic [INDEX_W:0] landed;
-        landed = '0;
-        for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-          landed += (INDEX_W + 1)'(land_vector[entry] && (info_q[entry].epoch == bank[0]));
+        landed = (INDEX_W + 1)'(mm_trk_b_valid && (info_q[mm_trk_b_index].epoch == bank[0]));
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          landed += (INDEX_W + 1)'(sp_trk_ack[slice].valid
+              && (info_q[sp_trk_ack[slice].index].epoch == bank[0]));
         end
         trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - landed
             + (INDEX_W + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));

@@ -2,7 +2,7 @@
 bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .trk_mm_pick_valid_c6(trk_mm_pick_valid_c6),
+    .trk_mm_pick_valid_c7(trk_mm_pick_valid_c7),
     .mm_trk_ready        (mm_trk_ready),
     .mm_trk_b_valid      (mm_trk_b_valid),
     .mm_trk_b_index      (mm_trk_b_index),

@@ -4,7 +4,7 @@ module bss_mem_master_checker
 (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         trk_mm_pick_valid_c6,
+    input logic                         trk_mm_pick_valid_c7,
     input logic                         mm_trk_ready,
     input logic                         mm_trk_b_valid,
     input logic [          INDEX_W-1:0] mm_trk_b_index,
@@ -64,7 +64,7 @@ module bss_mem_master_checker
     end else begin
       armed_q <= 1'b1;
       ready_q <= mm_trk_ready;
-      write_start_q <= write_load && (queue_valid || trk_mm_pick_valid_c6);
+      write_start_q <= write_load && (queue_valid || trk_mm_pick_valid_c7);
     end
   end
 
@@ -108,12 +108,12 @@ module bss_mem_master_checker
 
   // PICKS
   pick_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) armed_q && trk_mm_pick_valid_c6 |-> ready_q)
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && trk_mm_pick_valid_c7 |-> ready_q)
   else $error("memory pick delivered without ready");
 
   queue_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_mm_pick_valid_c6 |-> occupancy < Capacity)
+      trk_mm_pick_valid_c7 |-> occupancy < Capacity)
   else $error("memory pick arrived with %0d writes queued", $sampled(occupancy));
 
   // AW AND W
@@ -174,7 +174,7 @@ module bss_mem_master_checker
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
-        trk_mm_pick_valid_c6,
+        trk_mm_pick_valid_c7,
         mm_trk_ready,
         mm_trk_b_valid,
         m_axi_awvalid,

@@ -4,7 +4,7 @@ bind bss_slice_port bss_slice_port_checker #(
 ) u_bss_slice_port_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .trk_sp_pick_valid_c6(trk_sp_pick_valid_c6),
+    .trk_sp_pick_valid_c7(trk_sp_pick_valid_c7),
     .sp_trk_ready        (sp_trk_ready),
     .slice_req_valid     (slice_req_valid),
     .slice_req_ready     (slice_req_ready),

@@ -6,7 +6,7 @@ module bss_slice_port_checker
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
-    input logic                                   trk_sp_pick_valid_c6,
+    input logic                                   trk_sp_pick_valid_c7,
     input logic                                   sp_trk_ready,
     input logic                                   slice_req_valid,
     input logic                                   slice_req_ready,
@@ -107,7 +107,7 @@ module bss_slice_port_checker
   // The port has drained once, after a NACK, nothing is queued, sent or on
   // its way from the tracker. Only the first request after that may restart.
   assign drained_now = (restart_owed_q || sp_trk_nack.valid) && occupancy == '0
-      && outstanding_count == '0 && !trk_sp_pick_valid_c6;
+      && outstanding_count == '0 && !trk_sp_pick_valid_c7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,12 +130,12 @@ module bss_slice_port_checker
   else $error("slice %0d request changed while stalled", SLICE);
 
   pick_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) armed_q && trk_sp_pick_valid_c6 |-> ready_q)
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && trk_sp_pick_valid_c7 |-> ready_q)
   else $error("slice %0d pick delivered without ready", SLICE);
 
   queue_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_sp_pick_valid_c6 |-> occupancy < Capacity)
+      trk_sp_pick_valid_c7 |-> occupancy < Capacity)
   else $error("slice %0d pick arrived with %0d requests queued", SLICE, $sampled(occupancy));
 
   // OUTSTANDING REQUESTS
@@ -188,7 +188,7 @@ module bss_slice_port_checker
   // KNOWN CONTROLS
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {trk_sp_pick_valid_c6, sp_trk_ready, slice_req_valid, slice_req_ready, slice_rsp_valid}
+      {trk_sp_pick_valid_c7, sp_trk_ready, slice_req_valid, slice_req_ready, slice_rsp_valid}
   ))
   else $error("slice %0d handshake signal is unknown", SLICE);
 

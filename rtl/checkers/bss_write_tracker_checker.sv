@@ -17,9 +17,9 @@ module bss_write_tracker_checker
     input logic         [   INDEX_W-1:0] decision_index_c5,
     input logic         [NUM_SLICES-1:0] sp_trk_ready,
     input logic                          mm_trk_ready,
-    input logic         [NUM_SLICES-1:0] trk_sp_pick_valid_c6,
-    input logic                          trk_mm_pick_valid_c6,
-    input logic         [   INDEX_W-1:0] pick_tag_c6,
+    input logic         [NUM_SLICES-1:0] trk_sp_pick_valid_c7,
+    input logic                          trk_mm_pick_valid_c7,
+    input logic         [   INDEX_W-1:0] pick_tag_c7,
     input index_event_t [NUM_SLICES-1:0] sp_trk_ack,
     input index_event_t [NUM_SLICES-1:0] sp_trk_nack,
     input logic                          mm_trk_b_valid,
@@ -36,7 +36,10 @@ module bss_write_tracker_checker
     input logic                 pick_valid,
     input logic [  INDEX_W-1:0] pick_index,
     input logic [CHANNEL_W-1:0] pick_channel,
-    input logic                 pick_bypass,
+    input logic                 commit_pulse,
+    input logic                 settle_valid,
+    input logic [  INDEX_W-1:0] settle_index,
+    input logic [          1:0] settle_on_channel,
 
     // LISTS
     input logic [NUM_CHANNELS-1:0]              list_nonempty,
@@ -67,6 +70,7 @@ module bss_write_tracker_checker
   logic b_wrong;
   logic link_wrong;
   logic lists_wrong;
+  logic pick_pred_away;
   logic twice_landed;
   logic freed_unlanded;
 
@@ -92,33 +96,33 @@ module bss_write_tracker_checker
   // ONE PICK, TO A READY PORT
   pick_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {trk_sp_pick_valid_c6, trk_mm_pick_valid_c6}
+      {trk_sp_pick_valid_c7, trk_mm_pick_valid_c7}
   ))
   else $error("more than one pick in a cycle");
 
   pick_slice_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q |-> (trk_sp_pick_valid_c6 & ~sp_ready_q) == '0)
+      armed_q |-> (trk_sp_pick_valid_c7 & ~sp_ready_q) == '0)
   else
     $error(
-        "pick to a slice port that was not ready: %b ready %b", trk_sp_pick_valid_c6, sp_ready_q
+        "pick to a slice port that was not ready: %b ready %b", trk_sp_pick_valid_c7, sp_ready_q
     );
 
   pick_mem_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q && trk_mm_pick_valid_c6 |-> mm_ready_q)
+      armed_q && trk_mm_pick_valid_c7 |-> mm_ready_q)
   else $error("pick to the memory port that was not ready");
 
   pick_tag_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|trk_sp_pick_valid_c6 || trk_mm_pick_valid_c6)
-      |-> state_q[pick_tag_c6] == ENTRY_ISSUED)
-  else $error("picked entry %0d is not issued", pick_tag_c6);
+      (|trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7)
+      |-> state_q[pick_tag_c7] == ENTRY_ISSUED)
+  else $error("picked entry %0d is not issued", pick_tag_c7);
 
   pick_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid && (pick_channel != MemChannel) && !pick_bypass |-> !blocked_vector[pick_index])
-  else $error("entry %0d of a shrunk partition picked for a slice", pick_index);
+      pick_valid && (pick_channel != MemChannel) |-> !blocked_vector[pick_index] && !commit_pulse)
+  else $error("entry %0d picked for a slice while it may belong to a shrunk partition", pick_index);
 
   // OUTSTANDING LIMITS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,10 +132,10 @@ module bss_write_tracker_checker
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         slice_outstanding_q[slice] <= slice_outstanding_q[slice]
-            + 8'(trk_sp_pick_valid_c6[slice])
+            + 8'(trk_sp_pick_valid_c7[slice])
             - 8'(sp_trk_ack[slice].valid || sp_trk_nack[slice].valid);
       end
-      mem_outstanding_q <= mem_outstanding_q + 8'(trk_mm_pick_valid_c6) - 8'(mm_trk_b_valid);
+      mem_outstanding_q <= mem_outstanding_q + 8'(trk_mm_pick_valid_c7) - 8'(mm_trk_b_valid);
     end
   end
 
@@ -279,15 +283,24 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) !link_wrong)
   else $error("an entry is linked to a free, landed or younger entry");
 
-  memory_never_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) (hold_vector & listed_on_memory()) == '0)
-  else $error("a listed memory write lost a predecessor from its channel");
-
-  function automatic logic [NUM_ENTRIES-1:0] listed_on_memory();
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      listed_on_memory[entry] = state_q[entry] == ENTRY_LISTED && channel_q[entry] == MemChannel;
+  // A pick finds every unlanded predecessor on its own channel.
+  always_comb begin
+    pick_pred_away = 1'b0;
+    for (int kind = 0; kind < 2; kind++) begin
+      if (pick_valid && link_q[pick_index][kind][LinkW-1] && !link_q[pick_index][kind][1]
+          && !(settle_valid && settle_index == pick_index && settle_on_channel[kind])) begin
+        pick_pred_away = 1'b1;
+      end
     end
-  endfunction
+  end
+
+  pick_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !hold_vector[pick_index])
+  else $error("entry %0d picked after a predecessor left its channel", pick_index);
+
+  pick_preds_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_pred_away)
+  else $error("entry %0d picked while a predecessor is off its channel", pick_index);
 
   // LIST POINTERS
   // Every list, walked from its head, holds exactly the listed entries of its

@@ -26,9 +26,9 @@ module tb_slice_port;
   longint cycle;
 
   // DUT
-  logic trk_sp_pick_valid_c6;
-  pick_t trk_sp_pick_c6;
-  buffer_word_t dbuf_sp_word_c6;
+  logic trk_sp_pick_valid_c7;
+  pick_t trk_sp_pick_c7;
+  buffer_word_t dbuf_sp_word_c7;
   logic sp_trk_ready;
   logic slice_req_valid;
   logic slice_req_ready;
@@ -51,9 +51,9 @@ module tb_slice_port;
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .trk_sp_pick_valid_c6(trk_sp_pick_valid_c6),
-      .trk_sp_pick_c6      (trk_sp_pick_c6),
-      .dbuf_sp_word_c6     (dbuf_sp_word_c6),
+      .trk_sp_pick_valid_c7(trk_sp_pick_valid_c7),
+      .trk_sp_pick_c7      (trk_sp_pick_c7),
+      .dbuf_sp_word_c7     (dbuf_sp_word_c7),
       .sp_trk_ready        (sp_trk_ready),
       .slice_req_valid     (slice_req_valid),
       .slice_req_ready     (slice_req_ready),
@@ -219,9 +219,9 @@ module tb_slice_port;
       last_pick_tag = INDEX_W'(tag);
       if (pick_budget > 0) pick_budget--;
     end
-    trk_sp_pick_valid_c6 <= valid;
-    trk_sp_pick_c6 <= pick;
-    dbuf_sp_word_c6 <= '{strobe: random_strobe(), data: random_data()};
+    trk_sp_pick_valid_c7 <= valid;
+    trk_sp_pick_c7 <= pick;
+    dbuf_sp_word_c7 <= '{strobe: random_strobe(), data: random_data()};
   endtask
 
   // SLICE RESPONSE FOR THE NEXT CYCLE
@@ -380,11 +380,11 @@ module tb_slice_port;
       end
 
       // PICK
-      if (trk_sp_pick_valid_c6) begin
+      if (trk_sp_pick_valid_c7) begin
         restart = restart_due && cycle > last_nack_cycle + 1;
         if (restart) restart_due = 1'b0;
         if (restart_due && cycle == last_nack_cycle + 1) picks_after_nack++;
-        expected_requests.push_back('{pick: trk_sp_pick_c6, word: dbuf_sp_word_c6,
+        expected_requests.push_back('{pick: trk_sp_pick_c7, word: dbuf_sp_word_c7,
                                     restart: restart});
       end
 
@@ -513,7 +513,7 @@ module tb_slice_port;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    first_cycle_pick = trk_sp_pick_valid_c6;
+    first_cycle_pick = trk_sp_pick_valid_c7;
     check(first_cycle_pick, "no pick in the first cycle after reset");
     repeat (PhaseCycles) @(posedge clk);
     drain();
@@ -521,7 +521,7 @@ module tb_slice_port;
 
   initial begin
     rst_n = 1'b0;
-    trk_sp_pick_valid_c6 = 1'b0;
+    trk_sp_pick_valid_c7 = 1'b0;
     slice_req_ready = 1'b0;
     slice_rsp_valid = 1'b0;
     cycle = 0;

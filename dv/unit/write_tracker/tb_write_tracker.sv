@@ -27,11 +27,11 @@ module tb_write_tracker;
   logic [NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count;
   logic [NUM_SLICES-1:0] sp_trk_ready;
   logic mm_trk_ready;
-  logic trk_dbuf_read_valid_c5;
-  logic [INDEX_W-1:0] trk_dbuf_read_index_c5;
-  logic [NUM_SLICES-1:0] trk_sp_pick_valid_c6;
-  logic trk_mm_pick_valid_c6;
-  pick_t trk_all_pick_c6;
+  logic trk_dbuf_read_valid_c6;
+  logic [INDEX_W-1:0] trk_dbuf_read_index_c6;
+  logic [NUM_SLICES-1:0] trk_sp_pick_valid_c7;
+  logic trk_mm_pick_valid_c7;
+  pick_t trk_all_pick_c7;
   index_event_t [NUM_SLICES-1:0] sp_trk_ack;
   index_event_t [NUM_SLICES-1:0] sp_trk_nack;
   logic mm_trk_b_valid;
@@ -64,11 +64,11 @@ module tb_write_tracker;
       .trk_rcf_inflight_count   (trk_rcf_inflight_count),
       .sp_trk_ready             (sp_trk_ready),
       .mm_trk_ready             (mm_trk_ready),
-      .trk_dbuf_read_valid_c5   (trk_dbuf_read_valid_c5),
-      .trk_dbuf_read_index_c5   (trk_dbuf_read_index_c5),
-      .trk_sp_pick_valid_c6     (trk_sp_pick_valid_c6),
-      .trk_mm_pick_valid_c6     (trk_mm_pick_valid_c6),
-      .trk_all_pick_c6          (trk_all_pick_c6),
+      .trk_dbuf_read_valid_c6   (trk_dbuf_read_valid_c6),
+      .trk_dbuf_read_index_c6   (trk_dbuf_read_index_c6),
+      .trk_sp_pick_valid_c7     (trk_sp_pick_valid_c7),
+      .trk_mm_pick_valid_c7     (trk_mm_pick_valid_c7),
+      .trk_all_pick_c7          (trk_all_pick_c7),
       .sp_trk_ack               (sp_trk_ack),
       .sp_trk_nack              (sp_trk_nack),
       .mm_trk_b_valid           (mm_trk_b_valid),
@@ -373,27 +373,27 @@ module tb_write_tracker;
     end
 
     // Picks delivered in this cycle
-    check($onehot0({trk_sp_pick_valid_c6, trk_mm_pick_valid_c6}), "two picks in one cycle");
-    if (|trk_sp_pick_valid_c6 || trk_mm_pick_valid_c6) begin
+    check($onehot0({trk_sp_pick_valid_c7, trk_mm_pick_valid_c7}), "two picks in one cycle");
+    if (|trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7) begin
       int serial;
       int channel;
       channel = MEM_CHANNEL;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        if (trk_sp_pick_valid_c6[slice]) begin
+        if (trk_sp_pick_valid_c7[slice]) begin
           channel = slice;
         end
       end
-      check(dbuf_seen && dbuf_index == int'(trk_all_pick_c6.tag),
+      check(dbuf_seen && dbuf_index == int'(trk_all_pick_c7.tag),
             "pick without the matching data buffer read");
-      serial = occupant[trk_all_pick_c6.tag];
+      serial = occupant[trk_all_pick_c7.tag];
       check(serial >= 0, "pick of an empty entry");
       if (serial >= 0) begin
         check(!lines[serial].landed && !lines[serial].outstanding, $sformatf(
               "line %0d picked while landed or outstanding", serial));
         check(
-            trk_all_pick_c6.line_addr == lines[serial].line_addr &&
-              int'(trk_all_pick_c6.awprot) == lines[serial].awprot &&
-              int'(trk_all_pick_c6.awcache) == lines[serial].awcache,
+            trk_all_pick_c7.line_addr == lines[serial].line_addr &&
+              int'(trk_all_pick_c7.awprot) == lines[serial].awprot &&
+              int'(trk_all_pick_c7.awcache) == lines[serial].awcache,
             $sformatf("pick payload of line %0d is wrong", serial));
         if (channel != MEM_CHANNEL) begin
           int slot;
@@ -402,8 +402,8 @@ module tb_write_tracker;
                 lines[serial].slice == channel,
               $sformatf("line %0d picked for slice %0d", serial, channel));
           check(
-              int'(trk_all_pick_c6.partition) == lines[serial].partition &&
-                int'(trk_all_pick_c6.way_mask) == lines[serial].way_mask,
+              int'(trk_all_pick_c7.partition) == lines[serial].partition &&
+                int'(trk_all_pick_c7.way_mask) == lines[serial].way_mask,
               $sformatf("slice pick payload of line %0d is wrong", serial));
           if (old_in_commit(
                   serial, slot
@@ -671,8 +671,8 @@ module tb_write_tracker;
   // output is read there, so one pass models one cycle of the unit.
   always @(posedge clk) begin
     if (rst_n) begin
-      dbuf_seen  <= trk_dbuf_read_valid_c5;
-      dbuf_index <= int'(trk_dbuf_read_index_c5);
+      dbuf_seen  <= trk_dbuf_read_valid_c6;
+      dbuf_index <= int'(trk_dbuf_read_index_c6);
     end
   end
 
