@@ -52,12 +52,14 @@ module bss_burst_record
   logic b_handshake;
   logic b_load;
   logic [NUM_RECORDS-1:0] b_release;  // record whose B is accepted this cycle
-  logic [NUM_RECORDS-1:0] b_holding;  // record in the B output stage
+  logic [NUM_RECORDS-1:0] b_holding_q;  // record in the B output stage, one-hot
   logic [NUM_RECORDS-1:0] b_eligible;
   logic [NUM_RECORDS-1:0] b_after_q;  // records after the last winner
   logic b_after_found;
   logic [RECORD_W-1:0] b_after_index;
   logic [NUM_RECORDS-1:0] b_after_onehot;
+  logic [NUM_RECORDS-1:0] b_after_above;  // above the first record after the last winner
+  logic [NUM_RECORDS-1:0] b_any_above;  // above the first eligible record
   logic [RECORD_W-1:0] b_any_index;
   logic [NUM_RECORDS-1:0] b_any_onehot;
   logic [NUM_RECORDS-1:0] b_grant;
@@ -69,12 +71,7 @@ module bss_burst_record
   assign b_handshake = b_valid_q && s_axi_bready;
   assign b_load = !b_valid_q || s_axi_bready;
 
-  always_comb begin
-    b_release = '0;
-    b_holding = '0;
-    b_release[b_record_q] = b_handshake;
-    b_holding[b_record_q] = b_valid_q;
-  end
+  assign b_release = b_holding_q & {NUM_RECORDS{s_axi_bready}};
 
   // FREE RECORD PICK
   // The offered record stays put until it is taken. The next one is searched
@@ -189,7 +186,7 @@ module bss_burst_record
   end
 
   // B PICK
-  assign b_eligible = pending_q & done_q & ~pred_valid_q & ~b_holding;
+  assign b_eligible = pending_q & done_q & ~pred_valid_q & ~b_holding_q;
 
   // Round robin from two searches, one over the records after the last
   // winner and one over all of them.
@@ -214,13 +211,23 @@ module bss_burst_record
   assign b_grant = b_after_found ? b_after_onehot : b_any_onehot;
   assign b_grant_index = b_after_found ? b_after_index : b_any_index;
 
+  // The next round starts above the winner. Both masks come from prefix ORs
+  // of the search vectors, in parallel with the searches, so the winner
+  // index is not on the path to b_after_q.
+  always_comb begin
+    b_after_above = {(b_eligible[NUM_RECORDS-2:0] & b_after_q[NUM_RECORDS-2:0]), 1'b0};
+    b_any_above   = {b_eligible[NUM_RECORDS-2:0], 1'b0};
+    for (int span = 1; span < NUM_RECORDS; span = span * 2) begin
+      b_after_above = b_after_above | (b_after_above << span);
+      b_any_above   = b_any_above | (b_any_above << span);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_after_q <= '1;
     end else if (b_load && b_grant_valid) begin
-      for (int r = 0; r < NUM_RECORDS; r++) begin
-        b_after_q[r] <= (RECORD_W'($unsigned(r)) > b_grant_index);
-      end
+      b_after_q <= b_after_found ? b_after_above : b_any_above;
     end
   end
 
@@ -236,9 +243,11 @@ module bss_burst_record
   // B OUTPUT STAGE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_q <= 1'b0;
+      b_valid_q   <= 1'b0;
+      b_holding_q <= '0;
     end else if (b_load) begin
-      b_valid_q <= b_grant_valid;
+      b_valid_q   <= b_grant_valid;
+      b_holding_q <= b_grant;
     end
   end
 

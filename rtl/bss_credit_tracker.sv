@@ -131,10 +131,19 @@ module bss_credit_tracker
 
   // UNDERFLOW EVENTS
   // The consume of the same cycle counts first, so a return that meets a
-  // consume on an empty pair is not an underflow.
+  // consume on an empty pair is not an underflow. The pair compares are made
+  // from the registered inputs, so the late consume choice only gates the
+  // result.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_underflow
-    assign underflow[slice] = port_valid_q[slice] && empty[slice][port_partition_q[slice]]
-        && !consume_hit[slice][port_partition_q[slice]];
+    logic return_to_empty;
+    logic primary_pair;
+    logic donor_pair;
+
+    assign return_to_empty = port_valid_q[slice] && empty[slice][port_partition_q[slice]];
+    assign primary_pair = slice_one_hot[slice] && (primary_partition == port_partition_q[slice]);
+    assign donor_pair = slice_one_hot[slice] && (donor_partition == port_partition_q[slice]);
+    assign underflow[slice] = return_to_empty
+        && !(consume_valid && (consume_donor ? donor_pair : primary_pair));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -56,6 +56,23 @@ module bss_ingress
 );
 
   localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
+  localparam int StepW = LINE_OFFSET_W + 1;  // low bits that one beat can carry out of
+  localparam int UpperW = ADDR_W - StepW;
+  localparam int WrapLenW = 4;  // a WRAP burst has at most 16 beats
+  localparam int WrapW = LINE_OFFSET_W + WrapLenW;  // largest wrap container
+
+  // Plus one with a prefix AND for the carry, so the depth grows with the log
+  // of the width rather than the width.
+  function automatic logic [UpperW-1:0] plus_one(input logic [UpperW-1:0] value);
+    logic [UpperW-1:0] ones;  // ones[i] when value[i:0] are all ones
+    ones = value;
+    for (int span = 1; span < UpperW; span = span * 2) begin
+      for (int i = UpperW - 1; i >= span; i--) begin
+        ones[i] = ones[i] & ones[i-span];
+      end
+    end
+    return value ^ {ones[UpperW-2:0], 1'b1};
+  endfunction
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
@@ -144,22 +161,29 @@ module bss_ingress
   assign record_alloc = w_handshake && first_beat;
 
   // BEAT ADDRESS
+  // The beat size only reaches the low seven bits. The upper bits are
+  // incremented on their own with a log-depth carry and picked by the low
+  // carry, so the size and address pins of a bypassed AW see a short path.
   assign beat_addr = first_beat ? burst.addr : beat_addr_q;
   assign beat_record = first_beat ? record_free_index : burst_record_q;
 
   always_comb begin
     logic [AXI_SIZE_W-1:0] size;
-    logic [ADDR_W-1:0] step;
-    logic [ADDR_W-1:0] aligned;
+    logic [StepW-1:0] step;
+    logic [StepW-1:0] aligned;
+    logic [StepW:0] low_sum;
+    logic [UpperW-1:0] upper;
     logic [ADDR_W-1:0] incremented;
-    logic [ADDR_W-1:0] wrap_mask;
+    logic [WrapW-1:0] wrap_mask;
     logic wraps;
 
     size = (burst.size > LineSize) ? LineSize : burst.size;
-    step = ADDR_W'(1'b1) << size;
-    aligned = beat_addr & ~(step - 1'b1);
-    incremented = aligned + step;
-    wrap_mask = (ADDR_W'(burst.len) << size) | (step - 1'b1);
+    step = StepW'(1'b1) << size;
+    aligned = beat_addr[StepW-1:0] & ~(step - 1'b1);
+    low_sum = {1'b0, aligned} + {1'b0, step};
+    upper = beat_addr[ADDR_W-1:StepW];
+    incremented = {low_sum[StepW] ? plus_one(upper) : upper, low_sum[StepW-1:0]};
+    wrap_mask = (WrapW'(burst.len[WrapLenW-1:0]) << size) | WrapW'(step - 1'b1);
     wraps = (burst.burst == BURST_WRAP) && (burst.len == AXI_LEN_W'(1'b1)
         || burst.len == AXI_LEN_W'(2'd3) || burst.len == AXI_LEN_W'(3'd7)
         || burst.len == AXI_LEN_W'(4'd15));
@@ -167,7 +191,10 @@ module bss_ingress
     if (burst.burst == BURST_FIXED) begin
       next_beat_addr = beat_addr;
     end else if (wraps) begin
-      next_beat_addr = (aligned & ~wrap_mask) | (incremented & wrap_mask);
+      next_beat_addr = {
+        beat_addr[ADDR_W-1:WrapW],
+        (beat_addr[WrapW-1:0] & ~wrap_mask) | (incremented[WrapW-1:0] & wrap_mask)
+      };
     end else begin
       next_beat_addr = incremented;
     end

@@ -90,13 +90,12 @@ module bss_read_gate
   ar_request_t head;
 
   // CAPTURE
-  logic [ADDR_W-1:0] capture_addr;
-  logic [AXI_LEN_W-1:0] capture_len;
-  logic [AXI_SIZE_W-1:0] capture_size;
-  logic [AXI_BURST_W-1:0] capture_burst;
-  logic [ADDR_W-1:PageOffsetW] capture_page;
-  logic [PAGE_LINE_W-1:0] lowest_line;
-  logic [PAGE_LINE_W-1:0] highest_line;
+  logic [ADDR_W-1:PageOffsetW] incoming_page;
+  logic [PAGE_LINE_W-1:0] incoming_lowest;
+  logic [PAGE_LINE_W-1:0] incoming_highest;
+  logic [ADDR_W-1:PageOffsetW] capture_page_q;
+  logic [PAGE_LINE_W-1:0] lowest_line_q;
+  logic [PAGE_LINE_W-1:0] highest_line_q;
   logic [NUM_ENTRIES-1:0] line_match;
   logic [NUM_ENTRIES-1:0] c1_hit;
   logic [NUM_ENTRIES-1:0] capture_wait;
@@ -156,15 +155,13 @@ module bss_read_gate
     end
   end
 
-  // LINE RANGE OF THE CAPTURED AR
-  // A WRAP burst covers its wrap container. An INCR burst that runs past its
-  // page is cut at the page end, since the line match only looks inside the
-  // AR's own page.
-  assign capture_addr  = slot_request_q[capture_slot_q].addr;
-  assign capture_len   = slot_request_q[capture_slot_q].len;
-  assign capture_size  = slot_request_q[capture_slot_q].size;
-  assign capture_burst = slot_request_q[capture_slot_q].burst;
-  assign capture_page  = capture_addr[ADDR_W-1:PageOffsetW];
+  // LINE RANGE OF THE INCOMING AR
+  // The range is worked out in the handshake cycle and registered, so the
+  // capture cycle only has the compares against the tracker entries. A WRAP
+  // burst covers its wrap container. An INCR burst that runs past its page is
+  // cut at the page end, since the line match only looks inside the AR's own
+  // page.
+  assign incoming_page = incoming.addr[ADDR_W-1:PageOffsetW];
 
   always_comb begin
     logic [AXI_SIZE_W-1:0] size;
@@ -176,28 +173,36 @@ module bss_read_gate
     logic [SpanW-LINE_OFFSET_W-1:0] last_line;
     logic wraps;
 
-    size = (capture_size > LineSize) ? LineSize : capture_size;
-    offset = capture_addr[PageOffsetW-1:0];
+    size = (incoming.size > LineSize) ? LineSize : incoming.size;
+    offset = incoming.addr[PageOffsetW-1:0];
     offset_line = offset[PageOffsetW-1:LINE_OFFSET_W];
     step_mask = (PageOffsetW'(1'b1) << size) - 1'b1;
     aligned_offset = offset & ~step_mask;
-    wrap_lines = PAGE_LINE_W'((PageOffsetW'(capture_len[3:0]) << size) >> LINE_OFFSET_W);
-    last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(capture_len) << size))
+    wrap_lines = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << size) >> LINE_OFFSET_W);
+    last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(incoming.len) << size))
         >> LINE_OFFSET_W);
-    wraps = (capture_burst == BURST_WRAP) && (capture_len == AXI_LEN_W'(1'b1)
-        || capture_len == AXI_LEN_W'(2'd3) || capture_len == AXI_LEN_W'(3'd7)
-        || capture_len == AXI_LEN_W'(4'd15));
+    wraps = (incoming.burst == BURST_WRAP) && (incoming.len == AXI_LEN_W'(1'b1)
+        || incoming.len == AXI_LEN_W'(2'd3) || incoming.len == AXI_LEN_W'(3'd7)
+        || incoming.len == AXI_LEN_W'(4'd15));
 
-    if (capture_burst == BURST_FIXED) begin
-      lowest_line  = offset_line;
-      highest_line = offset_line;
+    if (incoming.burst == BURST_FIXED) begin
+      incoming_lowest  = offset_line;
+      incoming_highest = offset_line;
     end else if (wraps) begin
-      lowest_line  = offset_line & ~wrap_lines;
-      highest_line = offset_line | wrap_lines;
+      incoming_lowest  = offset_line & ~wrap_lines;
+      incoming_highest = offset_line | wrap_lines;
     end else begin
-      lowest_line = offset_line;
-      highest_line = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
+      incoming_lowest = offset_line;
+      incoming_highest = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
           : last_line[PAGE_LINE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_handshake) begin
+      capture_page_q <= incoming_page;
+      lowest_line_q  <= incoming_lowest;
+      highest_line_q <= incoming_highest;
     end
   end
 
@@ -209,18 +214,18 @@ module bss_read_gate
     logic [LINE_ADDR_W-1:0] entry_line;
 
     assign entry_line = trk_rgt_line_addr[i];
-    assign line_match[i] = (entry_line[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page)
-        && (entry_line[PAGE_LINE_W-1:0] >= lowest_line)
-        && (entry_line[PAGE_LINE_W-1:0] <= highest_line);
+    assign line_match[i] = (entry_line[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page_q)
+        && (entry_line[PAGE_LINE_W-1:0] >= lowest_line_q)
+        && (entry_line[PAGE_LINE_W-1:0] <= highest_line_q);
     assign c1_hit[i] = ing_all_line_c1.valid && (ing_all_line_c1.index == INDEX_W'($unsigned(i)));
   end
 
   always_comb begin
     logic c1_in_range;
 
-    c1_in_range = (ing_all_line_c1.line_addr[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page)
-        && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] >= lowest_line)
-        && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] <= highest_line);
+    c1_in_range = (ing_all_line_c1.line_addr[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page_q)
+        && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] >= lowest_line_q)
+        && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] <= highest_line_q);
     capture_wait = ((trk_rgt_pending & line_match) | (c1_in_range ? c1_hit : '0)) & ~trk_rgt_retire;
   end
 

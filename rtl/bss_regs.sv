@@ -109,11 +109,15 @@ module bss_regs
     TARGET_BANK
   } target_e;
 
-  typedef enum logic [1:0] {
-    TABLE_NONE,
-    TABLE_TCAM,
-    TABLE_TAG
-  } table_read_e;
+  // Where the access phase takes PRDATA from
+  typedef enum logic [2:0] {
+    READ_ZERO,
+    READ_CONTROL,
+    READ_BANK,
+    READ_COUNTER,
+    READ_TCAM,
+    READ_TAG
+  } read_source_e;
 
   // Setup decode
   logic capture;
@@ -125,10 +129,10 @@ module bss_regs
   logic commit_error;
   logic setup_error;
   target_e setup_target;
-  table_read_e setup_table_read;
+  read_source_e setup_read_source;
   logic [APB_DATA_W-1:0] setup_table_mask;
-  logic [APB_DATA_W-1:0] setup_rdata;
   logic [APB_DATA_W-1:0] control_rdata;
+  logic active_read;
   tag_access_t setup_tag_access;
 
   // Banks and counters
@@ -142,9 +146,11 @@ module bss_regs
   logic busy_q;
   logic error_q;
   target_e target_q;
-  table_read_e table_read_q;
+  read_source_e read_source_q;
   logic [APB_DATA_W-1:0] table_mask_q;
-  logic [APB_DATA_W-1:0] rdata_q;
+  logic [APB_DATA_W-1:0] control_rdata_q;
+  logic [APB_DATA_W-1:0] bank_rdata_q;
+  logic [APB_DATA_W-1:0] counter_rdata_q;
   logic [APB_ADDR_W-1:0] offset_q;
   logic tag_wait_q;
   tag_access_t tag_pending_q;
@@ -266,32 +272,44 @@ module bss_regs
   end
 
   always_comb begin
-    setup_table_read = TABLE_NONE;
     setup_table_mask = '1;
+    if (apb_paddr[5:2] == TcamLastWord) begin
+      setup_table_mask = TcamCtrlMask;
+    end else if (apb_paddr[3:2] == 2'b11) begin
+      setup_table_mask = TcamHighWordMask;
+    end
+  end
+
+  // READ SOURCE
+  always_comb begin
+    setup_read_source = READ_ZERO;
     if (!apb_pwrite && !setup_error) begin
-      if (region == REGION_TCAM) begin
-        setup_table_read = TABLE_TCAM;
-        if (apb_paddr[5:2] == TcamLastWord) begin
-          setup_table_mask = TcamCtrlMask;
-        end else if (apb_paddr[3:2] == 2'b11) begin
-          setup_table_mask = TcamHighWordMask;
-        end
-      end else if (region == REGION_TAG) begin
-        setup_table_read = TABLE_TAG;
-      end
+      case (region)
+        REGION_CONTROL: setup_read_source = READ_CONTROL;
+        REGION_SHADOW, REGION_ACTIVE: setup_read_source = READ_BANK;
+        REGION_COUNTER: setup_read_source = READ_COUNTER;
+        REGION_TCAM: setup_read_source = READ_TCAM;
+        REGION_TAG: setup_read_source = READ_TAG;
+        default: setup_read_source = READ_ZERO;
+      endcase
     end
   end
 
   // BANKS
-  // Active registers read the active bank through the shadow address.
+  // Active registers read the active bank through the shadow address. The
+  // remap and the bank choice use their own short decode rather than the
+  // region, so the bank read mux starts early in the setup cycle. Addresses
+  // outside the two active ranges are remapped harmlessly, because their
+  // bank data is never returned.
+  assign active_read = (apb_paddr[15:8] == 8'h02)
+      || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
+
   always_comb begin
     bank_read_offset = apb_paddr;
-    if (region == REGION_ACTIVE) begin
-      if (apb_paddr[15:8] == 8'h02) begin
-        bank_read_offset[15:8] = 8'h01;
-      end else begin
-        bank_read_offset[4] = 1'b0;
-      end
+    if (apb_paddr[15:8] == 8'h02) begin
+      bank_read_offset[15:8] = 8'h01;
+    end else if (apb_paddr[15:6] == 10'h001) begin
+      bank_read_offset[4] = 1'b0;
     end
   end
 
@@ -357,21 +375,6 @@ module bss_regs
     endcase
   end
 
-  always_comb begin
-    setup_rdata = '0;
-    if (!apb_pwrite && !setup_error) begin
-      if (region == REGION_CONTROL) begin
-        setup_rdata = control_rdata;
-      end else if (region == REGION_SHADOW) begin
-        setup_rdata = bank_read_data[shadow_bank];
-      end else if (region == REGION_ACTIVE) begin
-        setup_rdata = bank_read_data[rcf_rgs_active_bank];
-      end else if (region == REGION_COUNTER) begin
-        setup_rdata = counter_read_data;
-      end
-    end
-  end
-
   // TRANSFER STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,17 +388,29 @@ module bss_regs
     if (!rst_n) begin
       error_q <= 1'b0;
       target_q <= TARGET_NONE;
-      table_read_q <= TABLE_NONE;
+      read_source_q <= READ_ZERO;
       table_mask_q <= '0;
-      rdata_q <= '0;
       offset_q <= '0;
     end else if (capture) begin
       error_q <= setup_error;
       target_q <= setup_target;
-      table_read_q <= setup_table_read;
+      read_source_q <= setup_read_source;
       table_mask_q <= setup_table_mask;
-      rdata_q <= setup_rdata;
       offset_q <= apb_paddr;
+    end
+  end
+
+  // The read data is sampled in the setup cycle, one register per source,
+  // and the region picks among them in the access phase.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_rdata_q <= '0;
+      bank_rdata_q <= '0;
+      counter_rdata_q <= '0;
+    end else if (capture) begin
+      control_rdata_q <= control_rdata;
+      bank_rdata_q <= bank_read_data[active_read?rcf_rgs_active_bank : shadow_bank];
+      counter_rdata_q <= counter_read_data;
     end
   end
 
@@ -417,13 +432,14 @@ module bss_regs
 
   // APB OUTPUTS
   always_comb begin
-    if (table_read_q == TABLE_TCAM) begin
-      apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
-    end else if (table_read_q == TABLE_TAG) begin
-      apb_prdata = cls_rgs_tag_rdata;
-    end else begin
-      apb_prdata = rdata_q;
-    end
+    case (read_source_q)
+      READ_CONTROL: apb_prdata = control_rdata_q;
+      READ_BANK: apb_prdata = bank_rdata_q;
+      READ_COUNTER: apb_prdata = counter_rdata_q;
+      READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
+      READ_TAG: apb_prdata = cls_rgs_tag_rdata;
+      default: apb_prdata = '0;
+    endcase
   end
 
   assign apb_pready = busy_q && !tag_wait_q;

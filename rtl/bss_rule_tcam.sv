@@ -23,6 +23,8 @@ module bss_rule_tcam
   localparam logic [3:0] WordMask0 = 4'd4;
   localparam logic [3:0] WordControl = 4'd8;
   localparam int ControlValidBit = 31;
+  localparam int GroupSize = 8;
+  localparam int NumGroups = NUM_RULES / GroupSize;
 
   logic [NUM_BANKS-1:0][NUM_RULES-1:0] valid_q;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][TAG_INDEX_W-1:0] tag_index_q;
@@ -34,10 +36,12 @@ module bss_rule_tcam
   logic [KEY_W-1:0] write_bits;
 
   logic [NUM_RULES-1:0] match_c1;
+  logic [NumGroups-1:0] group_hit_c1;
+  logic [NumGroups-1:0][TAG_INDEX_W-1:0] group_index_c1;
   logic lookup_valid_c2_q;
-  logic lookup_epoch_c2_q;
-  logic [NUM_RULES-1:0] match_c2_q;
-  logic [NUM_RULES-1:0] first_one_hot;
+  logic [NumGroups-1:0] group_hit_c2_q;
+  logic [NumGroups-1:0][TAG_INDEX_W-1:0] group_index_c2_q;
+  logic [NumGroups-1:0] first_one_hot;  // lowest group with a hit
 
   logic read_bank_q;
   logic [RULE_W-1:0] read_rule_q;
@@ -145,6 +149,32 @@ module bss_rule_tcam
     assign match_c1[rule] = rule_valid && ((lookup_key_c1 ^ rule_value) & rule_mask) == '0;
   end
 
+  // C1 GROUP ENCODE
+  // Every group of eight rules picks its lowest hit and that rule's tag index
+  // in C1, so C2 only chooses among eight groups ahead of the tag-table
+  // address. The tables of a line's bank cannot change while it is in flight,
+  // so reading the tag index a cycle early gives the same result.
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    logic [GroupSize-1:0] hits;
+    logic [GroupSize-1:0] first;
+
+    assign hits = match_c1[group*GroupSize+:GroupSize];
+    assign group_hit_c1[group] = (hits != '0);
+
+    for (genvar slot = 0; slot < GroupSize; slot++) begin : g_slot
+      localparam logic [GroupSize-1:0] Below = GroupSize'((1 << slot) - 1);
+      assign first[slot] = hits[slot] && ((hits & Below) == '0);
+    end
+
+    always_comb begin
+      group_index_c1[group] = '0;
+      for (int slot = 0; slot < GroupSize; slot++) begin
+        group_index_c1[group] |= tag_index_q[lookup_epoch_c1][group*GroupSize+slot]
+            & {TAG_INDEX_W{first[slot]}};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid_c2_q <= 1'b0;
@@ -155,26 +185,27 @@ module bss_rule_tcam
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_epoch_c2_q <= 1'b0;
-      match_c2_q <= '0;
+      group_hit_c2_q   <= '0;
+      group_index_c2_q <= '0;
     end else if (lookup_valid_c1) begin
-      lookup_epoch_c2_q <= lookup_epoch_c1;
-      match_c2_q <= match_c1;
+      group_hit_c2_q   <= group_hit_c1;
+      group_index_c2_q <= group_index_c1;
     end
   end
 
   // C2 PRIORITY ENCODE
-  // Adding one to the inverted vector carries up to the lowest set bit, which
-  // leaves that bit alone in the AND.
-  assign first_one_hot = match_c2_q & (~match_c2_q + 1'b1);
+  for (genvar group = 0; group < NumGroups; group++) begin : g_first
+    localparam logic [NumGroups-1:0] Below = NumGroups'((1 << group) - 1);
+    assign first_one_hot[group] = group_hit_c2_q[group] && ((group_hit_c2_q & Below) == '0);
+  end
 
   always_comb begin
     tag_index_c2 = '0;
-    for (int rule = 0; rule < NUM_RULES; rule++) begin
-      tag_index_c2 |= tag_index_q[lookup_epoch_c2_q][rule] & {TAG_INDEX_W{first_one_hot[rule]}};
+    for (int group = 0; group < NumGroups; group++) begin
+      tag_index_c2 |= group_index_c2_q[group] & {TAG_INDEX_W{first_one_hot[group]}};
     end
   end
 
-  assign hit_c2 = lookup_valid_c2_q && (match_c2_q != '0);
+  assign hit_c2 = lookup_valid_c2_q && (group_hit_c2_q != '0);
 
 endmodule

@@ -46,9 +46,12 @@ module bss_window_match
   end
 
   // C2 PRIORITY ENCODE
-  // Adding one to the inverted vector carries up to the lowest set bit, which
-  // leaves that bit alone in the AND.
-  assign first_one_hot = inside_c2_q & (~inside_c2_q + 1'b1);
+  // Each bit is checked against all the bits below it at once, which avoids
+  // the carry chain of the add-one form.
+  for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_first
+    localparam logic [NUM_WINDOWS-1:0] Below = NUM_WINDOWS'((1 << window) - 1);
+    assign first_one_hot[window] = inside_c2_q[window] && ((inside_c2_q & Below) == '0);
+  end
 
   always_comb begin
     tag_index_c2 = '0;

@@ -1,5 +1,7 @@
 // Binds the TCAM checker into bss_rule_tcam.
-bind bss_rule_tcam bss_rule_tcam_checker u_bss_rule_tcam_checker (
+bind bss_rule_tcam bss_rule_tcam_checker #(
+    .NUM_GROUPS(NumGroups)
+) u_bss_rule_tcam_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .lookup_valid_c1    (lookup_valid_c1),

@@ -1,15 +1,17 @@
 // Access and lookup assertions for bss_rule_tcam.
 module bss_rule_tcam_checker
   import bss_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         lookup_valid_c1,
-    input logic                         lookup_epoch_c1,
-    input logic                         lookup_valid_c2_q,
-    input logic                         hit_c2,
-    input logic         [NUM_RULES-1:0] first_one_hot,
-    input tcam_access_t                 rgs_cls_tcam_access
+#(
+    parameter int NUM_GROUPS = 8
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          lookup_valid_c1,
+    input logic                          lookup_epoch_c1,
+    input logic                          lookup_valid_c2_q,
+    input logic                          hit_c2,
+    input logic         [NUM_GROUPS-1:0] first_one_hot,
+    input tcam_access_t                  rgs_cls_tcam_access
 );
 
   word_in_range :
@@ -23,7 +25,7 @@ module bss_rule_tcam_checker
 
   first_match_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first_one_hot))
-  else $error("priority encoder picked more than one rule");
+  else $error("priority encoder picked more than one rule group");
 
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
