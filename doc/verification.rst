@@ -1,0 +1,110 @@
+Bingley-SSU verification
+========================
+
+The block is verified at the top level by a C++ testbench around the generated model of ``bss_top``. The same sources build under the simulator's Verilator-compatible flow for ``make test`` and under Verilator for line and branch coverage. Expected values come from a transaction-level reference model that was written from the Bingley-SSU interface specification alone, without reading the RTL. Where the two disagree, the specification decides.
+
+Testbench
+---------
+
+The testbench steps the clock one cycle at a time. In every cycle the agents drive their inputs, the model is evaluated, and every handshake of that cycle is sampled before the rising edge. The bench contains:
+
+- an upstream AXI4 master with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, and random B and R backpressure,
+- an APB4 master with random PSTRB and PPROT, whose every access is checked by the reference model,
+- 16 slice models with random ready, in-order responses after a latency range, random NACKs that follow the go-back-N rule, credit returns after a random delay, and injected protocol errors,
+- a memory model (AXI4 slave) with random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served from one memory image that slice ACKs and memory B responses both write,
+- a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
+
+Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset.
+
+Every W beat carries a data signature derived from a serial number, so each slice request and memory write is matched to exactly one accepted line by its line address, strobe and strobed bytes.
+
+A test is a function of the bench, registered with ``BSS_TEST(name)`` in a file under ``dv/tests``, and listed in ``dv/tests/list.txt`` as ``name seed``. The bench offers a small API: ``start``, ``configure`` and ``load_shadow`` for tables, ``commit``, ``send`` and ``read_lines`` for traffic, ``step``, ``wait_until`` and ``drain``, ``read`` and ``write`` for registers, and the slice and memory configurations with their fault injection. Flops start from random values seeded by the test seed. After the test function returns, the bench drains all traffic, pops the whole error log and reads every counter, so every test ends with these checks.
+
+Reference model
+---------------
+
+The model holds both banks of every table and mirrors each APB access in the cycle of its access phase. A COMMIT in cycle t flips the active bank, so a line takes the old epoch when its W handshake is in cycle t or earlier. For every line the model computes the decision from its own epoch's tables: the tag index by mode, malformed sideband, the action and reserved action, the slice, the effective way mask, and the credit check with memory or donor fallback.
+
+Credits are kept per (slice, partition) pair as a lower and an upper bound, because some returns are only known within a window. The model decides a line four cycles after its acceptance, when every return that the line may see has been observed:
+
+- a credit-port return in cycle c counts for lines accepted in cycle c-2 or later,
+- a NACK in cycle t counts for lines accepted in cycle t or later and may count for lines accepted in cycles t-4 to t-1,
+- a stash that may be redirected holds its credit as uncertain from the commit until eight cycles after its memory write.
+
+Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock and its release window (L+2 to L+5 for reads, when the last old-epoch line lands in cycle L), PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle. Counters are checked as a range: an event counts from its cycle (the ACK, the decision, the NACK, or a redirect no later than the memory write) and must show within 8 cycles, and a line whose fallback partition is not yet known widens the upper bound.
+
+Scoreboard
+----------
+
+The scoreboard checks every run as follows.
+
+- Exactly once. Every accepted line must land once, by a slice ACK or a memory B. A second slice request, a memory write of a line that was not NACKed, a request that matches no line in flight, and a request for a line dropped by reset are errors. At the end every line must have landed.
+- Order. Lines with the same AWID or the same line address must land in acceptance order. When two such lines land on one channel, the earlier line's final request must be sent first. Otherwise the later line's final request must not be valid until the cycle after the earlier line landed. Checking each line against its immediate predecessor in both orders is enough, because the rule is transitive.
+- One epoch. A slice request must match one of the model's stash options (slice, partition and effective mask) for the line's epoch. A memory write of a line that the model stashes is accepted only where the model allows a credit fallback, or where a redirect is allowed: the line is an unsent old-epoch stash while the bank is locked, and its partition shrank or it waits for an ordered predecessor that may be on another channel. A predecessor that landed up to four cycles earlier still counts, because the block sees a landing a few cycles late. An old-epoch stash for a shrunk partition that first becomes valid after cycle t+2 must be one of the first six requests that its port makes valid after the commit.
+- B responses. Every burst gets one B, after all its lines have landed, in AW order per AWID, with the worst response of its lines.
+- Reads. An AR must not reach the memory port before every line that it waits for has landed, and the AR fields and the R channel must pass through unchanged.
+- Protocol. Payloads stay stable while valid and not ready, slice tags are unique among outstanding requests, at most 32 requests are outstanding per slice and 64 writes at memory, memory writes are single aligned 64-byte beats, and the go-back-N rule is kept. After a NACK at most six new requests without restart may follow, because a port holds at most six issued requests. The next one must carry restart, and it must wait until every earlier request is answered. Every valid and ready output is low during reset.
+
+Test plan
+---------
+
+==================== ======================================================================== =======================================
+test                 what it covers                                                           specification section
+==================== ======================================================================== =======================================
+smoke                reset, sweep, identity registers, a few writes in every steering mode    Clock and reset, Steering decision
+random_stream        random tables, every burst kind, reads, backpressure, NACKs, commits     Ordering, Reconfiguration
+random_nack          frequent NACKs, few credits, eight IDs on a small set of lines           Slice ports, Credits and fallback
+random_commit        a commit every 60 to 200 cycles with partitions that shrink              Reconfiguration
+random_rule          rule mode with AWID, RID, page and tag rules                             Tag index
+random_window        window mode with reads to the written pages                              Tag index, Read path
+random_deep          slow slices, many IDs, the tracker near 128 lines                        Write path, Ordering
+fallback_full        full partitions, zero effective mask, zero limit, returns by credit port Credits and fallback, Counters
+donor_fallback       donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
+burst_types          narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
+sideband             malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
+memory_errors        SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
+errlog_counters      each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
+reset_traffic        reset in mid-traffic with both banks half-written, then traffic again    Clock and reset
+first_access         APB access in the first cycle after reset, AXI offered through the sweep Clock and reset
+perf_latency         AW handshake to slice request valid on an idle block                     Performance targets
+perf_acceptance      acceptance over 20,000 cycles of the 95% stream                          Performance targets
+perf_acceptance_16id the 16-ID stream, reported without a target                              Performance targets
+perf_commit_stall    stalled W cycles in the 256 cycles after a commit                        Performance targets
+perf_release         last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
+==================== ======================================================================== =======================================
+
+A missed performance target fails its test and is listed as a known issue. It is never rewritten.
+
+Mutants
+-------
+
+Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fault that is applied only to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the design itself. The table is committed before any run. A row leaves it only if its copy does not build or its line is gone, and later draws only add rows.
+
+``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed key stream, so the same files and table give the same draw. A line qualifies when one of these operators can change it:
+
+- invert an ``if`` condition,
+- swap ``==`` and ``!=``,
+- swap ``&&`` and ``||``, or ``&`` and ``|``,
+- replace a constant 0 by 1 or 1 by 0,
+- drop the last term of an enable,
+- add one to the right side of a compare,
+- swap ``<`` and ``<=``, or ``>`` and ``>=``.
+
+Where several operators apply, the line number picks one. Conditions and lines that drive valid, ready, count, pointer and similar signals are counted as control, the rest as data, and each draw keeps the table at half control and half data lines. Reset values of data registers are not drawn, because they are mostly equivalent faults.
+
+The 30 rows are shared out by unit. A unit is drawn from only once its files exist and its own tests pass, and its rows join ``make mutants`` in CI from then on.
+
+=============================== ===== =============================================================
+unit                            rows  drawn from
+=============================== ===== =============================================================
+Shared primitives               4     ``bss_fifo``, ``bss_rr_arbiter``
+Ingress                         4     ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
+Classify path                   5     ``bss_rule_tcam`` and ``bss_credit_tracker`` (3), the rest (2)
+Write tracker and hazard CAM    5     ``bss_write_tracker``, ``bss_hazard_cam``, ``bss_egress_sched``
+Slice port engine               3     ``bss_slice_port``
+Memory fallback master          3     ``bss_mem_master``
+Reconfiguration manager         3     ``bss_reconfig``
+Registers and events            3     ``bss_regs``, ``bss_event_log`` and their parts
+=============================== ===== =============================================================
+
+``make mutants`` builds each copy and runs the row's test, a unit testbench (``group/tb_name``) or a top-level test (``name:seed``). A failing test, which includes the testbench's cycle watchdog, an assertion and a scoreboard mismatch, kills the mutant. A copy that does not build, a line that is gone and a run stopped by the wall-clock limit (``MUTANT_WALL_SECONDS``, 600 by default) kill nothing. The target fails unless every mutant is killed or waived. A survivor gets a new test or is proved equivalent, and at most two rows may carry a waiver, each with its reason in the table.

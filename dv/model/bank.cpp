@@ -1,0 +1,156 @@
+#include "bank.h"
+
+#include <cstring>
+
+namespace bss {
+
+void Bank::reset() {
+  std::memset(this, 0, sizeof(*this));
+  cluster_lo = reg::kClusterMapLoReset;
+  cluster_hi = reg::kClusterMapHiReset;
+  for (int p = 0; p < kPartitions; p++) part_ways[p] = reg::kPartWaysReset;
+}
+
+int Bank::cluster_slice(int cluster) const {
+  uint32_t word = cluster < 8 ? cluster_lo : cluster_hi;
+  return int((word >> (4 * (cluster & 7))) & 0xF);
+}
+
+uint64_t Bank::window_base(int w) const {
+  return (uint64_t(win_base_hi[w] & 0x3FF) << 32) | win_base_lo[w];
+}
+
+uint64_t Bank::window_limit(int w) const {
+  return (uint64_t(win_limit_hi[w] & 0x3FF) << 32) | win_limit_lo[w];
+}
+
+uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
+  if (addr & 3) return nullptr;
+  uint32_t mask = 0xFFFFFFFF;
+  uint32_t* result = nullptr;
+  if (addr == reg::kMode) {
+    result = &mode;
+    mask = 0x1F13;
+  } else if (addr == reg::kClusterMapLo) {
+    result = &cluster_lo;
+  } else if (addr == reg::kClusterMapHi) {
+    result = &cluster_hi;
+  } else if (addr >= 0x0100 && addr < 0x0200) {
+    int p = (addr - 0x0100) / 8;
+    if (addr & 4) {
+      result = &part_limit[p];
+      mask = 0xFFF;
+    } else {
+      result = &part_ways[p];
+      mask = 0xFFFF;
+    }
+  } else if (addr >= 0x0800 && addr < 0x0A00) {
+    int w = (addr - 0x0800) / 32;
+    switch ((addr - 0x0800) % 32) {
+      case 0x00: result = &win_base_lo[w]; break;
+      case 0x04: result = &win_base_hi[w]; mask = 0x3FF; break;
+      case 0x08: result = &win_limit_lo[w]; break;
+      case 0x0C: result = &win_limit_hi[w]; mask = 0x3FF; break;
+      case 0x10: result = &win_ctrl[w]; mask = 0x800003FF; break;
+      default: break;
+    }
+  } else if (addr >= 0x1000 && addr < 0x2000) {
+    int r = (addr - 0x1000) / 64;
+    int offset = (addr - 0x1000) % 64;
+    if (offset < 0x10) {
+      result = &rule_value[r][offset / 4];
+      if (offset == 0x0C) mask = 0xFFFF;
+    } else if (offset < 0x20) {
+      result = &rule_mask[r][(offset - 0x10) / 4];
+      if (offset == 0x1C) mask = 0xFFFF;
+    } else if (offset == 0x20) {
+      result = &rule_ctrl[r];
+      mask = 0x800003FF;
+    }
+  } else if (addr >= 0x4000 && addr < 0x5000) {
+    result = &tag[(addr - 0x4000) / 4];
+  }
+  if (writable) *writable = mask;
+  return result;
+}
+
+const uint32_t* Bank::word(uint16_t addr) const { return const_cast<Bank*>(this)->word(addr, nullptr); }
+
+void build_key(const LineKey& key, uint32_t words[4]) {
+  using u128 = unsigned __int128;
+  u128 value = (u128(key.line_addr & kLineAddrMask) << 70) | (u128(key.user.rid) << 54) |
+               (u128(key.user.pasid & 0xFFFFF) << 34) | (u128(key.user.tph) << 33) |
+               (u128(key.user.ph & 3) << 31) | (u128(key.user.st) << 15) | (u128(key.awid) << 7) |
+               (u128(key.prot & 7) << 4) | u128(key.cache & 0xF);
+  for (int i = 0; i < 4; i++) words[i] = uint32_t(value >> (32 * i));
+  words[3] &= 0xFFFF;
+}
+
+Classification Bank::classify(const LineKey& key) const {
+  Classification result;
+  const Sideband& user = key.user;
+
+  // Malformed sideband
+  if (!user.tph && (user.ph != 0 || user.st != 0)) {
+    result.error = kCauseNoTph;
+    return result;
+  }
+  if (steer() == kSteerTph && user.tph && user.st >= kTags) {
+    result.error = kCauseStRange;
+    return result;
+  }
+
+  // Tag index by mode
+  switch (steer()) {
+    case kSteerTph:
+      if (user.tph) {
+        result.found = true;
+        result.tag_index = user.st;
+      }
+      break;
+    case kSteerRule: {
+      uint32_t words[4];
+      build_key(key, words);
+      for (int r = 0; r < kRules && !result.found; r++) {
+        if (!(rule_ctrl[r] >> 31)) continue;
+        bool match = true;
+        for (int i = 0; i < 4; i++)
+          if ((words[i] & rule_mask[r][i]) != (rule_value[r][i] & rule_mask[r][i])) match = false;
+        if (match) {
+          result.found = true;
+          result.tag_index = int(rule_ctrl[r] & 0x3FF);
+        }
+      }
+      break;
+    }
+    case kSteerWindow:
+      for (int w = 0; w < kWindows && !result.found; w++) {
+        if (!(win_ctrl[w] >> 31)) continue;
+        uint64_t line = key.line_addr & kLineAddrMask;
+        if (window_base(w) <= line && line <= window_limit(w)) {
+          result.found = true;
+          result.tag_index = int(win_ctrl[w] & 0x3FF);
+        }
+      }
+      break;
+    default:
+      break;
+  }
+  if (!result.found) return result;
+
+  // Tag entry and action
+  result.entry = TagEntry::decode(tag[result.tag_index]);
+  const TagEntry& entry = result.entry;
+  if (entry.action == kActionReserved) {
+    result.error = kCauseReservedAction;
+    return result;
+  }
+  if (entry.action == kActionMemory) return result;
+  result.stash = true;
+  result.slice = entry.action == kActionStashNear ? cluster_slice(entry.cluster) : home_slice(key.line_addr);
+  if (entry.forced_valid) result.slice = entry.forced_slice;
+  result.effective_mask = uint16_t(entry.way_mask & ways(entry.partition));
+  return result;
+}
+
+}  // namespace bss

@@ -1,0 +1,66 @@
+#pragma once
+
+#include <cstdint>
+
+#include "spec.h"
+
+namespace bss {
+
+struct LineKey {
+  uint64_t line_addr = 0;
+  uint8_t awid = 0;
+  uint8_t prot = 0;
+  uint8_t cache = 0;
+  Sideband user;
+};
+
+// Table lookup without credits
+struct Classification {
+  int error = kCauseNone;  // sideband or reserved action
+  bool found = false;      // a tag index was found
+  int tag_index = -1;
+  TagEntry entry{};
+  bool stash = false;  // STASH_NEAR or STASH_HOME
+  int slice = 0;
+  uint16_t effective_mask = 0;
+};
+
+// One bank of every banked table, as raw register words with reserved bits cleared
+struct Bank {
+  uint32_t mode;
+  uint32_t cluster_lo;
+  uint32_t cluster_hi;
+  uint32_t part_ways[kPartitions];
+  uint32_t part_limit[kPartitions];
+  uint32_t win_base_lo[kWindows];
+  uint32_t win_base_hi[kWindows];
+  uint32_t win_limit_lo[kWindows];
+  uint32_t win_limit_hi[kWindows];
+  uint32_t win_ctrl[kWindows];
+  uint32_t rule_value[kRules][4];
+  uint32_t rule_mask[kRules][4];
+  uint32_t rule_ctrl[kRules];
+  uint32_t tag[kTags];
+
+  void reset();
+
+  int steer() const { return int(mode & 3); }
+  bool donor_mode() const { return (mode >> 4) & 1; }
+  int donor() const { return int((mode >> 8) & 0x1F); }
+  int cluster_slice(int cluster) const;
+  uint64_t window_base(int w) const;
+  uint64_t window_limit(int w) const;
+  uint16_t ways(int p) const { return uint16_t(part_ways[p]); }
+  int limit(int p) const { return int(part_limit[p] & 0xFFF); }
+
+  // Pointer to the word at a shadow register address and its writable bits, or null
+  uint32_t* word(uint16_t addr, uint32_t* writable);
+  const uint32_t* word(uint16_t addr) const;
+
+  Classification classify(const LineKey& key) const;
+};
+
+// Key bits [111:0] as four words in the RULE_VALUE layout
+void build_key(const LineKey& key, uint32_t words[4]);
+
+}  // namespace bss

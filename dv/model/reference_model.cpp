@@ -1,0 +1,642 @@
+#include "reference_model.h"
+
+#include <algorithm>
+#include <cstring>
+
+#include "report.h"
+
+namespace bss {
+
+namespace {
+
+const char* tri_name(Tri value) {
+  return value == Tri::kYes ? "1" : value == Tri::kNo ? "0" : "either";
+}
+
+bool tri_allows(Tri expected, bool seen) {
+  return expected == Tri::kMaybe || (expected == Tri::kYes) == seen;
+}
+
+// A read may show the state of its setup cycle or of its access cycle
+Tri either_cycle(Tri setup, Tri access) { return setup == access ? access : Tri::kMaybe; }
+
+}  // namespace
+
+// DECISION
+
+bool Decision::allows_stash(int slice, int partition, uint16_t way_mask) const {
+  for (const StashOption& option : options)
+    if (option.slice == slice && option.partition == partition && option.way_mask == way_mask) return true;
+  return false;
+}
+
+std::string Decision::describe() const {
+  char text[256];
+  std::string result;
+  if (table.error != kCauseNone) {
+    std::snprintf(text, sizeof(text), "memory (error cause %d)", table.error);
+    return text;
+  }
+  if (!table.found) return "memory (no tag index)";
+  std::snprintf(text, sizeof(text), "tag %d action %d entry partition %d:", table.tag_index, table.entry.action,
+                entry_partition);
+  result = text;
+  for (const StashOption& option : options) {
+    std::snprintf(text, sizeof(text), " stash slice %d partition %d mask %04x%s", option.slice, option.partition,
+                  option.way_mask, option.donor ? " (donor)" : "");
+    result += text;
+  }
+  if (memory_allowed) result += options.empty() ? " memory" : " or memory";
+  if (shrink_memory) result += " (shrunk)";
+  return result;
+}
+
+// RESET
+
+ReferenceModel::ReferenceModel() { reset(0); }
+
+void ReferenceModel::reset(uint64_t cycle) {
+  banks_[0].reset();
+  banks_[1].reset();
+  active_bank_ = 0;
+  lock_ = Lock();
+  commit_done_ = false;
+  commit_done_uncertain_ = false;
+  commit_done_from_ = 0;
+  commit_done_maybe_ = 0;
+  irq_enable_ = 0;
+  reset_cycle_ = cycle;
+  reset_release_cycle_ = UINT64_MAX / 2;
+  init_seen_done_ = UINT64_MAX;
+  init_seen_not_done_ = 0;
+  init_seen_any_ = false;
+  lines_.clear();
+  undecided_.clear();
+  std::memset(certain_, 0, sizeof(certain_));
+  std::memset(maybe_, 0, sizeof(maybe_));
+  events_.clear();
+  for (int p = 0; p < kPartitions; p++) {
+    stash_cycles_[p].clear();
+    fallback_certain_[p].clear();
+    fallback_maybe_[p].clear();
+  }
+  old_inflight_history_.clear();
+  errors_.clear();
+}
+
+Tri ReferenceModel::init_done_at(uint64_t cycle) const {
+  if (cycle >= reset_release_cycle_ + kInitDoneLimit) return Tri::kYes;
+  if (init_seen_done_ <= cycle) return Tri::kYes;
+  if (init_seen_any_ && cycle <= init_seen_not_done_) return Tri::kNo;
+  if (cycle < reset_release_cycle_ + kSweepCycles) return Tri::kNo;
+  return Tri::kMaybe;
+}
+
+bool ReferenceModel::tag_access_may_wait(uint64_t cycle) const { return init_done_at(cycle) != Tri::kYes; }
+
+// RECONFIGURATION
+
+Tri ReferenceModel::locked_at(uint64_t cycle) const {
+  if (!lock_.engaged || cycle <= lock_.commit_cycle) return Tri::kNo;
+  if (lock_.inflight > 0 || cycle < lock_.release_min) return Tri::kYes;
+  if (cycle >= lock_.release_max) return Tri::kNo;
+  return Tri::kMaybe;
+}
+
+Tri ReferenceModel::commit_done_at(uint64_t cycle) const {
+  if (lock_.engaged) {
+    if (lock_.inflight > 0 || cycle < lock_.release_min) return commit_done_ ? Tri::kYes : Tri::kNo;
+    return commit_done_ ? Tri::kYes : Tri::kMaybe;
+  }
+  if (!commit_done_) return Tri::kNo;
+  if (cycle < commit_done_maybe_) return Tri::kNo;
+  if (cycle < commit_done_from_ || commit_done_uncertain_) return Tri::kMaybe;
+  return Tri::kYes;
+}
+
+bool ReferenceModel::may_redirect(const ModelLine& line) const {
+  return lock_.engaged && line.epoch == lock_.old_bank;
+}
+
+void ReferenceModel::commit(uint64_t cycle) {
+  int old = active_bank_;
+  active_bank_ ^= 1;
+  last_commit_cycle_ = cycle;
+  lock_.engaged = true;
+  lock_.old_bank = old;
+  lock_.commit_cycle = cycle;
+  for (int p = 0; p < kPartitions; p++)
+    lock_.shrunk[p] = (banks_[old].ways(p) & ~banks_[active_bank_].ways(p)) != 0;
+  lock_.inflight = 0;
+  for (auto& [serial, line] : lines_) {
+    if (line.landed || line.epoch != old) continue;
+    lock_.inflight++;
+
+    // An old-epoch stash that has not been sent may now be redirected, so its credit becomes uncertain.
+    if (line.decided && line.token == Token::kCertain && !line.on_slice) {
+      auto [slice, partition] = line.pairs[0];
+      certain_[slice][partition]--;
+      maybe_[slice][partition]++;
+      line.token = Token::kMaybe;
+      line.redirect_candidate = true;
+    }
+  }
+  if (lock_.inflight == 0) {
+    lock_.release_min = cycle + 2;
+    lock_.release_max = cycle + 2;
+  }
+  for (auto& [serial, line] : lines_)
+    if (line.redirect_candidate && !line.landed) add_pending_partition(line, line.pairs[0].second, cycle + 1);
+  report().debug("model: commit, bank %d active, %d old lines in flight", active_bank_, lock_.inflight);
+}
+
+// The lock clears at the end of a cycle from L+1 to L+4 and reads clear from the next cycle
+void ReferenceModel::old_line_landed(uint64_t cycle) {
+  lock_.release_min = std::max(lock_.commit_cycle + 2, cycle + 2);
+  lock_.release_max = std::max(lock_.commit_cycle + 2, cycle + 5);
+}
+
+void ReferenceModel::update_lock(uint64_t cycle) {
+  if (!lock_.engaged || lock_.inflight > 0 || cycle < lock_.release_max) return;
+  lock_.engaged = false;
+  commit_done_ = true;
+  commit_done_maybe_ = lock_.release_min;
+  commit_done_from_ = lock_.release_max;
+}
+
+// CREDITS
+
+void ReferenceModel::add_event(uint64_t visible_from, const CreditEvent& event) {
+  events_.emplace(visible_from, event);
+}
+
+void ReferenceModel::apply_events(uint64_t accept_cycle) {
+  while (!events_.empty() && events_.begin()->first <= accept_cycle) {
+    uint64_t visible_from = events_.begin()->first;
+    CreditEvent event = events_.begin()->second;
+    events_.erase(events_.begin());
+    int& certain = certain_[event.slice][event.partition];
+    int& maybe = maybe_[event.slice][event.partition];
+    if (event.port_return) {
+      if (certain > 0) {
+        certain--;
+      } else {
+        add_error(kCauseCreditUnderflow, uint16_t(event.slice | (event.partition << 8)), 0, visible_from + 2,
+                  maybe == 0);
+      }
+      continue;
+    }
+    certain += event.certain;
+    maybe += event.maybe;
+  }
+}
+
+Tri ReferenceModel::has_credit(int slice, int partition, int limit) const {
+  int certain = certain_[slice][partition];
+  int maybe = std::max(0, maybe_[slice][partition]);
+  if (certain + maybe < limit) return Tri::kYes;
+  if (certain >= limit) return Tri::kNo;
+  return Tri::kMaybe;
+}
+
+void ReferenceModel::take_token(ModelLine& line) {
+  const Decision& decision = line.decision;
+  line.pairs.clear();
+  if (decision.options.empty()) {
+    line.token = Token::kNone;
+    return;
+  }
+  for (const StashOption& option : decision.options) {
+    std::pair<int, int> pair{option.slice, option.partition};
+    if (std::find(line.pairs.begin(), line.pairs.end(), pair) == line.pairs.end()) line.pairs.push_back(pair);
+  }
+  bool single = line.pairs.size() == 1 && !decision.memory_allowed;
+  if (single && !may_redirect(line)) {
+    line.token = Token::kCertain;
+    certain_[line.pairs[0].first][line.pairs[0].second]++;
+    return;
+  }
+  line.token = Token::kMaybe;
+  line.redirect_candidate = single;
+  for (auto [slice, partition] : line.pairs) maybe_[slice][partition]++;
+}
+
+void ReferenceModel::drop_maybe(ModelLine& line, uint64_t visible_from) {
+  for (auto [slice, partition] : line.pairs) {
+    if (visible_from == 0)
+      maybe_[slice][partition]--;
+    else
+      add_event(visible_from, CreditEvent{slice, partition, 0, -1, false});
+  }
+  line.pairs.clear();
+  line.token = Token::kNone;
+}
+
+// LINES
+
+int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& key) {
+  ModelLine& line = lines_[serial];
+  line.serial = serial;
+  line.accept_cycle = cycle;
+  line.key = key;
+  line.epoch = active_bank_;
+  undecided_.push_back(serial);
+  return line.epoch;
+}
+
+Decision ReferenceModel::decide_in_bank(int bank_index, const LineKey& key) const {
+  Decision decision;
+  decision.epoch = bank_index;
+  decision.table = banks_[bank_index].classify(key);
+  decision.stash_action = decision.table.stash;
+  decision.entry_partition = decision.table.entry.partition;
+  decision.memory_allowed = !decision.table.stash;
+  return decision;
+}
+
+void ReferenceModel::decide(ModelLine& line) {
+  apply_events(line.accept_cycle);
+  Decision decision = decide_in_bank(line.epoch, line.key);
+  const Bank& bank = banks_[line.epoch];
+
+  if (decision.table.error != kCauseNone)
+    add_error(decision.table.error, line.key.user.rid, line.key.line_addr, line.accept_cycle, true);
+
+  if (decision.table.stash) {
+    int slice = decision.table.slice;
+    int partition = decision.entry_partition;
+    Tri primary = decision.table.effective_mask == 0 ? Tri::kNo : has_credit(slice, partition, bank.limit(partition));
+    decision.memory_allowed = false;
+    if (primary != Tri::kNo)
+      decision.options.push_back(StashOption{slice, partition, decision.table.effective_mask, false});
+    if (primary != Tri::kYes) {
+      Tri donor = Tri::kNo;
+      int donor_partition = bank.donor();
+      if (bank.donor_mode() && bank.ways(donor_partition) != 0)
+        donor = has_credit(slice, donor_partition, bank.limit(donor_partition));
+      if (donor != Tri::kNo)
+        decision.options.push_back(StashOption{slice, donor_partition, bank.ways(donor_partition), true});
+      if (donor != Tri::kYes) decision.memory_allowed = true;
+    }
+
+    // Old-epoch lines decided after a commit that shrank their partition go to memory.
+    if (lock_.engaged && line.epoch == lock_.old_bank && line.accept_cycle + kDecisionLag > lock_.commit_cycle) {
+      for (const StashOption& option : decision.options) {
+        if (lock_.shrunk[option.partition]) {
+          decision.memory_allowed = true;
+          decision.shrink_memory = true;
+        }
+      }
+    }
+  }
+
+  line.decision = decision;
+  line.decided = true;
+  take_token(line);
+
+  // FALLBACK_COUNT at the decision, certain or pending
+  uint64_t decided = line.accept_cycle + kDecisionLag;
+  if (decision.stash_action && decision.options.empty()) {
+    fallback_certain_[decision.entry_partition].push_back(decided);
+  } else if (decision.stash_action && decision.memory_allowed) {
+    add_pending_partition(line, decision.entry_partition, decided);
+    for (const StashOption& option : decision.options) add_pending_partition(line, option.partition, decided);
+  }
+  if (line.redirect_candidate) add_pending_partition(line, line.pairs[0].second, decided);
+  report().debug("model: line %llu epoch %d %s", (unsigned long long)line.serial, line.epoch,
+                 decision.describe().c_str());
+}
+
+void ReferenceModel::advance(uint64_t cycle) {
+  last_cycle_ = cycle;
+  update_lock(cycle);
+  while (!undecided_.empty()) {
+    auto found = lines_.find(undecided_.front());
+    if (found == lines_.end() || found->second.decided) {
+      undecided_.pop_front();
+      continue;
+    }
+    if (found->second.accept_cycle + kDecisionLag > cycle) break;
+    decide(found->second);
+    undecided_.pop_front();
+  }
+  if (cycle >= 3 && (undecided_.empty() || lines_.count(undecided_.front()) == 0 ||
+                     lines_[undecided_.front()].accept_cycle > cycle - 3))
+    apply_events(cycle - 3);
+
+  int inflight = lock_.engaged ? lock_.inflight : 0;
+  old_inflight_history_.emplace_back(cycle, inflight);
+  while (old_inflight_history_.size() > 4) old_inflight_history_.pop_front();
+}
+
+const Decision& ReferenceModel::decision(uint64_t serial) {
+  auto found = lines_.find(serial);
+  static Decision none;
+  if (found == lines_.end()) return none;
+  while (!found->second.decided && !undecided_.empty()) {
+    auto front = lines_.find(undecided_.front());
+    undecided_.pop_front();
+    if (front != lines_.end() && !front->second.decided) decide(front->second);
+  }
+  return found->second.decision;
+}
+
+const ModelLine* ReferenceModel::line(uint64_t serial) const {
+  auto found = lines_.find(serial);
+  return found == lines_.end() ? nullptr : &found->second;
+}
+
+// OBSERVATIONS
+
+void ReferenceModel::slice_request(uint64_t serial, int slice, int partition, uint64_t cycle) {
+  (void)cycle;
+  auto found = lines_.find(serial);
+  if (found == lines_.end()) return;
+  ModelLine& line = found->second;
+  if (line.on_slice) return;
+  line.on_slice = true;
+  line.slice = slice;
+  line.partition = partition;
+  line.count_pending = false;
+  line.count_partitions.clear();
+  std::pair<int, int> chosen{slice, partition};
+  if (line.token == Token::kCertain && line.pairs[0] == chosen) return;
+
+  // Resolve an uncertain credit to the pair the block chose
+  if (line.token == Token::kCertain) certain_[line.pairs[0].first][line.pairs[0].second]--;
+  if (line.token == Token::kMaybe)
+    for (auto [pair_slice, pair_partition] : line.pairs) maybe_[pair_slice][pair_partition]--;
+  certain_[slice][partition]++;
+  line.pairs.assign(1, chosen);
+  line.token = Token::kCertain;
+  line.redirect_candidate = false;
+}
+
+void ReferenceModel::memory_request(uint64_t serial, uint64_t cycle) {
+  auto found = lines_.find(serial);
+  if (found == lines_.end()) return;
+  ModelLine& line = found->second;
+  if (line.on_slice) return;
+
+  // A stash that goes to memory without a NACK was decided so or redirected, so it counts in the entry's
+  // partition or in the partition of one of its stash options
+  const Decision& decision = line.decision;
+  if (decision.stash_action && !decision.options.empty()) {
+    if (decision.memory_allowed) add_pending_partition(line, decision.entry_partition, cycle);
+    for (const StashOption& option : decision.options) add_pending_partition(line, option.partition, cycle);
+    if (line.count_partitions.size() == 1) {
+      fallback_certain_[line.count_partitions[0]].push_back(cycle);
+    } else {
+      for (int partition : line.count_partitions) fallback_maybe_[partition].push_back(line.count_from);
+    }
+  }
+  line.count_pending = false;
+  line.count_partitions.clear();
+  if (line.token == Token::kCertain) {
+    auto [slice, partition] = line.pairs[0];
+    certain_[slice][partition]--;
+    maybe_[slice][partition]++;
+    line.token = Token::kMaybe;
+  }
+  if (line.token == Token::kMaybe) drop_maybe(line, cycle + 8);
+}
+
+void ReferenceModel::nack(uint64_t serial, uint64_t cycle) {
+  auto found = lines_.find(serial);
+  if (found == lines_.end()) return;
+  ModelLine& line = found->second;
+  line.nacked = true;
+  if (line.decision.stash_action && line.partition >= 0) fallback_certain_[line.partition].push_back(cycle);
+  if (line.token != Token::kCertain) return;
+  auto [slice, partition] = line.pairs[0];
+  add_event(cycle >= 4 ? cycle - 4 : 0, CreditEvent{slice, partition, -1, +1, false});
+  add_event(cycle, CreditEvent{slice, partition, 0, -1, false});
+  line.pairs.clear();
+  line.token = Token::kNone;
+}
+
+void ReferenceModel::credit_return(int slice, int partition, uint64_t cycle) {
+  add_event(cycle >= 2 ? cycle - 2 : 0, CreditEvent{slice, partition, -1, 0, true});
+}
+
+void ReferenceModel::landed(uint64_t serial, uint64_t cycle, bool in_memory, int ack_partition) {
+  auto found = lines_.find(serial);
+  if (found == lines_.end()) return;
+  ModelLine& line = found->second;
+  if (!line.decided) decision(serial);
+  line.landed = true;
+
+  // STASH_COUNT at the ACK
+  if (line.decision.stash_action && !in_memory) stash_cycles_[ack_partition].push_back(cycle);
+
+  // Lock release
+  if (lock_.engaged && line.epoch == lock_.old_bank && line.accept_cycle <= lock_.commit_cycle) {
+    if (--lock_.inflight == 0) old_line_landed(cycle);
+  }
+  lines_.erase(found);
+}
+
+void ReferenceModel::memory_error(uint64_t serial, uint64_t cycle) {
+  auto found = lines_.find(serial);
+  if (found == lines_.end()) return;
+  add_error(kCauseMemWrite, found->second.key.user.rid, found->second.key.line_addr, cycle, true);
+}
+
+void ReferenceModel::slice_error(int cause, int slice, int tag, uint64_t cycle) {
+  add_error(cause, uint16_t(slice | (tag << 8)), 0, cycle, true);
+}
+
+// COUNTERS AND ERRORS
+
+void ReferenceModel::add_pending_partition(ModelLine& line, int partition, uint64_t from) {
+  if (!line.count_pending) {
+    line.count_pending = true;
+    line.count_from = from;
+  }
+  line.count_from = std::min(line.count_from, from);
+  if (std::find(line.count_partitions.begin(), line.count_partitions.end(), partition) ==
+      line.count_partitions.end())
+    line.count_partitions.push_back(partition);
+}
+
+void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain) {
+  errors_.push_back(ExpectedError{cause, source, line_addr & kLineAddrMask, cycle, certain});
+}
+
+bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr) {
+  for (ExpectedError& error : errors_) {
+    if (error.logged || error.cause != cause || error.source != source || error.line_addr != line_addr) continue;
+    error.logged = true;
+    return true;
+  }
+  return false;
+}
+
+void ReferenceModel::error_count_range(int* low, int* high) const {
+  *low = 0;
+  *high = 0;
+  for (const ExpectedError& error : errors_) {
+    (*high)++;
+    if (error.certain) (*low)++;
+  }
+}
+
+void ReferenceModel::counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const {
+  auto count_until = [](const std::vector<uint64_t>& cycles, uint64_t last) {
+    return uint64_t(std::count_if(cycles.begin(), cycles.end(), [last](uint64_t c) { return c <= last; }));
+  };
+  uint64_t settled = cycle >= uint64_t(kCounterLag) ? cycle - kCounterLag : 0;
+  if (stash) {
+    *low = count_until(stash_cycles_[partition], settled);
+    *high = count_until(stash_cycles_[partition], cycle);
+  } else {
+    *low = count_until(fallback_certain_[partition], settled);
+    *high = count_until(fallback_certain_[partition], cycle) + count_until(fallback_maybe_[partition], cycle);
+    for (const auto& [serial, line] : lines_) {
+      if (!line.count_pending || line.count_from > cycle) continue;
+      if (std::find(line.count_partitions.begin(), line.count_partitions.end(), partition) !=
+          line.count_partitions.end())
+        (*high)++;
+    }
+  }
+}
+
+// APB
+
+void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, uint32_t wdata,
+                                uint32_t prdata, bool pslverr) {
+  const char* kind = write ? "write" : "read";
+  Tri expect_error = Tri::kNo;
+  bool check_read = !write;
+  uint32_t expected = 0;
+  uint32_t known_bits = 0xFFFFFFFF;  // bits of the read that are predicted
+
+  auto report_error_mismatch = [&]() {
+    report().error("APB %s 0x%04x: PSLVERR %d, expected %s", kind, addr, pslverr, tri_name(expect_error));
+  };
+
+  Bank& shadow = banks_[active_bank_ ^ 1];
+  uint32_t writable = 0;
+  uint32_t* shadow_word = shadow.word(addr, &writable);
+
+  if (shadow_word) {
+    // Shadow register or table, with the lock sampled in the setup phase
+    expect_error = locked_at(setup_cycle);
+    if (!tri_allows(expect_error, pslverr)) report_error_mismatch();
+    if (pslverr) {
+      expected = 0;
+    } else if (write) {
+      *shadow_word = wdata & writable;
+    } else {
+      expected = *shadow_word;
+    }
+  } else if (addr == reg::kId || addr == reg::kVersion) {
+    expected = addr == reg::kId ? reg::kIdValue : reg::kVersionValue;
+  } else if (addr == reg::kStatus) {
+    Tri init = either_cycle(init_done_at(cycle - 1), init_done_at(cycle));
+    Tri locked = either_cycle(locked_at(cycle - 1), locked_at(cycle));
+    if (!write) {
+      bool init_seen = prdata & reg::kStatusInitDone;
+      if (!tri_allows(init, init_seen)) report().error("STATUS.INIT_DONE %d, expected %s", init_seen, tri_name(init));
+      if (init_seen) {
+        init_seen_done_ = std::min(init_seen_done_, cycle);
+      } else {
+        init_seen_any_ = true;
+        init_seen_not_done_ = cycle;
+      }
+      if (!tri_allows(locked, prdata & reg::kStatusShadowLocked))
+        report().error("STATUS.SHADOW_LOCKED %d, expected %s (commit in cycle %llu, %d old lines in flight, "
+                       "release from cycle %llu to %llu)",
+                       bool(prdata & reg::kStatusShadowLocked), tri_name(locked),
+                       (unsigned long long)lock_.commit_cycle, lock_.inflight,
+                       (unsigned long long)lock_.release_min, (unsigned long long)lock_.release_max);
+      expected = active_bank_ ? reg::kStatusActiveBank : 0;
+      known_bits = ~(reg::kStatusInitDone | reg::kStatusShadowLocked);
+    }
+  } else if (addr == reg::kCommit) {
+    if (write) {
+      Tri init = either_cycle(init_done_at(setup_cycle), init_done_at(cycle));
+      Tri locked = locked_at(setup_cycle);
+      if (init == Tri::kNo || locked == Tri::kYes)
+        expect_error = Tri::kYes;
+      else if (init == Tri::kMaybe || locked == Tri::kMaybe)
+        expect_error = Tri::kMaybe;
+      if (!tri_allows(expect_error, pslverr)) report_error_mismatch();
+      if (!pslverr && (wdata & 1)) commit(cycle);
+    }
+  } else if (addr == reg::kIrqStatus) {
+    if (write) {
+      if (wdata & reg::kIrqCommitDone) {
+        bool setting = lock_.engaged && lock_.inflight == 0 && cycle >= lock_.release_min;
+        bool recent = !lock_.engaged && commit_done_ && cycle < commit_done_from_;
+        if (setting || recent) {
+          // COMMIT_DONE set in the cycle of the W1C stays set
+          commit_done_uncertain_ = true;
+        } else {
+          commit_done_ = false;
+          commit_done_uncertain_ = false;
+          commit_done_maybe_ = commit_done_from_ = 0;
+        }
+      }
+    } else {
+      Tri done = either_cycle(commit_done_at(cycle - 1), commit_done_at(cycle));
+      if (!tri_allows(done, prdata & reg::kIrqCommitDone))
+        report().error("IRQ_STATUS.COMMIT_DONE %d, expected %s", bool(prdata & reg::kIrqCommitDone), tri_name(done));
+      known_bits = ~(reg::kIrqErrlogNotEmpty | reg::kIrqCommitDone);
+    }
+  } else if (addr == reg::kIrqEnable) {
+    if (write) irq_enable_ = wdata & 3;
+    expected = irq_enable_;
+  } else if (addr == reg::kOldInflight) {
+    if (!write) {
+      int low = 255, high = 0;
+      for (auto [history_cycle, count] : old_inflight_history_) {
+        low = std::min(low, count);
+        high = std::max(high, count);
+      }
+      if (old_inflight_history_.empty()) low = high = 0;
+      int value = int(prdata & 0xFF);
+      if (value < low || value > high) report().error("OLD_INFLIGHT %d, expected %d to %d", value, low, high);
+      known_bits = 0xFFFFFF00;
+    }
+  } else if (addr == reg::kErrlogStatus) {
+    if (!write) {
+      if ((prdata & 0x1F) > kErrlogDepth) report().error("ERRLOG_STATUS.LEVEL %u above 16", prdata & 0x1F);
+      known_bits = 0x0000FFE0;
+    }
+  } else if (addr == reg::kErrlogInfo) {
+    known_bits = 0x70FF0000;
+  } else if (addr == reg::kErrlogAddrLo) {
+    known_bits = 0;
+  } else if (addr == reg::kErrlogAddrHi) {
+    known_bits = 0xFFFFFC00;
+  } else if (addr == reg::kErrlogPop) {
+    // read returns 0
+  } else if (addr == reg::kActiveMode || addr == reg::kActiveClusterMapLo || addr == reg::kActiveClusterMapHi ||
+             (addr >= 0x0200 && addr < 0x0300 && !(addr & 3))) {
+    uint16_t shadow_addr = addr < 0x0200 ? uint16_t(addr - 0x0010) : uint16_t(addr - 0x0100);
+    expected = *banks_[active_bank_].word(shadow_addr);
+  } else if (addr >= 0x0400 && addr < 0x0500 && !(addr & 3)) {
+    if (!write) {
+      bool stash = addr < 0x0480;
+      int partition = ((addr - 0x0400) / 4) % kPartitions;
+      uint64_t low, high;
+      counter_range(stash, partition, cycle, &low, &high);
+      if (prdata < low || prdata > high)
+        report().error("%s_COUNT[%d] %u, expected %llu to %llu", stash ? "STASH" : "FALLBACK", partition, prdata,
+                       (unsigned long long)low, (unsigned long long)high);
+      known_bits = 0;
+    }
+  } else {
+    expect_error = Tri::kYes;
+    if (!pslverr) report_error_mismatch();
+  }
+
+  if (!shadow_word && expect_error == Tri::kNo && pslverr) report_error_mismatch();
+  if (check_read && (prdata & known_bits) != (expected & known_bits))
+    report().error("APB read 0x%04x: 0x%08x, expected 0x%08x (bits 0x%08x)", addr, prdata, expected & known_bits,
+                   known_bits);
+  report().debug("apb %s 0x%04x data 0x%08x err %d", kind, addr, write ? wdata : prdata, pslverr);
+}
+
+}  // namespace bss

@@ -1,0 +1,194 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "bank.h"
+#include "spec.h"
+
+namespace bss {
+
+enum class Tri { kNo, kYes, kMaybe };
+
+struct StashOption {
+  int slice;
+  int partition;
+  uint16_t way_mask;
+  bool donor;
+};
+
+struct Decision {
+  int epoch = 0;
+  Classification table;
+  bool stash_action = false;  // counted in STASH_COUNT or FALLBACK_COUNT
+  int entry_partition = 0;
+  std::vector<StashOption> options;
+  bool memory_allowed = true;
+  bool shrink_memory = false;  // old-epoch stash decided after a commit that shrank its partition
+
+  bool allows_stash(int slice, int partition, uint16_t way_mask) const;
+  std::string describe() const;
+};
+
+enum class Token { kNone, kCertain, kMaybe };
+
+struct ModelLine {
+  uint64_t serial = 0;
+  uint64_t accept_cycle = 0;
+  LineKey key;
+  int epoch = 0;
+  bool decided = false;
+  Decision decision;
+
+  // Credit held by the line
+  Token token = Token::kNone;
+  std::vector<std::pair<int, int>> pairs;  // (slice, partition)
+  bool redirect_candidate = false;
+
+  bool on_slice = false;
+  int slice = -1;
+  int partition = -1;
+  bool nacked = false;
+  bool landed = false;
+
+  // FALLBACK_COUNT not yet known: the line may be counted from count_from in one of these partitions
+  bool count_pending = false;
+  uint64_t count_from = 0;
+  std::vector<int> count_partitions;
+};
+
+struct ExpectedError {
+  int cause;
+  uint16_t source;
+  uint64_t line_addr;
+  uint64_t cycle;
+  bool certain;
+  bool logged = false;
+};
+
+// Transaction-level model of the block as the interface specification states it
+class ReferenceModel {
+ public:
+  ReferenceModel();
+
+  // RESET
+  void reset(uint64_t cycle);
+  void reset_released(uint64_t cycle) { reset_release_cycle_ = cycle; }
+
+  // APB
+  // Checks one completed access against the specification and applies it.
+  void apb_access(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, uint32_t wdata, uint32_t prdata,
+                  bool pslverr);
+  bool tag_access_may_wait(uint64_t cycle) const;
+  Tri init_done_at(uint64_t cycle) const;
+
+  // LINES
+  int accept_line(uint64_t serial, uint64_t cycle, const LineKey& key);
+  void advance(uint64_t cycle);  // decide lines accepted four or more cycles ago
+  const Decision& decision(uint64_t serial);
+  const ModelLine* line(uint64_t serial) const;
+  Decision decide_in_bank(int bank, const LineKey& key) const;  // tables only, for diagnostics
+
+  // OBSERVATIONS
+  void slice_request(uint64_t serial, int slice, int partition, uint64_t cycle);
+  void memory_request(uint64_t serial, uint64_t cycle);
+  void nack(uint64_t serial, uint64_t cycle);
+  void credit_return(int slice, int partition, uint64_t cycle);
+  void landed(uint64_t serial, uint64_t cycle, bool in_memory, int ack_partition);
+  void memory_error(uint64_t serial, uint64_t cycle);
+  void slice_error(int cause, int slice, int tag, uint64_t cycle);
+
+  // RECONFIGURATION
+  int active_bank() const { return active_bank_; }
+  Tri locked_at(uint64_t cycle) const;
+  bool lock_engaged() const { return lock_.engaged; }
+  int old_bank() const { return lock_.old_bank; }
+  uint64_t commit_cycle() const { return lock_.commit_cycle; }
+  bool shrunk(int partition) const { return lock_.engaged && lock_.shrunk[partition]; }
+  uint64_t last_commit_cycle() const { return last_commit_cycle_; }
+  uint64_t release_min() const { return lock_.release_min; }
+  uint64_t release_max() const { return lock_.release_max; }
+  bool may_redirect(const ModelLine& line) const;
+  const Bank& bank(int index) const { return banks_[index]; }
+
+  // COUNTERS AND ERRORS
+  // Range that a counter read in the given cycle may return
+  void counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
+  const std::vector<ExpectedError>& expected_errors() const { return errors_; }
+  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr);
+  void error_count_range(int* low, int* high) const;
+  uint32_t irq_enable() const { return irq_enable_; }
+  Tri commit_done_at(uint64_t cycle) const;
+
+  static constexpr int kCounterLag = 8;
+  static constexpr int kDecisionLag = 4;
+
+ private:
+  struct CreditEvent {
+    int slice;
+    int partition;
+    int certain;
+    int maybe;
+    bool port_return;
+  };
+
+  void decide(ModelLine& line);
+  Tri has_credit(int slice, int partition, int limit) const;
+  void apply_events(uint64_t accept_cycle);
+  void add_event(uint64_t visible_from, const CreditEvent& event);
+  void take_token(ModelLine& line);
+  void drop_maybe(ModelLine& line, uint64_t visible_from);
+  void commit(uint64_t cycle);
+  void update_lock(uint64_t cycle);
+  void old_line_landed(uint64_t cycle);
+  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain);
+  void add_pending_partition(ModelLine& line, int partition, uint64_t from);
+
+  Bank banks_[2];
+  int active_bank_ = 0;
+  uint64_t last_commit_cycle_ = 0;
+
+  struct Lock {
+    bool engaged = false;
+    int old_bank = 0;
+    uint64_t commit_cycle = 0;
+    int inflight = 0;
+    uint64_t release_min = 0;
+    uint64_t release_max = 0;
+    std::array<bool, kPartitions> shrunk{};
+  } lock_;
+
+  bool commit_done_ = false;
+  uint64_t commit_done_from_ = 0;  // cycle from which COMMIT_DONE is certain
+  uint64_t commit_done_maybe_ = 0;  // first cycle it may read 1
+  uint32_t irq_enable_ = 0;
+
+  uint64_t reset_cycle_ = 0;
+  uint64_t reset_release_cycle_ = 0;
+  uint64_t init_seen_done_ = UINT64_MAX;
+  uint64_t init_seen_not_done_ = 0;
+  bool init_seen_any_ = false;
+
+  std::unordered_map<uint64_t, ModelLine> lines_;
+  std::deque<uint64_t> undecided_;
+  uint64_t last_cycle_ = 0;
+
+  int certain_[kSlices][kPartitions];
+  int maybe_[kSlices][kPartitions];
+  std::multimap<uint64_t, CreditEvent> events_;
+
+  std::vector<uint64_t> stash_cycles_[kPartitions];
+  std::vector<uint64_t> fallback_certain_[kPartitions];
+  std::vector<uint64_t> fallback_maybe_[kPartitions];
+  bool commit_done_uncertain_ = false;  // a W1C met the cycle in which COMMIT_DONE may be set
+  std::deque<std::pair<uint64_t, int>> old_inflight_history_;
+
+  std::vector<ExpectedError> errors_;
+};
+
+}  // namespace bss

@@ -1,0 +1,145 @@
+#pragma once
+
+#include <cstdint>
+
+namespace bss {
+
+// GEOMETRY
+constexpr int kSlices = 16;
+constexpr int kPartitions = 32;
+constexpr int kClusters = 16;
+constexpr int kRules = 64;
+constexpr int kWindows = 16;
+constexpr int kTags = 1024;
+constexpr int kChannels = kSlices + 1;
+constexpr int kMemoryChannel = kSlices;
+constexpr int kErrlogDepth = 16;
+constexpr int kSliceOutstanding = 32;
+constexpr int kMemoryOutstanding = 64;
+constexpr int kTrackerEntries = 128;
+constexpr int kLineBytes = 64;
+constexpr uint64_t kLineAddrMask = (uint64_t(1) << 42) - 1;
+constexpr uint64_t kAddrMask = (uint64_t(1) << 48) - 1;
+
+// PERFORMANCE TARGETS
+constexpr int kLatencyLimit = 8;
+constexpr double kAcceptanceTarget = 0.95;
+constexpr int kCommitStallLimit = 0;
+constexpr int kReleaseLimit = 256;
+constexpr int kInitDoneLimit = 300;
+constexpr int kSweepCycles = 256;
+
+// ENCODINGS
+enum Steer { kSteerTph = 0, kSteerRule = 1, kSteerWindow = 2, kSteerOff = 3 };
+enum Action { kActionMemory = 0, kActionStashNear = 1, kActionStashHome = 2, kActionReserved = 3 };
+enum Burst { kBurstFixed = 0, kBurstIncr = 1, kBurstWrap = 2, kBurstReserved = 3 };
+enum Resp { kRespOkay = 0, kRespExokay = 1, kRespSlverr = 2, kRespDecerr = 3 };
+
+enum Cause {
+  kCauseNone = 0,
+  kCauseStRange = 1,
+  kCauseNoTph = 2,
+  kCauseReservedAction = 3,
+  kCauseRspIdle = 4,
+  kCauseRspTag = 5,
+  kCauseAckInWindow = 6,
+  kCauseCreditUnderflow = 7,
+  kCauseMemWrite = 8,
+};
+
+inline int worse_resp(int a, int b) {
+  if (a == kRespDecerr || b == kRespDecerr) return kRespDecerr;
+  if (a == kRespSlverr || b == kRespSlverr) return kRespSlverr;
+  return kRespOkay;
+}
+
+// AWUSER
+struct Sideband {
+  uint32_t pasid = 0;
+  uint16_t rid = 0;
+  uint16_t st = 0;
+  uint8_t ph = 0;
+  bool tph = false;
+
+  uint64_t pack() const {
+    return (uint64_t(pasid & 0xFFFFF) << 35) | (uint64_t(rid) << 19) | (uint64_t(st) << 3) |
+           (uint64_t(ph & 3) << 1) | uint64_t(tph);
+  }
+};
+
+// TAG ENTRY
+struct TagEntry {
+  int action;
+  bool forced_valid;
+  int forced_slice;
+  int cluster;
+  int partition;
+  uint16_t way_mask;
+
+  static TagEntry decode(uint32_t word) {
+    return TagEntry{int(word >> 30), bool((word >> 29) & 1), int((word >> 25) & 0xF),
+                    int((word >> 21) & 0xF), int((word >> 16) & 0x1F), uint16_t(word)};
+  }
+  uint32_t encode() const {
+    return (uint32_t(action & 3) << 30) | (uint32_t(forced_valid) << 29) |
+           (uint32_t(forced_slice & 0xF) << 25) | (uint32_t(cluster & 0xF) << 21) |
+           (uint32_t(partition & 0x1F) << 16) | way_mask;
+  }
+};
+
+inline int home_slice(uint64_t line_addr) {
+  int folded = 0;
+  for (int k = 0; k < 11; k++) folded ^= int((line_addr >> (4 * k)) & 0xF);
+  return folded;
+}
+
+// REGISTER MAP
+namespace reg {
+constexpr uint16_t kId = 0x0000;
+constexpr uint16_t kVersion = 0x0004;
+constexpr uint16_t kStatus = 0x0008;
+constexpr uint16_t kCommit = 0x000C;
+constexpr uint16_t kIrqStatus = 0x0010;
+constexpr uint16_t kIrqEnable = 0x0014;
+constexpr uint16_t kOldInflight = 0x0018;
+constexpr uint16_t kErrlogStatus = 0x0020;
+constexpr uint16_t kErrlogInfo = 0x0024;
+constexpr uint16_t kErrlogAddrLo = 0x0028;
+constexpr uint16_t kErrlogAddrHi = 0x002C;
+constexpr uint16_t kErrlogPop = 0x0030;
+constexpr uint16_t kMode = 0x0040;
+constexpr uint16_t kClusterMapLo = 0x0044;
+constexpr uint16_t kClusterMapHi = 0x0048;
+constexpr uint16_t kActiveMode = 0x0050;
+constexpr uint16_t kActiveClusterMapLo = 0x0054;
+constexpr uint16_t kActiveClusterMapHi = 0x0058;
+constexpr uint16_t part_ways(int p) { return uint16_t(0x0100 + 8 * p); }
+constexpr uint16_t part_limit(int p) { return uint16_t(0x0104 + 8 * p); }
+constexpr uint16_t active_part_ways(int p) { return uint16_t(0x0200 + 8 * p); }
+constexpr uint16_t active_part_limit(int p) { return uint16_t(0x0204 + 8 * p); }
+constexpr uint16_t stash_count(int p) { return uint16_t(0x0400 + 4 * p); }
+constexpr uint16_t fallback_count(int p) { return uint16_t(0x0480 + 4 * p); }
+constexpr uint16_t win_base_lo(int w) { return uint16_t(0x0800 + 32 * w); }
+constexpr uint16_t win_base_hi(int w) { return uint16_t(0x0804 + 32 * w); }
+constexpr uint16_t win_limit_lo(int w) { return uint16_t(0x0808 + 32 * w); }
+constexpr uint16_t win_limit_hi(int w) { return uint16_t(0x080C + 32 * w); }
+constexpr uint16_t win_ctrl(int w) { return uint16_t(0x0810 + 32 * w); }
+constexpr uint16_t rule_value(int r, int word) { return uint16_t(0x1000 + 64 * r + 4 * word); }
+constexpr uint16_t rule_mask(int r, int word) { return uint16_t(0x1010 + 64 * r + 4 * word); }
+constexpr uint16_t rule_ctrl(int r) { return uint16_t(0x1020 + 64 * r); }
+constexpr uint16_t tag_entry(int i) { return uint16_t(0x4000 + 4 * i); }
+
+constexpr uint32_t kIdValue = 0x42535355;
+constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kClusterMapLoReset = 0x76543210;
+constexpr uint32_t kClusterMapHiReset = 0xFEDCBA98;
+constexpr uint32_t kPartWaysReset = 0xFFFF;
+
+constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kStatusActiveBank = 1u << 1;
+constexpr uint32_t kStatusShadowLocked = 1u << 2;
+constexpr uint32_t kIrqErrlogNotEmpty = 1u << 0;
+constexpr uint32_t kIrqCommitDone = 1u << 1;
+}  // namespace reg
+
+}  // namespace bss

@@ -1,0 +1,121 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <stdexcept>
+#include <string>
+
+#include "apb.h"
+#include "bank.h"
+#include "memory.h"
+#include "reference_model.h"
+#include "report.h"
+#include "scoreboard.h"
+#include "slices.h"
+#include "traffic.h"
+#include "types.h"
+#include "upstream.h"
+
+class Vbss_top;
+class VerilatedContext;
+
+namespace bss {
+
+// Thrown to end a test at once (watchdog, cycle cap, too many errors)
+struct Abort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+struct ErrlogEntry {
+  bool valid = false;
+  int cause = 0;
+  uint16_t source = 0;
+  uint64_t line_addr = 0;
+};
+
+// The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time
+class Bench {
+ public:
+  explicit Bench(uint64_t seed);
+  ~Bench();
+  Bench(const Bench&) = delete;
+  Bench& operator=(const Bench&) = delete;
+
+  Random rng;
+  ReferenceModel model;
+  MemoryImage image;
+  Scoreboard scoreboard{model, image};
+  UpstreamMaster axi;
+  ApbMaster apb;
+  SliceArray slices;
+  MemoryModel memory;
+
+  uint64_t max_cycles = 600000;  // hard cap for the test
+  uint64_t watchdog_cycles = 3000;  // cycles without progress while work is pending
+  std::function<void()> on_cycle;   // called after every sampled cycle
+
+  Vbss_top* top() { return top_; }
+  uint64_t cycle() const { return cycle_; }
+  // Out of reset from the second rising edge after the release; outputs are checked from the cycle after
+  bool active() const { return started_ && rst_n_ && cycle_ >= release_cycle_ + 2; }
+  bool settled() const { return started_ && rst_n_ && cycle_ >= release_cycle_ + 3; }
+  uint64_t release_cycle() const { return release_cycle_; }
+
+  void step(uint64_t cycles = 1);
+  // Steps until done() holds; an error when it does not within max_cycles
+  bool wait_until(const std::function<bool()>& done, uint64_t max_cycles, const char* what);
+
+  // RESET
+  void assert_reset();
+  void release_reset();
+  void reset(int cycles = 8);  // both edges, without waiting for INIT_DONE
+  uint64_t wait_init_done();   // polls STATUS, returns the cycle of the first read of 1
+  void start();                // reset and wait for INIT_DONE
+
+  // APB
+  ApbResult access(bool write, uint16_t addr, uint32_t data);
+  uint32_t read(uint16_t addr) { return access(false, addr, 0).data; }
+  ApbResult write(uint16_t addr, uint32_t data) { return access(true, addr, data); }
+  uint32_t status() { return read(reg::kStatus); }
+
+  // CONFIGURATION
+  // Writes the shadow words that differ, at most max_writes of them
+  int load_shadow(const Bank& target, int max_writes = 1 << 30);
+  uint64_t commit();                     // access cycle of a COMMIT that must be taken
+  uint64_t wait_unlocked(uint64_t max_cycles = 4000);
+  void configure(const Bank& bank);  // the same tables in both banks
+
+  // TRAFFIC
+  uint64_t send(const BurstRequest& burst) { return axi.write(burst); }
+  void read_lines(const ReadRequest& request) { axi.read(request); }
+  // Keeps up to depth bursts queued for the given number of cycles
+  void stream(const TrafficProfile& profile, uint64_t cycles, size_t depth = 4);
+  bool quiet() const;
+  void drain(uint64_t max_cycles = 30000);
+
+  // ERROR LOG
+  ErrlogEntry pop_errlog();      // reads the head, checks it against the model and pops it
+  uint32_t errlog_lost();        // reads LOST and clears it
+  void check_errlog_empty_all();  // pops everything and checks the totals
+
+  // END OF TEST
+  void check_counters();
+  void check_irq();
+  int finish();
+
+ private:
+  void step_once();
+
+  VerilatedContext* context_ = nullptr;
+  Vbss_top* top_ = nullptr;
+  uint64_t cycle_ = 0;
+  bool rst_n_ = false;  // reset is low from power-on
+  bool started_ = false;  // the first reset has been applied
+  uint64_t release_cycle_ = 0;
+  uint64_t apb_progress_ = 0;
+  uint64_t errlog_logged_ = 0;
+  uint64_t errlog_lost_ = 0;
+};
+
+}  // namespace bss

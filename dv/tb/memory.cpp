@@ -1,0 +1,139 @@
+#include "memory.h"
+
+#include <algorithm>
+
+#include "Vbss_top.h"
+#include "scoreboard.h"
+#include "signals.h"
+
+namespace bss {
+
+// IMAGE
+
+MemoryImage::Line MemoryImage::read(uint64_t line_addr) const {
+  auto found = lines_.find(line_addr);
+  if (found != lines_.end()) return found->second;
+
+  // Unwritten lines hold a pattern of their address
+  Line line;
+  for (int i = 0; i < kLineBytes; i += 8) {
+    uint64_t word = mix64(~line_addr * 8 + uint64_t(i / 8));
+    for (int k = 0; k < 8; k++) line[size_t(i + k)] = uint8_t(word >> (8 * k));
+  }
+  return line;
+}
+
+void MemoryImage::write(uint64_t line_addr, const uint8_t bytes[kLineBytes], uint64_t strobe) {
+  Line line = read(line_addr);
+  for (int i = 0; i < kLineBytes; i++)
+    if ((strobe >> i) & 1) line[size_t(i)] = bytes[i];
+  lines_[line_addr] = line;
+}
+
+// MEMORY PORT
+
+void MemoryModel::reset() {
+  aw_.clear();
+  w_.clear();
+  writes_.clear();
+  reads_.clear();
+  injected_.clear();
+  last_b_due_ = 0;
+  awready_ = wready_ = arready_ = bvalid_ = rvalid_ = false;
+}
+
+void MemoryModel::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
+  awready_ = rng.chance(config.aw_ready);
+  wready_ = rng.chance(config.w_ready);
+  arready_ = rng.chance(config.ar_ready);
+  top->m_axi_awready = awready_;
+  top->m_axi_wready = wready_;
+  top->m_axi_arready = arready_;
+
+  // B in issue order
+  if (!bvalid_ && !writes_.empty() && writes_.front().b_due <= cycle) bvalid_ = true;
+  top->m_axi_bvalid = bvalid_;
+  top->m_axi_bid = 0;
+  top->m_axi_bresp = bvalid_ ? uint8_t(writes_.front().resp) : 0;
+
+  // R in AR order
+  if (!rvalid_ && !reads_.empty() && reads_.front().ready_at <= cycle && !rng.chance(config.r_gap)) rvalid_ = true;
+  top->m_axi_rvalid = rvalid_;
+  if (rvalid_) {
+    const Read& read = reads_.front();
+    set_line(top->m_axi_rdata, 0, read.beats[read.next_beat].data());
+    top->m_axi_rid = read.request.arid;
+    top->m_axi_rresp = kRespOkay;
+    top->m_axi_rlast = read.next_beat + 1 == read.beats.size();
+  } else {
+    top->m_axi_rlast = 0;
+  }
+}
+
+void MemoryModel::pair_writes(Random& rng) {
+  while (!aw_.empty() && !w_.empty()) {
+    Write write;
+    write.addr = aw_.front().addr;
+    write.data = w_.front();
+    uint64_t complete = std::max(aw_.front().cycle, w_.front().cycle);
+    aw_.pop_front();
+    w_.pop_front();
+    uint64_t latency = uint64_t(std::max(1, int(rng.range(config.write_latency - config.write_jitter,
+                                                          config.write_latency + config.write_jitter))));
+    write.b_due = std::max(complete + latency, last_b_due_ + 1);
+    last_b_due_ = write.b_due;
+    write.resp = kRespOkay;
+    uint64_t line_addr = (write.addr >> 6) & kLineAddrMask;
+    auto injected = injected_.find(line_addr);
+    if (injected != injected_.end()) {
+      write.resp = injected->second;
+      injected_.erase(injected);
+    } else if (rng.chance(config.slverr)) {
+      write.resp = kRespSlverr;
+    } else if (rng.chance(config.decerr)) {
+      write.resp = kRespDecerr;
+    }
+    writes_.push_back(write);
+  }
+}
+
+void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, Random& rng) {
+  if (top->m_axi_awvalid && awready_) aw_.push_back(Address{top->m_axi_awaddr, cycle});
+  if (top->m_axi_wvalid && wready_) {
+    Data data;
+    get_line(top->m_axi_wdata, 0, data.bytes.data());
+    data.strobe = top->m_axi_wstrb;
+    data.cycle = cycle;
+    w_.push_back(data);
+  }
+  pair_writes(rng);
+
+  if (bvalid_ && top->m_axi_bready) {
+    const Write& write = writes_.front();
+    image->write((write.addr >> 6) & kLineAddrMask, write.data.bytes.data(), write.data.strobe);
+    scoreboard.on_memory_b(write.resp, cycle);
+    writes_.pop_front();
+    bvalid_ = false;
+  }
+
+  if (top->m_axi_arvalid && arready_) {
+    Read read;
+    read.request.arid = top->m_axi_arid;
+    read.request.addr = top->m_axi_araddr;
+    read.request.len = top->m_axi_arlen;
+    read.request.size = top->m_axi_arsize;
+    read.request.burst = top->m_axi_arburst;
+    for (uint64_t address : beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst))
+      read.beats.push_back(image->read((address >> 6) & kLineAddrMask));
+    read.ready_at = cycle + uint64_t(rng.range(config.read_latency_min, config.read_latency_max));
+    reads_.push_back(read);
+  }
+
+  if (rvalid_ && top->m_axi_rready) {
+    Read& read = reads_.front();
+    if (++read.next_beat == read.beats.size()) reads_.pop_front();
+    rvalid_ = false;
+  }
+}
+
+}  // namespace bss

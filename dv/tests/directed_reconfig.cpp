@@ -1,0 +1,482 @@
+#include "directed_support.h"
+
+using namespace bss;
+using namespace bss::directed;
+
+namespace {
+
+unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
+
+constexpr int kOldTag = 20;
+constexpr uint8_t kRuleId = 0x33;
+constexpr int kPortHeld = 6;  // issued requests a slice port holds before the slice takes them
+
+// Landing channel that a bank gives the test's lines
+struct Route {
+  Bank bank;
+  int channel;
+};
+
+// The lock clears and COMMIT_DONE is set at the end of a cycle from L + 1 to L + 4, where L is the last
+// old-epoch landing. IRQ_STATUS shows it a cycle later and irq, a flop of it, one more cycle later.
+void check_release_window(uint64_t irq_rise, uint64_t last_old_land, int k) {
+  check(irq_rise >= last_old_land + 3 && irq_rise <= last_old_land + 6,
+        "k %d: irq rose in cycle %llu, the last old-epoch line landed in cycle %llu (expected %llu to %llu)", k,
+        ull(irq_rise), ull(last_old_land), ull(last_old_land + 3), ull(last_old_land + 6));
+}
+
+// COMMIT RACE
+// A four-beat burst meets a COMMIT whose access phase falls k cycles after its first beat.
+// Beats accepted in the commit cycle or earlier take the old bank.
+void commit_race(Bench& bench, Watch& watch, const Route routes[2], const BurstRequest& pattern, int page_base,
+                 bool shadow_write) {
+  bench.configure(routes[0].bank);
+  bench.load_shadow(routes[1].bank);
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+  int active = 0;
+
+  for (int k = -3; k <= 6; k++) {
+    const Route& old_route = routes[active];
+    const Route& new_route = routes[active ^ 1];
+    if (old_route.channel != kMemoryChannel) watch.ready_low[old_route.channel] = true;
+
+    // Burst at cycle h, commit access phase at h + k
+    uint64_t h = bench.cycle() + 6;
+    uint64_t t = uint64_t(int64_t(h) + k);
+    uint64_t first_serial = bench.axi.next_serial();
+    BurstRequest burst = pattern;
+    burst.addr = page_line(page_base + k + 3, 0) << 6;
+    burst.len = 3;
+    watch.at(h, [&bench, burst] { bench.send(burst); });
+    size_t rises = watch.irq_rises.size();
+    ApbResult commit = access_at(bench, t, true, reg::kCommit, 1);
+    check(!commit.slverr, "k %d: COMMIT refused", k);
+    check(commit.cycle == t, "k %d: COMMIT access phase in cycle %llu, planned %llu", k, ull(commit.cycle), ull(t));
+    t = commit.cycle;
+
+    // Shadow write set up in cycle t + 1, when the lock is set whether or not an old-epoch line is in flight
+    if (shadow_write) {
+      ApbResult write = bench.write(reg::tag_entry(kOldTag), 0x5A5A5A5Au);
+      check(write.cycle == t + 2, "k %d: shadow write access phase in cycle %llu, planned %llu", k, ull(write.cycle),
+            ull(t + 2));
+      check(write.slverr, "k %d: shadow write set up in cycle %llu, the cycle after the commit, got no PSLVERR", k,
+            ull(write.cycle - 1));
+    }
+    step_to(bench, h + 4);
+    if (k >= 0) {
+      uint32_t status = bench.status();
+      check(status & reg::kStatusShadowLocked, "k %d: SHADOW_LOCKED clear with old-epoch lines held on slice %d", k,
+            old_route.channel);
+    }
+    bench.step(40);
+    for (bool& low : watch.ready_low) low = false;
+    settle(bench);
+    bench.wait_unlocked();
+
+    // A shadow write that was let through (no old-epoch line) is undone
+    bench.load_shadow(old_route.bank);
+
+    // Epoch of every beat by its acceptance cycle
+    uint64_t last_old_land = 0;
+    for (int beat = 0; beat < 4; beat++) {
+      const LineRecord& line = history(bench, first_serial + uint64_t(beat));
+      bool old_epoch = line.accept_cycle <= t;
+      const Route& route = old_epoch ? old_route : new_route;
+      check(line.channel == route.channel,
+            "k %d: beat %d accepted in cycle %llu (commit in %llu) landed on channel %d, the %s bank gives %d", k,
+            beat, ull(line.accept_cycle), ull(t), line.channel, old_epoch ? "old" : "new", route.channel);
+      if (old_epoch) last_old_land = std::max(last_old_land, line.land_cycle);
+    }
+    check(watch.irq_rises.size() > rises, "k %d: no COMMIT_DONE interrupt", k);
+    if (watch.irq_rises.size() > rises) {
+      uint64_t rise = watch.irq_rises[rises];
+      if (last_old_land)
+        check_release_window(rise, last_old_land, k);
+      else
+        check(rise == t + 3, "k %d: no old-epoch line, irq rose in cycle %llu, expected %llu (lock clear at the end "
+              "of cycle %llu)", k, ull(rise), ull(t + 3), ull(t + 1));
+    }
+    report().info("k %+d: commit in %llu, beats accepted %llu..%llu, last old-epoch landing %llu, irq rose %llu", k,
+                  ull(t), ull(history(bench, first_serial).accept_cycle),
+                  ull(history(bench, first_serial + 3).accept_cycle), ull(last_old_land),
+                  watch.irq_rises.size() > rises ? ull(watch.irq_rises[rises]) : 0ull);
+
+    bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+    active ^= 1;
+  }
+}
+
+// Cycles from the last old-epoch acceptance to the lock clearing, seen as the COMMIT_DONE interrupt.
+// irq is a flop of IRQ_STATUS, so the lock cleared one cycle before its rising edge.
+uint64_t release_time(Bench& bench, Watch& watch, size_t rises_before, uint64_t last_old_accept, const char* what) {
+  bench.wait_until([&] { return watch.irq_rises.size() > rises_before; }, 2000, "COMMIT_DONE interrupt");
+  if (watch.irq_rises.size() <= rises_before) return kNever;
+  uint64_t unlocked = watch.irq_rises[rises_before] - 1;
+  uint64_t cycles = unlocked - last_old_accept;
+  uint32_t status = bench.status();
+  check(!(status & reg::kStatusShadowLocked), "%s: SHADOW_LOCKED still set after COMMIT_DONE", what);
+  check(cycles <= uint64_t(kReleaseLimit), "%s: old bank released %llu cycles after the last old-epoch acceptance, "
+        "limit %d", what, ull(cycles), kReleaseLimit);
+  report().info("%s: old bank release %llu cycles (last old-epoch acceptance %llu, lock clear %llu, limit %d)", what,
+                ull(cycles), ull(last_old_accept), ull(unlocked), kReleaseLimit);
+  return cycles;
+}
+
+}  // namespace
+
+// DR3: COMMIT access phase in the cycle of a W handshake, then a shadow write at once
+BSS_TEST(dr3_commit_in_w_cycle) {
+  begin(bench, "dr3_commit_in_w_cycle", 200000);
+  bench.start();
+  Watch watch(bench);
+  Route routes[2] = {{steering_bank(), 4}, {steering_bank(), 9}};
+  routes[0].bank.tag[kOldTag] = stash_entry(4, 2);
+  routes[1].bank.tag[kOldTag] = stash_entry(9, 3);
+  BurstRequest pattern = line_burst(5, 0, kOldTag);
+  commit_race(bench, watch, routes, pattern, 10, true);
+  verdict("dr3_commit_in_w_cycle");
+}
+
+// A commit in the cycle that a rule being deleted hits
+BSS_TEST(cc_commit_hits_deleted_rule) {
+  begin(bench, "cc_commit_hits_deleted_rule", 200000);
+  bench.start();
+  Watch watch(bench);
+
+  Bank with_rule = steering_bank();
+  with_rule.mode = kSteerRule;
+  with_rule.tag[kOldTag] = stash_entry(4, 2);
+  LineKey value;
+  LineKey mask;
+  value.awid = kRuleId;
+  mask.awid = 0xFF;
+  set_rule(with_rule, 5, value, mask, kOldTag);
+  set_rule(with_rule, kRules - 1, LineKey(), LineKey(), kMemoryTag);
+  Bank without_rule = with_rule;
+  without_rule.rule_ctrl[5] &= ~0x80000000u;
+
+  Route routes[2] = {{with_rule, 4}, {without_rule, kMemoryChannel}};
+  BurstRequest pattern = line_burst(kRuleId, 0, 0);
+  commit_race(bench, watch, routes, pattern, 30, false);
+  verdict("cc_commit_hits_deleted_rule");
+}
+
+// DR4: every shadow access gets PSLVERR while old-epoch lines still read the old bank
+BSS_TEST(dr4_shadow_access_after_commit) {
+  begin(bench, "dr4_shadow_access_after_commit", 200000);
+  bench.start();
+  Watch watch(bench);
+  Bank old_bank = steering_bank();
+  old_bank.tag[kOldTag] = stash_entry(4, 2);
+  old_bank.part_ways[2] = 0xF0F0;
+  old_bank.mode = kSteerTph | (1u << 4) | (7u << 8);
+  Bank new_bank = steering_bank();
+  new_bank.tag[kOldTag] = stash_entry(9, 3);
+
+  for (int round = 0; round < 2; round++) {
+    bench.configure(old_bank);
+    bench.load_shadow(new_bank);
+
+    // Old-epoch lines up to the commit cycle keep the old tag macros busy; slice 4 holds them
+    watch.ready_low[4] = true;
+    uint64_t h = bench.cycle() + 4;
+    uint64_t first_serial = bench.axi.next_serial();
+    BurstRequest burst = line_burst(6, page_line(500 + round, 0), kOldTag, 16);
+    watch.at(h, [&bench, burst] { bench.send(burst); });
+    uint64_t t = h + 15 + uint64_t(round);
+    ApbResult commit = access_at(bench, t, true, reg::kCommit, 1);
+    check(!commit.slverr, "COMMIT refused");
+
+    // New-epoch traffic keeps flowing
+    for (int i = 0; i < 8; i++) bench.send(line_burst(uint8_t(40 + i), page_line(510 + round, i), kOldTag));
+
+    struct Access {
+      bool write;
+      uint16_t addr;
+    };
+    const Access accesses[] = {
+        {false, reg::tag_entry(kOldTag)}, {true, reg::tag_entry(kOldTag)}, {false, reg::tag_entry(1)},
+        {false, reg::part_ways(2)},       {true, reg::part_ways(2)},       {false, reg::kMode},
+        {true, reg::kMode},               {false, reg::rule_ctrl(5)},      {true, reg::rule_value(5, 3)},
+        {false, reg::win_ctrl(3)},        {true, reg::win_limit_hi(3)},    {false, reg::kClusterMapLo},
+        {true, reg::part_limit(2)},       {false, reg::tag_entry(1023)},   {true, reg::tag_entry(0)},
+    };
+    uint64_t first_access = 0;
+    for (const Access& access : accesses) {
+      ApbResult result = bench.access(access.write, access.addr, 0x00000001u);
+      if (!first_access) first_access = result.cycle;
+      check(result.slverr, "%s 0x%04x in cycle %llu (commit in %llu) while locked got no PSLVERR",
+            access.write ? "write" : "read", access.addr, ull(result.cycle), ull(commit.cycle));
+      if (!access.write)
+        check(result.data == 0, "read 0x%04x while locked returned 0x%08x, not 0", access.addr, result.data);
+      check(result.wait_states == 0, "access 0x%04x while locked took %d wait states", access.addr,
+            result.wait_states);
+    }
+    ApbResult second = bench.write(reg::kCommit, 1);
+    check(second.slverr, "COMMIT while locked got no PSLVERR");
+    uint32_t status = bench.status();
+    check((status & reg::kStatusShadowLocked) && bool(status & reg::kStatusActiveBank) == bool(bench.model.active_bank()),
+          "STATUS 0x%x while locked", status);
+    uint32_t held = 0;
+    for (int i = 0; i < 16; i++) {
+      const LineRecord* line = bench.scoreboard.record(first_serial + uint64_t(i));
+      held += line && line->accept_cycle <= commit.cycle;
+    }
+    uint32_t inflight = bench.read(reg::kOldInflight) & 0xFF;
+    check(inflight == held, "OLD_INFLIGHT %u with %u old-epoch lines held", inflight, held);
+    check(bench.read(reg::kActiveMode) == new_bank.mode, "ACTIVE_MODE does not show the new bank");
+    report().info("round %d: commit in %llu, first shadow access in %llu", round, ull(commit.cycle),
+                  ull(first_access));
+
+    // After the release the shadow bank is the old configuration, untouched
+    watch.ready_low[4] = false;
+    settle(bench);
+    bench.wait_unlocked();
+    ApbResult tag = bench.access(false, reg::tag_entry(kOldTag), 0);
+    check(!tag.slverr && tag.data == old_bank.tag[kOldTag] && tag.wait_states == 0,
+          "shadow TAG_ENTRY[%d] after release: 0x%08x err %d waits %d, expected 0x%08x", kOldTag, tag.data, tag.slverr,
+          tag.wait_states, old_bank.tag[kOldTag]);
+    check(bench.read(reg::part_ways(2)) == old_bank.part_ways[2], "shadow PART_WAYS[2] changed while locked");
+    check(bench.read(reg::kMode) == old_bank.mode, "shadow MODE changed while locked");
+    check(bench.read(reg::rule_value(5, 3)) == 0 && bench.read(reg::win_limit_hi(3)) == 0 &&
+              bench.read(reg::part_limit(2)) == old_bank.part_limit[2] && bench.read(reg::tag_entry(0)) == 0,
+          "a shadow write while locked took effect");
+    bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  }
+  verdict("dr4_shadow_access_after_commit");
+}
+
+// DR8: the last old-epoch write is an eight-line STASH_HOME burst behind a memory write of its ID
+BSS_TEST(dr8_drain_chain) {
+  begin(bench, "dr8_drain_chain", 200000);
+  bench.start();
+  Bank bank = steering_bank();
+  bank.tag[kOldTag] = TagEntry{kActionStashHome, false, 0, 0, 2, 0xFFFF}.encode();
+  bench.configure(bank);
+  for (SliceModel& slice : bench.slices.slice) {
+    slice.config.latency_min = 20;
+    slice.config.latency_max = 24;
+  }
+  Watch watch(bench);
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+
+  uint64_t worst = 0;
+  for (int variant = 0; variant < 4; variant++) {
+    bool commit_in_last_cycle = variant & 1;
+    uint64_t page = 600 + uint64_t(variant);
+    uint64_t serial_p = bench.axi.next_serial();
+    int memory_lines = variant < 2 ? 1 : 4;
+    bench.send(line_burst(7, page_line(int(page), 0), kMemoryTag, memory_lines));
+    uint64_t serial_q = bench.axi.next_serial();
+    uint64_t line_q = page_line(int(page), 16);
+    bench.send(line_burst(7, line_q, kOldTag, 8));
+    int lines = memory_lines + 8;
+
+    // COMMIT setup is started so the access phase falls one cycle after the last beat, or on it
+    size_t w_before = watch.w_cycles.size();
+    int trigger = commit_in_last_cycle ? lines - 2 : lines;
+    bool started = false;
+    watch.each_cycle = [&](uint64_t) {
+      if (!started && watch.w_cycles.size() >= w_before + size_t(trigger)) {
+        bench.apb.start(true, reg::kCommit, 1);
+        started = true;
+      }
+    };
+    size_t rises = watch.irq_rises.size();
+    bench.wait_until([&] { return bench.apb.done() && started; }, 500, "COMMIT");
+    watch.each_cycle = nullptr;
+    check(!bench.apb.result().slverr, "COMMIT refused");
+    uint64_t t = bench.apb.result().cycle;
+    uint64_t last_old = 0;
+    bench.wait_until([&] { return bench.scoreboard.record(serial_q + 7) != nullptr; }, 200, "last beat");
+    for (int i = 0; i < 8; i++) {
+      const LineRecord& line = history(bench, serial_q + uint64_t(i));
+      if (line.accept_cycle <= t) last_old = std::max(last_old, line.accept_cycle);
+    }
+    check(last_old == history(bench, serial_q + 7).accept_cycle, "variant %d: last beat not in the old epoch",
+          variant);
+    uint64_t cycles = release_time(bench, watch, rises, last_old, commit_in_last_cycle ? "commit in the last W cycle"
+                                                                                       : "commit after the last W");
+    if (cycles != kNever) worst = std::max(worst, cycles);
+    settle(bench);
+
+    int home_slices = 0;
+    uint32_t seen = 0;
+    for (int i = 0; i < 8; i++) {
+      int slice = home_slice(line_q + uint64_t(i));
+      if (!(seen >> slice & 1)) home_slices++;
+      seen |= 1u << slice;
+      const LineRecord& line = history(bench, serial_q + uint64_t(i));
+      check(line.channel == kMemoryChannel,
+            "variant %d: old-epoch stash %d waiting behind memory landed on channel %d, not redirected to memory",
+            variant, i, line.channel);
+    }
+    check(history(bench, serial_p).channel == kMemoryChannel, "memory predecessor did not land in memory");
+    report().info("variant %d: %d memory lines then 8 stashes over %d home slices, commit in %llu", variant,
+                  memory_lines, home_slices, ull(t));
+    bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  }
+  report().info("dr8_drain_chain: worst old bank release %llu cycles, limit %d", ull(worst), kReleaseLimit);
+  verdict("dr8_drain_chain");
+}
+
+// R4: an alternating memory and stash chain of one ID, all parked before the commit
+BSS_TEST(rv4_drain_parked) {
+  begin(bench, "rv4_drain_parked", 200000);
+  bench.start();
+  bench.configure(steering_bank());
+  for (SliceModel& slice : bench.slices.slice) {
+    slice.config.latency_min = 20;
+    slice.config.latency_max = 24;
+  }
+  Watch watch(bench);
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+
+  const int gaps[] = {2, 12, 40};
+  uint64_t worst = 0;
+  int variant = 0;
+  for (int length : {8, 16}) {
+    for (int gap : gaps) {
+      variant++;
+      std::vector<uint64_t> serials;
+      for (int i = 0; i < length; i++) {
+        serials.push_back(bench.axi.next_serial());
+        int tag = (i & 1) ? slice_tag(2 + 4 * ((i / 2) % 4)) : kMemoryTag;
+        bench.send(line_burst(9, page_line(700 + variant, i), tag));
+      }
+      bench.wait_until([&] { return bench.scoreboard.record(serials.back()) != nullptr; }, 500, "chain accepted");
+      uint64_t last_accept = history(bench, serials.back()).accept_cycle;
+      size_t rises = watch.irq_rises.size();
+      ApbResult commit = access_at(bench, last_accept + uint64_t(gap), true, reg::kCommit, 1);
+      check(!commit.slverr, "COMMIT refused");
+      char what[96];
+      std::snprintf(what, sizeof(what), "chain of %d, commit %d cycles after the last acceptance", length, gap);
+      uint64_t cycles = release_time(bench, watch, rises, last_accept, what);
+      if (cycles != kNever) worst = std::max(worst, cycles);
+      settle(bench);
+      for (int i = 1; i < length; i += 2) {
+        const LineRecord& line = history(bench, serials[size_t(i)]);
+        check(line.channel == kMemoryChannel,
+              "%s: parked stash %d landed on channel %d, not redirected to memory", what, i, line.channel);
+      }
+      bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+    }
+  }
+  report().info("rv4_drain_parked: worst old bank release %llu cycles, limit %d", ull(worst), kReleaseLimit);
+  verdict("rv4_drain_parked");
+}
+
+// A partition shrinks while its stashes wait for a slice that is not ready or has no room
+BSS_TEST(cc_shrink_waiting_stashes) {
+  begin(bench, "cc_shrink_waiting_stashes", 300000);
+  bench.start();
+  Watch watch(bench);
+  const int slice = 4;
+
+  for (int variant = 0; variant < 3; variant++) {
+    const char* names[] = {"slice not ready", "slice outstanding limit", "donor partition"};
+    int partition = variant == 2 ? 6 : 2;
+    Bank old_bank = steering_bank();
+    old_bank.tag[kOldTag] = stash_entry(slice, 2, 0xFFFF);
+    if (variant == 2) {
+      old_bank.mode = kSteerTph | (1u << 4) | (6u << 8);
+      old_bank.part_limit[2] = 0;
+      old_bank.part_ways[6] = 0x0FF0;
+    }
+    Bank new_bank = old_bank;
+    new_bank.part_ways[partition] &= 0x00FF;
+    bench.configure(old_bank);
+    bench.load_shadow(new_bank);
+
+    int count = 10;
+    SliceConfig& config = bench.slices.slice[slice].config;
+    if (variant == 1) {
+      config.latency_min = config.latency_max = 150;
+      count = 40;
+    } else {
+      watch.ready_low[slice] = true;
+    }
+    std::vector<uint64_t> old_serials;
+    for (int i = 0; i < count; i++) {
+      old_serials.push_back(bench.axi.next_serial());
+      bench.send(line_burst(uint8_t(20 + i), page_line(800 + variant, i), kOldTag));
+    }
+    bench.step(uint64_t(count) + 40);
+    uint64_t fallback_before = bench.read(reg::fallback_count(partition));
+    ApbResult commit = bench.write(reg::kCommit, 1);
+    check(!commit.slverr, "COMMIT refused");
+    uint64_t t = commit.cycle;
+
+    std::vector<uint64_t> new_serials;
+    for (int i = 0; i < 4; i++) {
+      new_serials.push_back(bench.axi.next_serial());
+      bench.send(line_burst(uint8_t(60 + i), page_line(810 + variant, i), kOldTag));
+    }
+    bench.step(30);
+    watch.ready_low[slice] = false;
+    settle(bench, 60000);
+    config.latency_min = 4;
+    config.latency_max = 24;
+    bench.wait_unlocked();
+
+    auto is_old_line = [&](uint64_t line_addr) {
+      for (int i = 0; i < count; i++)
+        if (line_addr == page_line(800 + variant, i)) return true;
+      return false;
+    };
+
+    // A port holds at most six issued requests not yet taken and sends them in issue order, so an
+    // old-epoch stash first valid after t + 2 is one of the first six requests made valid after t.
+    int valid_after_commit = 0;
+    int late_old = 0;
+    for (const Watch::SliceRequest& request : watch.requests[slice]) {
+      if (request.first_valid > t) valid_after_commit++;
+      if (!is_old_line(request.line_addr)) continue;
+      check(request.partition == partition, "%s: old-epoch stash sent with partition %d, expected %d", names[variant],
+            request.partition, partition);
+      check(request.way_mask == (0xFFFF & old_bank.part_ways[partition]),
+            "%s: old-epoch stash sent in cycle %llu with way mask %04x, not its old mask %04x", names[variant],
+            ull(request.first_valid), request.way_mask, old_bank.part_ways[partition] & 0xFFFF);
+      if (request.first_valid <= t + 2) continue;
+      late_old++;
+      check(valid_after_commit <= kPortHeld,
+            "%s: old-epoch stash for shrunk partition %d first valid in cycle %llu as request %d after the commit in "
+            "%llu, beyond the %d a port holds",
+            names[variant], partition, ull(request.first_valid), valid_after_commit, ull(t), kPortHeld);
+    }
+
+    int on_slice = 0;
+    int in_memory = 0;
+    for (uint64_t serial : old_serials) {
+      const LineRecord& line = history(bench, serial);
+      check(line.channel == slice || line.channel == kMemoryChannel, "%s: old-epoch stash landed on channel %d",
+            names[variant], line.channel);
+      if (line.channel == kMemoryChannel)
+        in_memory++;
+      else
+        on_slice++;
+    }
+    for (uint64_t serial : new_serials) {
+      const LineRecord& line = history(bench, serial);
+      check(line.channel == slice, "%s: new-epoch line landed on channel %d", names[variant], line.channel);
+    }
+    for (const Watch::SliceRequest& request : watch.requests[slice]) {
+      if (request.first_valid <= t + 2) continue;
+      for (int i = 0; i < 4; i++)
+        if (request.line_addr == page_line(810 + variant, i))
+          check(request.way_mask == (0xFFFF & new_bank.part_ways[partition]),
+                "%s: new-epoch stash has way mask %04x, the new bank gives %04x", names[variant], request.way_mask,
+                new_bank.part_ways[partition] & 0xFFFF);
+    }
+    uint64_t fallback_after = bench.read(reg::fallback_count(partition));
+    check(fallback_after - fallback_before == uint64_t(in_memory),
+          "%s: FALLBACK_COUNT[%d] rose by %llu, %d stashes were redirected", names[variant], partition,
+          ull(fallback_after - fallback_before), in_memory);
+    report().info("%s: commit in %llu, %d old stashes on slice %d (%d first valid after t + 2), %d redirected to "
+                  "memory", names[variant], ull(t), on_slice, slice, late_old, in_memory);
+  }
+  verdict("cc_shrink_waiting_stashes");
+}

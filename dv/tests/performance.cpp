@@ -1,0 +1,199 @@
+#include <algorithm>
+
+#include "tests.h"
+
+using namespace bss;
+
+namespace {
+
+constexpr uint64_t kStreamCycles = 20000;
+
+// Slices and memory as the performance targets define them
+void stream_neighbours(Bench& bench) {
+  SliceConfig slice;
+  slice.ready = 1.0;
+  slice.latency_min = 4;
+  slice.latency_max = 24;
+  slice.nack = 0;
+  slice.credit_delay_min = 1;
+  slice.credit_delay_max = 32;
+  bench.slices.configure(slice);
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.write_jitter = 2;
+}
+
+TrafficProfile stream_profile(int ids) {
+  TrafficProfile profile;
+  profile.id_count = ids;
+  profile.pool_chance = 0;
+  profile.len_min = 0;
+  profile.len_max = 3;
+  profile.tph_absent = 0;
+  profile.tag_min = 0;
+  profile.tag_max = 99;
+  return profile;
+}
+
+double acceptance(Bench& bench, int ids) {
+  bench.start();
+  bench.configure(stream_bank(bench.rng, 0.7, 100));
+  stream_neighbours(bench);
+  TrafficProfile profile = stream_profile(ids);
+  bool feeding = true;
+  bench.on_cycle = [&] {
+    while (feeding && bench.axi.queued_bursts() < 8) bench.send(make_burst(profile, bench.rng));
+  };
+  bench.step(1);
+  uint64_t before = bench.axi.w_handshakes;
+  uint64_t memory_before = bench.scoreboard.channel_landings(kMemoryChannel);
+  uint64_t landed_before = bench.scoreboard.landed_lines();
+  bench.step(kStreamCycles);
+  double ratio = double(bench.axi.w_handshakes - before) / double(kStreamCycles);
+  uint64_t landed = bench.scoreboard.landed_lines() - landed_before;
+  report().info("%llu lines landed, %.1f%% of them in memory", (unsigned long long)landed,
+                landed ? 100.0 * double(bench.scoreboard.channel_landings(kMemoryChannel) - memory_before) /
+                             double(landed)
+                       : 0.0);
+  feeding = false;
+  bench.on_cycle = nullptr;
+  return ratio;
+}
+
+BurstRequest single(uint8_t awid, uint64_t line, int tag, int len = 0) {
+  BurstRequest burst;
+  burst.awid = awid;
+  burst.addr = line << 6;
+  burst.len = uint8_t(len);
+  burst.user.tph = true;
+  burst.user.st = uint16_t(tag);
+  return burst;
+}
+
+}  // namespace
+
+// AW handshake to the first slice request valid, on an idle block
+BSS_TEST(perf_latency) {
+  bench.start();
+  Bank bank;
+  bank.reset();
+  bank.mode = kSteerTph;
+  for (int p = 0; p < kPartitions; p++) bank.part_limit[p] = 100;
+  bank.tag[1] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
+  bench.configure(bank);
+  bench.scoreboard.keep_history(true);
+
+  uint64_t worst = 0;
+  for (int i = 0; i < 8; i++) {
+    uint64_t serial = bench.axi.next_serial();
+    bench.send(single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1));
+    bench.drain();
+    bench.step(10);
+    const LineRecord* record = bench.scoreboard.record(serial);
+    if (!record || record->first_channel < 0 || record->first_channel >= kSlices) {
+      report().error("latency line %llu did not go to a slice", (unsigned long long)serial);
+      continue;
+    }
+    if (record->accept_cycle != record->aw_cycle)
+      report().error("first W beat taken %llu cycles after its AW on an idle block",
+                     (unsigned long long)(record->accept_cycle - record->aw_cycle));
+    worst = std::max(worst, record->first_request_cycle - record->aw_cycle);
+  }
+  report().info("measured latency: %llu cycles (target at most %d)", (unsigned long long)worst, kLatencyLimit);
+  if (worst > uint64_t(kLatencyLimit)) report().error("latency %llu above the target", (unsigned long long)worst);
+}
+
+// The 95% stream: 256 IDs
+BSS_TEST(perf_acceptance) {
+  double ratio = acceptance(bench, 256);
+  report().info("measured acceptance, 256 IDs: %.2f%% over %llu cycles (target at least %.0f%%)", 100 * ratio,
+                (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
+  if (ratio < kAcceptanceTarget) report().error("acceptance %.2f%% below the target", 100 * ratio);
+}
+
+// The same stream on 16 IDs, reported without a target
+BSS_TEST(perf_acceptance_16id) {
+  double ratio = acceptance(bench, 16);
+  report().info("measured acceptance, 16 IDs: %.2f%% over %llu cycles (no target)", 100 * ratio,
+                (unsigned long long)kStreamCycles);
+}
+
+// Stalled W cycles in the 256 cycles after a commit, under a stream that does not stall without one
+BSS_TEST(perf_commit_stall) {
+  bench.start();
+  Bank bank = stream_bank(bench.rng, 0.7, 100);
+  bench.configure(bank);
+  stream_neighbours(bench);
+  bench.slices.configure(SliceConfig{1.0, 4, 12, 0, 1, 16, false});
+  TrafficProfile profile = stream_profile(256);
+  profile.len_max = 0;
+  bench.axi.config.aw_gap = 0.4;
+  bool feeding = true;
+  bench.on_cycle = [&] {
+    while (feeding && bench.axi.queued_bursts() < 4) bench.send(make_burst(profile, bench.rng));
+  };
+
+  uint64_t worst = 0;
+  for (int round = 0; round < 4; round++) {
+    uint64_t before = bench.axi.w_stall_cycles;
+    bench.step(1000);
+    uint64_t baseline = bench.axi.w_stall_cycles - before;
+    if (baseline != 0)
+      report().error("the stream stalled W for %llu cycles without a commit, so it cannot measure the commit stall",
+                     (unsigned long long)baseline);
+
+    // Change some tags in the shadow and commit under the stream
+    bench.wait_unlocked();
+    Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
+    for (int i = 0; i < 8; i++) {
+      int index = int(bench.rng.range(0, 99));
+      TagEntry entry = TagEntry::decode(next.tag[index]);
+      entry.partition = int(bench.rng.range(0, kPartitions - 1));
+      next.tag[index] = entry.encode();
+    }
+    bench.load_shadow(next);
+    before = bench.axi.w_stall_cycles;
+    uint64_t commit = bench.commit();
+    bench.step(commit + 257 - bench.cycle());
+    worst = std::max(worst, bench.axi.w_stall_cycles - before);
+  }
+  feeding = false;
+  bench.on_cycle = nullptr;
+  report().info("measured commit stall: %llu cycles (target %d)", (unsigned long long)worst, kCommitStallLimit);
+  if (worst > uint64_t(kCommitStallLimit))
+    report().error("commit stall %llu cycles above the target", (unsigned long long)worst);
+}
+
+// Old bank release after a commit whose last old-epoch write is an 8-line stash burst behind a memory write
+BSS_TEST(perf_release) {
+  bench.start();
+  Bank bank;
+  bank.reset();
+  bank.mode = kSteerTph;
+  for (int p = 0; p < kPartitions; p++) bank.part_limit[p] = 0xFFF;
+  bank.tag[1] = TagEntry{kActionMemory, false, 0, 0, 0, 0xFFFF}.encode();
+  bank.tag[2] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
+  bench.configure(bank);
+  stream_neighbours(bench);
+
+  uint64_t worst = 0;
+  for (int round = 0; round < 4; round++) {
+    uint64_t base = 0x50000 + uint64_t(round) * 0x100;
+    uint64_t before = bench.scoreboard.accepted_lines();
+    bench.send(single(5, base, 1));
+    bench.send(single(5, base + 16, 2, 7));
+    bench.wait_until([&] { return bench.scoreboard.accepted_lines() == before + 9; }, 200, "nine lines accepted");
+    bench.commit();
+    uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());
+    uint64_t unlocked = bench.wait_unlocked(2000);
+    uint64_t release = unlocked - last_old;
+    report().info("round %d: lock cleared by cycle %llu, %llu cycles after the last old-epoch line", round,
+                  (unsigned long long)unlocked, (unsigned long long)release);
+    worst = std::max(worst, release);
+    bench.drain();
+    bench.load_shadow(bank);
+  }
+  report().info("measured old bank release: %llu cycles (target at most %d)", (unsigned long long)worst,
+                kReleaseLimit);
+  if (worst > uint64_t(kReleaseLimit))
+    report().error("old bank release %llu cycles above the target", (unsigned long long)worst);
+}

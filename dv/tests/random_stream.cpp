@@ -1,0 +1,160 @@
+#include <algorithm>
+
+#include "tests.h"
+
+using namespace bss;
+
+namespace {
+
+struct StreamOptions {
+  uint64_t cycles = 12000;
+  int commit_min = 200;  // cycles between commits, 0 for none
+  int commit_max = 600;
+  int changes = 24;      // shadow words changed before each commit
+  double nack = 0.03;
+  double slice_ready = 0.7;
+  int slice_latency_min = 2;
+  int slice_latency_max = 30;
+  double memory_ready = 0.8;
+  bool backpressure = true;
+  BankOptions bank;
+  TrafficProfile profile;
+};
+
+void run_stream(Bench& bench, StreamOptions options) {
+  bench.start();
+  std::vector<uint64_t> pool = make_line_pool(bench.rng, 3, 20);
+  options.profile.lines = pool;
+
+  // Neighbours
+  SliceConfig slice;
+  slice.ready = options.slice_ready;
+  slice.latency_min = options.slice_latency_min;
+  slice.latency_max = options.slice_latency_max;
+  slice.nack = options.nack;
+  slice.credit_delay_min = 1;
+  slice.credit_delay_max = 40;
+  bench.slices.configure(slice);
+  bench.memory.config.aw_ready = options.memory_ready;
+  bench.memory.config.w_ready = options.memory_ready;
+  bench.memory.config.ar_ready = options.memory_ready;
+  bench.memory.config.write_jitter = 8;
+  bench.memory.config.r_gap = options.backpressure ? 0.2 : 0;
+  if (options.backpressure) {
+    bench.axi.config.aw_gap = 0.1;
+    bench.axi.config.w_gap = 0.1;
+    bench.axi.config.bready = 0.8;
+    bench.axi.config.rready = 0.8;
+    bench.axi.config.w_lead = int(bench.rng.range(-1, 2));
+    bench.axi.config.w_delay_max = 4;
+  }
+
+  Bank bank = random_bank(bench.rng, options.bank, pool);
+  bench.configure(bank);
+
+  // Traffic runs from the cycle hook while the test talks to the registers
+  bool feeding = true;
+  bench.on_cycle = [&] {
+    if (!feeding || bench.axi.queued_bursts() >= 4) return;
+    bench.send(make_burst(options.profile, bench.rng));
+    if (bench.rng.chance(options.profile.read_chance)) bench.read_lines(make_read(options.profile, bench.rng));
+  };
+
+  uint64_t end = bench.cycle() + options.cycles;
+  int commits = 0;
+  size_t deepest = 0;
+  auto feed = bench.on_cycle;
+  bench.on_cycle = [&, feed] {
+    feed();
+    deepest = std::max(deepest, bench.scoreboard.unlanded());
+  };
+  while (bench.cycle() < end) {
+    if (options.commit_min == 0) {
+      bench.step(500);
+      continue;
+    }
+    bench.step(uint64_t(bench.rng.range(options.commit_min, options.commit_max)));
+    bench.wait_unlocked();
+    Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
+    mutate_bank(next, bench.rng, options.changes, options.bank, pool);
+    bench.load_shadow(next);
+    bench.commit();
+    commits++;
+  }
+  feeding = false;
+  bench.on_cycle = nullptr;
+  report().info("%d commits, at most %zu lines in flight", commits, deepest);
+}
+
+}  // namespace
+
+// Every mode, random tables, backpressure on every channel, NACKs and commits
+BSS_TEST(random_stream) {
+  StreamOptions options;
+  options.profile.narrow = 0.1;
+  options.profile.fixed = 0.05;
+  options.profile.wrap = 0.05;
+  options.profile.malformed = 0.02;
+  options.profile.read_chance = 0.1;
+  run_stream(bench, options);
+}
+
+// Frequent NACKs and slow slices with few credits
+BSS_TEST(random_nack) {
+  StreamOptions options;
+  options.nack = 0.15;
+  options.slice_ready = 0.5;
+  options.bank.limit_min = 1;
+  options.bank.limit_max = 6;
+  options.bank.stash = 0.9;
+  options.profile.id_count = 8;
+  options.profile.pool_chance = 0.8;
+  options.profile.read_chance = 0.05;
+  run_stream(bench, options);
+}
+
+// A commit every hundred cycles or so with large table changes
+BSS_TEST(random_commit) {
+  StreamOptions options;
+  options.commit_min = 60;
+  options.commit_max = 200;
+  options.changes = 40;
+  options.bank.narrow_ways = 0.3;
+  options.profile.id_count = 32;
+  run_stream(bench, options);
+}
+
+// Rule mode only
+BSS_TEST(random_rule) {
+  StreamOptions options;
+  options.bank.steer = kSteerRule;
+  options.profile.id_count = 64;
+  run_stream(bench, options);
+}
+
+// Window mode only, reads to the same pages
+BSS_TEST(random_window) {
+  StreamOptions options;
+  options.bank.steer = kSteerWindow;
+  options.profile.pool_chance = 0.9;
+  options.profile.read_chance = 0.3;
+  run_stream(bench, options);
+}
+
+// The tracker at full depth: slow slices and memory, many IDs and lines
+BSS_TEST(random_deep) {
+  StreamOptions options;
+  options.commit_min = 0;
+  options.nack = 0.05;
+  options.backpressure = false;
+  options.slice_ready = 1.0;
+  options.slice_latency_min = 30;
+  options.slice_latency_max = 90;
+  options.bank.steer = kSteerTph;
+  options.bank.limit_min = 30;
+  options.bank.limit_max = 60;
+  options.profile.pool_chance = 0.1;
+  options.profile.len_min = 2;
+  options.profile.len_max = 7;
+  run_stream(bench, options);
+}
