@@ -2,7 +2,7 @@ include tools/tools.mk
 -include dv/murphi/model.mk
 
 BUILD ?= build
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 SEED ?= 1
 
 PRIMITIVES := bss_fifo bss_skid bss_rr_arbiter bss_find_first bss_reset_sync \
@@ -145,13 +145,18 @@ cat /dev/null $(1) | awk ' \
         print line; exit (failed > 0 || passed + known == 0) }'
 endef
 
+# The performance tests print their figures on lines that start with "measured".
+MEASURED = grep -h '^measured' /dev/null $(wildcard $(TOP_DIR)/results/*.log) || true
+
 test: unit-results top-results
+	@$(MEASURED)
 	@$(call summary,$(wildcard $(UNIT_DIR)/*.result $(TOP_DIR)/results/*.result))
 
 test-unit: unit-results
 	@$(call summary,$(wildcard $(UNIT_DIR)/*.result))
 
 test-top: top-results
+	@$(MEASURED)
 	@$(call summary,$(wildcard $(TOP_DIR)/results/*.result))
 
 # COVERAGE
