@@ -33,7 +33,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
 SLANG_LINT := slang -Wextra -Werror -q
 
-.PHONY: all lint elab test test-unit test-top coverage model synth mutants clean \
+.PHONY: all lint elab test test-unit test-top coverage model synth mutants formal clean \
 	check-tools check-files unit-results unit-build top-results
 
 all: lint elab test
@@ -160,28 +160,73 @@ test-top: top-results
 	@$(call summary,$(wildcard $(TOP_DIR)/results/*.result))
 
 # COVERAGE
-# Line and branch coverage of the same harness and tests, built with
-# Verilator. Toggle coverage is left off to keep the build small.
+# Line and branch coverage of the unit testbenches and the top-level tests,
+# built with Verilator, and the cover points that the C++ testbench counts.
+# Toggle coverage is left off to keep the build small. The generated model is
+# split into small files and compiled at -O1, because one 8 MB file at -O2
+# took gcc over 20 minutes.
 COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_MIN ?= 90
+COVERAGE_VERILATOR := verilator --assert --coverage-line -Wno-fatal --output-split 20000 \
+	--output-split-cfuncs 1000
+COVERAGE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COVERAGE_CFLAGS := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
+COVERAGE_TOP := $(COVERAGE_DIR)/top/Vbss_top
+COVERAGE_UNITS := $(subst /,.,$(UNIT_TESTS))
+COVERAGE_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 "." $$2 }' $(TEST_LIST) 2> /dev/null)
+COVERAGE_RESULTS := $(addprefix $(COVERAGE_DIR)/results/unit.,$(addsuffix .result,$(COVERAGE_UNITS))) \
+	$(addprefix $(COVERAGE_DIR)/results/top.,$(addsuffix .result,$(COVERAGE_RUNS)))
 
 coverage: check-files
-	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/results $(COVERAGE_DIR)/data
 	@test -f $(TEST_LIST) || { echo "$(TEST_LIST) is missing"; exit 1; }
 	@test -n "$(HARNESS_SOURCES)" || { echo "no harness sources in dv/tb"; exit 1; }
-	verilator --cc --exe --build -j $(JOBS) --assert --coverage-line -Wno-fatal \
-	  --top-module bss_top -f rtl/bss_sim.f $(abspath $(HARNESS_SOURCES)) \
-	  -CFLAGS "$(HARNESS_CFLAGS)" -Mdir $(COVERAGE_DIR)/obj -o Vbss_top > $(COVERAGE_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(COVERAGE_DIR)/build.log; exit 1; }
-	@$(call run_list,$(COVERAGE_DIR)/obj/Vbss_top +verilator+coverage+file+$(COVERAGE_DIR)/data/$$name.$$seed.dat,$(COVERAGE_DIR)/results)
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/results $(COVERAGE_DIR)/data
+	@$(MAKE) --no-print-directory -j $(JOBS) $(COVERAGE_RESULTS)
+	@$(call summary,$(COVERAGE_RESULTS)) || true
 	@verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/data/*.dat
-	@awk -F'[:,]' ' \
-	  /^SF:/ { keep = ($$2 ~ /(^|\/)rtl\/bss_[^\/]*\.sv$$/) } \
-	  keep && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
-	  keep && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
-	  END { printf "line coverage %.1f%% (%d of %d), branch coverage %.1f%% (%d of %d)\n", \
-	    100 * lines_hit / (lines ? lines : 1), lines_hit, lines, \
-	    100 * branches_hit / (branches ? branches : 1), branches_hit, branches }' \
-	  $(COVERAGE_DIR)/coverage.info | tee $(COVERAGE_DIR)/summary.txt
+	@awk -v minimum=$(COVERAGE_MIN) -f dv/coverage/report.awk $(COVERAGE_EXCLUSIONS) \
+	  $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/data/*.points > $(COVERAGE_DIR)/summary.txt; \
+	  status=$$?; cat $(COVERAGE_DIR)/summary.txt; exit $$status
+
+$(COVERAGE_TOP): $(HARNESS_SOURCES)
+	@mkdir -p $(@D)
+	@$(COVERAGE_VERILATOR) --cc --exe --top-module bss_top -f rtl/bss_sim.f $(abspath $(HARNESS_SOURCES)) \
+	  -CFLAGS "$(COVERAGE_CFLAGS)" -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vbss_top.mk $(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# A unit testbench runs under Verilator's own main, which writes the data at $$finish.
+$(COVERAGE_DIR)/unit/%/Vtb:
+	@mkdir -p $(@D)
+	@group=$(firstword $(subst ., ,$*)); top=$(word 2,$(subst ., ,$*)); \
+	$(COVERAGE_VERILATOR) --cc --exe --main --timing --top-module $$top -f dv/unit/$$group/files.f \
+	  dv/unit/$$group/$$top.sv -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D) -f V$$top.mk $(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COVERAGE_DIR)/results/unit.%.result: $(COVERAGE_DIR)/unit/%/Vtb
+	@log=$(@:.result=.log); \
+	if timeout $(UNIT_WALL_SECONDS) $< +verilator+seed+$(SEED) \
+	     +verilator+coverage+file+$(COVERAGE_DIR)/data/unit.$*.dat > $$log 2>&1 < /dev/null \
+	   && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
+	  echo "PASS $(subst .,/,$*)" | tee $@; \
+	else \
+	  echo "FAIL $(subst .,/,$*) (see $$log)" | tee $@; \
+	fi
+
+$(COVERAGE_DIR)/results/top.%.result: $(COVERAGE_TOP)
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); log=$(@:.result=.log); \
+	known=$$(awk -v name=$$name -v seed=$$seed '$$1 == name && $$2 == seed { print $$3 }' $(TEST_LIST)); \
+	if timeout $(TOP_WALL_SECONDS) $< +test=$$name +seed=$$seed \
+	     +verilator+coverage+file+$(COVERAGE_DIR)/data/top.$*.dat \
+	     +coverpoints+file+$(COVERAGE_DIR)/data/top.$*.points > $$log 2>&1 < /dev/null; then \
+	  status=PASS; [ "$$known" = known ] && status=FIXED; \
+	else \
+	  status=FAIL; [ "$$known" = known ] && status=KNOWN; \
+	fi; \
+	echo "$$status $$name seed $$seed" | tee $@
 
 # MODEL CHECKING
 ifeq ($(wildcard dv/murphi/model.mk),)
@@ -210,6 +255,25 @@ synth: check-files
 	@cat $(SYNTH_DIR)/summary.txt
 	@awk '$$1 == "worst" && $$2 == "setup" { exit ($$4 < 0) }' $(SYNTH_DIR)/summary.txt \
 	  || { echo "negative setup slack"; exit 1; }
+
+# FORMAL
+# Every formal/<name>.sby runs with all its tasks. SymbiYosys exits 0 only
+# when every task passes, so a failed, undecided or timed-out proof fails.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS ?= 8
+FORMAL_WALL_SECONDS ?= 600
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in formal/"; exit 1; }
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'cd formal && timeout $(FORMAL_WALL_SECONDS) sby -f {}.sby --prefix $(abspath $(FORMAL_DIR))/{} \
+	    > $(abspath $(FORMAL_DIR))/{}.log 2>&1; echo $$? > $(abspath $(FORMAL_DIR))/{}.rc'
+	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	  sed -E -n 's/.*\[([^]]*\/)?([^]/]+)\] DONE \(([A-Z]+).*/\3 \2/p' $(FORMAL_DIR)/$$proof.log; \
+	  [ "$$(cat $(FORMAL_DIR)/$$proof.rc)" = 0 ] || { echo "FAIL $$proof (see $(FORMAL_DIR)/$$proof.log)"; failed=1; }; \
+	done; exit $$failed
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to its

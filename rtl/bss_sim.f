@@ -41,3 +41,13 @@ rtl/checkers/bss_slice_port_checker.sv
 rtl/checkers/bss_slice_port_bind.sv
 rtl/checkers/bss_mem_master_checker.sv
 rtl/checkers/bss_mem_master_bind.sv
+rtl/checkers/bss_fifo_formal_checker.sv
+rtl/checkers/bss_fifo_formal_bind.sv
+rtl/checkers/bss_rr_arbiter_formal_checker.sv
+rtl/checkers/bss_rr_arbiter_formal_bind.sv
+rtl/checkers/bss_credit_tracker_formal_checker.sv
+rtl/checkers/bss_credit_tracker_formal_bind.sv
+rtl/checkers/bss_event_log_formal_checker.sv
+rtl/checkers/bss_event_log_formal_bind.sv
+rtl/checkers/bss_slice_port_formal_checker.sv
+rtl/checkers/bss_slice_port_formal_bind.sv

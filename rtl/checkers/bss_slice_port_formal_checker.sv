@@ -7,7 +7,6 @@ module bss_slice_port_formal_checker
     input logic                       clk,
     input logic                       rst_n,
     input logic                       trk_sp_pick_valid_c7,
-    input pick_t                      trk_sp_pick_c7,
     input logic                       sp_trk_ready,
     input logic                       slice_req_valid,
     input logic                       slice_req_ready,
@@ -65,7 +64,7 @@ module bss_slice_port_formal_checker
   logic late_pick;
 
   assign late_pick = late_pick_q && pick;
-  assign new_send = send && owed_sends_q == '0;
+  assign new_send  = send && owed_sends_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +75,8 @@ module bss_slice_port_formal_checker
     end else begin
       late_pick_q <= nack;
       if (nack) begin
-        restart_due_q <= 1'b1;
-        owed_sends_q <= unsent_next;
+        restart_due_q  <= 1'b1;
+        owed_sends_q   <= unsent_next;
         owed_answers_q <= unsent_next + outstanding_next;
       end else begin
         if (new_send) begin
@@ -135,10 +134,10 @@ module bss_slice_port_formal_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_q <= 1'b0;
-      nack_q <= 1'b0;
+      nack_q   <= 1'b0;
     end else begin
       answer_q <= answer;
-      nack_q <= nack;
+      nack_q   <= nack;
     end
   end
 
@@ -164,8 +163,7 @@ module bss_slice_port_formal_checker
   end
 
   formal_ready_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      quiet_q != 2'(QuietCycles) || sp_trk_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_q != 2'(QuietCycles) || sp_trk_ready)
   else $error("slice %0d not ready three cycles after it emptied", SLICE);
 
 endmodule

@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 15
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top bss_slice_port_harness bss_pkg.sv bss_fifo.sv bss_slice_port.sv bss_slice_port_formal_checker.sv bss_slice_port_formal_bind.sv bss_slice_port_harness.sv
+prep -top bss_slice_port_harness
+
+[files]
+../rtl/bss_pkg.sv
+../rtl/bss_fifo.sv
+../rtl/bss_slice_port.sv
+../rtl/checkers/bss_slice_port_formal_checker.sv
+../rtl/checkers/bss_slice_port_formal_bind.sv
+bss_slice_port_harness.sv
