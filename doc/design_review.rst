@@ -49,7 +49,7 @@ Findings
      - One AXI ID whose lines change channel waits a round trip per change, and acceptance falls far below 95%.
      - high
      - No hardware fix, because these interfaces give no earlier ordering point than ACK or B. The 95% stream is defined with 256 IDs, and a 16-ID stream is reported without a target.
-     - ``perf_accept_95``, ``perf_accept_16id``
+     - ``perf_acceptance``, ``perf_acceptance_16id``
    * - DR8
      - The last old-epoch write is a STASH_HOME burst behind a memory write of its ID. It waits for the B and then one slice round trip per line, so the old bank is freed after about 283 cycles.
      - high
