@@ -178,6 +178,9 @@ COVERAGE_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 "." $$2 }' $(TEST_L
 COVERAGE_RESULTS := $(addprefix $(COVERAGE_DIR)/results/unit.,$(addsuffix .result,$(COVERAGE_UNITS))) \
 	$(addprefix $(COVERAGE_DIR)/results/top.,$(addsuffix .result,$(COVERAGE_RUNS)))
 
+# Keep the unit binaries, which make would otherwise delete as intermediates.
+.PRECIOUS: $(COVERAGE_DIR)/unit/%/Vtb
+
 coverage: check-files
 	@test -f $(TEST_LIST) || { echo "$(TEST_LIST) is missing"; exit 1; }
 	@test -n "$(HARNESS_SOURCES)" || { echo "no harness sources in dv/tb"; exit 1; }

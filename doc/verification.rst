@@ -75,6 +75,45 @@ perf_release         last old-epoch acceptance to the lock clearing after a drai
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches and the C++ testbench under Verilator with line coverage, which also counts every if, case and ternary arm as a branch. It runs every unit testbench and every line of ``dv/tests/list.txt``, merges the data with ``verilator_coverage`` and reports lines and branches for each ``rtl/bss_*.sv`` file and in total. Macro models and checkers are not counted. The target fails when either total is below 90% or when a cover point has no hit. Test failures are reported there but are left to ``make test``.
+
+Verilator places one line point on each statement block, so the line figure counts blocks rather than source lines. A module that a unit testbench instantiates carries its own branch points from that testbench, and each one counts as a separate point in the merged data.
+
+An exclusion is one line of ``dv/coverage/exclusions.txt`` that names the file, the trimmed source line and the reason. It removes every point on that line. Only a line that cannot be reached in the block, such as a defensive default, is excluded, and a line that the tests merely miss is not. The report fails when an exclusion no longer matches exactly one source line.
+
+The testbench counts the cover points below from the ports, with the model's decision for each accepted line. Each test writes its counts with ``+coverpoints+file+<path>``, and the report adds them over all tests.
+
+=========================== =====================================================================================
+cover point                 counted when
+=========================== =====================================================================================
+nack_successor_queued       a NACK arrives while the same slice holds a later request, outstanding or valid
+nack_same_line_queued       the later request is for the NACKed line address
+nack_request_valid          a NACK arrives while a request is valid on the same slice
+slice_outstanding_32        32 requests are outstanding on one slice
+commit_in_w_cycle           a COMMIT completes in the cycle of a W handshake
+shrink_redirect             a queued stash whose partition shrank is written to memory without a NACK
+shrink_at_decision          an old-epoch stash decided after a commit that shrank its partition goes to memory
+drain_redirect              any other queued old-epoch stash is written to memory without a NACK
+steer_<mode>                a line is decided in that mode (tph, rule, window, off)
+donor_fallback              a slice request takes the donor partition
+credit_fallback             a stash with ways is written to memory because credit may be exhausted
+zero_mask_fallback          a stash with a zero effective mask is written to memory
+nack_reissue                a NACKed stash is written to memory
+burst_<type>                an AW of that burst type is accepted (fixed, incr, wrap, type_3)
+narrow_beat, awsize_7       an AW with AWSIZE below 6, or 7, is accepted
+records_full_bready_low     128 bursts hold a record while BVALID is high and BREADY low
+ar_held_by_write            an AR is accepted while a write to one of its lines has not landed
+tracker_full                128 accepted lines have not landed
+error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the eight causes
+errlog_lost                 an ERRLOG_STATUS read returns LOST above 0
+memory_slverr, _decerr      a memory B carries that response
+memory_outstanding_64       64 memory writes are outstanding
+reset_under_traffic         reset is asserted while lines are in flight
+=========================== =====================================================================================
+
 Mutants
 -------
 

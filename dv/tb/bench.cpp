@@ -3,6 +3,7 @@
 #include <algorithm>
 
 #include "Vbss_top.h"
+#include "coverpoints.h"
 #include "verilated.h"
 
 namespace bss {
@@ -68,6 +69,10 @@ Bench::Bench(uint64_t seed) : rng(seed) {
 
 Bench::~Bench() {
   top_->final();
+  coverpoints().write();
+#if VM_COVERAGE
+  context_->coveragep()->write(Verilated::defaultContextp()->coverageFilename());
+#endif
   delete top_;
   delete context_;
 }
@@ -113,6 +118,7 @@ void Bench::step_once() {
     memory.sample(top_, cycle_, scoreboard, rng);
   }
   scoreboard.end_cycle(cycle_);
+  coverpoints().sample(*this);
   if (on_cycle) on_cycle();
 
   // Watchdog

@@ -1,0 +1,303 @@
+#include "coverpoints.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "Vbss_top.h"
+#include "bench.h"
+#include "signals.h"
+#include "verilated.h"
+
+namespace bss {
+
+CoverPoints& coverpoints() {
+  static CoverPoints instance;
+  return instance;
+}
+
+CoverPoints::CoverPoints() {
+  // SLICE PORTS
+  nack_successor_queued_ = add("nack_successor_queued");
+  nack_same_line_queued_ = add("nack_same_line_queued");
+  nack_request_valid_ = add("nack_request_valid");
+  slice_outstanding_full_ = add("slice_outstanding_32");
+
+  // RECONFIGURATION
+  commit_in_w_cycle_ = add("commit_in_w_cycle");
+  shrink_redirect_ = add("shrink_redirect");
+  shrink_at_decision_ = add("shrink_at_decision");
+  drain_redirect_ = add("drain_redirect");
+
+  // DECISIONS
+  steer_[kSteerTph] = add("steer_tph");
+  steer_[kSteerRule] = add("steer_rule");
+  steer_[kSteerWindow] = add("steer_window");
+  steer_[kSteerOff] = add("steer_off");
+  donor_fallback_ = add("donor_fallback");
+  credit_fallback_ = add("credit_fallback");
+  zero_mask_fallback_ = add("zero_mask_fallback");
+  nack_reissue_ = add("nack_reissue");
+
+  // UPSTREAM
+  burst_[kBurstFixed] = add("burst_fixed");
+  burst_[kBurstIncr] = add("burst_incr");
+  burst_[kBurstWrap] = add("burst_wrap");
+  burst_[kBurstReserved] = add("burst_type_3");
+  narrow_beat_ = add("narrow_beat");
+  awsize_7_ = add("awsize_7");
+  records_full_bready_low_ = add("records_full_bready_low");
+  ar_held_by_write_ = add("ar_held_by_write");
+  tracker_full_ = add("tracker_full");
+
+  // ERRORS
+  error_cause_[kCauseNone] = -1;
+  error_cause_[kCauseStRange] = add("error_st_range");
+  error_cause_[kCauseNoTph] = add("error_no_tph");
+  error_cause_[kCauseReservedAction] = add("error_reserved_action");
+  error_cause_[kCauseRspIdle] = add("error_rsp_idle");
+  error_cause_[kCauseRspTag] = add("error_rsp_tag");
+  error_cause_[kCauseAckInWindow] = add("error_ack_in_window");
+  error_cause_[kCauseCreditUnderflow] = add("error_credit_underflow");
+  error_cause_[kCauseMemWrite] = add("error_mem_write");
+  errlog_lost_ = add("errlog_lost");
+
+  // MEMORY PORT
+  memory_slverr_ = add("memory_slverr");
+  memory_decerr_ = add("memory_decerr");
+  memory_outstanding_full_ = add("memory_outstanding_64");
+
+  // RESET
+  reset_under_traffic_ = add("reset_under_traffic");
+}
+
+int CoverPoints::add(const char* name) {
+  names_.push_back(name);
+  counts_.push_back(0);
+  return int(names_.size()) - 1;
+}
+
+void CoverPoints::write() const {
+  const char* path = Verilated::defaultContextp()->commandArgsPlusMatch("coverpoints+file+");
+  if (!path || !*path) return;
+  std::string file(path + std::string("+coverpoints+file+").size());
+  FILE* out = std::fopen(file.c_str(), "w");
+  if (!out) {
+    std::printf("cannot write cover points to %s\n", file.c_str());
+    return;
+  }
+  for (size_t i = 0; i < names_.size(); i++) std::fprintf(out, "%s %llu\n", names_[i].c_str(),
+                                                          (unsigned long long)counts_[i]);
+  std::fclose(out);
+}
+
+// Oldest tracked line of an address that has not yet been sent where it is now seen
+CoverPoints::Tracked* CoverPoints::oldest(uint64_t line_addr, bool for_memory) {
+  for (Tracked& line : tracked_) {
+    if (line.line_addr != line_addr || line.memory) continue;
+    if (for_memory || !line.on_slice) return &line;
+  }
+  return nullptr;
+}
+
+void CoverPoints::clear_ports() {
+  tracked_.clear();
+  for (auto& outstanding : slice_outstanding_) outstanding.clear();
+  slice_offered_.fill(false);
+  memory_aw_addresses_.clear();
+  memory_w_unpaired_ = 0;
+  memory_outstanding_ = 0;
+  w_in_burst_ = false;
+  open_records_ = 0;
+}
+
+// SAMPLE
+
+void CoverPoints::sample(Bench& bench) {
+  Vbss_top* top = bench.top();
+  bool rst_n = top->rst_n;
+  if (previous_rst_n_ && !rst_n) {
+    if (!tracked_.empty()) hit(reset_under_traffic_);
+    clear_ports();
+    next_serial_ = bench.axi.next_serial();
+  }
+  previous_rst_n_ = rst_n;
+  if (!bench.active()) return;
+
+  sample_apb(bench);
+  sample_upstream(bench);
+  sample_slices(bench);
+  sample_memory(bench);
+
+  // Decisions and landings from the model's view of each line
+  for (auto it = tracked_.begin(); it != tracked_.end();) {
+    const ModelLine* line = bench.model.line(it->serial);
+    if (!line) {
+      it = tracked_.erase(it);
+      continue;
+    }
+    if (!it->decided && line->decided) {
+      it->decided = true;
+      it->decision = line->decision;
+      hit(steer_[bench.model.bank(line->decision.epoch).steer()]);
+    }
+    ++it;
+  }
+  if (tracked_.size() >= size_t(kTrackerEntries)) hit(tracker_full_);
+}
+
+void CoverPoints::sample_apb(Bench& bench) {
+  Vbss_top* top = bench.top();
+  if (!(top->apb_psel && top->apb_penable && top->apb_pready)) return;
+  uint16_t addr = top->apb_paddr;
+  uint32_t data = top->apb_prdata;
+  if (top->apb_pwrite) {
+    bool w_handshake = top->s_axi_wvalid && top->s_axi_wready;
+    if (addr == reg::kCommit && (top->apb_pwdata & 1) && !top->apb_pslverr && w_handshake) hit(commit_in_w_cycle_);
+    return;
+  }
+  if (addr == reg::kErrlogInfo && (data >> 31)) {
+    int cause = int((data >> 24) & 0xF);
+    if (cause > kCauseNone && cause <= kCauseMemWrite) hit(error_cause_[cause]);
+  }
+  if (addr == reg::kErrlogStatus && (data >> 16)) hit(errlog_lost_);
+}
+
+void CoverPoints::sample_upstream(Bench& bench) {
+  Vbss_top* top = bench.top();
+
+  // AW
+  if (top->s_axi_awvalid && top->s_axi_awready) {
+    hit(burst_[top->s_axi_awburst & 3]);
+    if (top->s_axi_awsize < 6) hit(narrow_beat_);
+    if (top->s_axi_awsize == 7) hit(awsize_7_);
+  }
+
+  // W, one accepted line per handshake
+  if (top->s_axi_wvalid && top->s_axi_wready) {
+    if (!w_in_burst_) open_records_++;
+    w_in_burst_ = !top->s_axi_wlast;
+    for (uint64_t serial = next_serial_; serial < bench.axi.next_serial(); serial++) {
+      const ModelLine* line = bench.model.line(serial);
+      if (!line) continue;
+      Tracked tracked;
+      tracked.serial = serial;
+      tracked.line_addr = line->key.line_addr;
+      tracked_.push_back(tracked);
+      next_serial_ = serial + 1;
+      break;
+    }
+  }
+
+  // B
+  if (top->s_axi_bvalid && top->s_axi_bready) open_records_ = std::max(0, open_records_ - 1);
+  if (open_records_ >= kTrackerEntries && top->s_axi_bvalid && !top->s_axi_bready) hit(records_full_bready_low_);
+
+  // AR behind a write that has not landed
+  if (top->s_axi_arvalid && top->s_axi_arready) {
+    uint64_t page = (top->s_axi_araddr & kAddrMask) >> 12;
+    int low = 64, high = -1;
+    for (uint64_t address :
+         beat_addresses(top->s_axi_araddr, top->s_axi_arlen, top->s_axi_arsize, top->s_axi_arburst)) {
+      int index = int((address >> 6) & 63);
+      low = std::min(low, index);
+      high = std::max(high, index);
+    }
+    for (const Tracked& line : tracked_) {
+      int index = int(line.line_addr & 63);
+      if ((line.line_addr >> 6) == page && index >= low && index <= high) {
+        hit(ar_held_by_write_);
+        break;
+      }
+    }
+  }
+}
+
+void CoverPoints::sample_slices(Bench& bench) {
+  Vbss_top* top = bench.top();
+  for (int s = 0; s < kSlices; s++) {
+    bool valid = bit(top->slice_req_valid, s);
+    uint64_t addr = get_bits(top->slice_req_line_addr, 42 * s, 42);
+
+    // Responses come in request order
+    if (bit(top->slice_rsp_valid, s) && !slice_outstanding_[size_t(s)].empty()) {
+      auto& outstanding = slice_outstanding_[size_t(s)];
+      uint64_t answered = outstanding.front();
+      outstanding.pop_front();
+      if (bit(top->slice_rsp_nack, s)) {
+        if (!outstanding.empty() || valid) hit(nack_successor_queued_);
+        bool same_line = valid && addr == answered;
+        for (uint64_t other : outstanding) same_line = same_line || other == answered;
+        if (same_line) hit(nack_same_line_queued_);
+        if (valid) hit(nack_request_valid_);
+      }
+    }
+
+    // First cycle of a request
+    if (valid && !slice_offered_[size_t(s)]) {
+      int partition = int(get_bits(top->slice_req_partition, 5 * s, 5));
+      Tracked* line = oldest(addr, false);
+      if (line) {
+        line->on_slice = true;
+        if (line->decided)
+          for (const StashOption& option : line->decision.options)
+            if (option.donor && option.slice == s && option.partition == partition) {
+              hit(donor_fallback_);
+              break;
+            }
+      }
+    }
+    slice_offered_[size_t(s)] = valid && !bit(top->slice_req_ready, s);
+
+    if (valid && bit(top->slice_req_ready, s)) {
+      slice_outstanding_[size_t(s)].push_back(addr);
+      if (slice_outstanding_[size_t(s)].size() >= size_t(kSliceOutstanding)) hit(slice_outstanding_full_);
+    }
+  }
+}
+
+void CoverPoints::sample_memory(Bench& bench) {
+  Vbss_top* top = bench.top();
+  if (top->m_axi_awvalid && top->m_axi_awready) {
+    memory_aw_addresses_.push_back((top->m_axi_awaddr >> 6) & kLineAddrMask);
+    memory_outstanding_++;
+    if (memory_outstanding_ >= kMemoryOutstanding) hit(memory_outstanding_full_);
+  }
+  if (top->m_axi_wvalid && top->m_axi_wready) memory_w_unpaired_++;
+  while (!memory_aw_addresses_.empty() && memory_w_unpaired_ > 0) {
+    on_memory_write(bench, memory_aw_addresses_.front());
+    memory_aw_addresses_.pop_front();
+    memory_w_unpaired_--;
+  }
+  if (top->m_axi_bvalid && top->m_axi_bready) {
+    memory_outstanding_ = std::max(0, memory_outstanding_ - 1);
+    if (top->m_axi_bresp == kRespSlverr) hit(memory_slverr_);
+    if (top->m_axi_bresp == kRespDecerr) hit(memory_decerr_);
+  }
+}
+
+void CoverPoints::on_memory_write(Bench& bench, uint64_t line_addr) {
+  Tracked* line = oldest(line_addr, true);
+  if (!line) return;
+  line->memory = true;
+  if (line->on_slice) {
+    hit(nack_reissue_);
+    return;
+  }
+  if (!line->decided) return;
+  const Decision& decision = line->decision;
+  const Classification& table = decision.table;
+  if (table.error != kCauseNone || !table.stash) return;
+  if (table.effective_mask == 0) {
+    hit(zero_mask_fallback_);
+  } else if (decision.shrink_memory) {
+    hit(shrink_at_decision_);
+  } else if (decision.memory_allowed) {
+    hit(credit_fallback_);
+  } else {
+    bool shrunk = false;
+    for (const StashOption& option : decision.options) shrunk = shrunk || bench.model.shrunk(option.partition);
+    hit(shrunk ? shrink_redirect_ : drain_redirect_);
+  }
+}
+
+}  // namespace bss

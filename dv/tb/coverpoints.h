@@ -1,0 +1,75 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "reference_model.h"
+#include "spec.h"
+
+namespace bss {
+
+class Bench;
+
+// Cover points of the test plan, counted from what is seen at the ports
+class CoverPoints {
+ public:
+  CoverPoints();
+
+  void sample(Bench& bench);
+  // Writes one "name count" line per point when the run names a file with +coverpoints+file+<path>
+  void write() const;
+
+ private:
+  struct Tracked {
+    uint64_t serial = 0;
+    uint64_t line_addr = 0;
+    bool decided = false;
+    Decision decision;
+    bool on_slice = false;
+    bool memory = false;
+  };
+
+  int add(const char* name);
+  void hit(int point) { counts_[size_t(point)]++; }
+  Tracked* oldest(uint64_t line_addr, bool for_memory);
+  void clear_ports();
+  void sample_upstream(Bench& bench);
+  void sample_apb(Bench& bench);
+  void sample_slices(Bench& bench);
+  void sample_memory(Bench& bench);
+  void on_memory_write(Bench& bench, uint64_t line_addr);
+
+  std::vector<std::string> names_;
+  std::vector<uint64_t> counts_;
+
+  // POINTS
+  int nack_successor_queued_, nack_same_line_queued_, nack_request_valid_;
+  int commit_in_w_cycle_, shrink_redirect_, shrink_at_decision_, drain_redirect_;
+  int donor_fallback_, credit_fallback_, zero_mask_fallback_, nack_reissue_;
+  int steer_[4];
+  int burst_[4];
+  int narrow_beat_, awsize_7_;
+  int error_cause_[kCauseMemWrite + 1];
+  int memory_slverr_, memory_decerr_, errlog_lost_;
+  int tracker_full_, memory_outstanding_full_, slice_outstanding_full_, records_full_bready_low_;
+  int ar_held_by_write_, reset_under_traffic_;
+
+  // PORT STATE
+  bool previous_rst_n_ = false;
+  uint64_t next_serial_ = 1;
+  std::deque<Tracked> tracked_;
+  std::array<std::deque<uint64_t>, kSlices> slice_outstanding_;
+  std::array<bool, kSlices> slice_offered_{};
+  std::deque<uint64_t> memory_aw_addresses_;
+  uint64_t memory_w_unpaired_ = 0;
+  int memory_outstanding_ = 0;
+  bool w_in_burst_ = false;
+  int open_records_ = 0;
+};
+
+CoverPoints& coverpoints();
+
+}  // namespace bss
