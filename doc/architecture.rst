@@ -61,6 +61,13 @@ Every tracker entry keeps two predecessor bits, one for the youngest older line 
 
 Each of the 17 channels has an issue list, linked through one next pointer per entry. A parked entry joins its channel's list when every predecessor has landed or already sits on the same channel, and an event that clears the last one unparks it. A new decision joins its list in C5 without waiting for the predecessor check, which would not fit in that cycle. If the check fails, the entry is marked as held and goes back to parking when it reaches the head. The egress scheduler picks one list head per cycle by round robin over the channels whose port has room and whose outstanding count is under its limit (32 per slice, 64 for memory). Old-epoch heads go first while a commit drains. A head whose predecessor left the channel since it joined, through a NACK or a redirect, returns to parking.
 
+Several steps are arranged so that the late inputs of the cycle meet little logic:
+
+- Classify has a fixed latency, so the tracker carries each line's index from the CAM link to C5 itself and reads the predecessors of the C5 line in C4. Only the channel is taken from the decision. The checker asserts that the decision's own index matches.
+- The parked entry to unpark and the stash to redirect are chosen a cycle ahead and applied only if the entry still qualifies. The search skips the entry chosen in the cycle before.
+- Each list keeps the entry behind its head in a register, so a pop needs no pointer lookup after the grant.
+- A slice grant in the commit pulse cycle is dropped after the arbiter rather than masked before it, which costs at most one pick per commit.
+
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
 NACK and restart

@@ -45,6 +45,7 @@ module bss_egress_sched
   logic [NUM_CHANNELS-1:0] nonempty_q;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_q;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_q;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] second_q;  // entry behind the head
   logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_q;
   logic [NUM_SLICES-1:0][SLICE_OUTSTANDING_W-1:0] slice_count_q;
   logic [MEM_OUTSTANDING_W-1:0] mem_count_q;
@@ -53,11 +54,13 @@ module bss_egress_sched
   logic [NUM_CHANNELS-1:0] head_hold;
   logic [NUM_CHANNELS-1:0] candidate;
   logic [NUM_CHANNELS-1:0] candidate_old;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_next;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] third;
   logic [NUM_CHANNELS-1:0] eligible;
   logic [NUM_CHANNELS-1:0] request;
+  logic [NUM_CHANNELS-1:0] arbiter_grant;
+  logic arbiter_valid;
+  logic grant_stopped;
   logic [NUM_CHANNELS-1:0] grant;
-  logic grant_valid;
   logic [CHANNEL_W-1:0] grant_index;
 
   logic [NUM_CHANNELS-1:0] pop;
@@ -66,17 +69,20 @@ module bss_egress_sched
   logic [NUM_CHANNELS-1:0] nonempty_d;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_d;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_d;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] second_d;
   logic [NUM_ENTRIES-1:0] next_write;
   logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_d;
   logic unpark_link_valid;
   logic [INDEX_W-1:0] unpark_link_entry;
   logic join_link_valid;
+  logic [NUM_CHANNELS-1:0] join_after_valid;
+  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] join_after_entry;
   logic [INDEX_W-1:0] join_link_entry;
 
   // PORT ROOM
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit) && !slice_stop;
+      room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit);
     end
     room[MEM_CHANNEL] = mm_ready && (mem_count_q < MemLimit);
   end
@@ -90,12 +96,14 @@ module bss_egress_sched
       candidate[channel] = nonempty_q[channel] && !entry_hold[head_q[channel]]
           && !entry_blocked[head_q[channel]];
       candidate_old[channel] = entry_old[head_q[channel]];
-      head_next[channel] = next_q[head_q[channel]];
+      third[channel] = next_q[second_q[channel]];
     end
   end
 
   // PICK
-  // Old-epoch heads go first while the old bank is locked.
+  // Old-epoch heads go first while the old bank is locked. A slice grant in
+  // the commit pulse cycle is dropped after the arbiter, which keeps the late
+  // pulse off the search and costs one pick per commit.
   assign eligible = candidate & room;
   assign request  = (|(eligible & candidate_old)) ? (eligible & candidate_old) : eligible;
 
@@ -105,19 +113,21 @@ module bss_egress_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (request),
-      .advance    (grant_valid),
-      .grant      (grant),
-      .grant_valid(grant_valid),
+      .advance    (pick_valid),
+      .grant      (arbiter_grant),
+      .grant_valid(arbiter_valid),
       .grant_index(grant_index)
   );
 
-  assign pick_valid   = grant_valid;
+  assign grant_stopped = slice_stop && (grant_index != CHANNEL_W'(MEM_CHANNEL));
+  assign grant = grant_stopped ? '0 : arbiter_grant;
+  assign pick_valid = arbiter_valid && !grant_stopped;
   assign pick_channel = grant_index;
 
   always_comb begin
     pick_index = '0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      pick_index |= grant[channel] ? head_q[channel] : '0;
+      pick_index |= arbiter_grant[channel] ? head_q[channel] : '0;
     end
   end
 
@@ -137,33 +147,40 @@ module bss_egress_sched
 
   // LIST UPDATE
   // A list takes at most two appends per cycle, the parked entry first and
-  // then the C5 decision, beside one pop of its head.
+  // then the C5 decision, beside one pop of its head. Each list also keeps
+  // the entry behind its head, so a pop needs no pointer lookup after the
+  // grant, which only selects between the two outcomes.
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      logic remaining;
+      logic appended;
+      logic single;
+      logic double;
       logic [INDEX_W-1:0] first;
       logic [INDEX_W-1:0] last;
+      logic [INDEX_W-1:0] kept_head;
+      logic [INDEX_W-1:0] popped_head;
+      logic [INDEX_W-1:0] kept_second;
+      logic [INDEX_W-1:0] popped_second;
 
       pop[channel] = nonempty_q[channel] && (grant[channel] || head_hold[channel]
           || (redirect_valid && (redirect_index == head_q[channel])));
       append_unpark[channel] = unpark_valid && (unpark_channel == CHANNEL_W'(unsigned'(channel)));
       append_join[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel)));
+      appended = append_unpark[channel] || append_join[channel];
 
-      remaining = nonempty_q[channel] && !(pop[channel] && (head_q[channel] == tail_q[channel]));
       first = append_unpark[channel] ? unpark_index : join_index;
       last = append_join[channel] ? join_index : unpark_index;
+      single = head_q[channel] == tail_q[channel];
+      double = second_q[channel] == tail_q[channel];
+      kept_head = nonempty_q[channel] ? head_q[channel] : first;
+      popped_head = single ? first : second_q[channel];
+      kept_second = !nonempty_q[channel] ? last : (single ? first : second_q[channel]);
+      popped_second = single ? last : (double ? first : third[channel]);
 
-      head_d[channel] = pop[channel] ? head_next[channel] : head_q[channel];
-      tail_d[channel] = tail_q[channel];
-      nonempty_d[channel] = remaining;
-
-      if (append_unpark[channel] || append_join[channel]) begin
-        if (!remaining) begin
-          head_d[channel] = first;
-        end
-        tail_d[channel] = last;
-        nonempty_d[channel] = 1'b1;
-      end
+      head_d[channel] = pop[channel] ? popped_head : kept_head;
+      second_d[channel] = pop[channel] ? popped_second : kept_second;
+      tail_d[channel] = appended ? last : tail_q[channel];
+      nonempty_d[channel] = appended || (nonempty_q[channel] && !(pop[channel] && single));
     end
   end
 
@@ -172,13 +189,17 @@ module bss_egress_sched
   // that the parked entry joins, and the predecessor of the C5 decision in
   // its list. The old tail is written even when the pop empties its list,
   // because the pointer of a tail is never read.
+  // The entry that the decision would follow is found for every channel
+  // first, because the decision's channel arrives late in the cycle.
   always_comb begin
-    logic same_list;
-    same_list = unpark_valid && join_valid && (unpark_channel == join_channel);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      join_after_valid[channel] = append_unpark[channel] || nonempty_q[channel];
+      join_after_entry[channel] = append_unpark[channel] ? unpark_index : tail_q[channel];
+    end
     unpark_link_valid = unpark_valid && nonempty_q[unpark_channel];
     unpark_link_entry = tail_q[unpark_channel];
-    join_link_valid = join_valid && (same_list || nonempty_q[join_channel]);
-    join_link_entry = same_list ? unpark_index : tail_q[join_channel];
+    join_link_valid   = join_valid && join_after_valid[join_channel];
+    join_link_entry   = join_after_entry[join_channel];
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       logic unpark_hit;
       logic join_hit;
@@ -194,10 +215,12 @@ module bss_egress_sched
       nonempty_q <= '0;
       head_q <= '0;
       tail_q <= '0;
+      second_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
       tail_q <= tail_d;
+      second_q <= second_d;
     end
   end
 

@@ -110,6 +110,9 @@ module bss_write_tracker
   logic [NUM_ENTRIES-1:0] nack_vector;
   logic [NUM_ENTRIES-1:0] b_vector;
   logic [NUM_ENTRIES-1:0] land_vector;
+  logic [NUM_BANKS-1:0][NUM_SLICES:0] land_bank;  // landings per bank, memory last
+  logic [NUM_BANKS-1:0][INDEX_W:0] land_count;
+  logic [NUM_ENTRIES-1:0] epoch_vector;
   logic [NUM_ENTRIES-1:0] leave_vector;
   logic [NUM_ENTRIES-1:0] alloc_vector;
   logic [NUM_ENTRIES-1:0] take_vector;
@@ -129,34 +132,66 @@ module bss_write_tracker
   logic [1:0] link_pred_mem_c2;
 
   // DECISION
+  // Classify has a fixed latency, so the entry of every decision is known
+  // from C2 on. Its index is carried here from the CAM link, and the index
+  // in the decision is left to the checker, which compares the two.
+  /* verilator lint_off UNUSEDSIGNAL */
   decision_t decision;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CHANNEL_W-1:0] decision_channel;
+  logic [INDEX_W-1:0] index_c3_q;
+  logic [INDEX_W-1:0] index_c4_q;
+  logic [INDEX_W-1:0] decision_index_q;
+  logic [NUM_ENTRIES-1:0] decision_onehot_q;
+  logic [NUM_ENTRIES-1:0] decision_onehot_d;
+  logic [1:0][INDEX_W-1:0] decision_pred_q;
   logic [1:0] decision_on_channel;
   logic [1:0] decision_pred_ok;
   logic decision_ok;
   logic [1:0] decision_settled;
+  logic decision_shrunk;
 
   // DECISION SETTLE
   // The predecessor check of a C5 decision is written into its entry in C6,
   // and holds the entry from being picked in that cycle.
   logic settle_valid_q;
   logic [INDEX_W-1:0] settle_index_q;
+  logic [NUM_ENTRIES-1:0] settle_onehot_q;
+  logic settle_memory_q;
   logic settle_hold_q;
   logic [1:0] settle_on_channel_q;
 
   // JOINS, PICK AND REDIRECT
+  // Unpark and redirect are chosen a cycle ahead and applied only if the
+  // entry still qualifies, so the searches stay off the list update.
   logic unpark_valid;
   logic [INDEX_W-1:0] unpark_index;
+  logic [CHANNEL_W-1:0] unpark_channel;
   logic [NUM_ENTRIES-1:0] unpark_candidates;
+  logic [NUM_ENTRIES-1:0] unpark_search;
   logic [NUM_ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
   logic [NUM_ENTRIES-1:0] unpark_above;
   logic [NUM_ENTRIES-1:0] unpark_above_onehot;
   logic [NUM_ENTRIES-1:0] unpark_any_onehot;
   logic [NUM_ENTRIES-1:0] unpark_below;
   logic unpark_above_found;
+  logic unpark_found;
   logic [INDEX_W-1:0] unpark_above_index;
   logic [INDEX_W-1:0] unpark_any_index;
+  logic [NUM_ENTRIES-1:0] unpark_found_onehot;
+  logic [INDEX_W-1:0] unpark_found_index;
+  logic unpark_chosen_q;
+  logic [INDEX_W-1:0] unpark_index_q;
+  logic [NUM_ENTRIES-1:0] unpark_onehot_q;
   logic [NUM_ENTRIES-1:0] redirect_candidates;
+  logic [NUM_ENTRIES-1:0] redirect_search;
+  logic redirect_found;
+  logic [INDEX_W-1:0] redirect_found_index;
+  logic [NUM_ENTRIES-1:0] redirect_found_onehot;
+  logic redirect_chosen_q;
+  logic redirect_listed_q;  // chosen at its list head
+  logic [INDEX_W-1:0] redirect_index_q;
+  logic [NUM_ENTRIES-1:0] redirect_onehot_q;
   logic redirect_valid;
   logic [INDEX_W-1:0] redirect_index;
   logic pick_valid;
@@ -233,7 +268,7 @@ module bss_write_tracker
     end
   end
 
-  assign land_vector  = ack_vector | b_vector;
+  assign land_vector = ack_vector | b_vector;
 
   // A head that goes back to parking or is redirected leaves its channel as a
   // NACKed entry does, and its listed successors must not issue ahead of it.
@@ -242,10 +277,7 @@ module bss_write_tracker
   // Heads that leave in this cycle have no listed successor at a head, and
   // the port of a NACKed request is still paused, so the head check needs no
   // forwarding.
-  always_comb begin
-    hold_vector = pred_left_q;
-    hold_vector[settle_index_q] |= settle_valid_q && settle_hold_q;
-  end
+  assign hold_vector = pred_left_q | (settle_onehot_q & {NUM_ENTRIES{settle_valid_q && settle_hold_q}});
 
   // HAZARD CAM
   assign decision = cls_trk_decision_c5;
@@ -253,11 +285,11 @@ module bss_write_tracker
 
   always_comb begin
     join_mem_vector = '0;
-    if (unpark_valid && (channel_q[unpark_index] == MemChannel)) begin
+    if (unpark_valid && (unpark_channel == MemChannel)) begin
       join_mem_vector[unpark_index] = 1'b1;
     end
     if (decision.valid && (decision_channel == MemChannel)) begin
-      join_mem_vector[decision.index] = 1'b1;
+      join_mem_vector |= decision_onehot_q;
     end
   end
 
@@ -280,6 +312,32 @@ module bss_write_tracker
       .link_pred_mem_c2  (link_pred_mem_c2)
   );
 
+  // DECISION INDEX
+  // The links of an entry are set in C2 and keep their index, so the
+  // predecessors of the C5 line are read from the entry in C4.
+  always_comb begin
+    decision_onehot_d = '0;
+    decision_onehot_d[index_c4_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_c3_q <= '0;
+      index_c4_q <= '0;
+      decision_index_q <= '0;
+      decision_onehot_q <= '0;
+      decision_pred_q <= '0;
+    end else begin
+      index_c3_q <= link_index_c2;
+      index_c4_q <= index_c3_q;
+      decision_index_q <= index_c4_q;
+      decision_onehot_q <= decision_onehot_d;
+      for (int kind = 0; kind < 2; kind++) begin
+        decision_pred_q[kind] <= link_q[index_c4_q][kind].index;
+      end
+    end
+  end
+
   // C5 DECISION
   // The predecessor's placement is read through the link only while the link
   // is valid, and a parked entry that joins in this cycle counts as placed
@@ -287,10 +345,11 @@ module bss_write_tracker
   always_comb begin
     for (int kind = 0; kind < 2; kind++) begin
       logic [INDEX_W-1:0] pred;
-      pred = link_q[decision.index][kind].index;
-      decision_on_channel[kind] = (placed_vector[pred] && (channel_q[pred] == decision_channel))
-          || (unpark_valid && (unpark_index == pred) && (channel_q[pred] == decision_channel));
-      decision_pred_ok[kind] = !link_q[decision.index][kind].valid || decision_on_channel[kind];
+      pred = decision_pred_q[kind];
+      decision_on_channel[kind] = (placed_vector[pred] || unpark_vector[pred])
+          && (channel_q[pred] == decision_channel);
+      decision_pred_ok[kind] = !link_q[decision_index_q][kind].valid || decision_on_channel[kind];
+      decision_settled[kind] = decision_on_channel[kind] && !leave_vector[pred];
     end
   end
 
@@ -298,25 +357,22 @@ module bss_write_tracker
   // the list update. One that should have parked is held, and it goes back to
   // parking when it reaches the head.
   assign decision_ok = &decision_pred_ok;
-
-  always_comb begin
-    for (int kind = 0; kind < 2; kind++) begin
-      logic [INDEX_W-1:0] pred;
-      pred = link_q[decision.index][kind].index;
-      decision_settled[kind] = decision_on_channel[kind] && !leave_vector[pred];
-    end
-  end
+  assign decision_shrunk = rcf_trk_shrink[decision.partition];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_valid_q <= 1'b0;
       settle_index_q <= '0;
+      settle_onehot_q <= '0;
+      settle_memory_q <= 1'b0;
       settle_hold_q <= 1'b0;
       settle_on_channel_q <= '0;
     end else begin
       settle_valid_q <= decision.valid;
       if (decision.valid) begin
-        settle_index_q <= decision.index;
+        settle_index_q <= decision_index_q;
+        settle_onehot_q <= decision_onehot_q;
+        settle_memory_q <= decision_channel == MemChannel;
         settle_hold_q <= !decision_ok;
         settle_on_channel_q <= decision_settled;
       end
@@ -324,12 +380,14 @@ module bss_write_tracker
   end
 
   // UNPARK
-  // Blocked stashes stay parked until they are redirected.
+  // Blocked stashes stay parked until they are redirected. The entry chosen
+  // in the last cycle is left out of the search, because it is still parked.
   assign unpark_candidates = ready_vector & ~blocked_q;
+  assign unpark_search = unpark_candidates & ~(unpark_onehot_q &{NUM_ENTRIES{unpark_chosen_q}});
 
   // Round robin over 128 entries from two searches, so no carry chain runs
   // across the vector.
-  assign unpark_above = unpark_candidates & unpark_mask_q;
+  assign unpark_above = unpark_search & unpark_mask_q;
 
   bss_find_first #(
       .WIDTH(NUM_ENTRIES)
@@ -343,17 +401,17 @@ module bss_write_tracker
   bss_find_first #(
       .WIDTH(NUM_ENTRIES)
   ) u_unpark_any (
-      .in_vector(unpark_candidates),
-      .found    (unpark_valid),
+      .in_vector(unpark_search),
+      .found    (unpark_found),
       .index    (unpark_any_index),
       .one_hot  (unpark_any_onehot)
   );
 
-  assign unpark_vector = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
-  assign unpark_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
+  assign unpark_found_onehot = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
+  assign unpark_found_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
 
   always_comb begin
-    unpark_below = unpark_vector;
+    unpark_below = unpark_found_onehot;
     for (int step = 0; step < INDEX_W; step++) begin
       unpark_below |= unpark_below << (1 << step);
     end
@@ -362,10 +420,27 @@ module bss_write_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_mask_q <= '1;
-    end else if (unpark_valid) begin
+    end else if (unpark_found) begin
       unpark_mask_q <= unpark_below << 1;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_chosen_q <= 1'b0;
+      unpark_index_q  <= '0;
+      unpark_onehot_q <= '0;
+    end else begin
+      unpark_chosen_q <= unpark_found;
+      unpark_index_q  <= unpark_found_index;
+      unpark_onehot_q <= unpark_found_onehot;
+    end
+  end
+
+  assign unpark_valid = unpark_chosen_q && unpark_candidates[unpark_index_q];
+  assign unpark_index = unpark_index_q;
+  assign unpark_channel = channel_q[unpark_index_q];
+  assign unpark_vector = unpark_valid ? unpark_onehot_q : '0;
 
   // REDIRECT
   // While the old bank is locked, an old-epoch stash that waits for a
@@ -373,15 +448,40 @@ module bss_write_tracker
   // memory. Listed ones are taken at their list head, one per cycle.
   assign redirect_candidates = (parked_vector & stash_vector & old_q & (~ready_vector | blocked_q))
       | (head_vector & listed_vector & blocked_q & ~hold_vector);
+  assign redirect_search = redirect_candidates
+      & ~(redirect_onehot_q & {NUM_ENTRIES{redirect_chosen_q}});
 
   bss_find_first #(
       .WIDTH(NUM_ENTRIES)
   ) u_redirect_select (
-      .in_vector(redirect_candidates),
-      .found    (redirect_valid),
-      .index    (redirect_index),
-      .one_hot  (redirect_vector)
+      .in_vector(redirect_search),
+      .found    (redirect_found),
+      .index    (redirect_found_index),
+      .one_hot  (redirect_found_onehot)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      redirect_chosen_q <= 1'b0;
+      redirect_index_q  <= '0;
+      redirect_onehot_q <= '0;
+      redirect_listed_q <= 1'b0;
+    end else begin
+      redirect_chosen_q <= redirect_found;
+      redirect_index_q  <= redirect_found_index;
+      redirect_onehot_q <= redirect_found_onehot;
+      redirect_listed_q <= |(redirect_found_onehot & listed_vector);
+    end
+  end
+
+  // The chosen entry keeps its state, channel and flags until it is applied,
+  // because no other search can take it. Only its hold bit, or its readiness
+  // when parked, can change, so only that is read again.
+  assign redirect_valid = redirect_chosen_q && (redirect_listed_q
+      ? !hold_vector[redirect_index_q]
+      : (blocked_q[redirect_index_q] || !ready_vector[redirect_index_q]));
+  assign redirect_index = redirect_index_q;
+  assign redirect_vector = redirect_valid ? redirect_onehot_q : '0;
 
   // EGRESS
   // The shrink flags are registered, so they are first seen the cycle after
@@ -394,9 +494,9 @@ module bss_write_tracker
       .entry_old     (old_q),
       .unpark_valid  (unpark_valid),
       .unpark_index  (unpark_index),
-      .unpark_channel(channel_q[unpark_index]),
+      .unpark_channel(unpark_channel),
       .join_valid    (decision.valid),
-      .join_index    (decision.index),
+      .join_index    (decision_index_q),
       .join_channel  (decision_channel),
       .redirect_valid(redirect_valid),
       .redirect_index(redirect_index),
@@ -437,8 +537,8 @@ module bss_write_tracker
 
       state_d[entry] = state_q[entry];
       channel_d[entry] = channel_q[entry];
-      is_decision = decision.valid && (decision.index == INDEX_W'(unsigned'(entry)));
-      is_settle = settle_valid_q && (settle_index_q == INDEX_W'(unsigned'(entry)));
+      is_decision = decision.valid && decision_onehot_q[entry];
+      is_settle = settle_valid_q && settle_onehot_q[entry];
       to_memory = nack_vector[entry] || redirect_vector[entry];
 
       case (state_q[entry])
@@ -490,12 +590,12 @@ module bss_write_tracker
         pred_link_t link;
         logic pred_leaves;
         logic joins_unpark;
-        logic joins_decision;
+        logic joins_settle;
 
         link = link_q[entry][kind];
         pred_leaves = link.valid && leave_vector[link.index];
         joins_unpark = link.valid && unpark_valid && (unpark_index == link.index);
-        joins_decision = link.valid && decision.valid && (decision.index == link.index);
+        joins_settle = link.valid && settle_valid_q && (settle_index_q == link.index);
         leave_seen |= pred_leaves;
 
         if (is_decision) begin
@@ -508,12 +608,15 @@ module bss_write_tracker
         link.on_channel &= !pred_leaves;
         link.on_memory &= !pred_leaves;
         if (joins_unpark) begin
-          link.on_channel |= channel_q[unpark_index] == channel_d[entry];
-          link.on_memory |= channel_q[unpark_index] == MemChannel;
+          link.on_channel |= unpark_channel == channel_d[entry];
+          link.on_memory |= unpark_channel == MemChannel;
         end
-        if (joins_decision) begin
-          link.on_channel |= decision_channel == channel_d[entry];
-          link.on_memory |= decision_channel == MemChannel;
+        // A predecessor decided in the last cycle is recorded now, because
+        // the decision's channel arrives too late to fan out to every link.
+        // Its successors are still waiting for their own decisions, which set
+        // on_channel, so only on_memory needs it.
+        if (joins_settle && !pred_leaves) begin
+          link.on_memory |= settle_memory_q;
         end
         link.valid &= !land_vector[link.index];
 
@@ -536,7 +639,7 @@ module bss_write_tracker
       old_d[entry] = rcf_trk_shadow_locked
           && ((is_decision ? decision.epoch : info_q[entry].epoch) != rcf_trk_active_bank);
       blocked_d[entry] = old_d[entry] && (channel_d[entry] != MemChannel)
-          && rcf_trk_shrink[is_decision ? decision.partition : info_q[entry].partition];
+          && (is_decision ? decision_shrunk : rcf_trk_shrink[info_q[entry].partition]);
     end
   end
 
@@ -571,7 +674,7 @@ module bss_write_tracker
         info_q[entry].awcache <= ing_trk_line_c1.awcache;
         info_q[entry].resp <= RESP_OKAY;
       end
-      if (decision.valid && (decision.index == INDEX_W'(unsigned'(entry)))) begin
+      if (decision.valid && decision_onehot_q[entry]) begin
         info_q[entry].partition <= decision.partition;
         info_q[entry].way_mask  <= decision.way_mask;
       end
@@ -756,18 +859,47 @@ module bss_write_tracker
   end
 
   // IN-FLIGHT COUNTS
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      epoch_vector[entry] = info_q[entry].epoch;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        land_bank[bank][slice] = sp_trk_ack[slice].valid
+            && (epoch_vector[sp_trk_ack[slice].index] == bank[0]);
+      end
+      land_bank[bank][NUM_SLICES] = mm_trk_b_valid && (epoch_vector[mm_trk_b_index] == bank[0]);
+    end
+  end
+
+  // Landings are summed as a tree of pairs, with the memory landing in the
+  // first pair, because a running sum of 17 terms becomes one long adder
+  // chain behind the epoch lookup.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [7:0][1:0] pairs;
+      logic [3:0][2:0] quads;
+      logic [1:0][3:0] octets;
+      for (int pair = 0; pair < 8; pair++) begin
+        pairs[pair] = 2'(land_bank[bank][2*pair]) + 2'(land_bank[bank][2*pair+1]);
+      end
+      pairs[0] += 2'(land_bank[bank][NUM_SLICES]);
+      for (int quad = 0; quad < 4; quad++) begin
+        quads[quad] = 3'(pairs[2*quad]) + 3'(pairs[2*quad+1]);
+      end
+      for (int octet = 0; octet < 2; octet++) begin
+        octets[octet] = 4'(quads[2*octet]) + 4'(quads[2*octet+1]);
+      end
+      land_count[bank] = (INDEX_W + 1)'(octets[0]) + (INDEX_W + 1)'(octets[1]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_rcf_inflight_count <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        logic [INDEX_W:0] landed;
-        landed = (INDEX_W + 1)'(mm_trk_b_valid && (info_q[mm_trk_b_index].epoch == bank[0]));
-        for (int slice = 0; slice < NUM_SLICES; slice++) begin
-          landed += (INDEX_W + 1)'(sp_trk_ack[slice].valid
-              && (info_q[sp_trk_ack[slice].index].epoch == bank[0]));
-        end
-        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - landed
+        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - land_count[bank]
             + (INDEX_W + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
       end
     end

@@ -15,6 +15,7 @@ module bss_write_tracker_checker
     input logic         [   INDEX_W-1:0] trk_ing_free_index,
     input logic                          decision_valid_c5,
     input logic         [   INDEX_W-1:0] decision_index_c5,
+    input logic         [   INDEX_W-1:0] expected_index_c5,
     input logic         [NUM_SLICES-1:0] sp_trk_ready,
     input logic                          mm_trk_ready,
     input logic         [NUM_SLICES-1:0] trk_sp_pick_valid_c7,
@@ -33,18 +34,23 @@ module bss_write_tracker_checker
     input logic         [        NUM_ENTRIES-1:0]                blocked_vector,
 
     // PICK
-    input logic                 pick_valid,
-    input logic [  INDEX_W-1:0] pick_index,
-    input logic [CHANNEL_W-1:0] pick_channel,
-    input logic                 commit_pulse,
-    input logic                 settle_valid,
-    input logic [  INDEX_W-1:0] settle_index,
-    input logic [          1:0] settle_on_channel,
+    input logic                   pick_valid,
+    input logic [    INDEX_W-1:0] pick_index,
+    input logic [  CHANNEL_W-1:0] pick_channel,
+    input logic                   commit_pulse,
+    input logic                   settle_valid,
+    input logic [NUM_ENTRIES-1:0] settle_onehot,
+    input logic                   redirect_chosen,
+    input logic [    INDEX_W-1:0] redirect_index,
+    input logic                   redirect_valid,
+    input logic [NUM_ENTRIES-1:0] redirect_candidates,
+    input logic [            1:0] settle_on_channel,
 
     // LISTS
     input logic [NUM_CHANNELS-1:0]              list_nonempty,
     input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_head,
     input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_tail,
+    input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_second,
     input logic [ NUM_ENTRIES-1:0][INDEX_W-1:0] entry_next
 );
 
@@ -124,6 +130,13 @@ module bss_write_tracker_checker
       pick_valid && (pick_channel != MemChannel) |-> !blocked_vector[pick_index] && !commit_pulse)
   else $error("entry %0d picked for a slice while it may belong to a shrunk partition", pick_index);
 
+  // A redirect chosen a cycle ahead applies exactly when its entry is still a
+  // candidate.
+  redirect_still_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      redirect_valid == (redirect_chosen && redirect_candidates[redirect_index]))
+  else $error("redirect of entry %0d disagrees with its candidate bit", redirect_index);
+
   // OUTSTANDING LIMITS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,6 +200,13 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       decision_valid_c5 |-> state_q[decision_index_c5] == ENTRY_CLASSIFY)
   else $error("decision for entry %0d that is not waiting for one", decision_index_c5);
+
+  // The tracker takes the decision's entry from its own copy of the C1 index.
+  decision_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid_c5 |-> decision_index_c5 == expected_index_c5)
+  else
+    $error("decision for entry %0d where entry %0d was due", decision_index_c5, expected_index_c5);
 
   // RESPONSES NAME ISSUED ENTRIES
   always_comb begin
@@ -288,7 +308,7 @@ module bss_write_tracker_checker
     pick_pred_away = 1'b0;
     for (int kind = 0; kind < 2; kind++) begin
       if (pick_valid && link_q[pick_index][kind][LinkW-1] && !link_q[pick_index][kind][1]
-          && !(settle_valid && settle_index == pick_index && settle_on_channel[kind])) begin
+          && !(settle_valid && settle_onehot[pick_index] && settle_on_channel[kind])) begin
         pick_pred_away = 1'b1;
       end
     end
@@ -304,7 +324,8 @@ module bss_write_tracker_checker
 
   // LIST POINTERS
   // Every list, walked from its head, holds exactly the listed entries of its
-  // channel and ends at its tail.
+  // channel and ends at its tail, and the entry kept behind the head is the
+  // head's next.
   always_comb begin
     lists_wrong = 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -318,6 +339,10 @@ module bss_write_tracker_checker
         begin
           members++;
         end
+      end
+      if (list_nonempty[channel] && list_head[channel] != list_tail[channel]
+          && list_second[channel] != entry_next[list_head[channel]]) begin
+        lists_wrong = 1'b1;
       end
       walked = 0;
       done   = !list_nonempty[channel];
