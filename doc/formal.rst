@@ -23,6 +23,7 @@ bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 t
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
 bss_event_log       full size                     full, k-induction (k = 6)  61 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
+bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -59,12 +60,20 @@ bss_slice_port. The checker counts picks, sends and answers at the port's pins.
 - At most four picks wait in the port, and at most 32 requests are outstanding.
 - ``sp_trk_ready`` is high again three cycles after the port has emptied.
 
-Assumptions
------------
+bss_burst_record. The checker keeps every pending record and its AWID from the pins. It follows one record, which the proof picks as a free constant (a flop that is never reset or loaded). Simulation follows every record.
+
+- A pending record is never allocated again.
+- A record sends its B only while it is pending, so it sends at most one per allocation.
+- The B comes only after every line of the burst has retired.
+- No B of a record comes while an earlier record of the same AWID still waits for its B.
+- BID is the burst's AWID and BRESP is the worst response of its lines.
+- Once a record has retired every line and no earlier record of its AWID waits, its B is accepted within ``MAX_WAIT`` cycles in which BREADY is high or BVALID is low. This is 7 in the proof and 131 in simulation.
+
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
+- Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 
 Limits
 ------
@@ -74,12 +83,12 @@ Limits
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
 - The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. k-induction at depth 6 found unreachable states and does not prove it.
-- bss_burst_record has no formal proof yet.
+- The burst record is proved with 8 records instead of 128 (``RECORDS``), and only to 15 cycles, because depth 16 took 2.5 minutes. The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 
 Planted faults
 --------------
 
-Each proof was run on a copy of the RTL with one fault. Every fault made ``make formal`` fail.
+Each proof was run on a copy of the RTL with one fault, using its own ``.sby`` file. Every fault made the proof fail.
 
 =================== ====================================================================== =======================================
 unit                fault                                                                  result
@@ -94,4 +103,8 @@ bss_event_log       pick of every source but the lowest                         
 bss_slice_port      pause ends without waiting for outstanding answers                     pause check fails at step 10
 bss_slice_port      ``restart`` set on a pick during the pause                             restart check fails at step 7
 bss_slice_port      NACK event names the response tag instead of the oldest                order check fails at step 6
+bss_burst_record    B pick ignores whether every line has retired                          line check fails at step 6
+bss_burst_record    B pick ignores the predecessor link                                    order check fails at step 8
+bss_burst_record    second retirement of a cycle left out of BRESP                         payload check fails at step 7
+bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL                   bound check fails at step 9
 =================== ====================================================================== =======================================

@@ -414,6 +414,7 @@ Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows).
-- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. A write takes effect at the end of the access cycle. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``bss_regs`` issues them in the APB setup cycle, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
+- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``bss_regs`` issues them in the APB setup cycle, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
+- A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory. Each is a one-cycle pulse and all may arrive in one cycle.
 - Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order.

@@ -266,18 +266,18 @@ module bss_ingress
 
   // BURST RECORDS AND B RESPONSES
   bss_burst_record u_burst_record (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (record_alloc),
-      .alloc_awid      (burst.id),
-      .alloc_line_count(BEAT_COUNT_W'(burst.len) + 1'b1),
-      .free_valid      (record_free_valid),
-      .free_index      (record_free_index),
-      .trk_ing_retire  (trk_ing_retire),
-      .s_axi_bvalid    (s_axi_bvalid),
-      .s_axi_bready    (s_axi_bready),
-      .s_axi_bid       (s_axi_bid),
-      .s_axi_bresp     (s_axi_bresp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (record_alloc),
+      .alloc_awid    (burst.id),
+      .alloc_awlen   (burst.len),
+      .free_valid    (record_free_valid),
+      .free_index    (record_free_index),
+      .trk_ing_retire(trk_ing_retire),
+      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp)
   );
 
 endmodule

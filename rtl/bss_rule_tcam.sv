@@ -33,6 +33,10 @@ module bss_rule_tcam
 
   logic shadow_bank;
   logic [8:0] write_word;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0] write_rule;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0] write_rule_q;
+  logic [8:0] write_word_q;
+  logic [APB_DATA_W-1:0] write_data_q;
   logic [KEY_W-1:0] write_bits;
 
   logic [NUM_RULES-1:0] match_c1;
@@ -48,12 +52,10 @@ module bss_rule_tcam
   logic [3:0] read_word_q;
 
   // APB WRITE DECODE
-  // Every value and mask word lands on the same key bits, so one replicated
-  // copy of the write data serves all four words.
+  // The decoded write is registered and lands a cycle after the access, so
+  // the fan-out to the 28,000 rule flops starts from flops. The next APB
+  // transfer reads it, and lookups never use the shadow bank.
   assign shadow_bank = !active_bank;
-  assign write_bits = {
-    rgs_cls_tcam_access.wdata[LastWordW-1:0], {(ValueWords - 1) {rgs_cls_tcam_access.wdata}}
-  };
 
   always_comb begin
     write_word = '0;
@@ -64,12 +66,41 @@ module bss_rule_tcam
     end
   end
 
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int rule = 0; rule < NUM_RULES; rule++) begin
+        write_rule[bank][rule] = (shadow_bank == 1'(bank))
+            && (rgs_cls_tcam_access.rule == RULE_W'(rule));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_rule_q <= '0;
+      write_word_q <= '0;
+    end else begin
+      write_rule_q <= write_rule;
+      write_word_q <= write_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_word != '0) begin
+      write_data_q <= rgs_cls_tcam_access.wdata;
+    end
+  end
+
+  // Every value and mask word lands on the same key bits, so one replicated
+  // copy of the write data serves all four words.
+  assign write_bits = {write_data_q[LastWordW-1:0], {(ValueWords - 1) {write_data_q}}};
+
   // RULE STORAGE
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_rule
       logic selected;
 
-      assign selected = (shadow_bank == 1'(bank)) && (rgs_cls_tcam_access.rule == RULE_W'(rule));
+      assign selected = write_rule_q[bank][rule];
 
       for (genvar word = 0; word < ValueWords; word++) begin : g_word
         localparam int Low = word * APB_DATA_W;
@@ -78,7 +109,7 @@ module bss_rule_tcam
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             value_q[bank][rule][Low+:Width] <= '0;
-          end else if (selected && write_word[word]) begin
+          end else if (selected && write_word_q[word]) begin
             value_q[bank][rule][Low+:Width] <= write_bits[Low+:Width];
           end
         end
@@ -86,7 +117,7 @@ module bss_rule_tcam
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             mask_q[bank][rule][Low+:Width] <= '0;
-          end else if (selected && write_word[int'(WordMask0)+word]) begin
+          end else if (selected && write_word_q[int'(WordMask0)+word]) begin
             mask_q[bank][rule][Low+:Width] <= write_bits[Low+:Width];
           end
         end
@@ -96,9 +127,9 @@ module bss_rule_tcam
         if (!rst_n) begin
           valid_q[bank][rule] <= 1'b0;
           tag_index_q[bank][rule] <= '0;
-        end else if (selected && write_word[WordControl]) begin
-          valid_q[bank][rule] <= rgs_cls_tcam_access.wdata[ControlValidBit];
-          tag_index_q[bank][rule] <= rgs_cls_tcam_access.wdata[TAG_INDEX_W-1:0];
+        end else if (selected && write_word_q[WordControl]) begin
+          valid_q[bank][rule] <= write_data_q[ControlValidBit];
+          tag_index_q[bank][rule] <= write_data_q[TAG_INDEX_W-1:0];
         end
       end
     end

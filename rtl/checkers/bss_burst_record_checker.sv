@@ -2,22 +2,20 @@
 module bss_burst_record_checker
   import bss_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             alloc_valid,
-    input logic          [    AXI_ID_W-1:0] alloc_awid,
-    input logic          [BEAT_COUNT_W-1:0] alloc_line_count,
-    input logic                             free_valid,
-    input logic          [    RECORD_W-1:0] free_index,
-    input retire_event_t [             1:0] trk_ing_retire,
-    input logic                             s_axi_bvalid,
-    input logic                             s_axi_bready,
-    input logic          [    AXI_ID_W-1:0] s_axi_bid,
-    input logic          [  AXI_RESP_W-1:0] s_axi_bresp,
-    input logic          [    RECORD_W-1:0] b_record
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           alloc_valid,
+    input logic          [  AXI_ID_W-1:0] alloc_awid,
+    input logic          [ AXI_LEN_W-1:0] alloc_awlen,
+    input logic                           free_valid,
+    input logic          [  RECORD_W-1:0] free_index,
+    input retire_event_t [           1:0] trk_ing_retire,
+    input logic                           s_axi_bvalid,
+    input logic                           s_axi_bready,
+    input logic          [  AXI_ID_W-1:0] s_axi_bid,
+    input logic          [AXI_RESP_W-1:0] s_axi_bresp,
+    input logic          [  RECORD_W-1:0] b_record
 );
-
-  localparam logic [BEAT_COUNT_W-1:0] MaxLines = BEAT_COUNT_W'(1'b1) << AXI_LEN_W;
 
   // SHADOW RECORDS
   // Kept apart from the design's own state, so a wrong count or link in the
@@ -96,7 +94,7 @@ module bss_burst_record_checker
     end
     if (alloc_valid) begin
       awid_q[free_index] <= alloc_awid;
-      expected_q[free_index] <= alloc_line_count;
+      expected_q[free_index] <= BEAT_COUNT_W'(alloc_awlen) + 1'b1;
       retired_q[free_index] <= '0;
       resp_q[free_index] <= RESP_OKAY;
       order_q[free_index] <= next_order_q;
@@ -120,11 +118,6 @@ module bss_burst_record_checker
   record_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) !overwrite)
   else $error("record %0d allocated while still pending", free_index);
-
-  line_count_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> alloc_line_count != '0 && alloc_line_count <= MaxLines)
-  else $error("burst of %0d lines", alloc_line_count);
 
   // RETIREMENT
   retire_to_pending_record :

@@ -47,6 +47,13 @@ module tb_bss_rule_tcam;
   bit expect_read[2];
   logic [APB_DATA_W-1:0] expect_rdata[2];
 
+  // A write lands in the rules at the end of the cycle after its access
+  bit pending_write;
+  bit pending_bank;
+  int pending_rule;
+  int pending_word;
+  logic [APB_DATA_W-1:0] pending_data;
+
   // Coverage of the cases the plan asks for
   int multi_match_lookups;
   int dont_care_hits;
@@ -118,8 +125,9 @@ module tb_bss_rule_tcam;
   endfunction
 
   // ONE CYCLE
-  // Outputs are checked before this edge's inputs are driven, and the model
-  // is read before this cycle's write lands, as the design does.
+  // Outputs are checked before this edge's inputs are driven. A lookup sees
+  // the writes of two or more cycles before it, and a read also sees the
+  // write of the cycle before it.
   task automatic step(input bit do_lookup, input bit epoch, input logic [KEY_W-1:0] key,
                       input bit do_access, input bit write, input int rule, input int word,
                       input logic [APB_DATA_W-1:0] data);
@@ -160,12 +168,17 @@ module tb_bss_rule_tcam;
       if (first >= 0) hits_by_bank[epoch]++;
       else misses++;
     end
+    if (pending_write) begin
+      model_write(pending_bank, pending_rule, pending_word, pending_data);
+    end
     if (do_access && !write) begin
       expect_rdata[0] = model_read(!active_bank, rule, word);
     end
-    if (do_access && write) begin
-      model_write(!active_bank, rule, word, data);
-    end
+    pending_write = do_access && write;
+    pending_bank  = !active_bank;
+    pending_rule  = rule;
+    pending_word  = word;
+    pending_data  = data;
 
     lookup_valid_c1 <= do_lookup;
     lookup_epoch_c1 <= epoch;
@@ -276,6 +289,7 @@ module tb_bss_rule_tcam;
     end
     expect_lookup = '{default: 0};
     expect_read   = '{default: 0};
+    pending_write = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 

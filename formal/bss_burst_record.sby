@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 15
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D MAX_WAIT=7 --top bss_burst_record_harness bss_pkg.sv bss_find_first.sv bss_skid.sv bss_burst_record.sv bss_burst_record_formal_checker.sv bss_burst_record_bind.sv bss_burst_record_harness.sv
+prep -top bss_burst_record_harness
+
+[files]
+../rtl/bss_pkg.sv
+../rtl/bss_find_first.sv
+../rtl/bss_skid.sv
+../rtl/bss_burst_record.sv
+../rtl/checkers/bss_burst_record_formal_checker.sv
+bss_burst_record_bind.sv
+bss_burst_record_harness.sv
