@@ -51,3 +51,5 @@ rtl/checkers/bss_event_log_formal_checker.sv
 rtl/checkers/bss_event_log_formal_bind.sv
 rtl/checkers/bss_slice_port_formal_checker.sv
 rtl/checkers/bss_slice_port_formal_bind.sv
+rtl/checkers/bss_burst_record_formal_checker.sv
+rtl/checkers/bss_burst_record_formal_bind.sv
