@@ -32,7 +32,7 @@ unit                            modules
 =============================== ==================================================================
 Ingress                         ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
 Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``
-Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_hazard_cam``, ``bss_egress_sched``
+Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
 Reconfiguration manager         ``bss_reconfig``
@@ -67,6 +67,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 - The parked entry to unpark and the stash to redirect are chosen a cycle ahead and applied only if the entry still qualifies. The search skips the entry chosen in the cycle before.
 - Each list keeps the entry behind its head in a register, so a pop needs no pointer lookup after the grant.
 - A slice grant in the commit pulse cycle is dropped after the arbiter rather than masked before it, which costs at most one pick per commit.
+- Memory answers in issue order, so the epochs of outstanding memory writes are queued in pick order and a B is counted in flight without a lookup through its index.
 
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
@@ -82,7 +83,7 @@ Both banks hold every steering input: rules, windows, tag table, partitions, mod
 
 - APB cannot reach the shadow bank, so a tag-table macro never sees an APB access and a lookup in one cycle.
 - Old-epoch stashes for partitions that lost a way are redirected to memory.
-- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs at most one memory round trip.
+- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs at most one memory round trip. A stash whose predecessors are all bound for its own slice waits for them to join the list, even while they are parked, and a redirect further up its chain reaches it a few cycles later.
 
 The tracker keeps the old-epoch and shrunk-partition flags of every entry in registers, so the egress pick reads no table in its own cycle. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself.
 

@@ -78,5 +78,5 @@ Findings
    * - R4
      - Old-epoch stashes parked before the commit keep their slice decisions, so an alternating chain holds the old bank for about 488 cycles.
      - high
-     - The drain redirect covers every parked old-epoch stash while the bank is locked, including those parked before the commit.
+     - The drain redirect covers every old-epoch stash that waits for a predecessor on another channel while the bank is locked, including those parked before the commit.
      - ``rv4_drain_parked``; Murphi message model

@@ -87,7 +87,7 @@ Building the models forced these decisions:
 - After a NACK the port picks nothing until every request sent or picked before the NACK has been answered and the last response has been applied in the tracker. The next pick carries restart = 1.
 - A slice returns a credit only for a stash it ACKed. The SSU returns the credit of a NACKed or redirected stash itself.
 - A shrink blocks every old-epoch stash of the partition not yet picked: parked, listed, and the one leaving C4 in the commit cycle. A line picked in the commit cycle counts as issued.
-- While the old bank is locked, every old-epoch stash that is parked, including one parked before the commit, is redirected to memory.
+- While the old bank is locked, every old-epoch stash that waits for a predecessor bound for another channel is redirected to memory, including one parked before the commit. A stash whose predecessors are all bound for its own slice is left to join its list, even while one of them is still parked. The message model redirects every parked old-epoch stash, which is stricter.
 - The bit that marks a predecessor leaving is sticky and is set by a NACK, a redirect or a head going back to parking. Going back to parking must count as leaving. A lookup of the predecessor's channel at pick time is not enough, because a re-parked predecessor can rejoin the same list behind its successor.
 - A join at C5, a NACK reissue or a redirect reads each predecessor's state through its index, which is valid while the wait bit is set. A predecessor that leaves in the same cycle marks the joining entry.
 - A parked entry joins its list only when all its wait bits have cleared.

@@ -30,9 +30,9 @@ module bss_egress_sched
     input logic                  mem_done,    // B event
 
     // PICK
-    output logic                 pick_valid,
-    output logic [  INDEX_W-1:0] pick_index,
-    output logic [CHANNEL_W-1:0] pick_channel,
+    output logic                    pick_valid,
+    output logic [     INDEX_W-1:0] pick_index,
+    output logic [NUM_CHANNELS-1:0] pick_grant,
 
     // HEADS
     output logic [NUM_ENTRIES-1:0] head_vector,
@@ -103,7 +103,8 @@ module bss_egress_sched
   // PICK
   // Old-epoch heads go first while the old bank is locked. A slice grant in
   // the commit pulse cycle is dropped after the arbiter, which keeps the late
-  // pulse off the search and costs one pick per commit.
+  // pulse off the search and costs one pick per commit. The round robin moves
+  // on even then, which keeps the pulse off its enable.
   assign eligible = candidate & room;
   assign request  = (|(eligible & candidate_old)) ? (eligible & candidate_old) : eligible;
 
@@ -113,7 +114,7 @@ module bss_egress_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (request),
-      .advance    (pick_valid),
+      .advance    (arbiter_valid),
       .grant      (arbiter_grant),
       .grant_valid(arbiter_valid),
       .grant_index(grant_index)
@@ -122,7 +123,7 @@ module bss_egress_sched
   assign grant_stopped = slice_stop && (grant_index != CHANNEL_W'(MEM_CHANNEL));
   assign grant = grant_stopped ? '0 : arbiter_grant;
   assign pick_valid = arbiter_valid && !grant_stopped;
-  assign pick_channel = grant_index;
+  assign pick_grant = grant;
 
   always_comb begin
     pick_index = '0;

@@ -54,6 +54,7 @@ module bss_write_tracker
 );
 
   localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
+  localparam int MemPointerW = $clog2(MEM_OUTSTANDING);
 
   typedef struct packed {
     logic [RECORD_W-1:0]    record;
@@ -66,25 +67,12 @@ module bss_write_tracker
     axi_resp_e              resp;
   } entry_info_t;
 
-  // Link to one predecessor, 0 by AXI ID and 1 by line address. The flags
-  // are kept by events only, so an index is never read after it was freed.
-  typedef struct packed {
-    logic               valid;       // predecessor not yet landed
-    logic [INDEX_W-1:0] index;
-    logic               on_channel;  // predecessor listed or issued on our channel
-    logic               on_memory;   // predecessor listed or issued on memory
-  } pred_link_t;
-
   // ENTRY STATE
   entry_state_e [NUM_ENTRIES-1:0] state_q;
   entry_state_e [NUM_ENTRIES-1:0] state_d;
   logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q;
   logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_d;
   entry_info_t [NUM_ENTRIES-1:0] info_q;
-  pred_link_t [NUM_ENTRIES-1:0][1:0] link_q;
-  pred_link_t [NUM_ENTRIES-1:0][1:0] link_d;
-  logic [NUM_ENTRIES-1:0] pred_left_q;
-  logic [NUM_ENTRIES-1:0] pred_left_d;
   logic [NUM_ENTRIES-1:0] old_q;  // old epoch while the old bank is locked
   logic [NUM_ENTRIES-1:0] old_d;
   logic [NUM_ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
@@ -102,6 +90,7 @@ module bss_write_tracker
   logic [NUM_ENTRIES-1:0] retired_vector;
   logic [NUM_ENTRIES-1:0] stash_vector;
   logic [NUM_ENTRIES-1:0] ready_vector;
+  logic [NUM_ENTRIES-1:0] elsewhere_vector;
   logic [NUM_ENTRIES-1:0] hold_vector;
   logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
 
@@ -113,13 +102,18 @@ module bss_write_tracker
   logic [NUM_BANKS-1:0][NUM_SLICES:0] land_bank;  // landings per bank, memory last
   logic [NUM_BANKS-1:0][INDEX_W:0] land_count;
   logic [NUM_ENTRIES-1:0] epoch_vector;
+  logic [MEM_OUTSTANDING-1:0] mem_epoch_q;  // epochs of memory writes in pick order
+  logic [MemPointerW-1:0] mem_epoch_write_q;
+  logic [MemPointerW-1:0] mem_epoch_read_q;
+  logic mem_epoch_head;
   logic [NUM_ENTRIES-1:0] leave_vector;
+  logic [NUM_ENTRIES-1:0] memory_vector;
   logic [NUM_ENTRIES-1:0] alloc_vector;
   logic [NUM_ENTRIES-1:0] take_vector;
   logic [NUM_ENTRIES-1:0] report_vector;
   logic [NUM_ENTRIES-1:0] unpark_vector;
   logic [NUM_ENTRIES-1:0] redirect_vector;
-  logic [NUM_ENTRIES-1:0] pick_vector;
+  logic [NUM_ENTRIES-1:0] issue_vector;
   logic [NUM_ENTRIES-1:0] join_mem_vector;
   logic [NUM_ENTRIES-1:0] head_vector;
   logic [NUM_ENTRIES-1:0] park_vector;
@@ -144,59 +138,17 @@ module bss_write_tracker
   logic [INDEX_W-1:0] decision_index_q;
   logic [NUM_ENTRIES-1:0] decision_onehot_q;
   logic [NUM_ENTRIES-1:0] decision_onehot_d;
-  logic [1:0][INDEX_W-1:0] decision_pred_q;
-  logic [1:0] decision_on_channel;
-  logic [1:0] decision_pred_ok;
-  logic decision_ok;
-  logic [1:0] decision_settled;
   logic decision_shrunk;
 
-  // DECISION SETTLE
-  // The predecessor check of a C5 decision is written into its entry in C6,
-  // and holds the entry from being picked in that cycle.
-  logic settle_valid_q;
-  logic [INDEX_W-1:0] settle_index_q;
-  logic [NUM_ENTRIES-1:0] settle_onehot_q;
-  logic settle_memory_q;
-  logic settle_hold_q;
-  logic [1:0] settle_on_channel_q;
-
   // JOINS, PICK AND REDIRECT
-  // Unpark and redirect are chosen a cycle ahead and applied only if the
-  // entry still qualifies, so the searches stay off the list update.
   logic unpark_valid;
   logic [INDEX_W-1:0] unpark_index;
   logic [CHANNEL_W-1:0] unpark_channel;
-  logic [NUM_ENTRIES-1:0] unpark_candidates;
-  logic [NUM_ENTRIES-1:0] unpark_search;
-  logic [NUM_ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
-  logic [NUM_ENTRIES-1:0] unpark_above;
-  logic [NUM_ENTRIES-1:0] unpark_above_onehot;
-  logic [NUM_ENTRIES-1:0] unpark_any_onehot;
-  logic [NUM_ENTRIES-1:0] unpark_below;
-  logic unpark_above_found;
-  logic unpark_found;
-  logic [INDEX_W-1:0] unpark_above_index;
-  logic [INDEX_W-1:0] unpark_any_index;
-  logic [NUM_ENTRIES-1:0] unpark_found_onehot;
-  logic [INDEX_W-1:0] unpark_found_index;
-  logic unpark_chosen_q;
-  logic [INDEX_W-1:0] unpark_index_q;
-  logic [NUM_ENTRIES-1:0] unpark_onehot_q;
-  logic [NUM_ENTRIES-1:0] redirect_candidates;
-  logic [NUM_ENTRIES-1:0] redirect_search;
-  logic redirect_found;
-  logic [INDEX_W-1:0] redirect_found_index;
-  logic [NUM_ENTRIES-1:0] redirect_found_onehot;
-  logic redirect_chosen_q;
-  logic redirect_listed_q;  // chosen at its list head
-  logic [INDEX_W-1:0] redirect_index_q;
-  logic [NUM_ENTRIES-1:0] redirect_onehot_q;
   logic redirect_valid;
   logic [INDEX_W-1:0] redirect_index;
   logic pick_valid;
   logic [INDEX_W-1:0] pick_index;
-  logic [CHANNEL_W-1:0] pick_channel;
+  logic [NUM_CHANNELS-1:0] pick_grant;
   logic [INDEX_W-1:0] pick_index_q;
   logic [NUM_SLICES-1:0] slice_done;
 
@@ -232,9 +184,6 @@ module bss_write_tracker
       pending_vector[entry] = !free_vector[entry] && !retired_vector[entry];
       placed_mem_vector[entry] = placed_vector[entry] && (channel_q[entry] == MemChannel);
       stash_vector[entry] = channel_q[entry] != MemChannel;
-      ready_vector[entry] = parked_vector[entry]
-          && (!link_q[entry][0].valid || link_q[entry][0].on_channel)
-          && (!link_q[entry][1].valid || link_q[entry][1].on_channel);
     end
   end
 
@@ -273,11 +222,7 @@ module bss_write_tracker
   // A head that goes back to parking or is redirected leaves its channel as a
   // NACKed entry does, and its listed successors must not issue ahead of it.
   assign leave_vector = nack_vector | park_vector | (redirect_vector & listed_vector);
-
-  // Heads that leave in this cycle have no listed successor at a head, and
-  // the port of a NACKed request is still paused, so the head check needs no
-  // forwarding.
-  assign hold_vector = pred_left_q | (settle_onehot_q & {NUM_ENTRIES{settle_valid_q && settle_hold_q}});
+  assign memory_vector = nack_vector | redirect_vector;
 
   // HAZARD CAM
   assign decision = cls_trk_decision_c5;
@@ -313,8 +258,6 @@ module bss_write_tracker
   );
 
   // DECISION INDEX
-  // The links of an entry are set in C2 and keep their index, so the
-  // predecessors of the C5 line are read from the entry in C4.
   always_comb begin
     decision_onehot_d = '0;
     decision_onehot_d[index_c4_q] = 1'b1;
@@ -326,163 +269,69 @@ module bss_write_tracker
       index_c4_q <= '0;
       decision_index_q <= '0;
       decision_onehot_q <= '0;
-      decision_pred_q <= '0;
     end else begin
       index_c3_q <= link_index_c2;
       index_c4_q <= index_c3_q;
       decision_index_q <= index_c4_q;
       decision_onehot_q <= decision_onehot_d;
-      for (int kind = 0; kind < 2; kind++) begin
-        decision_pred_q[kind] <= link_q[index_c4_q][kind].index;
-      end
     end
   end
 
-  // C5 DECISION
-  // The predecessor's placement is read through the link only while the link
-  // is valid, and a parked entry that joins in this cycle counts as placed
-  // because it is appended ahead of the decision.
-  always_comb begin
-    for (int kind = 0; kind < 2; kind++) begin
-      logic [INDEX_W-1:0] pred;
-      pred = decision_pred_q[kind];
-      decision_on_channel[kind] = (placed_vector[pred] || unpark_vector[pred])
-          && (channel_q[pred] == decision_channel);
-      decision_pred_ok[kind] = !link_q[decision_index_q][kind].valid || decision_on_channel[kind];
-      decision_settled[kind] = decision_on_channel[kind] && !leave_vector[pred];
-    end
-  end
-
-  // Every decision joins its list at once to keep the predecessor lookup off
-  // the list update. One that should have parked is held, and it goes back to
-  // parking when it reaches the head.
-  assign decision_ok = &decision_pred_ok;
   assign decision_shrunk = rcf_trk_shrink[decision.partition];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_valid_q <= 1'b0;
-      settle_index_q <= '0;
-      settle_onehot_q <= '0;
-      settle_memory_q <= 1'b0;
-      settle_hold_q <= 1'b0;
-      settle_on_channel_q <= '0;
-    end else begin
-      settle_valid_q <= decision.valid;
-      if (decision.valid) begin
-        settle_index_q <= decision_index_q;
-        settle_onehot_q <= decision_onehot_q;
-        settle_memory_q <= decision_channel == MemChannel;
-        settle_hold_q <= !decision_ok;
-        settle_on_channel_q <= decision_settled;
-      end
-    end
-  end
-
-  // UNPARK
-  // Blocked stashes stay parked until they are redirected. The entry chosen
-  // in the last cycle is left out of the search, because it is still parked.
-  assign unpark_candidates = ready_vector & ~blocked_q;
-  assign unpark_search = unpark_candidates & ~(unpark_onehot_q &{NUM_ENTRIES{unpark_chosen_q}});
-
-  // Round robin over 128 entries from two searches, so no carry chain runs
-  // across the vector.
-  assign unpark_above = unpark_search & unpark_mask_q;
-
-  bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
-  ) u_unpark_above (
-      .in_vector(unpark_above),
-      .found    (unpark_above_found),
-      .index    (unpark_above_index),
-      .one_hot  (unpark_above_onehot)
+  // PREDECESSOR LINKS
+  bss_tracker_links u_links (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_valid_c2     (link_valid_c2),
+      .link_index_c2     (link_index_c2),
+      .link_pred_valid_c2(link_pred_valid_c2),
+      .link_pred_index_c2(link_pred_index_c2),
+      .link_pred_mem_c2  (link_pred_mem_c2),
+      .decision_valid    (decision.valid),
+      .decision_channel  (decision_channel),
+      .decision_index    (decision_index_q),
+      .decision_onehot   (decision_onehot_q),
+      .index_c4          (index_c4_q),
+      .parked_vector     (parked_vector),
+      .listed_vector     (listed_vector),
+      .placed_vector     (placed_vector),
+      .channel_q         (channel_q),
+      .channel_d         (channel_d),
+      .land_vector       (land_vector),
+      .leave_vector      (leave_vector),
+      .memory_vector     (memory_vector),
+      .unpark_valid      (unpark_valid),
+      .unpark_index      (unpark_index),
+      .unpark_channel    (unpark_channel),
+      .unpark_vector     (unpark_vector),
+      .ready_vector      (ready_vector),
+      .elsewhere_vector  (elsewhere_vector),
+      .hold_vector       (hold_vector)
   );
 
-  bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
-  ) u_unpark_any (
-      .in_vector(unpark_search),
-      .found    (unpark_found),
-      .index    (unpark_any_index),
-      .one_hot  (unpark_any_onehot)
+  // UNPARK AND REDIRECT
+  bss_tracker_redirect u_redirect (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .parked_vector   (parked_vector),
+      .listed_vector   (listed_vector),
+      .stash_vector    (stash_vector),
+      .head_vector     (head_vector),
+      .channel_q       (channel_q),
+      .ready_vector    (ready_vector),
+      .elsewhere_vector(elsewhere_vector),
+      .hold_vector     (hold_vector),
+      .old_vector      (old_q),
+      .blocked_vector  (blocked_q),
+      .unpark_valid    (unpark_valid),
+      .unpark_index    (unpark_index),
+      .unpark_channel  (unpark_channel),
+      .unpark_vector   (unpark_vector),
+      .redirect_valid  (redirect_valid),
+      .redirect_index  (redirect_index),
+      .redirect_vector (redirect_vector)
   );
-
-  assign unpark_found_onehot = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
-  assign unpark_found_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
-
-  always_comb begin
-    unpark_below = unpark_found_onehot;
-    for (int step = 0; step < INDEX_W; step++) begin
-      unpark_below |= unpark_below << (1 << step);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unpark_mask_q <= '1;
-    end else if (unpark_found) begin
-      unpark_mask_q <= unpark_below << 1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unpark_chosen_q <= 1'b0;
-      unpark_index_q  <= '0;
-      unpark_onehot_q <= '0;
-    end else begin
-      unpark_chosen_q <= unpark_found;
-      unpark_index_q  <= unpark_found_index;
-      unpark_onehot_q <= unpark_found_onehot;
-    end
-  end
-
-  assign unpark_valid = unpark_chosen_q && unpark_candidates[unpark_index_q];
-  assign unpark_index = unpark_index_q;
-  assign unpark_channel = channel_q[unpark_index_q];
-  assign unpark_vector = unpark_valid ? unpark_onehot_q : '0;
-
-  // REDIRECT
-  // While the old bank is locked, an old-epoch stash that waits for a
-  // predecessor on another channel, or belongs to a shrunk partition, goes to
-  // memory. Listed ones are taken at their list head, one per cycle.
-  assign redirect_candidates = (parked_vector & stash_vector & old_q & (~ready_vector | blocked_q))
-      | (head_vector & listed_vector & blocked_q & ~hold_vector);
-  assign redirect_search = redirect_candidates
-      & ~(redirect_onehot_q & {NUM_ENTRIES{redirect_chosen_q}});
-
-  bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
-  ) u_redirect_select (
-      .in_vector(redirect_search),
-      .found    (redirect_found),
-      .index    (redirect_found_index),
-      .one_hot  (redirect_found_onehot)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      redirect_chosen_q <= 1'b0;
-      redirect_index_q  <= '0;
-      redirect_onehot_q <= '0;
-      redirect_listed_q <= 1'b0;
-    end else begin
-      redirect_chosen_q <= redirect_found;
-      redirect_index_q  <= redirect_found_index;
-      redirect_onehot_q <= redirect_found_onehot;
-      redirect_listed_q <= |(redirect_found_onehot & listed_vector);
-    end
-  end
-
-  // The chosen entry keeps its state, channel and flags until it is applied,
-  // because no other search can take it. Only its hold bit, or its readiness
-  // when parked, can change, so only that is read again.
-  assign redirect_valid = redirect_chosen_q && (redirect_listed_q
-      ? !hold_vector[redirect_index_q]
-      : (blocked_q[redirect_index_q] || !ready_vector[redirect_index_q]));
-  assign redirect_index = redirect_index_q;
-  assign redirect_vector = redirect_valid ? redirect_onehot_q : '0;
-
   // EGRESS
   // The shrink flags are registered, so they are first seen the cycle after
   // the commit pulse. Slices get no pick in the pulse cycle itself.
@@ -507,14 +356,17 @@ module bss_write_tracker
       .mem_done      (mm_trk_b_valid),
       .pick_valid    (pick_valid),
       .pick_index    (pick_index),
-      .pick_channel  (pick_channel),
+      .pick_grant    (pick_grant),
       .head_vector   (head_vector),
       .park_vector   (park_vector)
   );
 
+  // A picked entry turns ISSUED in the delivery cycle, from the registered
+  // pick, which keeps the grant off the entry state. It has left its list
+  // head by then and cannot be answered before the port has it.
   always_comb begin
-    pick_vector = '0;
-    pick_vector[pick_index] = pick_valid;
+    issue_vector = '0;
+    issue_vector[pick_index_q] = |trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7;
   end
 
   // ALLOCATION AND REPORT VECTORS
@@ -527,19 +379,14 @@ module bss_write_tracker
     end
   end
 
-  // STATE AND LINK UPDATE
+  // STATE UPDATE
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       logic is_decision;
-      logic is_settle;
-      logic to_memory;
-      logic leave_seen;
 
       state_d[entry] = state_q[entry];
       channel_d[entry] = channel_q[entry];
       is_decision = decision.valid && decision_onehot_q[entry];
-      is_settle = settle_valid_q && settle_onehot_q[entry];
-      to_memory = nack_vector[entry] || redirect_vector[entry];
 
       case (state_q[entry])
         ENTRY_FREE: begin
@@ -559,7 +406,7 @@ module bss_write_tracker
           end
         end
         ENTRY_LISTED: begin
-          if (pick_vector[entry]) begin
+          if (issue_vector[entry]) begin
             state_d[entry] = ENTRY_ISSUED;
           end else if (park_vector[entry] || redirect_vector[entry]) begin
             state_d[entry] = ENTRY_PARKED;
@@ -580,60 +427,9 @@ module bss_write_tracker
         default: state_d[entry] = ENTRY_FREE;
       endcase
 
-      if (to_memory) begin
+      if (memory_vector[entry]) begin
         channel_d[entry] = MemChannel;
       end
-
-      // Predecessor links
-      leave_seen = 1'b0;
-      for (int kind = 0; kind < 2; kind++) begin
-        pred_link_t link;
-        logic pred_leaves;
-        logic joins_unpark;
-        logic joins_settle;
-
-        link = link_q[entry][kind];
-        pred_leaves = link.valid && leave_vector[link.index];
-        joins_unpark = link.valid && unpark_valid && (unpark_index == link.index);
-        joins_settle = link.valid && settle_valid_q && (settle_index_q == link.index);
-        leave_seen |= pred_leaves;
-
-        if (is_decision) begin
-          link.on_channel = 1'b0;
-        end else if (is_settle) begin
-          link.on_channel = settle_on_channel_q[kind];
-        end else if (to_memory) begin
-          link.on_channel = link.on_memory;
-        end
-        link.on_channel &= !pred_leaves;
-        link.on_memory &= !pred_leaves;
-        if (joins_unpark) begin
-          link.on_channel |= unpark_channel == channel_d[entry];
-          link.on_memory |= unpark_channel == MemChannel;
-        end
-        // A predecessor decided in the last cycle is recorded now, because
-        // the decision's channel arrives too late to fan out to every link.
-        // Its successors are still waiting for their own decisions, which set
-        // on_channel, so only on_memory needs it.
-        if (joins_settle && !pred_leaves) begin
-          link.on_memory |= settle_memory_q;
-        end
-        link.valid &= !land_vector[link.index];
-
-        if (link_valid_c2 && (link_index_c2 == INDEX_W'(unsigned'(entry)))) begin
-          link.valid = link_pred_valid_c2[kind];
-          link.index = link_pred_index_c2[kind];
-          link.on_channel = 1'b0;
-          link.on_memory = link_pred_mem_c2[kind] && !leave_vector[link_pred_index_c2[kind]];
-        end
-        link_d[entry][kind] = link;
-      end
-
-      // A listed entry remembers that a predecessor left, even one that
-      // came back to the same channel later and so sits behind it now.
-      pred_left_d[entry] = (state_d[entry] == ENTRY_LISTED)
-          && ((pred_left_q[entry] && (state_q[entry] == ENTRY_LISTED)) || leave_seen
-          || (is_settle && settle_hold_q));
 
       // Lock flags for the next cycle
       old_d[entry] = rcf_trk_shadow_locked
@@ -649,15 +445,11 @@ module bss_write_tracker
         state_q[entry] <= ENTRY_FREE;
       end
       channel_q <= '0;
-      link_q <= '0;
-      pred_left_q <= '0;
       old_q <= '0;
       blocked_q <= '0;
     end else begin
       state_q <= state_d;
       channel_q <= channel_d;
-      link_q <= link_d;
-      pred_left_q <= pred_left_d;
       old_q <= old_d;
       blocked_q <= blocked_d;
     end
@@ -790,16 +582,18 @@ module bss_write_tracker
       trk_mm_pick_valid_c7 <= 1'b0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        trk_sp_pick_valid_c7[slice] <= pick_valid && (pick_channel == CHANNEL_W'(unsigned'(slice)));
+        trk_sp_pick_valid_c7[slice] <= pick_grant[slice];
       end
-      trk_mm_pick_valid_c7 <= pick_valid && (pick_channel == MemChannel);
+      trk_mm_pick_valid_c7 <= pick_grant[MEM_CHANNEL];
     end
   end
 
+  // The index is loaded every cycle, because it is used only with a
+  // delivery valid, and an enable would put the pick valid on a large fanout.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_index_q <= '0;
-    end else if (pick_valid) begin
+    end else begin
       pick_index_q <= pick_index;
     end
   end
@@ -858,6 +652,30 @@ module bss_write_tracker
     end
   end
 
+  // MEMORY EPOCHS
+  // Memory answers in issue order, so the epochs of outstanding memory
+  // writes are queued in pick order. The B index arrives late in the cycle
+  // and is kept off the in-flight count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_epoch_q <= '0;
+      mem_epoch_write_q <= '0;
+    end else if (trk_mm_pick_valid_c7) begin
+      mem_epoch_q[mem_epoch_write_q] <= info_q[pick_index_q].epoch;
+      mem_epoch_write_q <= mem_epoch_write_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_epoch_read_q <= '0;
+    end else if (mm_trk_b_valid) begin
+      mem_epoch_read_q <= mem_epoch_read_q + 1'b1;
+    end
+  end
+
+  assign mem_epoch_head = mem_epoch_q[mem_epoch_read_q];
+
   // IN-FLIGHT COUNTS
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
@@ -868,7 +686,7 @@ module bss_write_tracker
         land_bank[bank][slice] = sp_trk_ack[slice].valid
             && (epoch_vector[sp_trk_ack[slice].index] == bank[0]);
       end
-      land_bank[bank][NUM_SLICES] = mm_trk_b_valid && (epoch_vector[mm_trk_b_index] == bank[0]);
+      land_bank[bank][NUM_SLICES] = mm_trk_b_valid && (mem_epoch_head == bank[0]);
     end
   end
 

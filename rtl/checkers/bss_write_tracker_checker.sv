@@ -2,7 +2,7 @@
 module bss_write_tracker_checker
   import bss_pkg::*;
 #(
-    parameter int LinkW = INDEX_W + 3  // valid, index, on_channel, on_memory
+    parameter int LinkW = INDEX_W + 4  // valid, index, on_channel, on_memory, same_slice
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,6 +25,8 @@ module bss_write_tracker_checker
     input index_event_t [NUM_SLICES-1:0] sp_trk_nack,
     input logic                          mm_trk_b_valid,
     input logic         [   INDEX_W-1:0] mm_trk_b_index,
+    input logic                          mem_epoch_head,
+    input logic                          mem_epoch_expected,
 
     // ENTRY STATE
     input entry_state_e [        NUM_ENTRIES-1:0]                state_q,
@@ -43,6 +45,7 @@ module bss_write_tracker_checker
     input logic                   redirect_chosen,
     input logic [    INDEX_W-1:0] redirect_index,
     input logic                   redirect_valid,
+    input logic [NUM_ENTRIES-1:0] redirect_applied,
     input logic [NUM_ENTRIES-1:0] redirect_candidates,
     input logic [            1:0] settle_on_channel,
 
@@ -76,8 +79,10 @@ module bss_write_tracker_checker
   logic b_wrong;
   logic link_wrong;
   logic lists_wrong;
+  logic delivered;
   logic pick_pred_away;
   logic twice_landed;
+  logic redirect_unneeded;
   logic freed_unlanded;
 
   assign link_q = link_array_t'(link_bits);
@@ -119,11 +124,21 @@ module bss_write_tracker_checker
       armed_q && trk_mm_pick_valid_c7 |-> mm_ready_q)
   else $error("pick to the memory port that was not ready");
 
-  pick_tag_issued :
+  // The picked entry is off its list in the delivery cycle and turns ISSUED
+  // at its end.
+  pick_tag_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
       (|trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7)
-      |-> state_q[pick_tag_c7] == ENTRY_ISSUED)
-  else $error("picked entry %0d is not issued", pick_tag_c7);
+      |-> state_q[pick_tag_c7] == ENTRY_LISTED
+      && (!list_nonempty[channel_q[pick_tag_c7]] || list_head[channel_q[pick_tag_c7]] != pick_tag_c7))
+  else $error("picked entry %0d is not leaving its list", pick_tag_c7);
+
+  pick_tag_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7) |=> state_q[$past(
+      pick_tag_c7
+  )] == ENTRY_ISSUED)
+  else $error("picked entry %0d did not turn issued", $past(pick_tag_c7));
 
   pick_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +151,34 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       redirect_valid == (redirect_chosen && redirect_candidates[redirect_index]))
   else $error("redirect of entry %0d disagrees with its candidate bit", redirect_index);
+
+  // A parked stash outside a shrunk partition is redirected only while a
+  // predecessor sits on, or is bound for, another channel.
+  always_comb begin
+    redirect_unneeded = 1'b0;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      logic away;
+      away = 1'b0;
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [INDEX_W-1:0] pred;
+        pred = link_q[entry][kind][LinkW-2:3];
+        away |= link_q[entry][kind][LinkW-1] && channel_q[pred] != channel_q[entry];
+      end
+      redirect_unneeded |= redirect_applied[entry] && state_q[entry] == ENTRY_PARKED
+          && !blocked_vector[entry] && !away;
+    end
+  end
+
+  redirect_waits_elsewhere :
+  assert property (@(posedge clk) disable iff (!rst_n) !redirect_unneeded)
+  else $error("parked stash redirected with every predecessor bound for its own slice");
+
+  // The epoch queue of memory writes gives the epoch of the entry that the
+  // B names.
+  mem_epoch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_trk_b_valid |-> mem_epoch_head == mem_epoch_expected)
+  else $error("memory B for entry %0d does not match the queued epoch", mm_trk_b_index);
 
   // OUTSTANDING LIMITS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,7 +330,7 @@ module bss_write_tracker_checker
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       for (int kind = 0; kind < 2; kind++) begin
         logic [INDEX_W-1:0] pred;
-        pred = link_q[entry][kind][LinkW-2:2];
+        pred = link_q[entry][kind][LinkW-2:3];
         if (state_q[entry] != ENTRY_FREE && state_q[entry] != ENTRY_RETIRED
             && link_q[entry][kind][LinkW-1]) begin
           if (state_q[pred] == ENTRY_FREE || state_q[pred] == ENTRY_RETIRED
@@ -307,7 +350,7 @@ module bss_write_tracker_checker
   always_comb begin
     pick_pred_away = 1'b0;
     for (int kind = 0; kind < 2; kind++) begin
-      if (pick_valid && link_q[pick_index][kind][LinkW-1] && !link_q[pick_index][kind][1]
+      if (pick_valid && link_q[pick_index][kind][LinkW-1] && !link_q[pick_index][kind][2]
           && !(settle_valid && settle_onehot[pick_index] && settle_on_channel[kind])) begin
         pick_pred_away = 1'b1;
       end
@@ -325,7 +368,10 @@ module bss_write_tracker_checker
   // LIST POINTERS
   // Every list, walked from its head, holds exactly the listed entries of its
   // channel and ends at its tail, and the entry kept behind the head is the
-  // head's next.
+  // head's next. The entry delivered in this cycle is still listed but has
+  // left its list.
+  assign delivered = |trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7;
+
   always_comb begin
     lists_wrong = 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -335,8 +381,8 @@ module bss_write_tracker_checker
       logic done;
       members = 0;
       for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-        if (state_q[entry] == ENTRY_LISTED && channel_q[entry] == CHANNEL_W'(unsigned'(channel)))
-        begin
+        if (state_q[entry] == ENTRY_LISTED && channel_q[entry] == CHANNEL_W'(unsigned'(channel))
+            && !(delivered && pick_tag_c7 == INDEX_W'(unsigned'(entry)))) begin
           members++;
         end
       end

@@ -185,6 +185,14 @@ module tb_write_tracker;
   part_event_t [NUM_SLICES-1:0] expect_nack;
   err_event_t expect_mem_error;
   credit_event_t redirects_seen[$];
+  longint redirect_cycles[$];
+  longint mem_release_cycle;
+  int mem_release_offset;  // memory answers this many cycles after a commit, -1 for never
+  bit nack_at_commit[NUM_SLICES];
+  int slice_outstanding[NUM_SLICES];
+  int mem_outstanding;
+  int slice_peak[NUM_SLICES];
+  int mem_peak;
   bit previous_locked;
   bit dbuf_seen;
   int dbuf_index;
@@ -219,6 +227,8 @@ module tb_write_tracker;
   int cover_commit;
   int cover_shrink_redirect;
   int cover_drain_redirect;
+  int cover_recheck_parked;
+  int cover_recheck_listed;
   int reuse_index;
 
   function automatic bit old_in_commit(input int serial, output int commit_slot);
@@ -235,6 +245,30 @@ module tb_write_tracker;
   function automatic bit locked_in(input int commit_slot, input longint at);
     return at > commits[commit_slot].at
         && (commits[commit_slot].unlock < 0 || at < commits[commit_slot].unlock);
+  endfunction
+
+  // A stash may be redirected in cycle at - 1 when its partition shrank, or
+  // when an ordered predecessor that had not landed by then was bound for
+  // another channel.
+  function automatic bit redirect_legal(input int serial, input longint at);
+    int slot;
+    if (old_in_commit(
+            serial, slot
+        ) && locked_in(
+            slot, at - 1
+        ) && commits[slot].shrink[lines[serial].partition]) begin
+      return 1'b1;
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      int pred;
+      pred = (kind == 0) ? lines[serial].id_pred : lines[serial].line_pred;
+      if (pred >= 0 && (!lines[pred].landed || lines[pred].land_cycle >= at - 1)
+          && !(lines[pred].stash && !lines[pred].nacked && !lines[pred].redirected
+               && lines[pred].slice == lines[serial].slice)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // LANDING CHECKS
@@ -329,6 +363,7 @@ module tb_write_tracker;
     if (trk_cls_redirect_credit.valid) begin
       check(previous_locked, "redirect while the old bank was not locked");
       redirects_seen.push_back(trk_cls_redirect_credit);
+      redirect_cycles.push_back(cycle);
     end
 
     // Retire reports
@@ -412,6 +447,7 @@ module tb_write_tracker;
               ) && commits[slot].shrink[lines[serial].partition]) begin
             check(1'b0, $sformatf("line %0d of a shrunk partition picked for a slice", serial));
           end
+          slice_outstanding[channel]++;
           if (restart_owed[channel] && !pause[channel]) begin
             restart_owed[channel] = 1'b0;
             slice_queue[channel].push_back('{serial, cycle + $urandom_range(1, slice_latency_max),
@@ -422,19 +458,30 @@ module tb_write_tracker;
           end
         end else begin
           if (lines[serial].stash && !lines[serial].nacked && !lines[serial].redirected) begin
-            bit found;
-            found = 1'b0;
+            int first;
+            int legal;
+            first = -1;
+            legal = -1;
             foreach (redirects_seen[k]) begin
-              if (!found && int'(redirects_seen[k].slice) == lines[serial].slice
+              if (int'(redirects_seen[k].slice) == lines[serial].slice
                   && int'(redirects_seen[k].partition) == lines[serial].partition) begin
-                redirects_seen.delete(k);
-                found = 1'b1;
+                if (first < 0) first = k;
+                if (redirect_legal(serial, redirect_cycles[k])) legal = k;
               end
             end
-            check(found, $sformatf("stash line %0d sent to memory without a redirect", serial));
+            check(first >= 0, $sformatf("stash line %0d sent to memory without a redirect", serial
+                  ));
+            check(first < 0 || legal >= 0, $sformatf(
+                  "stash line %0d redirected while no predecessor was bound elsewhere", serial));
+            if (first >= 0) begin
+              if (legal < 0) legal = first;
+              redirects_seen.delete(legal);
+              redirect_cycles.delete(legal);
+            end
             lines[serial].redirected = 1'b1;
             cover_redirect++;
           end
+          mem_outstanding++;
           mem_queue.push_back('{serial, cycle + $urandom_range(mem_latency_min, mem_latency_max),
                               1'b0});
         end
@@ -445,6 +492,17 @@ module tb_write_tracker;
     end else begin
       check(!dbuf_seen, "data buffer read without a pick");
     end
+
+    // Outstanding limits
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      check(slice_outstanding[slice] <= SLICE_OUTSTANDING, $sformatf(
+            "slice %0d has %0d requests outstanding", slice, slice_outstanding[slice]));
+      if (slice_outstanding[slice] > slice_peak[slice])
+        slice_peak[slice] = slice_outstanding[slice];
+    end
+    check(mem_outstanding <= MEM_OUTSTANDING, $sformatf(
+          "memory has %0d writes outstanding", mem_outstanding));
+    if (mem_outstanding > mem_peak) mem_peak = mem_outstanding;
   endtask
 
   // RESPONDERS
@@ -465,6 +523,7 @@ module tb_write_tracker;
         bit nack;
         request = slice_queue[slice].pop_front();
         serial  = request.serial;
+        slice_outstanding[slice]--;
         if (request.restart) begin
           window[slice] = 1'b0;
         end
@@ -497,10 +556,14 @@ module tb_write_tracker;
     mm_trk_b_valid = 1'b0;
     mm_trk_b_index = '0;
     mm_trk_b_resp  = RESP_OKAY;
+    if (cycle == mem_release_cycle) begin
+      mem_frozen = 1'b0;
+    end
     if (!mem_frozen && mem_queue.size() > 0 && mem_queue[0].due <= cycle) begin
       request_t  request;
       axi_resp_e resp;
       request = mem_queue.pop_front();
+      mem_outstanding--;
       resp = RESP_OKAY;
       if ($urandom_range(0, 99) < error_percent) begin
         resp = $urandom_range(0, 1) ? RESP_SLVERR : RESP_DECERR;
@@ -536,6 +599,13 @@ module tb_write_tracker;
       rcf_trk_shadow_locked = 1'b1;
       rcf_trk_commit = 1'b1;
       rcf_trk_shrink = commits[$].shrink;
+      if (mem_release_offset >= 0) begin
+        mem_release_cycle = cycle + mem_release_offset;
+      end
+      foreach (nack_at_commit[slice]) begin
+        force_nack[slice] |= nack_at_commit[slice];
+        nack_at_commit[slice] = 1'b0;
+      end
     end else if (rcf_trk_shadow_locked && trk_rcf_inflight_count[!rcf_trk_active_bank] == 0) begin
       unlock_pending = 1'b1;
     end
@@ -611,6 +681,25 @@ module tb_write_tracker;
       line_rec_t line;
       int index;
       index = int'(trk_ing_free_index);
+      // A report names only the record and response, so an earlier report
+      // may have been matched to another landed line with the same pair.
+      // That line takes over as unreported, and the final check still
+      // finds a report that never came.
+      if (occupant[index] >= 0 && lines[occupant[index]].landed
+          && !lines[occupant[index]].reported) begin
+        int previous;
+        previous = occupant[index];
+        foreach (occupant[other]) begin
+          int serial;
+          serial = occupant[other];
+          if (!lines[previous].reported && other != index && serial >= 0
+              && lines[serial].reported && lines[serial].record == lines[previous].record
+              && lines[serial].resp == lines[previous].resp) begin
+            lines[serial].reported   = 1'b0;
+            lines[previous].reported = 1'b1;
+          end
+        end
+      end
       check(
           occupant[index] < 0 || (lines[occupant[index]].landed && lines[occupant[index]].reported),
           $sformatf("free index %0d still holds an unreported line", index));
@@ -676,6 +765,17 @@ module tb_write_tracker;
     end
   end
 
+  // Redirects chosen a cycle ahead and then dropped, counted for coverage only
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_redirect.redirect_chosen_q && !u_dut.redirect_valid) begin
+      if (u_dut.u_redirect.redirect_listed_q) begin
+        cover_recheck_listed++;
+      end else begin
+        cover_recheck_parked++;
+      end
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -736,6 +836,7 @@ module tb_write_tracker;
     error_percent = 5;
     commit_percent = 0;
     shrink_percent = 20;
+    mem_release_offset = -1;
   endtask
 
   function automatic script_t item(input int awid, input int line, input bit stash, input int slice,
@@ -759,6 +860,7 @@ module tb_write_tracker;
     failed = 0;
     c1_serial = -1;
     reuse_index = -1;
+    mem_release_cycle = -1;
     traffic_on = 1'b0;
     foreach (occupant[index]) occupant[index] = -1;
     foreach (forced_ack_cycle[slice]) forced_ack_cycle[slice] = -1;
@@ -932,6 +1034,110 @@ module tb_write_tracker;
     end
     set_defaults();
 
+    // Drain of a chain that waits only on its own slice: P0 waits for X on
+    // memory and P1 to P5 (the ID of P0) wait behind it for slice 5. X lands
+    // in the commit cycle, so P0 unparks and the rest must follow it to
+    // slice 5 instead of going to memory.
+    nack_percent = 0;
+    mem_latency_max = mem_latency_min;
+    mem_frozen = 1'b1;
+    script.push_back(item(20, 'h800, 1'b0, 0, 8));
+    for (int step = 0; step < 6; step++) begin
+      script.push_back(item(21, 'h800 + step, 1'b1, 5, 8));
+    end
+    wait_cycles(mem_latency_min + 40);
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    mem_release_offset = 0;
+    drain("drain-same-slice");
+    mem_release_offset = -1;
+    begin
+      longint previous;
+      previous = -1;
+      for (int step = 0; step < 6; step++) begin
+        int line_p;
+        line_p = serial_of(21, 'h800 + step);
+        check(
+            line_p >= 0 && !lines[line_p].redirected && lines[line_p].land_channel == 5
+                && lines[line_p].land_cycle > previous,
+            $sformatf("drain-same-slice: P%0d did not land on slice 5 in order", step));
+        if (line_p >= 0) previous = lines[line_p].land_cycle;
+      end
+    end
+    set_defaults();
+
+    // Parked re-check: P(j) waits on slice 6 for X(j) on memory, and memory
+    // answers a few cycles after the commit, so some P(j) is chosen for the
+    // drain redirect just as its X(j) lands.
+    for (int offset = 0; offset < 4; offset++) begin
+      nack_percent = 0;
+      mem_latency_max = mem_latency_min;
+      mem_frozen = 1'b1;
+      for (int pair = 0; pair < 6; pair++) begin
+        script.push_back(item(40 + pair, 'ha00 + 16 * offset + pair, 1'b0, 0, 9));
+        script.push_back(item(40 + pair, 'hb00 + 16 * offset + pair, 1'b1, 6, 9));
+      end
+      wait_cycles(mem_latency_min + 40);
+      commit_shrink_request = '0;
+      commit_request = 1'b1;
+      mem_release_offset = offset;
+      drain("recheck-parked");
+    end
+    set_defaults();
+
+    // Listed re-check: H of a shrinking partition heads the slice 7 list
+    // behind P, which is outstanding there. P is NACKed in the commit cycle,
+    // so H turns held just after it is chosen for the redirect.
+    nack_percent = 0;
+    frozen[7] = 1'b1;
+    script.push_back(item(50, 'hc00, 1'b1, 7, 11));
+    wait_cycles(20);
+    force_not_ready[7] = 1'b1;
+    script.push_back(item(50, 'hc01, 1'b1, 7, 12));
+    wait_cycles(20);
+    commit_shrink_request = '0;
+    commit_shrink_request[12] = 1'b1;
+    nack_at_commit[7] = 1'b1;
+    commit_request = 1'b1;
+    wait_cycles(20);
+    frozen[7] = 1'b0;
+    force_not_ready[7] = 1'b0;
+    drain("recheck-listed");
+    begin
+      int line_p;
+      int line_h;
+      line_p = serial_of(50, 'hc00);
+      line_h = serial_of(50, 'hc01);
+      check(
+          lines[line_p].nacked && lines[line_h].redirected
+              && lines[line_h].land_cycle > lines[line_p].land_cycle,
+          "recheck-listed: H did not follow its NACKed predecessor to memory");
+    end
+    set_defaults();
+
+    // Outstanding limits: slice 2 and memory hold their responses until more
+    // requests wait than they may take, and the picks stop at the limit.
+    nack_percent = 0;
+    frozen[2] = 1'b1;
+    mem_frozen = 1'b1;
+    for (int fill = 0; fill < SLICE_OUTSTANDING + 8; fill++) begin
+      script.push_back(item(60 + fill % 8, 'hd00 + fill, 1'b1, 2, 13));
+    end
+    for (int fill = 0; fill < MEM_OUTSTANDING + 8; fill++) begin
+      script.push_back(item(80 + fill % 8, 'he00 + fill, 1'b0, 0, 13));
+    end
+    wait_cycles(400);
+    check(slice_outstanding[2] == SLICE_OUTSTANDING && mem_outstanding == MEM_OUTSTANDING,
+          $sformatf(
+          "limits: %0d outstanding on slice 2 and %0d on memory",
+          slice_outstanding[2],
+          mem_outstanding
+          ));
+    frozen[2]  = 1'b0;
+    mem_frozen = 1'b0;
+    drain("limits");
+    set_defaults();
+
     // Every line landed and was reported exactly once
     foreach (lines[serial]) begin
       check(lines[serial].landed && lines[serial].reported, $sformatf(
@@ -939,13 +1145,18 @@ module tb_write_tracker;
     end
     check(
         cover_cross_channel > 0 && cover_same_channel > 0 && cover_nack > 0
-          && cover_redirect > 0 && cover_full > 0 && cover_reuse > 0 && cover_commit > 0,
+          && cover_redirect > 0 && cover_full > 0 && cover_reuse > 0 && cover_commit > 0
+          && cover_recheck_parked > 0 && cover_recheck_listed > 0
+          && slice_peak[2] == SLICE_OUTSTANDING && mem_peak == MEM_OUTSTANDING,
         "a planned case was never reached");
     $display("lines %0d, chains across channels %0d, on one channel %0d, NACKs %0d", lines.size(),
              cover_cross_channel, cover_same_channel, cover_nack);
     $display("redirects %0d (drain %0d, shrink %0d), commits %0d, full %0d, index reuse %0d",
              cover_redirect, cover_drain_redirect, cover_shrink_redirect, cover_commit, cover_full,
              cover_reuse);
+    $display("redirect re-checks that dropped the choice: parked %0d, listed %0d",
+             cover_recheck_parked, cover_recheck_listed);
+    $display("peak outstanding: slice 2 %0d, memory %0d", slice_peak[2], mem_peak);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "%0d checks failed", failed);

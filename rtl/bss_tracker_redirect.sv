@@ -1,0 +1,167 @@
+// Choice of the parked entry to unpark and the stash to redirect, a cycle ahead.
+module bss_tracker_redirect
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ENTRY STATE
+    input logic [NUM_ENTRIES-1:0] parked_vector,
+    input logic [NUM_ENTRIES-1:0] listed_vector,
+    input logic [NUM_ENTRIES-1:0] stash_vector,
+    input logic [NUM_ENTRIES-1:0] head_vector,
+    input logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q,
+    input logic [NUM_ENTRIES-1:0] ready_vector,
+    input logic [NUM_ENTRIES-1:0] elsewhere_vector,
+    input logic [NUM_ENTRIES-1:0] hold_vector,
+    input logic [NUM_ENTRIES-1:0] old_vector,  // old epoch while locked
+    input logic [NUM_ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition
+
+    // UNPARK
+    output logic                   unpark_valid,
+    output logic [    INDEX_W-1:0] unpark_index,
+    output logic [  CHANNEL_W-1:0] unpark_channel,
+    output logic [NUM_ENTRIES-1:0] unpark_vector,
+
+    // REDIRECT
+    output logic                   redirect_valid,
+    output logic [    INDEX_W-1:0] redirect_index,
+    output logic [NUM_ENTRIES-1:0] redirect_vector
+);
+
+  logic [NUM_ENTRIES-1:0] unpark_candidates;
+  logic [NUM_ENTRIES-1:0] unpark_search;
+  logic [NUM_ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
+  logic [NUM_ENTRIES-1:0] unpark_above;
+  logic [NUM_ENTRIES-1:0] unpark_above_onehot;
+  logic [NUM_ENTRIES-1:0] unpark_any_onehot;
+  logic [NUM_ENTRIES-1:0] unpark_below;
+  logic unpark_above_found;
+  logic unpark_found;
+  logic [INDEX_W-1:0] unpark_above_index;
+  logic [INDEX_W-1:0] unpark_any_index;
+  logic [NUM_ENTRIES-1:0] unpark_found_onehot;
+  logic [INDEX_W-1:0] unpark_found_index;
+  logic unpark_chosen_q;
+  logic [INDEX_W-1:0] unpark_index_q;
+  logic [NUM_ENTRIES-1:0] unpark_onehot_q;
+
+  logic [NUM_ENTRIES-1:0] redirect_candidates;
+  logic [NUM_ENTRIES-1:0] redirect_search;
+  logic redirect_found;
+  logic [INDEX_W-1:0] redirect_found_index;
+  logic [NUM_ENTRIES-1:0] redirect_found_onehot;
+  logic redirect_chosen_q;
+  logic redirect_listed_q;  // chosen at its list head
+  logic [INDEX_W-1:0] redirect_index_q;
+  logic [NUM_ENTRIES-1:0] redirect_onehot_q;
+
+  // UNPARK
+  // Blocked stashes stay parked until they are redirected. The entry chosen
+  // in the last cycle is left out of the search, because it is still parked.
+  assign unpark_candidates = ready_vector & ~blocked_vector;
+  assign unpark_search = unpark_candidates & ~(unpark_onehot_q &{NUM_ENTRIES{unpark_chosen_q}});
+
+  // Round robin over 128 entries from two searches, so no carry chain runs
+  // across the vector.
+  assign unpark_above = unpark_search & unpark_mask_q;
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_unpark_above (
+      .in_vector(unpark_above),
+      .found    (unpark_above_found),
+      .index    (unpark_above_index),
+      .one_hot  (unpark_above_onehot)
+  );
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_unpark_any (
+      .in_vector(unpark_search),
+      .found    (unpark_found),
+      .index    (unpark_any_index),
+      .one_hot  (unpark_any_onehot)
+  );
+
+  assign unpark_found_onehot = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
+  assign unpark_found_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
+
+  always_comb begin
+    unpark_below = unpark_found_onehot;
+    for (int step = 0; step < INDEX_W; step++) begin
+      unpark_below |= unpark_below << (1 << step);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_mask_q <= '1;
+    end else if (unpark_found) begin
+      unpark_mask_q <= unpark_below << 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_chosen_q <= 1'b0;
+      unpark_index_q  <= '0;
+      unpark_onehot_q <= '0;
+    end else begin
+      unpark_chosen_q <= unpark_found;
+      unpark_index_q  <= unpark_found_index;
+      unpark_onehot_q <= unpark_found_onehot;
+    end
+  end
+
+  assign unpark_valid = unpark_chosen_q && unpark_candidates[unpark_index_q];
+  assign unpark_index = unpark_index_q;
+  assign unpark_channel = channel_q[unpark_index_q];
+  assign unpark_vector = unpark_valid ? unpark_onehot_q : '0;
+
+  // REDIRECT
+  // While the old bank is locked, an old-epoch stash that waits for a
+  // predecessor bound for another channel, or belongs to a shrunk partition,
+  // goes to memory. Listed ones are taken at their list head, one per cycle.
+  // A parked stash whose predecessors are all bound for its own slice is left
+  // to unpark, even while one of them is still parked.
+  assign redirect_candidates = (parked_vector & stash_vector & old_vector
+      & (elsewhere_vector | blocked_vector))
+      | (head_vector & listed_vector & blocked_vector & ~hold_vector);
+  assign redirect_search = redirect_candidates
+      & ~(redirect_onehot_q & {NUM_ENTRIES{redirect_chosen_q}});
+
+  bss_find_first #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_redirect_select (
+      .in_vector(redirect_search),
+      .found    (redirect_found),
+      .index    (redirect_found_index),
+      .one_hot  (redirect_found_onehot)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      redirect_chosen_q <= 1'b0;
+      redirect_index_q  <= '0;
+      redirect_onehot_q <= '0;
+      redirect_listed_q <= 1'b0;
+    end else begin
+      redirect_chosen_q <= redirect_found;
+      redirect_index_q  <= redirect_found_index;
+      redirect_onehot_q <= redirect_found_onehot;
+      redirect_listed_q <= |(redirect_found_onehot & listed_vector);
+    end
+  end
+
+  // The chosen entry keeps its state, channel and flags until it is applied,
+  // because no other search can take it. Only its hold bit, or its wait when
+  // parked, can change, so only that is read again. A parked wait ends only
+  // when the predecessor lands.
+  assign redirect_valid = redirect_chosen_q && (redirect_listed_q
+      ? !hold_vector[redirect_index_q]
+      : (blocked_vector[redirect_index_q] || elsewhere_vector[redirect_index_q]));
+  assign redirect_index = redirect_index_q;
+  assign redirect_vector = redirect_valid ? redirect_onehot_q : '0;
+
+endmodule
