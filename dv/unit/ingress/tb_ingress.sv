@@ -12,6 +12,9 @@ module tb_ingress;
   localparam int ReadBound = 2;  // cycles an AR may sit ready before it must be offered
   localparam int FewIdStart = 7000;  // two IDs and quick retirement, so a B often meets
   localparam int FewIdEnd = 10000;  // the first beat of the next burst of its ID
+  localparam int DirectedStart = StimulusEnd + 800;
+  localparam int DirectedCases = 3;
+  localparam int HoldCycles = 300;  // a held write stays unlanded this long
 
   typedef struct {
     int unsigned id;
@@ -308,6 +311,7 @@ module tb_ingress;
   int entry_line[NUM_ENTRIES];
   int entry_burst[NUM_ENTRIES];
   int entry_retire_at[NUM_ENTRIES];
+  bit entry_held[NUM_ENTRIES];
   bit entry_c1_seen[NUM_ENTRIES];
   bit clear_next[NUM_ENTRIES];
 
@@ -334,6 +338,13 @@ module tb_ingress;
   int narrow_beats;
   int wrap_beats;
 
+  // Directed reads past a held write.
+  int directed_case;
+  int directed_step;
+  int held_line;
+  bit hold_next_take;
+  request_t directed_read;
+
   task automatic reset_model();
     bursts.delete();
     first_unanswered = 0;
@@ -346,6 +357,7 @@ module tb_ingress;
     ar_plan.delete();
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       entry_busy[i] = 0;
+      entry_held[i] = 0;
       entry_c1_seen[i] = 0;
       clear_next[i] = 0;
     end
@@ -363,6 +375,10 @@ module tb_ingress;
     for (int p = 0; p < NumPages; p++) begin
       page_base[p] = {$urandom_range(32'hFFFF), $urandom} & 48'hFFFF_FFFF_F000;
     end
+    directed_case = 0;
+    directed_step = 0;
+    held_line = -1;
+    hold_next_take = 0;
     reset_model();
     init_done = 1'b0;
     s_axi_awvalid = 1'b0;
@@ -436,6 +452,12 @@ module tb_ingress;
             ((choice < 70) ? $urandom_range(20) : (choice < 95) ? $urandom_range(20, 100) :
              $urandom_range(200, 500));
       end
+    end
+    entry_held[take_index_c0] = hold_next_take;
+    if (hold_next_take) begin
+      entry_retire_at[take_index_c0] = cycle + HoldCycles;
+      held_line = line;
+      hold_next_take = 0;
     end
 
     c1_expected = 1;
@@ -610,6 +632,77 @@ module tb_ingress;
     end
   endtask
 
+  // DIRECTED READS
+  // Each case holds one write to the first line past the AR's range and
+  // sends the AR (ARSIZE 7, ARLEN 3) once the write is pending. For INCR and
+  // WRAP the write lies inside the range that an unclamped 128-byte step
+  // would reach. The AR must go out while the write is still held.
+  function automatic request_t directed_request(input int number);
+    request_t r;
+    r.id    = 0;
+    r.size  = 7;
+    r.len   = 3;
+    r.cache = 0;
+    r.prot  = 0;
+    r.user  = '0;
+    case (number)
+      0: begin
+        r.burst = 1;
+        r.addr  = page_base[0] + 8 * 64;
+      end
+      1: begin
+        r.burst = 2;
+        r.addr  = page_base[0] + 34 * 64;
+      end
+      default: begin
+        r.burst = 0;
+        r.addr  = page_base[0] + 48 * 64;
+      end
+    endcase
+    return r;
+  endfunction
+
+  task automatic drive_directed();
+    request_t write;
+    longint unsigned lowest;
+    longint unsigned highest;
+    case (directed_step)
+      0: begin
+        if (directed_case >= DirectedCases) return;
+        directed_read = directed_request(directed_case);
+        read_lines(directed_read, lowest, highest);
+        write = directed_read;
+        write.addr = (highest + 1) << 6;
+        write.size = 6;
+        write.len = 0;
+        write.burst = 1;
+        aw_plan.push_back(write);
+        w_plan.push_back(1);
+        hold_next_take = 1;
+        held_line = -1;
+        directed_step = 1;
+      end
+      1: begin
+        if (held_line >= 0 && cycle >= line_take_cycle[held_line] + 4) begin
+          ar_plan.push_back(directed_read);
+          directed_step = 2;
+        end
+      end
+      default: begin
+        if (line_landed[held_line] >= 0) begin
+          check(reads.size() == 0 && ar_plan.size() == 0, $sformatf(
+                "directed AR %0d (burst %0d) waited for write line %0d outside its range",
+                directed_case,
+                directed_read.burst,
+                held_line
+                ));
+          directed_case++;
+          directed_step = 0;
+        end
+      end
+    endcase
+  endtask
+
   // MAIN LOOP
   // Outputs are read before the edge updates them, and inputs are driven
   // with nonblocking assignments, so the model sees what the design saw.
@@ -707,6 +800,8 @@ module tb_ingress;
         ) < 20) begin
           ar_plan.push_back(random_request());
         end
+      end else if (cycle >= DirectedStart) begin
+        drive_directed();
       end
       if (!s_axi_awvalid || aw_hs) begin
         if (aw_plan.size() > 0 && $urandom_range(99) < (few_ids() ? 15 : 70)) begin
@@ -780,7 +875,8 @@ module tb_ingress;
       chosen.delete();
       for (int i = 0; i < NUM_ENTRIES && chosen.size() < 2; i++) begin
         if (entry_busy[i] && entry_c1_seen[i] && !clear_next[i]
-            && (entry_retire_at[i] <= cycle + 1 || cycle >= StimulusEnd + 600)) begin
+            && (entry_retire_at[i] <= cycle + 1 || (cycle >= StimulusEnd + 600 && !entry_held[i])))
+            begin
           chosen.push_back(i);
         end
       end
@@ -831,6 +927,8 @@ module tb_ingress;
     check(records_exhausted_cycles > 0, "records never ran out while BREADY was low");
     check(reads_waited > 10 && reads_issued > 100, $sformatf(
           "only %0d reads waited of %0d", reads_waited, reads_issued));
+    check(directed_case == DirectedCases, $sformatf(
+          "only %0d of %0d directed reads finished", directed_case, DirectedCases));
     check(same_record_retires > 0 && bypass_takes > 0 && narrow_beats > 0 && wrap_beats > 0,
           "a traffic case was never seen");
     $display("bursts %0d, reads %0d (%0d waited), record stall cycles %0d, bypass takes %0d",
