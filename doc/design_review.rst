@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------

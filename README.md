@@ -33,7 +33,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - Double-banked tables with a commit at one cycle boundary, a lock until the old epoch drains, and shrink and drain redirects.
 - APB4 registers with per-partition stash and fallback counters, a 16-entry error log and an interrupt.
 
-The interface specification is [doc/interface.rst](doc/interface.rst), and the register header for software is [include/bss_regs.h](include/bss_regs.h).
+What is seen at the ports and registers is specified in the [Bingley-SSU interface specification](doc/interface.rst). Software uses the C register header in `include/`.
 
 ## Build and test
 
@@ -49,12 +49,12 @@ This is the test command. CI runs it through `.ci/run`, followed by `make covera
 | `elab` | synthesis read-in of the whole design, refusing latches, loops, undriven and multiply driven nets |
 | `test` | unit testbenches, then every top-level test in `dv/tests/list.txt` |
 | `coverage` | unit testbenches and top-level tests under Verilator, with line and branch coverage of `rtl/bss_*.sv` and the test plan's cover points |
-| `formal` | SymbiYosys proofs, see [doc/formal.rst](doc/formal.rst) |
+| `formal` | SymbiYosys proofs, described in the [formal verification notes](doc/formal.rst) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `model` | the Murphi models of the NACK exchange and the tracker pipeline (needs the `rumur` package, outside CI) |
 | `synth` | synthesis of the full design at 480 MHz, slow corner |
 
-The tools that run each step, with their versions, are listed in [tools/README.rst](tools/README.rst).
+The tools that run each step, with their versions, are listed in the [tools notes](tools/README.rst) in `tools/`.
 
 ## Layout
 
@@ -108,5 +108,5 @@ The ten worst paths are all in two places. Seven run from the egress list heads 
 - The design does not meet 480 MHz after synthesis. The best figure is -158.1 ps worst setup slack (about 446 MHz), in the write tracker's egress pick, after three rounds of restructuring (the first design missed by 1,110 ps). The ten worst paths are listed above.
 - `make pnr`, equivalence of a routed netlist and the gate-level reset test have not been set up. The design has about 680,000 cells, so a layout would have to go unit by unit or at reduced sizes.
 - The Murphi message model redirects every parked old-epoch stash at a drain, which is stricter than the design, which redirects only stashes that wait for a predecessor bound for another channel. That narrower rule is covered by the unit testbench of the write tracker and by the top-level random tests, not by a model.
-- The formal proofs of the slice port and the burst record are bounded (depth 15), and the credit tracker is proved for three fixed (slice, partition) pairs. The arbiter at 128 requests and FIFOs deeper than 8 are not proved. See [doc/formal.rst](doc/formal.rst).
+- The formal proofs of the slice port and the burst record are bounded (depth 15), and the credit tracker is proved for three fixed (slice, partition) pairs. The arbiter at 128 requests and FIFOs deeper than 8 are not proved.
 - A burst's B response leaves one cycle after its last line retires at the earliest, and bursts of one ID get at most one B every two cycles.
