@@ -65,7 +65,10 @@ module bss_slice_port
 
   // REQUEST QUEUE
   logic request_valid_q;
+  // The tag and restart bits of request_q are driven from their reset copies.
+  /* verilator lint_off UNUSEDSIGNAL */
   slice_req_t request_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic request_load;
   logic request_send;
   logic queue_push;
@@ -114,14 +117,29 @@ module bss_slice_port
     end
   end
 
+  // Tag and restart are also kept in reset flops, so that these request
+  // control outputs are known from reset on and not only from the first pick.
+  logic [INDEX_W-1:0] request_tag_q;
+  logic request_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_tag_q <= '0;
+      request_restart_q <= 1'b0;
+    end else if (request_load && (queue_valid || trk_sp_pick_valid_c7)) begin
+      request_tag_q <= queue_valid ? queue_request.tag : pick_request_c7.tag;
+      request_restart_q <= queue_valid ? queue_request.restart : pick_request_c7.restart;
+    end
+  end
+
   assign slice_req_valid = request_valid_q;
-  assign slice_req_tag = request_q.tag;
+  assign slice_req_tag = request_tag_q;
   assign slice_req_line_addr = request_q.line_addr;
   assign slice_req_data = request_q.data;
   assign slice_req_strobe = request_q.strobe;
   assign slice_req_partition = request_q.partition;
   assign slice_req_way_mask = request_q.way_mask;
-  assign slice_req_restart = request_q.restart;
+  assign slice_req_restart = request_restart_q;
 
   // READY TO THE TRACKER
   assign occupancy = 3'(queue_count) + 3'(request_valid_q);
@@ -136,8 +154,8 @@ module bss_slice_port
   /* verilator lint_on UNUSEDSIGNAL */
   logic response_taken;
 
-  assign sent_request.tag = request_q.tag;
-  assign sent_request.restart = request_q.restart;
+  assign sent_request.tag = request_tag_q;
+  assign sent_request.restart = request_restart_q;
 
   // The tracker holds at most SLICE_OUTSTANDING picks per port from pick to
   // response, so this FIFO cannot fill while a request is being sent.
