@@ -85,7 +85,7 @@ Both banks hold every steering input: rules, windows, tag table, partitions, mod
 - Old-epoch stashes for partitions that lost a way are redirected to memory.
 - Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs at most one memory round trip. A stash whose predecessors are all bound for its own slice waits for them to join the list, even while they are parked, and a redirect further up its chain reaches it a few cycles later.
 
-The tracker keeps the old-epoch and shrunk-partition flags of every entry in registers, so the egress pick reads no table in its own cycle. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself.
+The tracker keeps the old-epoch and shrunk-partition flags of every entry in registers. The egress scheduler keeps its own copy of the hold, old-epoch and shrunk-partition flags of every list head, loaded from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself.
 
 RAMs
 ----

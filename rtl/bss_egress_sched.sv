@@ -6,9 +6,11 @@ module bss_egress_sched
     input logic rst_n,
 
     // ENTRY ATTRIBUTES
-    input logic [NUM_ENTRIES-1:0] entry_hold,     // a predecessor left the channel
-    input logic [NUM_ENTRIES-1:0] entry_blocked,  // shrunk partition, no slice issue
-    input logic [NUM_ENTRIES-1:0] entry_old,      // old epoch while the old bank is locked
+    input logic [NUM_ENTRIES-1:0] entry_hold,  // a predecessor left the channel
+    input logic [NUM_ENTRIES-1:0] entry_hold_next,  // entry_hold of the next cycle, less the join
+    input logic join_hold_next,  // the C5 decision is held from the next cycle
+    input logic [NUM_ENTRIES-1:0] entry_blocked_next,  // shrunk partition, no slice issue
+    input logic [NUM_ENTRIES-1:0] entry_old_next,  // old epoch while the old bank is locked
 
     // JOINS
     input logic                 unpark_valid,
@@ -42,11 +44,21 @@ module bss_egress_sched
   localparam logic [SLICE_OUTSTANDING_W-1:0] SliceLimit = SLICE_OUTSTANDING_W'(SLICE_OUTSTANDING);
   localparam logic [MEM_OUTSTANDING_W-1:0] MemLimit = MEM_OUTSTANDING_W'(MEM_OUTSTANDING);
 
+  typedef struct packed {
+    logic hold;
+    logic blocked;
+    logic old;
+  } head_flags_t;
+
   logic [NUM_CHANNELS-1:0] nonempty_q;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_q;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_q;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] second_q;  // entry behind the head
   logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_q;
+  head_flags_t [NUM_CHANNELS-1:0] kept_flags_q;  // flags of the head if not popped
+  head_flags_t [NUM_CHANNELS-1:0] popped_flags_q;  // flags of the head after a pop
+  logic [NUM_CHANNELS-1:0] popped_q;
+  head_flags_t [NUM_CHANNELS-1:0] head_flags;  // flags of the entry at head_q
   logic [NUM_SLICES-1:0][SLICE_OUTSTANDING_W-1:0] slice_count_q;
   logic [MEM_OUTSTANDING_W-1:0] mem_count_q;
 
@@ -70,6 +82,12 @@ module bss_egress_sched
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_d;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_d;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] second_d;
+  head_flags_t [NUM_ENTRIES-1:0] entry_flags_next;
+  head_flags_t unpark_flags_next;
+  head_flags_t join_flags_next;
+  head_flags_t join_hold_flags;
+  head_flags_t [NUM_CHANNELS-1:0] kept_flags_d;
+  head_flags_t [NUM_CHANNELS-1:0] popped_flags_d;
   logic [NUM_ENTRIES-1:0] next_write;
   logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_d;
   logic unpark_link_valid;
@@ -89,13 +107,16 @@ module bss_egress_sched
 
   // CANDIDATES
   // Only list heads are offered and every bit read here is registered, so a
-  // decision joins its list in C5 and can be picked from C6 on.
+  // decision joins its list in C5 and can be picked from C6 on. The flags of
+  // each head are kept per channel, which keeps the entry lookup through the
+  // head index out of the pick cycle.
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      head_hold[channel] = nonempty_q[channel] && entry_hold[head_q[channel]];
-      candidate[channel] = nonempty_q[channel] && !entry_hold[head_q[channel]]
-          && !entry_blocked[head_q[channel]];
-      candidate_old[channel] = entry_old[head_q[channel]];
+      head_flags[channel] = popped_q[channel] ? popped_flags_q[channel] : kept_flags_q[channel];
+      head_hold[channel] = nonempty_q[channel] && head_flags[channel].hold;
+      candidate[channel] = nonempty_q[channel] && !head_flags[channel].hold
+          && !head_flags[channel].blocked;
+      candidate_old[channel] = head_flags[channel].old;
       third[channel] = next_q[second_q[channel]];
     end
   end
@@ -146,6 +167,19 @@ module bss_egress_sched
 
   assign park_vector = head_vector & entry_hold;
 
+  // HEAD FLAGS
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_flags_next[entry].hold = entry_hold_next[entry];
+      entry_flags_next[entry].blocked = entry_blocked_next[entry];
+      entry_flags_next[entry].old = entry_old_next[entry];
+    end
+    join_hold_flags = '{hold: join_hold_next, blocked: 1'b0, old: 1'b0};
+    unpark_flags_next = entry_flags_next[unpark_index]
+        | ((unpark_index == join_index) ? join_hold_flags : '0);
+    join_flags_next = entry_flags_next[join_index] | join_hold_flags;
+  end
+
   // LIST UPDATE
   // A list takes at most two appends per cycle, the parked entry first and
   // then the C5 decision, beside one pop of its head. Each list also keeps
@@ -162,6 +196,7 @@ module bss_egress_sched
       logic [INDEX_W-1:0] popped_head;
       logic [INDEX_W-1:0] kept_second;
       logic [INDEX_W-1:0] popped_second;
+      head_flags_t first_flags;
 
       pop[channel] = nonempty_q[channel] && (grant[channel] || head_hold[channel]
           || (redirect_valid && (redirect_index == head_q[channel])));
@@ -182,6 +217,15 @@ module bss_egress_sched
       second_d[channel] = pop[channel] ? popped_second : kept_second;
       tail_d[channel] = appended ? last : tail_q[channel];
       nonempty_d[channel] = appended || (nonempty_q[channel] && !(pop[channel] && single));
+
+      // Both outcomes of the flags are registered and the pop selects between
+      // them in the next cycle. Synthesis otherwise moves the late pop in
+      // front of the entry lookup.
+      first_flags = append_unpark[channel] ? unpark_flags_next : join_flags_next;
+      kept_flags_d[channel] = nonempty_q[channel] ? (entry_flags_next[head_q[channel]]
+          | ((head_q[channel] == join_index) ? join_hold_flags : '0)) : first_flags;
+      popped_flags_d[channel] = single ? first_flags : (entry_flags_next[second_q[channel]]
+          | ((second_q[channel] == join_index) ? join_hold_flags : '0));
     end
   end
 
@@ -217,11 +261,17 @@ module bss_egress_sched
       head_q <= '0;
       tail_q <= '0;
       second_q <= '0;
+      kept_flags_q <= '0;
+      popped_flags_q <= '0;
+      popped_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
       tail_q <= tail_d;
       second_q <= second_d;
+      kept_flags_q <= kept_flags_d;
+      popped_flags_q <= popped_flags_d;
+      popped_q <= pop;
     end
   end
 

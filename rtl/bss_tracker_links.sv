@@ -36,9 +36,11 @@ module bss_tracker_links
     input logic [NUM_ENTRIES-1:0] unpark_vector,
 
     // WAIT STATE
-    output logic [NUM_ENTRIES-1:0] ready_vector,      // parked, every predecessor placed here
+    output logic [NUM_ENTRIES-1:0] ready_vector,  // parked, every predecessor placed here
     output logic [NUM_ENTRIES-1:0] elsewhere_vector,  // a predecessor bound for another channel
-    output logic [NUM_ENTRIES-1:0] hold_vector        // listed behind a predecessor that left
+    output logic [NUM_ENTRIES-1:0] hold_vector,  // listed behind a predecessor that left
+    output logic [NUM_ENTRIES-1:0] pred_left_next,    // hold_vector of the next cycle, less the decision
+    output logic decision_hold  // the decision is held from the next cycle
 );
 
   localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
@@ -90,6 +92,12 @@ module bss_tracker_links
   // the port of a NACKed request is still paused, so the head check needs no
   // forwarding.
   assign hold_vector = pred_left_q | (settle_onehot_q & {NUM_ENTRIES{settle_valid_q && settle_hold_q}});
+
+  // The egress scheduler keeps the hold bit of every list head in its own
+  // register, so it is given the value that hold_vector takes next. The
+  // decision's part is a late scalar and is matched by index there.
+  assign pred_left_next = pred_left_d;
+  assign decision_hold = decision_valid && !(&decision_pred_ok);
 
   // DECISION PREDECESSORS
   // The links of an entry are set in C2 and keep their index, so the

@@ -114,10 +114,11 @@ module bss_tracker_redirect
     end
   end
 
-  assign unpark_valid = unpark_chosen_q && unpark_candidates[unpark_index_q];
+  // Checked bit by bit under the one-hot choice, as the redirect below
+  assign unpark_vector = unpark_onehot_q & unpark_candidates & {NUM_ENTRIES{unpark_chosen_q}};
+  assign unpark_valid = |unpark_vector;
   assign unpark_index = unpark_index_q;
   assign unpark_channel = channel_q[unpark_index_q];
-  assign unpark_vector = unpark_valid ? unpark_onehot_q : '0;
 
   // REDIRECT
   // While the old bank is locked, an old-epoch stash that waits for a
@@ -158,10 +159,16 @@ module bss_tracker_redirect
   // because no other search can take it. Only its hold bit, or its wait when
   // parked, can change, so only that is read again. A parked wait ends only
   // when the predecessor lands.
-  assign redirect_valid = redirect_chosen_q && (redirect_listed_q
-      ? !hold_vector[redirect_index_q]
-      : (blocked_vector[redirect_index_q] || elsewhere_vector[redirect_index_q]));
+  // The check is made bit by bit under the one-hot choice rather than through
+  // the index, because the redirect feeds the hold bits of the next cycle.
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry] && (redirect_listed_q
+          ? !hold_vector[entry] : (blocked_vector[entry] || elsewhere_vector[entry]));
+    end
+  end
+
+  assign redirect_valid = |redirect_vector;
   assign redirect_index = redirect_index_q;
-  assign redirect_vector = redirect_valid ? redirect_onehot_q : '0;
 
 endmodule

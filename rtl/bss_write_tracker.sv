@@ -92,6 +92,8 @@ module bss_write_tracker
   logic [NUM_ENTRIES-1:0] ready_vector;
   logic [NUM_ENTRIES-1:0] elsewhere_vector;
   logic [NUM_ENTRIES-1:0] hold_vector;
+  logic [NUM_ENTRIES-1:0] pred_left_next;
+  logic decision_hold;
   logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
 
   // EVENT VECTORS
@@ -307,7 +309,9 @@ module bss_write_tracker
       .unpark_vector     (unpark_vector),
       .ready_vector      (ready_vector),
       .elsewhere_vector  (elsewhere_vector),
-      .hold_vector       (hold_vector)
+      .hold_vector       (hold_vector),
+      .pred_left_next    (pred_left_next),
+      .decision_hold     (decision_hold)
   );
 
   // UNPARK AND REDIRECT
@@ -334,31 +338,34 @@ module bss_write_tracker
   );
   // EGRESS
   // The shrink flags are registered, so they are first seen the cycle after
-  // the commit pulse. Slices get no pick in the pulse cycle itself.
+  // the commit pulse. Slices get no pick in the pulse cycle itself. The
+  // scheduler registers the flags of its list heads from their next values.
   bss_egress_sched u_egress_sched (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .entry_hold    (hold_vector),
-      .entry_blocked (blocked_q),
-      .entry_old     (old_q),
-      .unpark_valid  (unpark_valid),
-      .unpark_index  (unpark_index),
-      .unpark_channel(unpark_channel),
-      .join_valid    (decision.valid),
-      .join_index    (decision_index_q),
-      .join_channel  (decision_channel),
-      .redirect_valid(redirect_valid),
-      .redirect_index(redirect_index),
-      .sp_ready      (sp_trk_ready),
-      .mm_ready      (mm_trk_ready),
-      .slice_stop    (rcf_trk_commit),
-      .slice_done    (slice_done),
-      .mem_done      (mm_trk_b_valid),
-      .pick_valid    (pick_valid),
-      .pick_index    (pick_index),
-      .pick_grant    (pick_grant),
-      .head_vector   (head_vector),
-      .park_vector   (park_vector)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_hold        (hold_vector),
+      .entry_hold_next   (pred_left_next),
+      .join_hold_next    (decision_hold),
+      .entry_blocked_next(blocked_d),
+      .entry_old_next    (old_d),
+      .unpark_valid      (unpark_valid),
+      .unpark_index      (unpark_index),
+      .unpark_channel    (unpark_channel),
+      .join_valid        (decision.valid),
+      .join_index        (decision_index_q),
+      .join_channel      (decision_channel),
+      .redirect_valid    (redirect_valid),
+      .redirect_index    (redirect_index),
+      .sp_ready          (sp_trk_ready),
+      .mm_ready          (mm_trk_ready),
+      .slice_stop        (rcf_trk_commit),
+      .slice_done        (slice_done),
+      .mem_done          (mm_trk_b_valid),
+      .pick_valid        (pick_valid),
+      .pick_index        (pick_index),
+      .pick_grant        (pick_grant),
+      .head_vector       (head_vector),
+      .park_vector       (park_vector)
   );
 
   // A picked entry turns ISSUED in the delivery cycle, from the registered

@@ -26,6 +26,7 @@ bind bss_write_tracker bss_write_tracker_checker u_bss_write_tracker_checker (
     .link_bits            ((NUM_ENTRIES * 2 * (INDEX_W + 4))'(u_links.link_q)),
     .hold_vector          (hold_vector),
     .blocked_vector       (blocked_q),
+    .old_vector           (old_q),
     .pick_valid           (pick_valid),
     .pick_index           (pick_index),
     .pick_channel         (u_egress_sched.grant_index),
@@ -42,5 +43,6 @@ bind bss_write_tracker bss_write_tracker_checker u_bss_write_tracker_checker (
     .list_head            (u_egress_sched.head_q),
     .list_tail            (u_egress_sched.tail_q),
     .list_second          (u_egress_sched.second_q),
+    .list_head_flags      (u_egress_sched.head_flags),
     .entry_next           (u_egress_sched.next_q)
 );

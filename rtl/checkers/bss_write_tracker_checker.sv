@@ -34,6 +34,7 @@ module bss_write_tracker_checker
     input logic         [NUM_ENTRIES*2*LinkW-1:0]                link_bits,
     input logic         [        NUM_ENTRIES-1:0]                hold_vector,
     input logic         [        NUM_ENTRIES-1:0]                blocked_vector,
+    input logic         [        NUM_ENTRIES-1:0]                old_vector,
 
     // PICK
     input logic                   pick_valid,
@@ -54,6 +55,7 @@ module bss_write_tracker_checker
     input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_head,
     input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_tail,
     input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_second,
+    input logic [NUM_CHANNELS-1:0][        2:0] list_head_flags,  // hold, blocked, old
     input logic [ NUM_ENTRIES-1:0][INDEX_W-1:0] entry_next
 );
 
@@ -79,6 +81,7 @@ module bss_write_tracker_checker
   logic b_wrong;
   logic link_wrong;
   logic lists_wrong;
+  logic head_flags_wrong;
   logic delivered;
   logic pick_pred_away;
   logic twice_landed;
@@ -416,5 +419,20 @@ module bss_write_tracker_checker
   lists_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) !lists_wrong)
   else $error("channel lists and listed entries disagree");
+
+  // HEAD FLAGS
+  always_comb begin
+    head_flags_wrong = 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (list_nonempty[channel] && list_head_flags[channel] != {hold_vector[list_head[channel]],
+          blocked_vector[list_head[channel]], old_vector[list_head[channel]]}) begin
+        head_flags_wrong = 1'b1;
+      end
+    end
+  end
+
+  head_flags_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_flags_wrong)
+  else $error("registered head flags differ from the flags of the head entry");
 
 endmodule
