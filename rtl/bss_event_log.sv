@@ -33,7 +33,7 @@ module bss_event_log
   logic fifo_valid;
   entry_t fifo_head;
   logic [ArrivalWidth-1:0] lost_now;
-  logic [LostWidth-1:0] lost_base;
+  logic [LostWidth-1:0] lost_kept;
   logic [LostWidth:0] lost_sum;
   logic [LostWidth-1:0] lost_q;
 
@@ -99,15 +99,17 @@ module bss_event_log
   assign evt_rgs_head = fifo_valid ? err_event_t'({1'b1, fifo_head}) : '0;
 
   // LOST COUNT
+  // Both outcomes are formed ahead of the clear, which arrives late from the
+  // APB pins and only picks between them.
   assign lost_now = arrivals_s1 - ArrivalWidth'(push);
-  assign lost_base = rgs_evt_clear_lost ? '0 : lost_q;
-  assign lost_sum = {1'b0, lost_base} + (LostWidth + 1)'(lost_now);
+  assign lost_sum = {1'b0, lost_q} + (LostWidth + 1)'(lost_now);
+  assign lost_kept = lost_sum[LostWidth] ? '1 : lost_sum[LostWidth-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_q <= '0;
-    end else if (rgs_evt_clear_lost || (lost_now != '0)) begin
-      lost_q <= lost_sum[LostWidth] ? '1 : lost_sum[LostWidth-1:0];
+    end else begin
+      lost_q <= rgs_evt_clear_lost ? LostWidth'(lost_now) : lost_kept;
     end
   end
 
