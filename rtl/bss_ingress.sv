@@ -217,11 +217,8 @@ module bss_ingress
     end
   end
 
-  // Before a burst's first beat the register is loaded on every cycle, so the
-  // late AW and W handshake of a bypassed AW does not reach the 48-bit enable.
-  // The value is only read for later beats, so a load without a beat is harmless.
   always_ff @(posedge clk) begin
-    if (first_beat || (w_handshake && !last_beat)) begin
+    if (w_handshake && !last_beat) begin
       beat_addr_q <= next_beat_addr;
     end
   end
