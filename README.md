@@ -82,30 +82,30 @@ All figures below were measured on the design as committed. Targets are the requ
 | slice requests per cycle to one slice, response latency 29 | none | 0.97 | `make test` (`perf_slice_latency_29`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% of line points (1,558 of 1,558), 99.8% of branch points (4,849 of 4,861) | `make coverage` |
 | mutants killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | 0 ps or more | -158.1 ps | `make synth` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | 0 ps or more | -64.6 ps | `make synth` |
 
 Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table and data-buffer macros):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| write tracker | 194,940 | 26,314.5 | -158.1 | 16 |
-| classify path | 197,856 | 32,403.1 | -133.5 | 70 |
-| data buffer (macros) | 10 | 2,476.8 | -104.1 | 63 |
-| ingress | 28,787 | 4,236.4 | -94.2 | 8 |
-| registers | 27,162 | 5,122.8 | +3.5 | 0 |
-| event log | 3,007 | 543.3 | +175.7 | 0 |
-| read gate | 11,931 | 1,539.0 | +125.7 | 0 |
-| memory master | 11,081 | 1,712.8 | +380.7 | 0 |
-| slice ports (16) | 146,598 | 23,520.6 | +398.5 | 0 |
-| reconfiguration | 766 | 105.7 | +941.9 | 0 |
-| top level and reset synchronizer | 56,647 | 5,153.8 | | 0 |
-| total | 678,785 | 103,128.9 | -158.1 | 157 |
+| write tracker | 201,672 | 27,440.8 | -64.6 | 4 |
+| ingress | 28,109 | 4,177.6 | -10.0 | 128 |
+| classify path | 197,395 | 32,425.8 | +158.3 | 0 |
+| registers | 27,179 | 5,135.7 | +47.8 | 0 |
+| read gate | 12,085 | 1,569.4 | +292.0 | 0 |
+| data buffer (macros) | 10 | 2,476.8 | +357.4 | 0 |
+| slice ports (16) | 149,679 | 23,671.9 | +386.6 | 0 |
+| memory master | 11,091 | 1,711.1 | +401.9 | 0 |
+| event log | 2,844 | 538.6 | +491.0 | 0 |
+| reconfiguration | 738 | 104.2 | +843.4 | 0 |
+| top level and reset synchronizer | 51,864 | 4,581.3 | | 0 |
+| total | 682,666 | 103,833.2 | -64.6 | 132 |
 
-The ten worst paths are all in two places. Seven run from the egress list heads through the 17-way round robin into the registered pick index of the write tracker (-158.1 to -118.9 ps). Three run from the C1 line register through the rule TCAM compare into its C1 group priority register (-133.5 to -111.7 ps). The TCAM path passes with +128 ps when the classify path is synthesized alone, so part of the full-design figure may come from the synthesis tool relaxing the clock while the tracker path misses.
+The ten worst paths are in two places. Four run in the write tracker from the entry state through the parked-entry search into the unpark mask register (-64.6 to -15.0 ps). Six run from the AWID pins into the burst records' per-ID predecessor index (-10.0 ps each). Runs on designs that differ only in small ways gave worst slacks between -6 and -112 ps, so the figure is close to the tool's own variation.
 
 ## Known issues
 
-- The design does not meet 480 MHz after synthesis. The best figure is -158.1 ps worst setup slack (about 446 MHz), in the write tracker's egress pick, after three rounds of restructuring (the first design missed by 1,110 ps). The ten worst paths are listed above.
+- The design does not meet 480 MHz after synthesis. The committed design gives -64.6 ps worst setup slack (about 463 MHz), in the write tracker's unpark search and the burst records' predecessor index, after four rounds of restructuring (the first design missed by 1,110 ps). The ten worst paths are listed above.
 - `make pnr`, equivalence of a routed netlist and the gate-level reset test have not been set up. The design has about 680,000 cells, so a layout would have to go unit by unit or at reduced sizes.
 - The Murphi message model redirects every parked old-epoch stash at a drain, which is stricter than the design, which redirects only stashes that wait for a predecessor bound for another channel. That narrower rule is covered by the unit testbench of the write tracker and by the top-level random tests, not by a model.
 - The formal proofs of the slice port and the burst record are bounded (depth 15), and the credit tracker is proved for three fixed (slice, partition) pairs. The arbiter at 128 requests and FIFOs deeper than 8 are not proved.
