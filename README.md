@@ -81,7 +81,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | last old-epoch acceptance to old bank release | at most 256 cycles | 126 cycles | `make test` (`perf_release`) |
 | slice requests per cycle to one slice, response latency 29 | none | 0.97 | `make test` (`perf_slice_latency_29`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% of line points (1,558 of 1,558), 99.8% of branch points (4,849 of 4,861) | `make coverage` |
-| mutants killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
+| mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | 0 ps or more | -64.6 ps | `make synth` |
 
 Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table and data-buffer macros):
