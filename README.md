@@ -80,7 +80,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
 | last old-epoch acceptance to old bank release | at most 256 cycles | 126 cycles | `make test` (`perf_release`) |
 | slice requests per cycle to one slice, response latency 29 | none | 0.97 | `make test` (`perf_slice_latency_29`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% of line points (1,558 of 1,558), 99.8% of branch points (4,849 of 4,861) | `make coverage` |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% of line points (1,588 of 1,588), 99.8% of branch points (5,115 of 5,127) | `make coverage` |
 | mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | 0 ps or more | -64.6 ps | `make synth` |
 
