@@ -105,7 +105,7 @@ The ten worst paths are in two places. Four run in the write tracker from the en
 
 ## Known issues
 
-- The design does not meet 480 MHz after synthesis. The committed design gives -64.6 ps worst setup slack (about 463 MHz), in the write tracker's unpark search and the burst records' predecessor index, after four rounds of restructuring (the first design missed by 1,110 ps). The ten worst paths are listed above.
+- The design does not meet 480 MHz after synthesis. The committed design gives -64.6 ps worst setup slack (about 466 MHz), in the write tracker's unpark search and the burst records' predecessor index, after four rounds of restructuring (the first design missed by 1,110 ps). The ten worst paths are listed above.
 - `make pnr`, equivalence of a routed netlist and the gate-level reset test have not been set up. The design has about 680,000 cells, so a layout would have to go unit by unit or at reduced sizes.
 - The Murphi message model redirects every parked old-epoch stash at a drain, which is stricter than the design, which redirects only stashes that wait for a predecessor bound for another channel. That narrower rule is covered by the unit testbench of the write tracker and by the top-level random tests, not by a model.
 - The formal proofs of the slice port and the burst record are bounded (depth 15), and the credit tracker is proved for three fixed (slice, partition) pairs. The arbiter at 128 requests and FIFOs deeper than 8 are not proved.
