@@ -332,12 +332,15 @@ The targets are measured by ``make test`` and printed by it.
 target                           definition                                                   limit
 ================================ ============================================================ ========
 acceptance                       W handshakes / cycles over 20,000 cycles of the 95% stream   >= 95%
+one-ID acceptance                W handshakes / cycles over 20,000 cycles, one-ID stream      >= 95%
 latency                          AW handshake to the line's first slice request valid, idle   <= 8
 commit stall                     cycles with WVALID high and WREADY low caused by a commit    0
 old bank release                 last old-epoch acceptance to SHADOW_LOCKED clearing          <= 256
 ================================ ============================================================ ========
 
 The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
+
+The one-ID stream: every burst has the same AWID and is one full line (INCR) to a random line address, every line is stashed to the same slice with ample credit, the slice is always ready and answers every request 4 cycles after it, without NACK, credits come back 8 cycles after the ACK, AW and W are always offered and BREADY is always high. Nothing in it waits on another channel, so it has the same 95% acceptance limit as the 95% stream, measured over 20,000 cycles. B responses of one AWID are sent back to back, one per cycle, once their lines have landed, so the B path never limits this stream.
 
 The latency is measured on an idle block with the AW and its first W beat offered in the same cycle and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 8.
 
