@@ -171,13 +171,18 @@ begin
   writes[w].blocked := false;
 end;
 
--- Old-epoch stashes never park while the old bank is locked.
-procedure place(w: write_index);
+function bound_elsewhere(p: write_ref; c: channel): boolean;
 begin
-  if is_stash(w) & (writes[w].blocked | (!can_join(w) & old_epoch(w) & locked())) then
-    to_memory(w);
-  end;
-  join_or_park(w);
+  return p != NONE & writes[p].dest != c;
+end;
+
+-- The drain takes only stashes that wait on another channel. One whose predecessors are
+-- all bound for its own slice stays parked, even behind a parked predecessor.
+function drains(w: write_index): boolean;
+begin
+  return old_epoch(w) & locked()
+       & (bound_elsewhere(writes[w].id_pred, writes[w].dest)
+          | bound_elsewhere(writes[w].line_pred, writes[w].dest));
 end;
 
 -- LANDING AND RETIREMENT
@@ -312,7 +317,7 @@ ruleset target: channel do
         credits_used[target] := credits_used[target] + 1;
       end;
     end;
-    place(w);
+    join_or_park(w);
   end;
 end;
 
@@ -338,8 +343,18 @@ ruleset c: channel do
     w := head(lists[c]);
     pop(lists[c]);
     mark_left(w);
-    writes[w].state := W_PARKED;
-    place(w);
+    join_or_park(w);
+  end;
+end;
+
+-- Shrink and drain redirects of parked stashes, applied only while the stash still qualifies
+ruleset w: write_index do
+  rule "redirect parked stash"
+    writes[w].state = W_PARKED & is_stash(w) & (writes[w].blocked | drains(w))
+  ==>
+  begin
+    to_memory(w);
+    join_or_park(w);
   end;
 end;
 
@@ -534,12 +549,6 @@ ruleset shrinks: boolean do
         writes[w].blocked := true;
       end;
     end;
-    -- Stashes parked before the commit are drained too, oldest first.
-    for w: write_index do
-      if writes[w].state = W_PARKED & is_stash(w) then
-        place(w);
-      end;
-    end;
   end;
 end;
 
@@ -581,10 +590,17 @@ end;
 invariant "stash credits accounted"
   forall s: slice_index do credits_accounted(s) endforall;
 
-invariant "no old-epoch stash parked while the old bank is locked"
-  locked() -> forall w: write_index do
-    !(writes[w].state = W_PARKED & is_stash(w) & writes[w].epoch = 0)
-  endforall;
+-- Both sides of the drain rule must be reachable, or the run proves nothing about it.
+cover "old-epoch stash parked behind its own slice while locked"
+  exists w: write_index do
+    writes[w].state = W_PARKED & is_stash(w) & old_epoch(w) & locked()
+    & !writes[w].blocked & !drains(w)
+  endexists;
+
+cover "old-epoch stash parked behind another channel while locked"
+  exists w: write_index do
+    writes[w].state = W_PARKED & is_stash(w) & drains(w)
+  endexists;
 
 invariant "lock covers every old-epoch line"
   committed -> ((in_flight[0] = 0) = forall w: write_index do

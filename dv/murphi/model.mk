@@ -37,6 +37,6 @@ $(MODEL_BUILD)/%.pass: $(MODEL_BUILD)/%.bin
 	grep -E 'states, .* rules fired' $(MODEL_BUILD)/$*.log | tail -1; \
 	echo "$*: exit $$status after $$((end - start)) s"; \
 	if [ $$status -eq 124 ]; then echo "$*: over the $(MODEL_BUDGET) s budget"; exit 1; fi; \
-	if [ $$status -ne 0 ]; then grep -m1 -A2 'error trace' $(MODEL_BUILD)/$*.log; exit 1; fi; \
+	if [ $$status -ne 0 ]; then grep -m1 -A2 'error trace' $(MODEL_BUILD)/$*.log; grep 'not hit' $(MODEL_BUILD)/$*.log; exit 1; fi; \
 	grep -q 'No error found' $(MODEL_BUILD)/$*.log || exit 1
 	@touch $@
