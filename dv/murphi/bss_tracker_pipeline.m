@@ -2,6 +2,8 @@ const
   NENTRIES: 3;
   NWRITES: 3;
   NSLICES: 2;
+  STASH_SLICES: 1;                      -- slices that C4 may choose
+  COMPLETION_CHECK: false;              -- liveness pass, too slow at three entries
   MEM: 2;                               -- memory channel index
   NO_PICK: 3;
   NCOMMITS: 1;
@@ -43,8 +45,8 @@ type
     line_wait: boolean;
     id_tail: boolean;
     line_tail: boolean;
-    pred_left: boolean;                 -- a predecessor left this list after we joined
-    blocked: boolean;                   -- redirect to memory pending
+    held: boolean;                      -- go back to parking at the head
+    blocked: boolean;                   -- shrink redirect pending
   end;
 
   c1_line: record
@@ -73,10 +75,11 @@ type
   end;
 
   slice_port: record
-    pick_c6: port_slot;
-    request_c7: port_slot;
+    pick_c7: port_slot;
+    request_c8: port_slot;
     need_restart: boolean;
-    response: port_response;            -- registered, applied next cycle
+    response: port_response;            -- registered, ACK applied next cycle
+    nack_event: port_response;          -- NACK applied a cycle after the ACK would be
   end;
 
   slice_request: record
@@ -91,8 +94,8 @@ type
   end;
 
   memory_port: record
-    pick_c6: port_slot;
-    request_c7: port_slot;
+    pick_c7: port_slot;
+    request_c8: port_slot;
     pending: issue_list;                -- sent, waiting for B
     response: port_response;
   end;
@@ -120,6 +123,8 @@ var
   commits: commit_count;
   shrink_old: boolean;
   in_flight: array [epoch] of flight_count;
+  unpark_next: entry_count;             -- chosen a cycle ahead
+  redirect_next: entry_count;           -- chosen a cycle ahead
   chosen: boolean;                      -- downstream behaviour of this cycle is fixed
   downstream: downstream_choice;
   landed: entry_flags;                  -- checker only
@@ -153,6 +158,12 @@ begin
        & (!entries[e].line_wait | on_channel(entries[e].line_pred, c));
 end;
 
+function bound_elsewhere(e: entry_index): boolean;
+begin
+  return entries[e].id_wait & entries[entries[e].id_pred].dest != entries[e].dest
+       | entries[e].line_wait & entries[entries[e].line_pred].dest != entries[e].dest;
+end;
+
 function waits_allowed(now: entry_table; e: entry_index; c: channel): boolean;
 begin
   return (!now[e].id_wait
@@ -163,13 +174,51 @@ begin
             & now[now[e].line_pred].dest = c);
 end;
 
--- Where a line leaving C5, a NACK or a re-park settles, on the state at the start of the cycle.
-function settle_dest(e: entry_index; d: channel): channel;
+-- UNPARK AND REDIRECT ENGINES
+
+function unpark_ok(e: entry_index): boolean;
 begin
-  if d != MEM & old_line(e) & (entries[e].blocked | (!waits_allow(e, d) & locked())) then
-    return MEM;
+  return entries[e].state = E_PARKED & !entries[e].blocked & waits_allow(e, entries[e].dest);
+end;
+
+-- The drain takes only stashes that wait on another channel. One whose predecessors are
+-- all bound for its own slice stays parked, even behind a parked predecessor.
+function drains(e: entry_index): boolean;
+begin
+  return entries[e].state = E_PARKED & entries[e].dest != MEM & old_line(e) & locked()
+       & bound_elsewhere(e);
+end;
+
+function redirect_ok(e: entry_index): boolean;
+begin
+  if entries[e].state = E_PARKED then
+    return entries[e].blocked | drains(e);
   end;
-  return d;
+  if entries[e].state = E_LISTED & entries[e].blocked & !entries[e].held then
+    return lists[entries[e].dest].slot[0] = e;
+  end;
+  return false;
+end;
+
+-- Lowest qualifying entry, skipping the one chosen in the cycle before.
+function unpark_search(skip: entry_count): entry_count;
+begin
+  for e: entry_index do
+    if e != skip & unpark_ok(e) then
+      return e;
+    end;
+  end;
+  return NENTRIES;
+end;
+
+function redirect_search(skip: entry_count): entry_count;
+begin
+  for e: entry_index do
+    if e != skip & redirect_ok(e) then
+      return e;
+    end;
+  end;
+  return NENTRIES;
 end;
 
 function c5_entry(): entry_count;
@@ -209,28 +258,20 @@ begin
   end;
   ready := (c = 0) ? ready0 : ready1;
   if ports[c].need_restart then
-    return !ports[c].pick_c6.valid & !ports[c].request_c7.valid
-         & slices[c].fill = 0 & !ports[c].response.valid;
+    return !ports[c].pick_c7.valid & !ports[c].request_c8.valid
+         & slices[c].fill = 0 & !ports[c].response.valid & !ports[c].nack_event.valid;
   end;
-  return !ports[c].pick_c6.valid | !ports[c].request_c7.valid | ready;
+  return !ports[c].pick_c7.valid | !ports[c].request_c8.valid | ready;
 end;
 
--- Entry the scheduler would take from channel c, or NENTRIES.
+-- Head the scheduler would take from channel c, or NENTRIES.
 function pick_candidate(c: channel): entry_count;
-var e: entry_count;
 var h: entry_index;
 begin
   if lists[c].fill > 0 then
     h := lists[c].slot[0];
-    if entries[h].pred_left | entries[h].blocked then
-      return NENTRIES;
-    end;
-    return h;
-  end;
-  e := c5_entry();
-  if e != NENTRIES then
-    if settle_dest(e, entries[e].dest) = c & waits_allow(e, c) then
-      return e;
+    if !entries[h].held & !entries[h].blocked then
+      return h;
     end;
   end;
   return NENTRIES;
@@ -263,10 +304,10 @@ begin
   if memory_b & memory.pending.fill = 0 then
     return false;
   end;
-  if !ready0 & !ports[0].request_c7.valid then
+  if !ready0 & !ports[0].request_c8.valid then
     return false;
   end;
-  if !ready1 & !ports[1].request_c7.valid then
+  if !ready1 & !ports[1].request_c8.valid then
     return false;
   end;
   return true;
@@ -292,9 +333,13 @@ begin
     end;
   end;
   if target != 0 then
-    if !c4_present() then
+    if !c4_present() | target != MEM & target >= STASH_SLICES then
       return false;
     end;
+  end;
+  -- A slice grant in the commit cycle is dropped after the arbiter.
+  if commit != COMMIT_NONE then
+    return pick = NO_PICK | pick = MEM & eligible(MEM, downstream.ready0, downstream.ready1);
   end;
   if pick = NO_PICK then
     return forall c: channel do !eligible(c, downstream.ready0, downstream.ready1) endforall;
@@ -342,10 +387,13 @@ procedure clock(input: input_choice; target: channel;
 var now: entry_table;                  -- state at the start of the cycle
 var retire_event: entry_flags;
 var leave_event: entry_flags;
-var settle: entry_flags;               -- entry settles this cycle
+var settle: entry_flags;               -- entry moves to a list or parks this cycle
 var settle_to: array [entry_index] of channel;
 var landing: entry_flags;
+var unpark: entry_count;
 var redirect: entry_count;
+var unpark_search_result: entry_count;
+var redirect_search_result: entry_count;
 var picked: entry_count;
 var c5: entry_count;
 var alloc: entry_count;
@@ -376,17 +424,42 @@ begin
     landing[e] := false;
   end;
 
+  -- Engine choices, all on the state at the start of the cycle
+  unpark := NENTRIES;
+  if unpark_next != NENTRIES then
+    if unpark_ok(unpark_next) then
+      unpark := unpark_next;
+    end;
+  end;
+  redirect := NENTRIES;
+  if redirect_next != NENTRIES then
+    if redirect_ok(redirect_next) then
+      redirect := redirect_next;
+    end;
+  end;
+  unpark_search_result := unpark_search(unpark_next);
+  redirect_search_result := redirect_search(redirect_next);
+
   -- Registered responses
   for s: slice_index do
+    if ports[s].nack_event.valid then
+      r := ports[s].nack_event.index;
+      if now[r].state != E_ISSUED | now[r].dest != s then
+        error "NACK for an entry not issued on that port";
+      end;
+      leave_event[r] := true;
+      settle[r] := true;
+      settle_to[r] := MEM;
+    end;
+    undefine ports[s].nack_event;
+    ports[s].nack_event.valid := false;
     if ports[s].response.valid then
       r := ports[s].response.index;
       if now[r].state != E_ISSUED | now[r].dest != s then
         error "slice response for an entry not issued on that port";
       end;
       if ports[s].response.nack then
-        leave_event[r] := true;
-        settle[r] := true;
-        settle_to[r] := MEM;
+        ports[s].nack_event := ports[s].response;
       else
         retire_event[r] := true;
       end;
@@ -400,61 +473,48 @@ begin
     retire_event[r] := true;
   end;
 
-  -- Heads that go back to parking
+  -- Held heads go back to parking
   for c: channel do
     if lists[c].fill > 0 then
       h := lists[c].slot[0];
-      if now[h].pred_left then
+      if now[h].held then
         leave_event[h] := true;
-        settle[h] := true;
-        settle_to[h] := settle_dest(h, now[h].dest);
         list_pop(lists[c]);
+        entries[h].state := E_PARKED;
+        entries[h].held := false;
       end;
     end;
   end;
 
-  -- Redirect engine, one entry a cycle
-  redirect := NENTRIES;
-  for e: entry_index do
-    if redirect = NENTRIES & now[e].state != E_FREE then
-      if now[e].blocked & !settle[e] then
-        if now[e].state = E_PARKED then
-          redirect := e;
-        elsif now[e].state = E_LISTED then
-          if lists[now[e].dest].fill > 0 then
-            if lists[now[e].dest].slot[0] = e then
-              redirect := e;
-            end;
-          end;
-        end;
-      end;
-    end;
-  end;
+  -- One redirect a cycle
   if redirect != NENTRIES then
     if now[redirect].state = E_LISTED then
-      leave_event[redirect] := true;
       list_pop(lists[now[redirect].dest]);
     end;
+    leave_event[redirect] := true;
     settle[redirect] := true;
     settle_to[redirect] := MEM;
   end;
 
-  -- C5 decision written, bypass pick
+  -- One unpark a cycle
+  if unpark != NENTRIES then
+    settle[unpark] := true;
+    settle_to[unpark] := now[unpark].dest;
+  end;
+
+  -- C5 decision written, list join without the predecessor check
   c5 := c5_entry();
   if c5 != NENTRIES then
     settle[c5] := true;
-    settle_to[c5] := settle_dest(c5, now[c5].dest);
+    settle_to[c5] := now[c5].dest;
   end;
 
+  -- Egress pick from the registered list heads
   if pick != NO_PICK then
     if pick != MEM then
       assert !(old_line(picked) & shrink_old) "old-epoch stash issued after a shrinking commit";
     end;
-    if lists[pick].fill > 0 then
-      list_pop(lists[pick]);
-    else
-      settle[picked] := false;
-    end;
+    list_pop(lists[pick]);
   end;
 
   -- Slices answer the oldest request
@@ -486,47 +546,47 @@ begin
     end;
   end;
 
-  -- Slice port stages C6 and C7
+  -- Slice port stages C7 and C8
   for s: slice_index do
     ready := (s = 0) ? downstream.ready0 : downstream.ready1;
-    sent := ports[s].request_c7.valid & ready;
+    sent := ports[s].request_c8.valid & ready;
     if sent then
-      slices[s].slot[slices[s].fill].index := ports[s].request_c7.index;
-      slices[s].slot[slices[s].fill].restart := ports[s].request_c7.restart;
+      slices[s].slot[slices[s].fill].index := ports[s].request_c8.index;
+      slices[s].slot[slices[s].fill].restart := ports[s].request_c8.restart;
       slices[s].fill := slices[s].fill + 1;
     end;
-    if !ports[s].request_c7.valid | sent then
-      ports[s].request_c7 := ports[s].pick_c6;
-      undefine ports[s].pick_c6;
-      ports[s].pick_c6.valid := false;
+    if !ports[s].request_c8.valid | sent then
+      ports[s].request_c8 := ports[s].pick_c7;
+      undefine ports[s].pick_c7;
+      ports[s].pick_c7.valid := false;
     end;
     if pick = s then
-      assert !ports[s].pick_c6.valid "pick into a full port stage";
-      ports[s].pick_c6.valid := true;
-      ports[s].pick_c6.index := picked;
-      ports[s].pick_c6.restart := restart[s];
+      assert !ports[s].pick_c7.valid "pick into a full port stage";
+      ports[s].pick_c7.valid := true;
+      ports[s].pick_c7.index := picked;
+      ports[s].pick_c7.restart := restart[s];
       if restart[s] then
         ports[s].need_restart := false;
       end;
     end;
-    if !ports[s].request_c7.valid then
-      undefine ports[s].request_c7;
-      ports[s].request_c7.valid := false;
+    if !ports[s].request_c8.valid then
+      undefine ports[s].request_c8;
+      ports[s].request_c8.valid := false;
     end;
   end;
 
   -- Memory port, always ready
-  if memory.request_c7.valid then
-    land(memory.request_c7.index, landing);
-    list_push(memory.pending, memory.request_c7.index);
+  if memory.request_c8.valid then
+    land(memory.request_c8.index, landing);
+    list_push(memory.pending, memory.request_c8.index);
   end;
-  memory.request_c7 := memory.pick_c6;
-  undefine memory.pick_c6;
-  memory.pick_c6.valid := false;
+  memory.request_c8 := memory.pick_c7;
+  undefine memory.pick_c7;
+  memory.pick_c7.valid := false;
   if pick = MEM then
-    memory.pick_c6.valid := true;
-    memory.pick_c6.index := picked;
-    memory.pick_c6.restart := false;
+    memory.pick_c7.valid := true;
+    memory.pick_c7.index := picked;
+    memory.pick_c7.restart := false;
   end;
   undefine memory.response;
   memory.response.valid := false;
@@ -544,26 +604,21 @@ begin
       undefine entries[e];
       entries[e].state := E_FREE;
     elsif e = picked then
-      if pick = MEM & now[e].dest != MEM then
-        entries[e].blocked := false;
-      end;
       entries[e].state := E_ISSUED;
-      entries[e].dest := pick;
-      entries[e].pred_left := false;
     elsif settle[e] then
-      if settle_to[e] = MEM & entries[e].dest != MEM then
+      if settle_to[e] = MEM & now[e].dest != MEM then
         entries[e].blocked := false;
       end;
       entries[e].dest := settle_to[e];
-      entries[e].pred_left := false;
-      if waits_allowed(now, e, settle_to[e]) then
+      entries[e].held := false;
+      if e = c5 then
+        entries[e].state := E_LISTED;
+        entries[e].held := !waits_allowed(now, e, settle_to[e]);
+      elsif waits_allowed(now, e, settle_to[e]) then
         entries[e].state := E_LISTED;
       else
         entries[e].state := E_PARKED;
       end;
-    elsif now[e].state = E_PARKED & !now[e].id_wait & !now[e].line_wait & !now[e].blocked then
-      entries[e].state := E_LISTED;
-      settle[e] := true;
     elsif now[e].state = E_PIPE & now[e].stage < 5 then
       entries[e].stage := now[e].stage + 1;
       if now[e].stage = 4 then
@@ -584,7 +639,7 @@ begin
     if entries[e].state != E_FREE then
       if entries[e].id_wait then
         if entries[e].state = E_LISTED & leave_event[entries[e].id_pred] then
-          entries[e].pred_left := true;
+          entries[e].held := true;
         end;
         if retire_event[entries[e].id_pred] then
           entries[e].id_wait := false;
@@ -593,7 +648,7 @@ begin
       end;
       if entries[e].line_wait then
         if entries[e].state = E_LISTED & leave_event[entries[e].line_pred] then
-          entries[e].pred_left := true;
+          entries[e].held := true;
         end;
         if retire_event[entries[e].line_pred] then
           entries[e].line_wait := false;
@@ -632,7 +687,7 @@ begin
     entries[alloc].line_wait := false;
     entries[alloc].id_tail := true;
     entries[alloc].line_tail := true;
-    entries[alloc].pred_left := false;
+    entries[alloc].held := false;
     entries[alloc].blocked := false;
     matches := 0;
     for v: entry_index do
@@ -702,14 +757,8 @@ begin
     end;
   end;
 
-  -- Drain redirect marks every parked old-epoch stash
-  for e: entry_index do
-    if entries[e].state = E_PARKED then
-      if entries[e].dest != MEM & old_line(e) & locked() then
-        entries[e].blocked := true;
-      end;
-    end;
-  end;
+  unpark_next := unpark_search_result;
+  redirect_next := redirect_search_result;
 end;
 
 -- INITIAL STATE
@@ -732,17 +781,18 @@ begin
   end;
   for s: slice_index do
     undefine ports[s];
-    ports[s].pick_c6.valid := false;
-    ports[s].request_c7.valid := false;
+    ports[s].pick_c7.valid := false;
+    ports[s].request_c8.valid := false;
     ports[s].need_restart := false;
     ports[s].response.valid := false;
+    ports[s].nack_event.valid := false;
     undefine slices[s];
     slices[s].fill := 0;
     slices[s].window := false;
   end;
   undefine memory;
-  memory.pick_c6.valid := false;
-  memory.request_c7.valid := false;
+  memory.pick_c7.valid := false;
+  memory.request_c8.valid := false;
   memory.pending.fill := 0;
   memory.response.valid := false;
   written := 0;
@@ -751,6 +801,8 @@ begin
   shrink_old := false;
   in_flight[0] := 0;
   in_flight[1] := 0;
+  unpark_next := NENTRIES;
+  redirect_next := NENTRIES;
   chosen := false;
   undefine downstream;
 end;
@@ -789,10 +841,15 @@ invariant "old bank unlocked only with no old-epoch line in flight"
     !(c1.valid & c1.epoch != active)
     & forall e: entry_index do entries[e].state = E_FREE | entries[e].epoch = active endforall;
 
-invariant "no old-epoch stash parked unmarked while the old bank is locked"
-  locked() -> forall e: entry_index do
-    entries[e].state = E_PARKED -> (entries[e].dest = MEM | entries[e].epoch = active | entries[e].blocked)
-  endforall;
+-- Both sides of the drain rule must be reachable, or the run proves nothing about it.
+cover "old-epoch stash parked behind its own slice while locked"
+  exists e: entry_index do
+    entries[e].state = E_PARKED & entries[e].dest != MEM & old_line(e) & locked()
+    & !entries[e].blocked & !bound_elsewhere(e)
+  endexists;
+
+cover "old-epoch stash parked behind another channel while locked"
+  exists e: entry_index do drains(e) endexists;
 
 -- Deadlock: work remains, yet no stage, port, queue or list can move even with every
 -- downstream agent ready and answering.
@@ -801,27 +858,23 @@ begin
   if c1.valid | written < NWRITES & free_index() != NENTRIES then
     return true;
   end;
-  if memory.pick_c6.valid | memory.request_c7.valid | memory.pending.fill > 0 | memory.response.valid then
+  if memory.pick_c7.valid | memory.request_c8.valid | memory.pending.fill > 0 | memory.response.valid then
     return true;
   end;
   for s: slice_index do
-    if ports[s].pick_c6.valid | ports[s].request_c7.valid | ports[s].response.valid | slices[s].fill > 0 then
+    if ports[s].pick_c7.valid | ports[s].request_c8.valid | ports[s].response.valid
+       | ports[s].nack_event.valid | slices[s].fill > 0 then
       return true;
     end;
   end;
   for e: entry_index do
-    if entries[e].state = E_PIPE then
+    if entries[e].state = E_PIPE | unpark_ok(e) | redirect_ok(e) then
       return true;
-    end;
-    if entries[e].state = E_PARKED then
-      if entries[e].blocked | !entries[e].id_wait & !entries[e].line_wait then
-        return true;
-      end;
     end;
   end;
   for c: channel do
     if lists[c].fill > 0 then
-      if entries[lists[c].slot[0]].pred_left | entries[lists[c].slot[0]].blocked then
+      if entries[lists[c].slot[0]].held then
         return true;
       end;
     end;
@@ -835,3 +888,8 @@ end;
 invariant "no deadlock"
   !chosen & (written < NWRITES | exists e: entry_index do entries[e].state != E_FREE endexists)
   -> can_move();
+
+-- The deadlock check misses a loop that keeps moving, so completion is checked where it fits.
+liveness "every write completes"
+  !COMPLETION_CHECK
+  | written = NWRITES & forall e: entry_index do entries[e].state = E_FREE endforall;

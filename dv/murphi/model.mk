@@ -6,7 +6,8 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -std=c11 -O2 -mcx16
 MODEL_THREADS ?= 0
 
-# The tracker model also runs at two entries, where three writes reuse an index.
+# The tracker model runs with three entries and one slice, and again with two entries and two
+# slices, where three writes reuse an index and completion is checked.
 MODEL_RUNS := bss_nack_exchange bss_tracker_pipeline bss_tracker_pipeline_e2
 
 .PHONY: model
@@ -15,8 +16,11 @@ model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)))
 
 $(MODEL_BUILD)/bss_tracker_pipeline_e2.m: $(MODEL_DIR)/bss_tracker_pipeline.m
 	@mkdir -p $(@D)
-	sed 's/^  NENTRIES: 3;/  NENTRIES: 2;/' $< > $@
+	sed -e 's/^  NENTRIES: 3;/  NENTRIES: 2;/' -e 's/^  STASH_SLICES: 1;/  STASH_SLICES: 2;/' \
+	    -e 's/^  COMPLETION_CHECK: false;/  COMPLETION_CHECK: true;/' $< > $@
 	grep -q '^  NENTRIES: 2;' $@
+	grep -q '^  STASH_SLICES: 2;' $@
+	grep -q '^  COMPLETION_CHECK: true;' $@
 
 $(MODEL_BUILD)/%.m: $(MODEL_DIR)/%.m
 	@mkdir -p $(@D)
