@@ -149,7 +149,7 @@ module bss_regs
   read_source_e read_source_q;
   logic [APB_DATA_W-1:0] table_mask_q;
   logic [APB_DATA_W-1:0] control_rdata_q;
-  logic [APB_DATA_W-1:0] bank_rdata_q;
+  logic bank_select_q;
   logic [APB_DATA_W-1:0] counter_rdata_q;
   logic [APB_ADDR_W-1:0] offset_q;
   logic tag_wait_q;
@@ -298,9 +298,8 @@ module bss_regs
   // BANKS
   // Active registers read the active bank through the shadow address. The
   // remap and the bank choice use their own short decode rather than the
-  // region, so the bank read mux starts early in the setup cycle. Addresses
-  // outside the two active ranges are remapped harmlessly, because their
-  // bank data is never returned.
+  // region. Addresses outside the two active ranges are remapped harmlessly,
+  // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
       || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
 
@@ -323,6 +322,7 @@ module bss_regs
         .write_valid (bank_write_valid[b]),
         .write_offset(offset_q),
         .write_data  (apb_pwdata),
+        .read_capture(capture),
         .read_offset (bank_read_offset),
         .read_data   (bank_read_data[b]),
         .bank_cfg    (rgs_all_bank_cfg[b])
@@ -400,16 +400,18 @@ module bss_regs
     end
   end
 
-  // The read data is sampled in the setup cycle, one register per source,
-  // and the region picks among them in the access phase.
+  // Control and counter data are sampled in the setup cycle. The banks
+  // register their decoded read select instead and give the data in the
+  // access phase, which reads the same values because only this port writes
+  // them and the active bank can only flip at the end of an access phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_rdata_q <= '0;
-      bank_rdata_q <= '0;
+      bank_select_q <= 1'b0;
       counter_rdata_q <= '0;
     end else if (capture) begin
       control_rdata_q <= control_rdata;
-      bank_rdata_q <= bank_read_data[active_read?rcf_rgs_active_bank : shadow_bank];
+      bank_select_q <= active_read ? rcf_rgs_active_bank : shadow_bank;
       counter_rdata_q <= counter_read_data;
     end
   end
@@ -434,7 +436,7 @@ module bss_regs
   always_comb begin
     case (read_source_q)
       READ_CONTROL: apb_prdata = control_rdata_q;
-      READ_BANK: apb_prdata = bank_rdata_q;
+      READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_rdata;

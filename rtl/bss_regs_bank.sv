@@ -7,8 +7,9 @@ module bss_regs_bank
     input  logic                       write_valid,
     input  logic      [APB_ADDR_W-1:0] write_offset,  // shadow register address
     input  logic      [APB_DATA_W-1:0] write_data,
+    input  logic                       read_capture,
     input  logic      [APB_ADDR_W-1:0] read_offset,   // shadow register address
-    output logic      [APB_DATA_W-1:0] read_data,
+    output logic      [APB_DATA_W-1:0] read_data,     // cycle after read_capture
     output bank_cfg_t                  bank_cfg
 );
 
@@ -25,6 +26,7 @@ module bss_regs_bank
   localparam logic [WordW-1:0] WordLimitLo = 3'd2;
   localparam logic [WordW-1:0] WordLimitHi = 3'd3;
   localparam logic [WordW-1:0] WordCtrl = 3'd4;
+  localparam int NumWindowWords = 5;
 
   // FIELDS
   localparam int ModeSteerLsb = 0;
@@ -45,11 +47,21 @@ module bss_regs_bank
   logic [WINDOW_W-1:0] write_window;
   logic [WordW-1:0] write_word;
 
-  logic read_partition_page;
-  logic read_window_page;
-  partition_cfg_t read_partition;
-  window_t read_window;
-  logic [WordW-1:0] read_word;
+  // Read select, one-hot, decoded in the setup cycle
+  logic read_mode;
+  logic [1:0] read_cluster_half;
+  logic [NUM_PARTITIONS-1:0] read_partition;
+  logic [NUM_WINDOWS-1:0] read_window;
+  logic [NumWindowWords-1:0] read_window_word;
+  logic read_mode_q;
+  logic [1:0] read_cluster_half_q;
+  logic [NUM_PARTITIONS-1:0] read_partition_q;
+  logic read_limit_q;
+  logic [NUM_WINDOWS-1:0] read_window_q;
+  logic [NumWindowWords-1:0] read_window_word_q;
+
+  partition_cfg_t selected_partition;
+  window_t selected_window;
 
   // WRITE DECODE
   assign write_partition_page = (write_offset[15:8] == PartitionPage);
@@ -156,41 +168,94 @@ module bss_regs_bank
     end
   end
 
-  // READ
-  assign read_partition_page = (read_offset[15:8] == PartitionPage);
-  assign read_window_page = (read_offset[15:9] == WindowPage);
-  assign read_partition = partitions_q[read_offset[7:3]];
-  assign read_window = windows_q[read_offset[8:5]];
-  assign read_word = read_offset[4:2];
+  // READ DECODE
+  // The address is decoded into one-hot selects in the APB setup cycle and
+  // the data is picked from them in the access phase, so the wide table mux
+  // starts from flops and not from the late APB address.
+  assign read_mode = (read_offset == AddrMode);
+  assign read_cluster_half[0] = (read_offset == AddrClusterMapLo);
+  assign read_cluster_half[1] = (read_offset == AddrClusterMapHi);
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_read_partition
+    assign read_partition[p] = (read_offset[15:8] == PartitionPage)
+        && (read_offset[7:3] == PARTITION_W'(p));
+  end
+
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_read_window
+    assign read_window[w] = (read_offset[15:9] == WindowPage) && (read_offset[8:5] == WINDOW_W'(w));
+  end
+
+  for (genvar k = 0; k < NumWindowWords; k++) begin : g_read_word
+    assign read_window_word[k] = (read_offset[4:2] == WordW'(k));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_mode_q <= 1'b0;
+      read_cluster_half_q <= '0;
+      read_partition_q <= '0;
+      read_limit_q <= 1'b0;
+      read_window_q <= '0;
+      read_window_word_q <= '0;
+    end else if (read_capture) begin
+      read_mode_q <= read_mode;
+      read_cluster_half_q <= read_cluster_half;
+      read_partition_q <= read_partition;
+      read_limit_q <= read_offset[2];
+      read_window_q <= read_window;
+      read_window_word_q <= read_window_word;
+    end
+  end
+
+  // READ DATA
+  always_comb begin
+    selected_partition = '0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      selected_partition |= read_partition_q[p] ? partitions_q[p] : '0;
+    end
+  end
+
+  always_comb begin
+    selected_window = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      selected_window |= read_window_q[w] ? windows_q[w] : '0;
+    end
+  end
 
   always_comb begin
     read_data = '0;
-    if (read_offset == AddrMode) begin
+    if (read_mode_q) begin
       read_data[ModeSteerLsb+:2] = mode_q.steer_mode;
       read_data[ModeFallbackBit] = mode_q.fallback_mode;
       read_data[ModeDonorLsb+:PARTITION_W] = mode_q.donor;
-    end else if (read_offset == AddrClusterMapLo || read_offset == AddrClusterMapHi) begin
-      for (int c = 0; c < HalfClusters; c++) begin
-        read_data[SLICE_W*c+:SLICE_W] = cluster_map_q[read_offset[3]?c+HalfClusters : c];
-      end
-    end else if (read_partition_page) begin
-      if (read_offset[2]) begin
-        read_data[CREDIT_W-1:0] = read_partition.credit_limit;
-      end else begin
-        read_data[WAY_W-1:0] = read_partition.way_mask;
-      end
-    end else if (read_window_page) begin
-      case (read_word)
-        WordBaseLo: read_data = read_window.base[APB_DATA_W-1:0];
-        WordBaseHi: read_data[AddrHighW-1:0] = read_window.base[LINE_ADDR_W-1:APB_DATA_W];
-        WordLimitLo: read_data = read_window.limit[APB_DATA_W-1:0];
-        WordLimitHi: read_data[AddrHighW-1:0] = read_window.limit[LINE_ADDR_W-1:APB_DATA_W];
-        WordCtrl: begin
-          read_data[CtrlValidBit] = read_window.valid;
-          read_data[TAG_INDEX_W-1:0] = read_window.tag_index;
-        end
-        default: read_data = '0;
-      endcase
+    end
+
+    for (int c = 0; c < HalfClusters; c++) begin
+      read_data[SLICE_W*c+:SLICE_W] |= read_cluster_half_q[0] ? cluster_map_q[c] : '0;
+      read_data[SLICE_W*c+:SLICE_W] |= read_cluster_half_q[1] ? cluster_map_q[c+HalfClusters] : '0;
+    end
+
+    if (read_limit_q) begin
+      read_data[CREDIT_W-1:0] |= selected_partition.credit_limit;
+    end else begin
+      read_data[WAY_W-1:0] |= selected_partition.way_mask;
+    end
+
+    if (read_window_word_q[WordBaseLo]) begin
+      read_data |= selected_window.base[APB_DATA_W-1:0];
+    end
+    if (read_window_word_q[WordBaseHi]) begin
+      read_data[AddrHighW-1:0] |= selected_window.base[LINE_ADDR_W-1:APB_DATA_W];
+    end
+    if (read_window_word_q[WordLimitLo]) begin
+      read_data |= selected_window.limit[APB_DATA_W-1:0];
+    end
+    if (read_window_word_q[WordLimitHi]) begin
+      read_data[AddrHighW-1:0] |= selected_window.limit[LINE_ADDR_W-1:APB_DATA_W];
+    end
+    if (read_window_word_q[WordCtrl]) begin
+      read_data[CtrlValidBit] |= selected_window.valid;
+      read_data[TAG_INDEX_W-1:0] |= selected_window.tag_index;
     end
   end
 
