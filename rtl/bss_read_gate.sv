@@ -1,11 +1,4 @@
 // Read address queue that holds each AR until the earlier writes to its lines have landed.
-
-// The unused C0 inputs are waived for slang here and explained at the port
-// list, where Verilator is waived too.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
-// verilog_format: on
 module bss_read_gate
   import bss_pkg::*;
 (
@@ -25,15 +18,18 @@ module bss_read_gate
     input  logic [AXI_CACHE_W-1:0] s_axi_arcache,
     input  logic [ AXI_PROT_W-1:0] s_axi_arprot,
 
-    // WRITE LINES IN FLIGHT
-    // The wait vector is captured in the cycle after the AR handshake, when a
-    // line in C0 is younger than the AR and must not be waited for. The C0
-    // take is therefore left unused, and of the C1 line only its index and
-    // address are needed.
+    // C0 TAKE
+    // A line in C0 in the capture cycle was accepted after the AR, so the C0
+    // take is not read. Its index and address stay as ports only because the
+    // read gate is their last reader at the top level.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                     ing_all_take_valid_c0,
-    input logic  [    INDEX_W-1:0]                  ing_all_take_index_c0,
-    input logic  [LINE_ADDR_W-1:0]                  ing_all_take_line_addr_c0,
+    (* unused *) input logic [INDEX_W-1:0] ing_all_take_index_c0,
+    (* unused *) input logic [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // WRITE LINES IN FLIGHT
+    // Of the C1 line only its valid bit, index and address are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input line_t                                    ing_all_line_c1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic  [NUM_ENTRIES-1:0]                  trk_rgt_pending,
@@ -291,6 +287,3 @@ module bss_read_gate
   assign rgt_mm_ar_prot = head.prot;
 
 endmodule
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on

@@ -1,11 +1,4 @@
 // APB4 register port, control registers and the shadow and active tables.
-
-// PSTRB and PPROT are unused ports, waived for slang here and for Verilator
-// at the ports.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
-// verilog_format: on
 module bss_regs
   import bss_pkg::*;
 (
@@ -18,14 +11,16 @@ module bss_regs
     input  logic                  apb_pwrite,
     input  logic [APB_ADDR_W-1:0] apb_paddr,
     input  logic [APB_DATA_W-1:0] apb_pwdata,
-    // Every write writes the whole register, and PPROT is not checked.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [           3:0] apb_pstrb,
-    input  logic [           2:0] apb_pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pready,
     output logic                  apb_pslverr,
+
+    // Every write writes the whole register and PPROT is not checked, so these
+    // two are never read. They are kept so the APB4 port ends here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    (* unused *) input logic [3:0] apb_pstrb,
+    (* unused *) input logic [2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECONFIGURATION
     input  logic                          init_done,
@@ -407,11 +402,11 @@ module bss_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_rdata_q <= '0;
-      bank_select_q <= 1'b0;
+      bank_select_q   <= 1'b0;
       counter_rdata_q <= '0;
     end else if (capture) begin
       control_rdata_q <= control_rdata;
-      bank_select_q <= active_read ? rcf_rgs_active_bank : shadow_bank;
+      bank_select_q   <= active_read ? rcf_rgs_active_bank : shadow_bank;
       counter_rdata_q <= counter_read_data;
     end
   end
@@ -482,7 +477,3 @@ module bss_regs
   assign irq = irq_q;
 
 endmodule
-
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on

@@ -160,7 +160,6 @@ module tb_ingress;
       .s_axi_arlock             (s_axi_arlock),
       .s_axi_arcache            (s_axi_arcache),
       .s_axi_arprot             (s_axi_arprot),
-      .ing_all_take_valid_c0    (take_valid_c0),
       .ing_all_take_index_c0    (take_index_c0),
       .ing_all_take_line_addr_c0(take_line_addr_c0),
       .ing_all_line_c1          (line_c1),
