@@ -89,6 +89,8 @@ module bss_read_gate
   logic [ADDR_W-1:PageOffsetW] incoming_page;
   logic [PAGE_LINE_W-1:0] incoming_lowest;
   logic [PAGE_LINE_W-1:0] incoming_highest;
+  logic [LINE_SIZE_CODE:0][PAGE_LINE_W-1:0] size_highest;  // INCR, by beat size
+  logic [LINE_SIZE_CODE:0][PAGE_LINE_W-1:0] size_wrap_lines;
   logic [ADDR_W-1:PageOffsetW] capture_page_q;
   logic [PAGE_LINE_W-1:0] lowest_line_q;
   logic [PAGE_LINE_W-1:0] highest_line_q;
@@ -159,24 +161,30 @@ module bss_read_gate
   // page.
   assign incoming_page = incoming.addr[ADDR_W-1:PageOffsetW];
 
+  // The last line is summed for every beat size at once and the size picks
+  // the result, so the late ARSIZE is not in front of the adder.
+  for (genvar s = 0; s <= LINE_SIZE_CODE; s++) begin : g_size
+    localparam logic [PageOffsetW-1:0] StepMask = PageOffsetW'((1 << s) - 1);
+    logic [PageOffsetW-1:0] aligned_offset;
+    logic [SpanW-LINE_OFFSET_W-1:0] last_line;
+
+    assign aligned_offset = incoming.addr[PageOffsetW-1:0] & ~StepMask;
+    assign last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(incoming.len) << s))
+        >> LINE_OFFSET_W);
+    assign size_highest[s] = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
+        : last_line[PAGE_LINE_W-1:0];
+    assign size_wrap_lines[s] = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << s) >> LINE_OFFSET_W);
+  end
+
   always_comb begin
     logic [AXI_SIZE_W-1:0] size;
-    logic [PageOffsetW-1:0] offset;
-    logic [PageOffsetW-1:0] step_mask;
-    logic [PageOffsetW-1:0] aligned_offset;
     logic [PAGE_LINE_W-1:0] offset_line;
     logic [PAGE_LINE_W-1:0] wrap_lines;
-    logic [SpanW-LINE_OFFSET_W-1:0] last_line;
     logic wraps;
 
     size = (incoming.size > LineSize) ? LineSize : incoming.size;
-    offset = incoming.addr[PageOffsetW-1:0];
-    offset_line = offset[PageOffsetW-1:LINE_OFFSET_W];
-    step_mask = (PageOffsetW'(1'b1) << size) - 1'b1;
-    aligned_offset = offset & ~step_mask;
-    wrap_lines = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << size) >> LINE_OFFSET_W);
-    last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(incoming.len) << size))
-        >> LINE_OFFSET_W);
+    offset_line = incoming.addr[PageOffsetW-1:LINE_OFFSET_W];
+    wrap_lines = size_wrap_lines[size];
     wraps = (incoming.burst == BURST_WRAP) && (incoming.len == AXI_LEN_W'(1'b1)
         || incoming.len == AXI_LEN_W'(2'd3) || incoming.len == AXI_LEN_W'(3'd7)
         || incoming.len == AXI_LEN_W'(4'd15));
@@ -188,9 +196,8 @@ module bss_read_gate
       incoming_lowest  = offset_line & ~wrap_lines;
       incoming_highest = offset_line | wrap_lines;
     end else begin
-      incoming_lowest = offset_line;
-      incoming_highest = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
-          : last_line[PAGE_LINE_W-1:0];
+      incoming_lowest  = offset_line;
+      incoming_highest = size_highest[size];
     end
   end
 
