@@ -47,9 +47,9 @@ module bss_rule_tcam
   logic [NumGroups-1:0][TAG_INDEX_W-1:0] group_index_c2_q;
   logic [NumGroups-1:0] first_one_hot;  // lowest group with a hit
 
-  logic read_bank_q;
-  logic [RULE_W-1:0] read_rule_q;
-  logic [3:0] read_word_q;
+  logic [WordControl:0] read_word;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0] read_rule_q;  // one-hot over both banks
+  logic [WordControl:0] read_word_q;  // one-hot
 
   // APB WRITE DECODE
   // The decoded write is registered and lands a cycle after the access, so
@@ -136,36 +136,52 @@ module bss_rule_tcam
   end
 
   // APB READ
-  // The read address is registered and the word is selected from the rules
-  // in the next cycle. Selecting it in the access cycle put the APB decode
-  // in series with the 128-rule mux and missed timing.
+  // The read is decoded to one-hot rule and word selects in the setup cycle
+  // and the word is picked from the rules in the access phase. The pick ends
+  // at PRDATA, so no decode is left in front of the 128-rule mux.
+  always_comb begin
+    for (int word = 0; word <= int'(WordControl); word++) begin
+      read_word[word] = (rgs_cls_tcam_access.word == 4'(word));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_bank_q <= 1'b0;
       read_rule_q <= '0;
       read_word_q <= '0;
     end else if (rgs_cls_tcam_access.valid && !rgs_cls_tcam_access.write) begin
-      read_bank_q <= shadow_bank;
-      read_rule_q <= rgs_cls_tcam_access.rule;
-      read_word_q <= rgs_cls_tcam_access.word;
+      read_rule_q <= write_rule;
+      read_word_q <= read_word;
     end
   end
 
   always_comb begin
     logic [ValueWords*APB_DATA_W-1:0] value;
     logic [ValueWords*APB_DATA_W-1:0] mask;
+    logic valid;
+    logic [TAG_INDEX_W-1:0] tag_index;
 
-    value = {{(ValueWords * APB_DATA_W - KEY_W) {1'b0}}, value_q[read_bank_q][read_rule_q]};
-    mask = {{(ValueWords * APB_DATA_W - KEY_W) {1'b0}}, mask_q[read_bank_q][read_rule_q]};
-    cls_rgs_tcam_rdata = '0;
-    if (read_word_q == WordControl) begin
-      cls_rgs_tcam_rdata[ControlValidBit] = valid_q[read_bank_q][read_rule_q];
-      cls_rgs_tcam_rdata[TAG_INDEX_W-1:0] = tag_index_q[read_bank_q][read_rule_q];
-    end else if (read_word_q < WordMask0) begin
-      cls_rgs_tcam_rdata = value[read_word_q[1:0]*APB_DATA_W+:APB_DATA_W];
-    end else if (read_word_q < WordControl) begin
-      cls_rgs_tcam_rdata = mask[read_word_q[1:0]*APB_DATA_W+:APB_DATA_W];
+    value = '0;
+    mask = '0;
+    valid = 1'b0;
+    tag_index = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int rule = 0; rule < NUM_RULES; rule++) begin
+        value[KEY_W-1:0] |= value_q[bank][rule] & {KEY_W{read_rule_q[bank][rule]}};
+        mask[KEY_W-1:0] |= mask_q[bank][rule] & {KEY_W{read_rule_q[bank][rule]}};
+        valid |= valid_q[bank][rule] & read_rule_q[bank][rule];
+        tag_index |= tag_index_q[bank][rule] & {TAG_INDEX_W{read_rule_q[bank][rule]}};
+      end
     end
+
+    cls_rgs_tcam_rdata = '0;
+    for (int word = 0; word < ValueWords; word++) begin
+      cls_rgs_tcam_rdata |= value[word*APB_DATA_W+:APB_DATA_W] & {APB_DATA_W{read_word_q[word]}};
+      cls_rgs_tcam_rdata |= mask[word*APB_DATA_W+:APB_DATA_W]
+          & {APB_DATA_W{read_word_q[int'(WordMask0)+word]}};
+    end
+    cls_rgs_tcam_rdata[ControlValidBit] |= valid & read_word_q[WordControl];
+    cls_rgs_tcam_rdata[TAG_INDEX_W-1:0] |= tag_index & {TAG_INDEX_W{read_word_q[WordControl]}};
   end
 
   // C1 COMPARE
