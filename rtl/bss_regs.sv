@@ -257,13 +257,15 @@ module bss_regs
   // in the first cycle with init_done high.
   assign tag_issue_late = tag_wait_q && init_done;
 
+  // Only valid and write are gated. Index and data go to the macro pins
+  // ungated, to keep the decode of the late APB address off the data pins.
   always_comb begin
-    rgs_cls_tag_access = '0;
-    if (tag_issue_late) begin
-      rgs_cls_tag_access = tag_pending_q;
-    end else if (setup_tag_access.valid && init_done) begin
-      rgs_cls_tag_access = setup_tag_access;
-    end
+    tag_access_t source;
+
+    source = tag_issue_late ? tag_pending_q : setup_tag_access;
+    rgs_cls_tag_access = source;
+    rgs_cls_tag_access.valid = tag_issue_late || (setup_tag_access.valid && init_done);
+    rgs_cls_tag_access.write = rgs_cls_tag_access.valid && source.write;
   end
 
   always_comb begin
