@@ -31,7 +31,8 @@ MISSING_FILES := $(filter-out $(wildcard $(SIM_FILES)),$(SIM_FILES))
 # LINT SETTINGS
 LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
-SLANG_LINT := slang -Wextra -Werror -q
+SLANG_LINT := slang -Wextra -Wunused-port -Wunused-but-set-port -Wunused-variable \
+	-Wunused-but-set-variable -Wunused-net -Wunused-but-set-net -Werror -q
 
 .PHONY: all lint elab test test-unit test-top coverage model synth mutants formal clean \
 	check-tools check-files unit-results unit-build top-results

@@ -2,12 +2,14 @@
 module bss_data_buffer
   import bss_pkg::*;
 (
-    input  logic                       clk,
+    input logic clk,
+
     // The buffer holds no control state. The reset is kept so every unit
     // shows the same clock and reset ports, and the checker samples it.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       rst_n,
+    (* unused *) input logic rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
+
     input  logic                       ing_dbuf_write_valid,
     input  logic         [INDEX_W-1:0] ing_dbuf_write_index,
     input  buffer_word_t               ing_dbuf_write_word,

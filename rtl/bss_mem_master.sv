@@ -44,10 +44,12 @@ module bss_mem_master
     output logic                   m_axi_wlast,
     input  logic                   m_axi_bvalid,
     output logic                   m_axi_bready,
+
     // All writes use ID 0, so BID carries nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    (* unused *) input logic [AXI_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
+
     input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
     output logic                   m_axi_arvalid,
     input  logic                   m_axi_arready,
@@ -205,8 +207,9 @@ module bss_mem_master
   logic b_taken;
   logic outstanding_valid;
   logic [INDEX_W-1:0] oldest_index;
+  // Only the bound checker reads the count.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [MEM_OUTSTANDING_W-1:0] outstanding_count;  // for the checker
+  (* unused *) logic [MEM_OUTSTANDING_W-1:0] outstanding_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_axi_bready = active_q;

@@ -149,8 +149,9 @@ module bss_slice_port
   sent_t sent_request;
   sent_t oldest;
   logic outstanding_valid;
+  // Only the bound checker reads the count.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLICE_OUTSTANDING_W-1:0] outstanding_count;  // for the checker
+  (* unused *) logic [SLICE_OUTSTANDING_W-1:0] outstanding_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic response_taken;
 
