@@ -1,11 +1,4 @@
 // Read address queue that holds each AR until the earlier writes to its lines have landed.
-
-// The unused C0 inputs are waived for slang here and explained at the port
-// list, where Verilator is waived too.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
-// verilog_format: on
 module bss_read_gate
   import bss_pkg::*;
 (
@@ -25,15 +18,18 @@ module bss_read_gate
     input  logic [AXI_CACHE_W-1:0] s_axi_arcache,
     input  logic [ AXI_PROT_W-1:0] s_axi_arprot,
 
-    // WRITE LINES IN FLIGHT
-    // The wait vector is captured in the cycle after the AR handshake, when a
-    // line in C0 is younger than the AR and must not be waited for. The C0
-    // take is therefore left unused, and of the C1 line only its index and
-    // address are needed.
+    // C0 TAKE
+    // A line in C0 in the capture cycle was accepted after the AR, so the C0
+    // take is not read. Its index and address stay as ports only because the
+    // read gate is their last reader at the top level.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                     ing_all_take_valid_c0,
-    input logic  [    INDEX_W-1:0]                  ing_all_take_index_c0,
-    input logic  [LINE_ADDR_W-1:0]                  ing_all_take_line_addr_c0,
+    (* unused *) input logic [INDEX_W-1:0] ing_all_take_index_c0,
+    (* unused *) input logic [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // WRITE LINES IN FLIGHT
+    // Of the C1 line only its valid bit, index and address are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input line_t                                    ing_all_line_c1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic  [NUM_ENTRIES-1:0]                  trk_rgt_pending,
@@ -93,6 +89,8 @@ module bss_read_gate
   logic [ADDR_W-1:PageOffsetW] incoming_page;
   logic [PAGE_LINE_W-1:0] incoming_lowest;
   logic [PAGE_LINE_W-1:0] incoming_highest;
+  logic [LINE_SIZE_CODE:0][PAGE_LINE_W-1:0] size_highest;  // INCR, by beat size
+  logic [LINE_SIZE_CODE:0][PAGE_LINE_W-1:0] size_wrap_lines;
   logic [ADDR_W-1:PageOffsetW] capture_page_q;
   logic [PAGE_LINE_W-1:0] lowest_line_q;
   logic [PAGE_LINE_W-1:0] highest_line_q;
@@ -163,24 +161,30 @@ module bss_read_gate
   // page.
   assign incoming_page = incoming.addr[ADDR_W-1:PageOffsetW];
 
+  // The last line is summed for every beat size at once and the size picks
+  // the result, so the late ARSIZE is not in front of the adder.
+  for (genvar s = 0; s <= LINE_SIZE_CODE; s++) begin : g_size
+    localparam logic [PageOffsetW-1:0] StepMask = PageOffsetW'((1 << s) - 1);
+    logic [PageOffsetW-1:0] aligned_offset;
+    logic [SpanW-LINE_OFFSET_W-1:0] last_line;
+
+    assign aligned_offset = incoming.addr[PageOffsetW-1:0] & ~StepMask;
+    assign last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(incoming.len) << s))
+        >> LINE_OFFSET_W);
+    assign size_highest[s] = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
+        : last_line[PAGE_LINE_W-1:0];
+    assign size_wrap_lines[s] = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << s) >> LINE_OFFSET_W);
+  end
+
   always_comb begin
     logic [AXI_SIZE_W-1:0] size;
-    logic [PageOffsetW-1:0] offset;
-    logic [PageOffsetW-1:0] step_mask;
-    logic [PageOffsetW-1:0] aligned_offset;
     logic [PAGE_LINE_W-1:0] offset_line;
     logic [PAGE_LINE_W-1:0] wrap_lines;
-    logic [SpanW-LINE_OFFSET_W-1:0] last_line;
     logic wraps;
 
     size = (incoming.size > LineSize) ? LineSize : incoming.size;
-    offset = incoming.addr[PageOffsetW-1:0];
-    offset_line = offset[PageOffsetW-1:LINE_OFFSET_W];
-    step_mask = (PageOffsetW'(1'b1) << size) - 1'b1;
-    aligned_offset = offset & ~step_mask;
-    wrap_lines = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << size) >> LINE_OFFSET_W);
-    last_line = (SpanW - LINE_OFFSET_W)'((SpanW'(aligned_offset) + (SpanW'(incoming.len) << size))
-        >> LINE_OFFSET_W);
+    offset_line = incoming.addr[PageOffsetW-1:LINE_OFFSET_W];
+    wrap_lines = size_wrap_lines[size];
     wraps = (incoming.burst == BURST_WRAP) && (incoming.len == AXI_LEN_W'(1'b1)
         || incoming.len == AXI_LEN_W'(2'd3) || incoming.len == AXI_LEN_W'(3'd7)
         || incoming.len == AXI_LEN_W'(4'd15));
@@ -192,9 +196,8 @@ module bss_read_gate
       incoming_lowest  = offset_line & ~wrap_lines;
       incoming_highest = offset_line | wrap_lines;
     end else begin
-      incoming_lowest = offset_line;
-      incoming_highest = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
-          : last_line[PAGE_LINE_W-1:0];
+      incoming_lowest  = offset_line;
+      incoming_highest = size_highest[size];
     end
   end
 
@@ -291,6 +294,3 @@ module bss_read_gate
   assign rgt_mm_ar_prot = head.prot;
 
 endmodule
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on
