@@ -15,6 +15,9 @@ module tb_ingress;
   localparam int DirectedStart = StimulusEnd + 800;
   localparam int DirectedCases = 3;
   localparam int HoldCycles = 300;  // a held write stays unlanded this long
+  localparam int OneIdStart = 1500;  // one-line bursts of one ID, back to back
+  localparam int OneIdEnd = 3000;
+  localparam int OneIdLanding = 8;  // cycles from take to retirement in that stream
 
   typedef struct {
     int unsigned id;
@@ -35,6 +38,7 @@ module tb_ingress;
     int record;
     bit answered;
     int b_wait;  // cycles the B could have gone out
+    int landed_cycle;  // cycle of the last retirement, or -1
   } burst_t;
 
   typedef struct {
@@ -262,11 +266,26 @@ module tb_ingress;
         && cycle < FewIdEnd + ResetCycle && cycle < StimulusEnd);
   endfunction
 
+  function automatic bit one_id();
+    return cycle >= OneIdStart && cycle < OneIdEnd;
+  endfunction
+
   function automatic request_t random_request();
     request_t r;
     int unsigned choice;
     longint unsigned bytes;
     longint unsigned offset;
+    if (one_id()) begin
+      r.id = 5;
+      r.size = 6;
+      r.burst = 1;
+      r.len = 0;
+      r.addr = page_base[$urandom_range(NumPages-1)] + longint'($urandom_range(63)) * 64;
+      r.cache = $urandom_range(15);
+      r.prot = $urandom_range(7);
+      r.user = {$urandom, $urandom};
+      return r;
+    end
     r.id   = few_ids() ? $urandom_range(1) : $urandom_range(7);
     r.size = ($urandom_range(99) < 75) ? 6 : $urandom_range(5);
     if ($urandom_range(99) < 3) r.size = 7;
@@ -331,12 +350,19 @@ module tb_ingress;
 
   // Coverage counts.
   int records_exhausted_cycles;
+  int one_id_takes;
+  int one_id_back_to_back;  // B handshakes that had to follow the previous one at once
   int reads_waited;
   int reads_issued;
   int same_record_retires;
   int bypass_takes;
   int narrow_beats;
   int wrap_beats;
+
+  // Previous B handshake, for the one-ID cadence.
+  bit last_b_valid;
+  int last_b_id;
+  int last_b_cycle;
 
   // Directed reads past a held write.
   int directed_case;
@@ -367,6 +393,7 @@ module tb_ingress;
       if (line_landed[n] < 0) line_landed[n] = cycle;
     end
     records_held = 0;
+    last_b_valid = 0;
     c1_expected = 0;
     no_free_cycles = 0;
   endtask
@@ -407,6 +434,7 @@ module tb_ingress;
     b.record = -1;
     b.answered = 0;
     b.b_wait = 0;
+    b.landed_cycle = -1;
     bursts.push_back(b);
   endtask
 
@@ -445,7 +473,9 @@ module tb_ingress;
     begin
       int choice;
       choice = $urandom_range(99);
-      if (few_ids()) begin
+      if (one_id()) begin
+        entry_retire_at[take_index_c0] = cycle + OneIdLanding;
+      end else if (few_ids()) begin
         entry_retire_at[take_index_c0] = cycle + 6 + $urandom_range(4);
       end else begin
         entry_retire_at[take_index_c0] = cycle + 6 +
@@ -542,6 +572,30 @@ module tb_ingress;
       record_owner[bursts[k].record] = -1;
       records_held--;
     end
+    last_b_valid = 1;
+    last_b_id = int'(s_axi_bid);
+    last_b_cycle = cycle;
+  endtask
+
+  // In the one-ID stream with BREADY high and no other ID waiting, the next
+  // burst of the ID whose B was accepted in the last cycle must follow at
+  // once if its lines landed two cycles before that acceptance or earlier.
+  task automatic check_b_cadence();
+    int k;
+    if (!one_id() || !last_b_valid || last_b_cycle != cycle - 1) return;
+    k = -1;
+    for (int j = first_unanswered; j < bursts.size(); j++) begin
+      if (bursts[j].answered) continue;
+      if (int'(bursts[j].request.id) != last_b_id) return;
+      if (k < 0) k = j;
+    end
+    if (k < 0 || bursts[k].landed_cycle < 0 || bursts[k].landed_cycle > last_b_cycle - 2) return;
+    one_id_back_to_back++;
+    check(s_axi_bvalid && s_axi_bready && int'(s_axi_bid) == last_b_id, $sformatf(
+          "B of burst %0d, landed in cycle %0d, missed the cycle after its predecessor's",
+          k,
+          bursts[k].landed_cycle
+          ));
   endtask
 
   // A complete burst that is the oldest of its ID must get its B within one
@@ -754,8 +808,10 @@ module tb_ingress;
       if (aw_hs) take_aw();
       if (w_hs) take_w(aw_hs && unfinished == 0);
       if (!w_hs) check(!take_valid_c0, "C0 take without a W handshake");
+      check_b_cadence();
       if (s_axi_bvalid && s_axi_bready) take_b();
       check_b_progress();
+      if (w_hs && one_id()) one_id_takes++;
 
       // Retirements driven in this cycle.
       for (int e = 0; e < 2; e++) begin
@@ -765,6 +821,9 @@ module tb_ingress;
           if (k >= 0) begin
             bursts[k].lines_retired++;
             bursts[k].resp = worse(bursts[k].resp, int'(retire[e].resp));
+            if (bursts[k].lines_retired == int'(bursts[k].request.len) + 1) begin
+              bursts[k].landed_cycle = cycle;
+            end
           end
         end
       end
@@ -804,7 +863,7 @@ module tb_ingress;
         drive_directed();
       end
       if (!s_axi_awvalid || aw_hs) begin
-        if (aw_plan.size() > 0 && $urandom_range(99) < (few_ids() ? 15 : 70)) begin
+        if (aw_plan.size() > 0 && (one_id() || $urandom_range(99) < (few_ids() ? 15 : 70))) begin
           s_axi_awvalid <= 1'b1;
           s_axi_awid <= AXI_ID_W'(aw_plan[0].id);
           s_axi_awaddr <= ADDR_W'(aw_plan[0].addr);
@@ -826,7 +885,7 @@ module tb_ingress;
         if (w_beats_left == 0 && w_plan.size() > 0) begin
           w_beats_left = w_plan.pop_front();
         end
-        if (w_beats_left > 0 && $urandom_range(99) < 85) begin
+        if (w_beats_left > 0 && (one_id() || $urandom_range(99) < 85)) begin
           s_axi_wvalid <= 1'b1;
           for (int word = 0; word < DATA_W / 32; word++) s_axi_wdata[32*word+:32] <= $urandom;
           s_axi_wstrb <= {$urandom, $urandom};
@@ -838,7 +897,7 @@ module tb_ingress;
 
       // B channel.
       if (cycle >= BStallStart && cycle < BStallEnd) s_axi_bready <= 1'b0;
-      else if (cycle >= StimulusEnd) s_axi_bready <= 1'b1;
+      else if (cycle >= StimulusEnd || one_id()) s_axi_bready <= 1'b1;
       else if (few_ids()) s_axi_bready <= ($urandom_range(99) < 95);
       else s_axi_bready <= ($urandom_range(99) < 75);
 
@@ -925,6 +984,8 @@ module tb_ingress;
     end
     check(reads.size() == 0, $sformatf("%0d reads never sent", reads.size()));
     check(records_exhausted_cycles > 0, "records never ran out while BREADY was low");
+    check(one_id_back_to_back > (OneIdEnd - OneIdStart) / 2, $sformatf(
+          "only %0d back-to-back B responses in the one-ID stream", one_id_back_to_back));
     check(reads_waited > 10 && reads_issued > 100, $sformatf(
           "only %0d reads waited of %0d", reads_waited, reads_issued));
     check(directed_case == DirectedCases, $sformatf(
@@ -933,6 +994,8 @@ module tb_ingress;
           "a traffic case was never seen");
     $display("bursts %0d, reads %0d (%0d waited), record stall cycles %0d, bypass takes %0d",
              bursts.size(), reads_issued, reads_waited, records_exhausted_cycles, bypass_takes);
+    $display("one-ID stream: %0d takes in %0d cycles, %0d back-to-back B responses checked",
+             one_id_takes, OneIdEnd - OneIdStart, one_id_back_to_back);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_ingress failed");
