@@ -1,12 +1,4 @@
 // Upstream AXI4 write slave that turns every W beat into one line write.
-
-// The unused inputs and the checker-only count are waived for slang here and
-// named with their reasons below, where Verilator is waived too.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
-`pragma diagnostic ignore="-Wunused-but-set-variable"
-// verilog_format: on
 module bss_ingress
   import bss_pkg::*;
 (
@@ -22,12 +14,8 @@ module bss_ingress
     input  logic [  AXI_LEN_W-1:0] s_axi_awlen,
     input  logic [ AXI_SIZE_W-1:0] s_axi_awsize,
     input  logic [AXI_BURST_W-1:0] s_axi_awburst,
-    // AWLOCK is ignored (no exclusive access) and the burst length, not WLAST,
-    // ends a burst.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   s_axi_awlock,
     input  logic                   s_axi_wlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [AXI_CACHE_W-1:0] s_axi_awcache,
     input  logic [ AXI_PROT_W-1:0] s_axi_awprot,
     input  logic [   AWUSER_W-1:0] s_axi_awuser,
@@ -90,9 +78,6 @@ module bss_ingress
   aw_request_t burst;  // burst of the W beat on offer
   logic aw_queue_valid;
   logic aw_queue_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_queue_count;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
   logic aw_handshake;
   logic aw_push;
   logic aw_pop;
@@ -137,6 +122,8 @@ module bss_ingress
   assign aw_push = aw_handshake && !(!aw_queue_valid && w_handshake && last_beat);
   assign aw_pop = aw_queue_valid && w_handshake && last_beat;
 
+  // The queue's own checker bounds its count, which nothing here reads.
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_fifo #(
       .WIDTH($bits(aw_request_t)),
       .DEPTH(AW_QUEUE_DEPTH)
@@ -149,8 +136,9 @@ module bss_ingress
       .out_valid(aw_queue_valid),
       .out_ready(aw_pop),
       .out_data (aw_head),
-      .count    (aw_queue_count)
+      .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // W ACCEPTANCE
   assign first_beat = (beat_count_q == '0);
@@ -281,6 +269,3 @@ module bss_ingress
   );
 
 endmodule
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on

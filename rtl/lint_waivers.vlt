@@ -12,3 +12,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bss_pkg.sv"
 // At the top the synchronized reset is the flop output of the reset
 // synchronizer, so the same checker use shows up on that flop.
 lint_off -rule SYNCASYNCNET -file "*rtl/bss_reset_sync.sv" -match "*stage_second_q*"
+
+// The ingress ignores AWLOCK, because exclusive access is not supported, and
+// WLAST, because the burst length ends a burst.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bss_ingress.sv" -match "*'s_axi_awlock'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bss_ingress.sv" -match "*'s_axi_wlast'*"

@@ -28,6 +28,5 @@ bind bss_ingress bss_ingress_checker u_bss_ingress_checker (
     .line_c1_valid          (ing_all_line_c1.valid),
     .line_c1_index          (ing_all_line_c1.index),
     .ing_dbuf_write_valid_c1(ing_dbuf_write_valid_c1),
-    .ing_dbuf_write_index_c1(ing_dbuf_write_index_c1),
-    .aw_queue_count         (aw_queue_count)
+    .ing_dbuf_write_index_c1(ing_dbuf_write_index_c1)
 );

@@ -2,41 +2,38 @@
 module bss_ingress_checker
   import bss_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                init_done,
-    input logic                                s_axi_awvalid,
-    input logic                                s_axi_awready,
-    input logic [                AXI_ID_W-1:0] s_axi_awid,
-    input logic [                  ADDR_W-1:0] s_axi_awaddr,
-    input logic [               AXI_LEN_W-1:0] s_axi_awlen,
-    input logic [              AXI_SIZE_W-1:0] s_axi_awsize,
-    input logic [             AXI_BURST_W-1:0] s_axi_awburst,
-    input logic [             AXI_CACHE_W-1:0] s_axi_awcache,
-    input logic [              AXI_PROT_W-1:0] s_axi_awprot,
-    input logic [                AWUSER_W-1:0] s_axi_awuser,
-    input logic                                s_axi_wvalid,
-    input logic                                s_axi_wready,
-    input logic [                  DATA_W-1:0] s_axi_wdata,
-    input logic [                  STRB_W-1:0] s_axi_wstrb,
-    input logic                                s_axi_bvalid,
-    input logic                                s_axi_bready,
-    input logic [                AXI_ID_W-1:0] s_axi_bid,
-    input logic [              AXI_RESP_W-1:0] s_axi_bresp,
-    input logic                                trk_ing_free_valid,
-    input logic [                 INDEX_W-1:0] trk_ing_free_index,
-    input logic                                ing_all_take_valid_c0,
-    input logic [                 INDEX_W-1:0] ing_all_take_index_c0,
-    input logic                                line_c1_valid,
-    input logic [                 INDEX_W-1:0] line_c1_index,
-    input logic                                ing_dbuf_write_valid_c1,
-    input logic [                 INDEX_W-1:0] ing_dbuf_write_index_c1,
-    input logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_queue_count
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   init_done,
+    input logic                   s_axi_awvalid,
+    input logic                   s_axi_awready,
+    input logic [   AXI_ID_W-1:0] s_axi_awid,
+    input logic [     ADDR_W-1:0] s_axi_awaddr,
+    input logic [  AXI_LEN_W-1:0] s_axi_awlen,
+    input logic [ AXI_SIZE_W-1:0] s_axi_awsize,
+    input logic [AXI_BURST_W-1:0] s_axi_awburst,
+    input logic [AXI_CACHE_W-1:0] s_axi_awcache,
+    input logic [ AXI_PROT_W-1:0] s_axi_awprot,
+    input logic [   AWUSER_W-1:0] s_axi_awuser,
+    input logic                   s_axi_wvalid,
+    input logic                   s_axi_wready,
+    input logic [     DATA_W-1:0] s_axi_wdata,
+    input logic [     STRB_W-1:0] s_axi_wstrb,
+    input logic                   s_axi_bvalid,
+    input logic                   s_axi_bready,
+    input logic [   AXI_ID_W-1:0] s_axi_bid,
+    input logic [ AXI_RESP_W-1:0] s_axi_bresp,
+    input logic                   trk_ing_free_valid,
+    input logic [    INDEX_W-1:0] trk_ing_free_index,
+    input logic                   ing_all_take_valid_c0,
+    input logic [    INDEX_W-1:0] ing_all_take_index_c0,
+    input logic                   line_c1_valid,
+    input logic [    INDEX_W-1:0] line_c1_index,
+    input logic                   ing_dbuf_write_valid_c1,
+    input logic [    INDEX_W-1:0] ing_dbuf_write_index_c1
 );
 
   localparam int BeatsW = AXI_LEN_W + 4;  // beats owed by up to four queued bursts
-  localparam int CountW = $clog2(AW_QUEUE_DEPTH + 1);
-  localparam logic [CountW-1:0] FullCount = CountW'(AW_QUEUE_DEPTH);
 
   logic aw_handshake;
   logic w_handshake;
@@ -111,10 +108,6 @@ module bss_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> !s_axi_awready && !s_axi_wready && !s_axi_bvalid)
   else $error("ready or B valid before the sweep is done");
-
-  aw_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_queue_count <= FullCount)
-  else $error("AW queue holds %0d", aw_queue_count);
 
   no_w_without_aw :
   assert property (@(posedge clk) disable iff (!rst_n) w_handshake |-> beats_offered != '0)
