@@ -48,6 +48,7 @@ module bss_ingress
   localparam int UpperW = ADDR_W - StepW;
   localparam int WrapLenW = 4;  // a WRAP burst has at most 16 beats
   localparam int WrapW = LINE_OFFSET_W + WrapLenW;  // largest wrap container
+  localparam int WrapUpperW = WrapW - StepW;  // upper bits inside a wrap container
 
   // Plus one with a prefix AND for the carry, so the depth grows with the log
   // of the width rather than the width.
@@ -87,11 +88,25 @@ module bss_ingress
   logic first_beat;
   logic last_beat;
   logic [AXI_LEN_W-1:0] beat_count_q;  // beats of the head burst already taken
-  logic [ADDR_W-1:0] beat_addr_q;
   logic [RECORD_W-1:0] burst_record_q;
   logic [ADDR_W-1:0] beat_addr;
-  logic [ADDR_W-1:0] next_beat_addr;
   logic [RECORD_W-1:0] beat_record;
+
+  // NEXT BEAT ADDRESS
+  logic [StepW-1:0] beat_low_q;  // low bits of the next beat
+  logic [UpperW-1:0] beat_upper_q;  // upper bits of the last beat
+  logic [UpperW-1:0] beat_upper_plus_q;  // the same plus one
+  logic beat_carry_q;  // the next beat carries into the upper bits
+  logic beat_incr_q;  // the carry reaches every upper bit
+  logic [WrapUpperW-1:0] beat_wrap_mask_q;  // else only these, inside the wrap container
+  logic [UpperW-1:0] beat_upper;
+  logic [UpperW-1:0] head_upper_plus;
+  logic [UpperW-1:0] port_upper_plus;
+  logic [UpperW-1:0] first_upper_plus;
+  logic [StepW-1:0] next_low;
+  logic next_carry;
+  logic next_incr;
+  logic [WrapUpperW-1:0] next_wrap_mask;
 
   logic record_free_valid;
   logic [RECORD_W-1:0] record_free_index;
@@ -149,19 +164,31 @@ module bss_ingress
   assign record_alloc = w_handshake && first_beat;
 
   // BEAT ADDRESS
-  // The beat size only reaches the low seven bits. The upper bits are
-  // incremented on their own with a log-depth carry and picked by the low
-  // carry, so the size and address pins of a bypassed AW see a short path.
-  assign beat_addr = first_beat ? burst.addr : beat_addr_q;
+  // The next beat's low bits are added up in the beat cycle, but its carry
+  // into the upper bits is applied in the next one, by a choice between the
+  // upper bits and their registered increment. The increment of a first beat
+  // is taken from both address sources before the queue mux, so no adder sits
+  // behind the AW pins' size or the queue's valid.
+  always_comb begin
+    logic [UpperW-1:0] taken;
+    taken = beat_incr_q ? beat_upper_plus_q
+        : {beat_upper_q[UpperW-1:WrapUpperW],
+           (beat_upper_q[WrapUpperW-1:0] & ~beat_wrap_mask_q)
+           | (beat_upper_plus_q[WrapUpperW-1:0] & beat_wrap_mask_q)};
+    beat_upper = beat_carry_q ? taken : beat_upper_q;
+  end
+
+  assign beat_addr = first_beat ? burst.addr : {beat_upper, beat_low_q};
   assign beat_record = first_beat ? record_free_index : burst_record_q;
+  assign head_upper_plus = plus_one(aw_head.addr[ADDR_W-1:StepW]);
+  assign port_upper_plus = plus_one(s_axi_awaddr[ADDR_W-1:StepW]);
+  assign first_upper_plus = aw_queue_valid ? head_upper_plus : port_upper_plus;
 
   always_comb begin
     logic [AXI_SIZE_W-1:0] size;
     logic [StepW-1:0] step;
     logic [StepW-1:0] aligned;
     logic [StepW:0] low_sum;
-    logic [UpperW-1:0] upper;
-    logic [ADDR_W-1:0] incremented;
     logic [WrapW-1:0] wrap_mask;
     logic wraps;
 
@@ -169,22 +196,25 @@ module bss_ingress
     step = StepW'(1'b1) << size;
     aligned = beat_addr[StepW-1:0] & ~(step - 1'b1);
     low_sum = {1'b0, aligned} + {1'b0, step};
-    upper = beat_addr[ADDR_W-1:StepW];
-    incremented = {low_sum[StepW] ? plus_one(upper) : upper, low_sum[StepW-1:0]};
     wrap_mask = (WrapW'(burst.len[WrapLenW-1:0]) << size) | WrapW'(step - 1'b1);
     wraps = (burst.burst == BURST_WRAP) && (burst.len == AXI_LEN_W'(1'b1)
         || burst.len == AXI_LEN_W'(2'd3) || burst.len == AXI_LEN_W'(3'd7)
         || burst.len == AXI_LEN_W'(4'd15));
 
+    next_wrap_mask = wrap_mask[WrapW-1:StepW];
     if (burst.burst == BURST_FIXED) begin
-      next_beat_addr = beat_addr;
+      next_low   = beat_addr[StepW-1:0];
+      next_carry = 1'b0;
+      next_incr  = 1'b0;
     end else if (wraps) begin
-      next_beat_addr = {
-        beat_addr[ADDR_W-1:WrapW],
-        (beat_addr[WrapW-1:0] & ~wrap_mask) | (incremented[WrapW-1:0] & wrap_mask)
-      };
+      next_low = (beat_addr[StepW-1:0] & ~wrap_mask[StepW-1:0])
+          | (low_sum[StepW-1:0] & wrap_mask[StepW-1:0]);
+      next_carry = low_sum[StepW];
+      next_incr = 1'b0;
     end else begin
-      next_beat_addr = incremented;
+      next_low   = low_sum[StepW-1:0];
+      next_carry = low_sum[StepW];
+      next_incr  = 1'b1;
     end
   end
 
@@ -205,9 +235,23 @@ module bss_ingress
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_carry_q <= 1'b0;
+      beat_incr_q <= 1'b0;
+      beat_wrap_mask_q <= '0;
+    end else if (w_handshake && !last_beat) begin
+      beat_carry_q <= next_carry;
+      beat_incr_q <= next_incr;
+      beat_wrap_mask_q <= next_wrap_mask;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (w_handshake && !last_beat) begin
-      beat_addr_q <= next_beat_addr;
+      beat_low_q <= next_low;
+      beat_upper_q <= beat_addr[ADDR_W-1:StepW];
+      beat_upper_plus_q <= first_beat ? first_upper_plus : plus_one(beat_upper);
     end
   end
 
