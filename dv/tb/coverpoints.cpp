@@ -46,6 +46,8 @@ CoverPoints::CoverPoints() {
   narrow_beat_ = add("narrow_beat");
   awsize_7_ = add("awsize_7");
   records_full_bready_low_ = add("records_full_bready_low");
+  b_back_to_back_ = add("b_same_id_back_to_back");
+  b_held_record_complete_ = add("b_held_same_id_complete");
   ar_held_by_write_ = add("ar_held_by_write");
   tracker_full_ = add("tracker_full");
 
@@ -108,6 +110,8 @@ void CoverPoints::clear_ports() {
   memory_outstanding_ = 0;
   w_in_burst_ = false;
   open_records_ = 0;
+  previous_b_ = false;
+  b_held_ = false;
 }
 
 // SAMPLE
@@ -189,8 +193,25 @@ void CoverPoints::sample_upstream(Bench& bench) {
   }
 
   // B
-  if (top->s_axi_bvalid && top->s_axi_bready) open_records_ = std::max(0, open_records_ - 1);
+  bool b_handshake = top->s_axi_bvalid && top->s_axi_bready;
+  if (b_handshake) {
+    open_records_ = std::max(0, open_records_ - 1);
+    if (previous_b_ && previous_b_id_ == top->s_axi_bid) hit(b_back_to_back_);
+  }
+  previous_b_ = b_handshake;
+  previous_b_id_ = top->s_axi_bid;
   if (open_records_ >= kTrackerEntries && top->s_axi_bvalid && !top->s_axi_bready) hit(records_full_bready_low_);
+
+  // Held B while a later burst of its ID completes
+  if (top->s_axi_bvalid && !top->s_axi_bready) {
+    int complete = bench.scoreboard.complete_bursts(top->s_axi_bid);
+    if (b_held_ && held_id_ == top->s_axi_bid && complete > held_complete_) hit(b_held_record_complete_);
+    b_held_ = true;
+    held_id_ = top->s_axi_bid;
+    held_complete_ = complete;
+  } else {
+    b_held_ = false;
+  }
 
   // AR behind a write that has not landed
   if (top->s_axi_arvalid && top->s_axi_arready) {

@@ -55,6 +55,7 @@ class CoverPoints {
   int error_cause_[kCauseMemWrite + 1];
   int memory_slverr_, memory_decerr_, errlog_lost_;
   int tracker_full_, memory_outstanding_full_, slice_outstanding_full_, records_full_bready_low_;
+  int b_back_to_back_, b_held_record_complete_;
   int ar_held_by_write_, reset_under_traffic_;
 
   // PORT STATE
@@ -68,6 +69,11 @@ class CoverPoints {
   int memory_outstanding_ = 0;
   bool w_in_burst_ = false;
   int open_records_ = 0;
+  bool previous_b_ = false;  // B handshake in the previous cycle
+  uint8_t previous_b_id_ = 0;
+  bool b_held_ = false;  // BVALID high and BREADY low in the previous cycle
+  uint8_t held_id_ = 0;
+  int held_complete_ = 0;  // bursts of the held ID with every line landed
 };
 
 CoverPoints& coverpoints();

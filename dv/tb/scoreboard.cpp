@@ -136,7 +136,22 @@ void Scoreboard::on_b(uint8_t bid, uint8_t bresp, uint64_t cycle) {
     report().error("B for burst %llu (AWID %d) in the cycle its last line landed", ull(ordinal), bid);
   if (bresp != burst.resp)
     report().error("BRESP %d for burst %llu (AWID %d), expected %d", bresp, ull(ordinal), bid, burst.resp);
+  b_count_++;
+  if (burst.resp != kRespOkay) b_error_count_++;
   retire_burst(ordinal);
+}
+
+int Scoreboard::complete_bursts(uint8_t awid) const {
+  auto order = b_order_.find(awid);
+  if (order == b_order_.end()) return 0;
+  int complete = 0;
+  for (uint64_t ordinal : order->second) {
+    auto burst = bursts_.find(ordinal);
+    if (burst != bursts_.end() && burst->second.accepted == burst->second.beats &&
+        burst->second.landed == burst->second.beats)
+      complete++;
+  }
+  return complete;
 }
 
 void Scoreboard::retire_burst(uint64_t ordinal) {

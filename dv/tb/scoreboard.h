@@ -44,6 +44,10 @@ class Scoreboard {
   uint64_t nacks() const { return nack_count_; }
   uint64_t redirects() const { return redirect_count_; }
   uint64_t fallbacks() const { return fallback_count_; }
+  uint64_t b_responses() const { return b_count_; }
+  uint64_t b_error_responses() const { return b_error_count_; }  // expected SLVERR or DECERR
+  // Bursts of this AWID that have every line landed and no B yet
+  int complete_bursts(uint8_t awid) const;
 
   // Keep LineRecord of every line for the rest of the run
   void keep_history(bool keep) { keep_history_ = keep; }
@@ -223,6 +227,8 @@ class Scoreboard {
   uint64_t nack_count_ = 0;
   uint64_t redirect_count_ = 0;
   uint64_t fallback_count_ = 0;
+  uint64_t b_count_ = 0;
+  uint64_t b_error_count_ = 0;
   uint64_t last_accept_by_epoch_[2] = {0, 0};
   std::array<uint64_t, kChannels> landings_by_channel_{};
 

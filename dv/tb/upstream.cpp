@@ -1,5 +1,7 @@
 #include "upstream.h"
 
+#include <algorithm>
+
 #include "Vbss_top.h"
 #include "scoreboard.h"
 #include "signals.h"
@@ -14,6 +16,7 @@ void UpstreamMaster::reset() {
   w_valid_ = false;
   reads_.clear();
   ar_valid_ = false;
+  bready_stall_left_ = 0;
 }
 
 uint64_t UpstreamMaster::write(BurstRequest burst) {
@@ -92,7 +95,15 @@ void UpstreamMaster::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
   }
 
   // B AND R
-  bready_ = rng.chance(config.bready);
+  if (bready_stall_left_ > 0) {
+    bready_stall_left_--;
+    bready_ = false;
+  } else if (rng.chance(config.bready_stall)) {
+    bready_stall_left_ = int(rng.range(1, std::max(1, config.bready_stall_max))) - 1;
+    bready_ = false;
+  } else {
+    bready_ = rng.chance(config.bready);
+  }
   rready_ = rng.chance(config.rready);
   top->s_axi_bready = bready_;
   top->s_axi_rready = rready_;

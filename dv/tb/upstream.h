@@ -17,6 +17,8 @@ struct UpstreamConfig {
   int w_lead = 0;        // W of burst k may be offered while AW k + w_lead or earlier is offered
   int w_delay_max = 0;   // with w_lead below 0, W waits 0 to this many cycles after its AW handshake
   double bready = 1.0;
+  double bready_stall = 0;  // chance of starting a run of BREADY low
+  int bready_stall_max = 0;  // longest run, in cycles
   double rready = 1.0;
   double ar_gap = 0;
 };
@@ -67,6 +69,7 @@ class UpstreamMaster {
   bool ar_valid_ = false;
   ReadRequest ar_current_;
   bool bready_ = true;
+  int bready_stall_left_ = 0;
   bool rready_ = true;
 };
 
