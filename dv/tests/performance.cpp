@@ -59,6 +59,54 @@ double acceptance(Bench& bench, int ids) {
   return ratio;
 }
 
+// The one-ID stream: single-line stashes of one AWID, all to one slice
+double one_id_acceptance(Bench& bench) {
+  const int slice = 9;
+  const int partition = 3;
+  const int tag = 5;
+  bench.start();
+  Bank bank;
+  bank.reset();
+  bank.mode = kSteerTph;
+  bank.part_limit[partition] = 0xFFF;
+  bank.tag[tag] = TagEntry{kActionStashHome, true, slice, 0, partition, 0xFFFF}.encode();
+  bench.configure(bank);
+
+  SliceConfig config;
+  config.ready = 1.0;
+  config.latency_min = 4;
+  config.latency_max = 4;
+  config.nack = 0;
+  config.credit_delay_min = 8;
+  config.credit_delay_max = 8;
+  bench.slices.configure(config);
+
+  TrafficProfile profile = stream_profile(1);
+  profile.len_max = 0;
+  profile.tag_min = tag;
+  profile.tag_max = tag;
+  bool feeding = true;
+  bench.on_cycle = [&] {
+    while (feeding && bench.axi.queued_bursts() < 8) bench.send(make_burst(profile, bench.rng));
+  };
+  bench.step(1);
+  uint64_t before = bench.axi.w_handshakes;
+  uint64_t b_before = bench.scoreboard.b_responses();
+  uint64_t slice_before = bench.scoreboard.channel_landings(slice);
+  uint64_t landed_before = bench.scoreboard.landed_lines();
+  bench.step(kStreamCycles);
+  double ratio = double(bench.axi.w_handshakes - before) / double(kStreamCycles);
+  uint64_t landed = bench.scoreboard.landed_lines() - landed_before;
+  uint64_t on_slice = bench.scoreboard.channel_landings(slice) - slice_before;
+  report().info("%llu lines landed, %llu of them on slice %d, %llu B responses", (unsigned long long)landed,
+                (unsigned long long)on_slice, slice, (unsigned long long)(bench.scoreboard.b_responses() - b_before));
+  if (on_slice != landed) report().error("%llu lines of the one-ID stream landed off slice %d",
+                                         (unsigned long long)(landed - on_slice), slice);
+  feeding = false;
+  bench.on_cycle = nullptr;
+  return ratio;
+}
+
 BurstRequest single(uint8_t awid, uint64_t line, int tag, int len = 0) {
   BurstRequest burst;
   burst.awid = awid;
@@ -115,6 +163,14 @@ BSS_TEST(perf_acceptance_16id) {
   double ratio = acceptance(bench, 16);
   report().info("measured acceptance, 16 IDs: %.2f%% over %llu cycles (no target)", 100 * ratio,
                 (unsigned long long)kStreamCycles);
+}
+
+// The one-ID stream, under the same limit as the 95% stream
+BSS_TEST(perf_acceptance_one_id) {
+  double ratio = one_id_acceptance(bench);
+  report().info("measured acceptance, one ID: %.2f%% over %llu cycles (target at least %.0f%%)", 100 * ratio,
+                (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
+  if (ratio < kAcceptanceTarget) report().error("one-ID acceptance %.2f%% below the target", 100 * ratio);
 }
 
 // Stalled W cycles in the 256 cycles after a commit, under a stream that does not stall without one

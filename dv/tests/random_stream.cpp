@@ -17,6 +17,11 @@ struct StreamOptions {
   int slice_latency_max = 30;
   double memory_ready = 0.8;
   bool backpressure = true;
+  double bready_stall = 0;
+  int bready_stall_max = 0;
+  double memory_slverr = 0;
+  double memory_decerr = 0;
+  int burst_lines_max = 0;  // lines per burst, 0 for no limit
   BankOptions bank;
   TrafficProfile profile;
 };
@@ -40,6 +45,8 @@ void run_stream(Bench& bench, StreamOptions options) {
   bench.memory.config.ar_ready = options.memory_ready;
   bench.memory.config.write_jitter = 8;
   bench.memory.config.r_gap = options.backpressure ? 0.2 : 0;
+  bench.memory.config.slverr = options.memory_slverr;
+  bench.memory.config.decerr = options.memory_decerr;
   if (options.backpressure) {
     bench.axi.config.aw_gap = 0.1;
     bench.axi.config.w_gap = 0.1;
@@ -48,6 +55,8 @@ void run_stream(Bench& bench, StreamOptions options) {
     bench.axi.config.w_lead = int(bench.rng.range(-1, 2));
     bench.axi.config.w_delay_max = 4;
   }
+  bench.axi.config.bready_stall = options.bready_stall;
+  bench.axi.config.bready_stall_max = options.bready_stall_max;
 
   Bank bank = random_bank(bench.rng, options.bank, pool);
   bench.configure(bank);
@@ -56,7 +65,10 @@ void run_stream(Bench& bench, StreamOptions options) {
   bool feeding = true;
   bench.on_cycle = [&] {
     if (!feeding || bench.axi.queued_bursts() >= 4) return;
-    bench.send(make_burst(options.profile, bench.rng));
+    BurstRequest burst = make_burst(options.profile, bench.rng);
+    while (options.burst_lines_max > 0 && burst.beat_count() > options.burst_lines_max)
+      burst = make_burst(options.profile, bench.rng);
+    bench.send(burst);
     if (bench.rng.chance(options.profile.read_chance)) bench.read_lines(make_read(options.profile, bench.rng));
   };
 
@@ -157,4 +169,37 @@ BSS_TEST(random_deep) {
   options.profile.len_min = 2;
   options.profile.len_max = 7;
   run_stream(bench, options);
+}
+
+// Two to four IDs, memory errors and long BREADY stalls, so B order per ID shows in BRESP
+BSS_TEST(random_bready_few_ids) {
+  StreamOptions options;
+  options.commit_min = 0;
+  options.nack = 0.04;
+  options.bready_stall = 0.04;
+  options.bready_stall_max = 60;
+  options.memory_slverr = 0.04;
+  options.memory_decerr = 0.02;
+  options.burst_lines_max = 4;
+  options.bank.steer = kSteerTph;
+  options.bank.stash = 0.6;
+  options.profile.id_count = int(bench.rng.range(2, 4));
+  options.profile.narrow = 0.1;
+  options.profile.fixed = 0.1;
+  options.profile.wrap = 0.1;
+  options.profile.odd = 0.05;
+  options.profile.pool_chance = 0.3;
+  report().info("%d AXI IDs", options.profile.id_count);
+  uint64_t b_before = bench.scoreboard.b_responses();
+  uint64_t errors_before = bench.scoreboard.b_error_responses();
+  run_stream(bench, options);
+  bench.drain();
+
+  uint64_t responses = bench.scoreboard.b_responses() - b_before;
+  uint64_t error_responses = bench.scoreboard.b_error_responses() - errors_before;
+  report().info("%llu B responses checked, %llu of them SLVERR or DECERR, %llu NACKs", (unsigned long long)responses,
+                (unsigned long long)error_responses, (unsigned long long)bench.scoreboard.nacks());
+  if (responses < 300) report().error("only %llu B responses in the run", (unsigned long long)responses);
+  if (error_responses == 0) report().error("no B carried an error, so BRESP order was not exercised");
+  if (bench.scoreboard.nacks() == 0) report().error("no NACK in the run");
 }
