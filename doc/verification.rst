@@ -8,7 +8,7 @@ Testbench
 
 The testbench steps the clock one cycle at a time. In every cycle the agents drive their inputs, the model is evaluated, and every handshake of that cycle is sampled before the rising edge. The bench contains:
 
-- an upstream AXI4 master with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, and random B and R backpressure,
+- an upstream AXI4 master with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, random B and R backpressure, and BREADY stalls of random length,
 - an APB4 master with random PSTRB and PPROT, whose every access is checked by the reference model,
 - 16 slice models with random ready, in-order responses after a latency range, random NACKs that follow the go-back-N rule, credit returns after a random delay, and injected protocol errors,
 - a memory model (AXI4 slave) with random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served from one memory image that slice ACKs and memory B responses both write,
@@ -41,37 +41,39 @@ The scoreboard checks every run as follows.
 - Exactly once. Every accepted line must land once, by a slice ACK or a memory B. A second slice request, a memory write of a line that was not NACKed, a request that matches no line in flight, and a request for a line dropped by reset are errors. At the end every line must have landed.
 - Order. Lines with the same AWID or the same line address must land in acceptance order. When two such lines land on one channel, the earlier line's final request must be sent first. Otherwise the later line's final request must not be valid until the cycle after the earlier line landed. Checking each line against its immediate predecessor in both orders is enough, because the rule is transitive.
 - One epoch. A slice request must match one of the model's stash options (slice, partition and effective mask) for the line's epoch. A memory write of a line that the model stashes is accepted only where the model allows a credit fallback, or where a redirect is allowed: the line is an unsent old-epoch stash while the bank is locked, and its partition shrank or it waits for an ordered predecessor that may be on another channel. A predecessor that landed up to four cycles earlier still counts, because the block sees a landing a few cycles late. An old-epoch stash for a shrunk partition that first becomes valid after cycle t+2 must be one of the first six requests that its port makes valid after the commit.
-- B responses. Every burst gets one B, after all its lines have landed, in AW order per AWID, with the worst response of its lines.
+- B responses. Every burst gets one B, after all its lines have landed, in AW order per AWID, with the worst response of its lines. A B is matched to the oldest burst of its BID that has had no B, so a B that overtakes an earlier burst of the same ID shows as an early B or as a wrong BRESP.
 - Reads. An AR must not reach the memory port before every line that it waits for has landed, and the AR fields and the R channel must pass through unchanged.
 - Protocol. Payloads stay stable while valid and not ready, slice tags are unique among outstanding requests, at most 32 requests are outstanding per slice and 64 writes at memory, memory writes are single aligned 64-byte beats, and the go-back-N rule is kept. After a NACK at most six new requests without restart may follow, because a port holds at most six issued requests. The next one must carry restart, and it must wait until every earlier request is answered. Every valid and ready output is low during reset.
 
 Test plan
 ---------
 
-==================== ======================================================================== =======================================
-test                 what it covers                                                           specification section
-==================== ======================================================================== =======================================
-smoke                reset, sweep, identity registers, a few writes in every steering mode    Clock and reset, Steering decision
-random_stream        random tables, every burst kind, reads, backpressure, NACKs, commits     Ordering, Reconfiguration
-random_nack          frequent NACKs, few credits, eight IDs on a small set of lines           Slice ports, Credits and fallback
-random_commit        a commit every 60 to 200 cycles with partitions that shrink              Reconfiguration
-random_rule          rule mode with AWID, RID, page and tag rules                             Tag index
-random_window        window mode with reads to the written pages                              Tag index, Read path
-random_deep          slow slices, many IDs, the tracker near 128 lines                        Write path, Ordering
-fallback_full        full partitions, zero effective mask, zero limit, returns by credit port Credits and fallback, Counters
-donor_fallback       donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
-burst_types          narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
-sideband             malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
-memory_errors        SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
-errlog_counters      each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
-reset_traffic        reset in mid-traffic with both banks half-written, then traffic again    Clock and reset
-first_access         APB access in the first cycle after reset, AXI offered through the sweep Clock and reset
-perf_latency         AW handshake to slice request valid on an idle block                     Performance targets
-perf_acceptance      acceptance over 20,000 cycles of the 95% stream                          Performance targets
-perf_acceptance_16id the 16-ID stream, reported without a target                              Performance targets
-perf_commit_stall    stalled W cycles in the 256 cycles after a commit                        Performance targets
-perf_release         last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
-==================== ======================================================================== =======================================
+====================== ======================================================================== =======================================
+test                   what it covers                                                           specification section
+====================== ======================================================================== =======================================
+smoke                  reset, sweep, identity registers, a few writes in every steering mode    Clock and reset, Steering decision
+random_stream          random tables, every burst kind, reads, backpressure, NACKs, commits     Ordering, Reconfiguration
+random_nack            frequent NACKs, few credits, eight IDs on a small set of lines           Slice ports, Credits and fallback
+random_commit          a commit every 60 to 200 cycles with partitions that shrink              Reconfiguration
+random_rule            rule mode with AWID, RID, page and tag rules                             Tag index
+random_window          window mode with reads to the written pages                              Tag index, Read path
+random_deep            slow slices, many IDs, the tracker near 128 lines                        Write path, Ordering
+random_bready_few_ids  2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs          B responses, Ordering
+fallback_full          full partitions, zero effective mask, zero limit, returns by credit port Credits and fallback, Counters
+donor_fallback         donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
+burst_types            narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
+sideband               malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
+memory_errors          SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
+errlog_counters        each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
+reset_traffic          reset in mid-traffic with both banks half-written, then traffic again    Clock and reset
+first_access           APB access in the first cycle after reset, AXI offered through the sweep Clock and reset
+perf_latency           AW handshake to slice request valid on an idle block                     Performance targets
+perf_acceptance        acceptance over 20,000 cycles of the 95% stream                          Performance targets
+perf_acceptance_16id   the 16-ID stream, reported without a target                              Performance targets
+perf_acceptance_one_id acceptance over 20,000 cycles of the one-ID stream                       Performance targets
+perf_commit_stall      stalled W cycles in the 256 cycles after a commit                        Performance targets
+perf_release           last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
+====================== ======================================================================== =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
@@ -105,6 +107,8 @@ nack_reissue                a NACKed stash is written to memory
 burst_<type>                an AW of that burst type is accepted (fixed, incr, wrap, type_3)
 narrow_beat, awsize_7       an AW with AWSIZE below 6, or 7, is accepted
 records_full_bready_low     128 bursts hold a record while BVALID is high and BREADY low
+b_same_id_back_to_back      B handshakes with the same BID in two consecutive cycles
+b_held_same_id_complete     a later burst of the held B's ID lands its last line while BVALID is high and BREADY low
 ar_held_by_write            an AR is accepted while a write to one of its lines has not landed
 tracker_full                128 accepted lines have not landed
 error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the eight causes
@@ -147,3 +151,10 @@ Registers and events            3     ``bss_regs``, ``bss_event_log`` and their 
 =============================== ===== =============================================================
 
 ``make mutants`` builds each copy and runs the row's test, a unit testbench (``group/tb_name``) or a top-level test (``name:seed``). A failing test, which includes the testbench's cycle watchdog, an assertion and a scoreboard mismatch, kills the mutant. A copy that does not build, a line that is gone and a run stopped by the wall-clock limit (``MUTANT_WALL_SECONDS``, 600 by default) kill nothing. The target fails unless every mutant is killed or waived. A survivor gets a new test or is proved equivalent, and at most two rows may carry a waiver, each with its reason in the table.
+
+Known issues
+------------
+
+A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
+
+- ``perf_acceptance_one_id`` measures 50.59% against the 95% limit (``make test``), because bursts of one AWID get at most one B every two cycles, so the burst records fill.
