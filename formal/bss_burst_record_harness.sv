@@ -116,6 +116,33 @@ module bss_burst_record_harness
     end
   end
 
+  // LINES OWED
+  // Every record's count equals the lines still to retire, taken or not, so
+  // a done record gets no retirement. This carries the induction.
+  logic lines_wrong;
+
+  always_comb begin
+    lines_wrong = beats_left_q != '0 && (int'(open_record_q) >= RECORDS
+        || !(u_dut.pending_q[open_record_q] || (u_dut.setup_valid_q
+        && u_dut.setup_record_q == open_record_q)));
+    for (int r = 0; r < RECORDS; r++) begin
+      logic [BEAT_COUNT_W-1:0] owed;
+      owed = BEAT_COUNT_W'(unretired_q[r])
+          + ((beats_left_q != '0 && open_record_q == RECORD_W'(r)) ? BEAT_COUNT_W'(beats_left_q) : '0);
+      lines_wrong |= owed > 2;
+      if (u_dut.pending_q[r]) begin
+        lines_wrong |= u_dut.lines_left_q[r] + 1'b1 != owed;
+      end else if (u_dut.setup_valid_q && u_dut.setup_record_q == RECORD_W'(r)) begin
+        lines_wrong |= BEAT_COUNT_W'(u_dut.setup_awlen_q) + 1'b1 != owed;
+      end else begin
+        lines_wrong |= owed != '0;
+      end
+    end
+  end
+
+  lines_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !lines_wrong);
+
   bss_burst_record #(
       .RECORDS(RECORDS)
   ) u_dut (

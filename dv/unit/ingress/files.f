@@ -1,7 +1,6 @@
 rtl/bss_pkg.sv
 rtl/bss_fifo.sv
 rtl/bss_skid.sv
-rtl/bss_find_first.sv
 rtl/bss_burst_record.sv
 rtl/bss_ingress.sv
 rtl/bss_read_gate.sv
