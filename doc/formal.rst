@@ -23,7 +23,8 @@ bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 t
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
 bss_event_log       full size                     full, k-induction (k = 6)  61 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
-bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
+bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  68 s
+bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    61 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -60,7 +61,7 @@ bss_slice_port. The checker counts picks, sends and answers at the port's pins.
 - At most four picks wait in the port, and at most 32 requests are outstanding.
 - ``sp_trk_ready`` is high again three cycles after the port has emptied.
 
-bss_burst_record. The checker keeps every pending record and its AWID from the pins. It follows one record, which the proof picks as a free constant (a flop that is never reset or loaded). Simulation follows every record.
+bss_burst_record. The checker keeps every pending record, its AWID and its age rank from the pins. It follows one record, which the proof picks as a free constant (a flop that is never reset or loaded). Simulation follows every record.
 
 - A pending record is never allocated again.
 - A record sends its B only while it is pending, so it sends at most one per allocation.
@@ -68,6 +69,17 @@ bss_burst_record. The checker keeps every pending record and its AWID from the p
 - No B of a record comes while an earlier record of the same AWID still waits for its B.
 - BID is the burst's AWID and BRESP is the worst response of its lines.
 - Once a record has retired every line and no earlier record of its AWID waits, its B is accepted within ``MAX_WAIT`` cycles in which BREADY is high or BVALID is low. This is 7 in the proof and 131 in simulation.
+
+The induction rests on invariants in the same checker, which tie the state of the records to what the pins have shown. The proof task removes only the wait bound, and the bound task checks every property to 15 cycles.
+
+- A record is pending in the design exactly when the pins have allocated it and not yet accepted its B, except in the cycle after its allocation, when it is set up. The offered free record is not pending, and every pending record is older than the one being set up.
+- A pending record holds its burst's AWID, and it is done exactly when its count has run out. The followed record's count and response match the lines and responses seen at the pins.
+- A pending record that no longer waits for its pick sits in exactly one of the pick register, the skid entry and the B output. A record there is done and carries its own ID and response.
+- The tail flag marks the youngest pending record of each AWID. Pending records have distinct age ranks, each below their number.
+- An older record of the same AWID sits in a slot that goes out earlier. A waiting record that is not blocked has no older record of its AWID still waiting. A blocked record's predecessor waits, has the same AWID and is older, and no pending record of that AWID lies between the two.
+- In the harness, a record's count equals the lines it still owes, taken or not, so a done record gets no retirement.
+
+Simulation checks the pairwise invariants for one record a cycle, in turn, against all others, which keeps the 128-record checker fast.
 
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
@@ -83,7 +95,8 @@ Limits
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
 - The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. k-induction at depth 6 found unreachable states and does not prove it.
-- The burst record is proved with 8 records instead of 128 (``RECORDS``), and only to 15 cycles, because depth 16 took 2.5 minutes. The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
+- The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
+- The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 
 Planted faults
 --------------
@@ -103,8 +116,12 @@ bss_event_log       pick of every source but the lowest                         
 bss_slice_port      pause ends without waiting for outstanding answers                     pause check fails at step 10
 bss_slice_port      ``restart`` set on a pick during the pause                             restart check fails at step 7
 bss_slice_port      NACK event names the response tag instead of the oldest                order check fails at step 6
-bss_burst_record    B pick ignores whether every line has retired                          line check fails at step 6
-bss_burst_record    B pick ignores the predecessor link                                    order check fails at step 8
-bss_burst_record    second retirement of a cycle left out of BRESP                         payload check fails at step 7
+bss_burst_record    B pick ignores whether every line has retired                          slot check fails at step 6
+bss_burst_record    B pick ignores the predecessor link                                    order check fails at step 7
+bss_burst_record    second retirement of a cycle left out of BRESP                         lane check fails at step 5
+bss_burst_record    successor released by any pick, not only its predecessor's             order check fails at step 8
+bss_burst_record    free search does not skip the record being set up                      free offer check fails at step 5
 bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL                   bound check fails at step 9
 =================== ====================================================================== =======================================
+
+The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its five RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
