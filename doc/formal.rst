@@ -23,8 +23,8 @@ bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 t
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
 bss_event_log       full size                     full, k-induction (k = 6)  61 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
-bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  68 s
-bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    61 s
+bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  89 s
+bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -95,7 +95,7 @@ Limits
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
 - The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. k-induction at depth 6 found unreachable states and does not prove it.
-- The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
+- The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 
 Planted faults
