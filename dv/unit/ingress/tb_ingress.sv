@@ -2,8 +2,8 @@
 module tb_ingress;
   import bss_pkg::*;
 
-  localparam int MaxCycles = 24000;
-  localparam int StimulusEnd = MaxCycles - 4000;
+  localparam int MaxCycles = 26000;
+  localparam int StimulusEnd = MaxCycles - 6000;
   localparam int ResetCycle = 11000;
   localparam int InitCycles = 20;
   localparam int BStallStart = 4000;
@@ -13,7 +13,8 @@ module tb_ingress;
   localparam int FewIdStart = 7000;  // two IDs and quick retirement, so a B often meets
   localparam int FewIdEnd = 10000;  // the first beat of the next burst of its ID
   localparam int DirectedStart = StimulusEnd + 800;
-  localparam int DirectedCases = 3;
+  localparam int OutsideCases = 3;  // a held write just past the AR's range
+  localparam int DirectedCases = OutsideCases + LINE_SIZE_CODE;  // then one inside, per ARSIZE
   localparam int HoldCycles = 300;  // a held write stays unlanded this long
   localparam int OneIdStart = 1500;  // one-line bursts of one ID, back to back
   localparam int OneIdEnd = 3000;
@@ -687,10 +688,12 @@ module tb_ingress;
   endtask
 
   // DIRECTED READS
-  // Each case holds one write to the first line past the AR's range and
-  // sends the AR (ARSIZE 7, ARLEN 3) once the write is pending. For INCR and
+  // The first cases hold one write to the first line past the AR's range and
+  // send the AR (ARSIZE 7, ARLEN 3) once the write is pending. For INCR and
   // WRAP the write lies inside the range that an unclamped 128-byte step
-  // would reach. The AR must go out while the write is still held.
+  // would reach. The AR must go out while the write is still held. The
+  // other cases hold a write to the last of four lines that a narrow INCR
+  // read covers, one case per ARSIZE below 6, and the AR must wait for it.
   function automatic request_t directed_request(input int number);
     request_t r;
     r.id    = 0;
@@ -699,6 +702,13 @@ module tb_ingress;
     r.cache = 0;
     r.prot  = 0;
     r.user  = '0;
+    if (number >= OutsideCases) begin
+      r.size  = number - OutsideCases;
+      r.len   = (256 >> r.size) - 1;
+      r.burst = 1;
+      r.addr  = page_base[0] + (12 + 4 * number) * 64;
+      return r;
+    end
     case (number)
       0: begin
         r.burst = 1;
@@ -726,7 +736,7 @@ module tb_ingress;
         directed_read = directed_request(directed_case);
         read_lines(directed_read, lowest, highest);
         write = directed_read;
-        write.addr = (highest + 1) << 6;
+        write.addr = (directed_case < OutsideCases) ? (highest + 1) << 6 : highest << 6;
         write.size = 6;
         write.len = 0;
         write.burst = 1;
@@ -743,11 +753,20 @@ module tb_ingress;
         end
       end
       default: begin
-        if (line_landed[held_line] >= 0) begin
+        if (line_landed[held_line] >= 0 && directed_case < OutsideCases) begin
           check(reads.size() == 0 && ar_plan.size() == 0, $sformatf(
                 "directed AR %0d (burst %0d) waited for write line %0d outside its range",
                 directed_case,
                 directed_read.burst,
+                held_line
+                ));
+          directed_case++;
+          directed_step = 0;
+        end else if (line_landed[held_line] >= 0) begin
+          check(reads.size() > 0 && ar_plan.size() == 0, $sformatf(
+                "directed AR %0d (ARSIZE %0d) did not wait for write line %0d inside its range",
+                directed_case,
+                directed_read.size,
                 held_line
                 ));
           directed_case++;
