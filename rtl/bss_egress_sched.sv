@@ -1,48 +1,59 @@
 // Channel issue lists and the one-per-cycle egress pick over their heads.
 module bss_egress_sched
   import bss_pkg::*;
-(
+#(
+    parameter int ENTRIES = NUM_ENTRIES,
+    parameter int SLICES = NUM_SLICES,
+    parameter int SLICE_LIMIT = SLICE_OUTSTANDING,  // picks outstanding per slice port
+    parameter int MEM_LIMIT = MEM_OUTSTANDING,  // picks outstanding on memory
+    localparam int IndexW = $clog2(ENTRIES),
+    localparam int Channels = SLICES + 1,
+    localparam int ChannelW = $clog2(Channels)
+) (
     input logic clk,
     input logic rst_n,
 
     // ENTRY ATTRIBUTES
-    input logic [NUM_ENTRIES-1:0] entry_hold,  // a predecessor left the channel
-    input logic [NUM_ENTRIES-1:0] entry_hold_next,  // entry_hold of the next cycle, less the join
+    input logic [ENTRIES-1:0] entry_hold,  // a predecessor left the channel
+    input logic [ENTRIES-1:0] entry_hold_next,  // entry_hold of the next cycle, less the join
     input logic join_hold_next,  // the C5 decision is held from the next cycle
-    input logic [NUM_ENTRIES-1:0] entry_blocked_next,  // shrunk partition, no slice issue
-    input logic [NUM_ENTRIES-1:0] entry_old_next,  // old epoch while the old bank is locked
+    input logic [ENTRIES-1:0] entry_blocked_next,  // shrunk partition, no slice issue
+    input logic [ENTRIES-1:0] entry_old_next,  // old epoch while the old bank is locked
 
     // JOINS
-    input logic                 unpark_valid,
-    input logic [  INDEX_W-1:0] unpark_index,
-    input logic [CHANNEL_W-1:0] unpark_channel,
-    input logic                 join_valid,      // C5 decision that joins
-    input logic [  INDEX_W-1:0] join_index,
-    input logic [CHANNEL_W-1:0] join_channel,
+    input logic                unpark_valid,
+    input logic [  IndexW-1:0] unpark_index,
+    input logic [ChannelW-1:0] unpark_channel,
+    input logic                join_valid,      // C5 decision that joins
+    input logic [  IndexW-1:0] join_index,
+    input logic [ChannelW-1:0] join_channel,
 
     // REDIRECT OF A BLOCKED HEAD
-    input logic               redirect_valid,
-    input logic [INDEX_W-1:0] redirect_index,
+    input logic              redirect_valid,
+    input logic [IndexW-1:0] redirect_index,
 
     // PORTS
-    input logic [NUM_SLICES-1:0] sp_ready,
-    input logic                  mm_ready,
-    input logic                  slice_stop,  // no slice pick in this cycle
-    input logic [NUM_SLICES-1:0] slice_done,  // ACK or NACK event
-    input logic                  mem_done,    // B event
+    input logic [SLICES-1:0] sp_ready,
+    input logic              mm_ready,
+    input logic              slice_stop,  // no slice pick in this cycle
+    input logic [SLICES-1:0] slice_done,  // ACK or NACK event
+    input logic              mem_done,    // B event
 
     // PICK
-    output logic                    pick_valid,
-    output logic [     INDEX_W-1:0] pick_index,
-    output logic [NUM_CHANNELS-1:0] pick_grant,
+    output logic                pick_valid,
+    output logic [  IndexW-1:0] pick_index,
+    output logic [Channels-1:0] pick_grant,
 
     // HEADS
-    output logic [NUM_ENTRIES-1:0] head_vector,
-    output logic [NUM_ENTRIES-1:0] park_vector   // heads sent back to parking
+    output logic [ENTRIES-1:0] head_vector,
+    output logic [ENTRIES-1:0] park_vector   // heads sent back to parking
 );
 
-  localparam logic [SLICE_OUTSTANDING_W-1:0] SliceLimit = SLICE_OUTSTANDING_W'(SLICE_OUTSTANDING);
-  localparam logic [MEM_OUTSTANDING_W-1:0] MemLimit = MEM_OUTSTANDING_W'(MEM_OUTSTANDING);
+  localparam int SliceCountW = $clog2(SLICE_LIMIT + 1);
+  localparam int MemCountW = $clog2(MEM_LIMIT + 1);
+  localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
+  localparam logic [SliceCountW-1:0] SliceLimit = SliceCountW'(SLICE_LIMIT);
+  localparam logic [MemCountW-1:0] MemLimit = MemCountW'(MEM_LIMIT);
 
   typedef struct packed {
     logic hold;
@@ -50,59 +61,59 @@ module bss_egress_sched
     logic old;
   } head_flags_t;
 
-  logic [NUM_CHANNELS-1:0] nonempty_q;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_q;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_q;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] second_q;  // entry behind the head
-  logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_q;
-  head_flags_t [NUM_CHANNELS-1:0] kept_flags_q;  // flags of the head if not popped
-  head_flags_t [NUM_CHANNELS-1:0] popped_flags_q;  // flags of the head after a pop
-  logic [NUM_CHANNELS-1:0] popped_q;
-  head_flags_t [NUM_CHANNELS-1:0] head_flags;  // flags of the entry at head_q
-  logic [NUM_SLICES-1:0][SLICE_OUTSTANDING_W-1:0] slice_count_q;
-  logic [MEM_OUTSTANDING_W-1:0] mem_count_q;
+  logic [Channels-1:0] nonempty_q;
+  logic [Channels-1:0][IndexW-1:0] head_q;
+  logic [Channels-1:0][IndexW-1:0] tail_q;
+  logic [Channels-1:0][IndexW-1:0] second_q;  // entry behind the head
+  logic [ENTRIES-1:0][IndexW-1:0] next_q;
+  head_flags_t [Channels-1:0] kept_flags_q;  // flags of the head if not popped
+  head_flags_t [Channels-1:0] popped_flags_q;  // flags of the head after a pop
+  logic [Channels-1:0] popped_q;
+  head_flags_t [Channels-1:0] head_flags;  // flags of the entry at head_q
+  logic [SLICES-1:0][SliceCountW-1:0] slice_count_q;
+  logic [MemCountW-1:0] mem_count_q;
 
-  logic [NUM_CHANNELS-1:0] room;
-  logic [NUM_CHANNELS-1:0] head_hold;
-  logic [NUM_CHANNELS-1:0] candidate;
-  logic [NUM_CHANNELS-1:0] candidate_old;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] third;
-  logic [NUM_CHANNELS-1:0] eligible;
-  logic [NUM_CHANNELS-1:0] request;
-  logic [NUM_CHANNELS-1:0] arbiter_grant;
+  logic [Channels-1:0] room;
+  logic [Channels-1:0] head_hold;
+  logic [Channels-1:0] candidate;
+  logic [Channels-1:0] candidate_old;
+  logic [Channels-1:0][IndexW-1:0] third;
+  logic [Channels-1:0] eligible;
+  logic [Channels-1:0] request;
+  logic [Channels-1:0] arbiter_grant;
   logic arbiter_valid;
   logic grant_stopped;
-  logic [NUM_CHANNELS-1:0] grant;
-  logic [CHANNEL_W-1:0] grant_index;
+  logic [Channels-1:0] grant;
+  logic [ChannelW-1:0] grant_index;
 
-  logic [NUM_CHANNELS-1:0] pop;
-  logic [NUM_CHANNELS-1:0] append_unpark;
-  logic [NUM_CHANNELS-1:0] append_join;
-  logic [NUM_CHANNELS-1:0] nonempty_d;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] head_d;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] tail_d;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] second_d;
-  head_flags_t [NUM_ENTRIES-1:0] entry_flags_next;
+  logic [Channels-1:0] pop;
+  logic [Channels-1:0] append_unpark;
+  logic [Channels-1:0] append_join;
+  logic [Channels-1:0] nonempty_d;
+  logic [Channels-1:0][IndexW-1:0] head_d;
+  logic [Channels-1:0][IndexW-1:0] tail_d;
+  logic [Channels-1:0][IndexW-1:0] second_d;
+  head_flags_t [ENTRIES-1:0] entry_flags_next;
   head_flags_t unpark_flags_next;
   head_flags_t join_flags_next;
   head_flags_t join_hold_flags;
-  head_flags_t [NUM_CHANNELS-1:0] kept_flags_d;
-  head_flags_t [NUM_CHANNELS-1:0] popped_flags_d;
-  logic [NUM_ENTRIES-1:0] next_write;
-  logic [NUM_ENTRIES-1:0][INDEX_W-1:0] next_d;
+  head_flags_t [Channels-1:0] kept_flags_d;
+  head_flags_t [Channels-1:0] popped_flags_d;
+  logic [ENTRIES-1:0] next_write;
+  logic [ENTRIES-1:0][IndexW-1:0] next_d;
   logic unpark_link_valid;
-  logic [INDEX_W-1:0] unpark_link_entry;
+  logic [IndexW-1:0] unpark_link_entry;
   logic join_link_valid;
-  logic [NUM_CHANNELS-1:0] join_after_valid;
-  logic [NUM_CHANNELS-1:0][INDEX_W-1:0] join_after_entry;
-  logic [INDEX_W-1:0] join_link_entry;
+  logic [Channels-1:0] join_after_valid;
+  logic [Channels-1:0][IndexW-1:0] join_after_entry;
+  logic [IndexW-1:0] join_link_entry;
 
   // PORT ROOM
   always_comb begin
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
       room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit);
     end
-    room[MEM_CHANNEL] = mm_ready && (mem_count_q < MemLimit);
+    room[MemChannel] = mm_ready && (mem_count_q < MemLimit);
   end
 
   // CANDIDATES
@@ -111,7 +122,7 @@ module bss_egress_sched
   // each head are kept per channel, which keeps the entry lookup through the
   // head index out of the pick cycle.
   always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < Channels; channel++) begin
       head_flags[channel] = popped_q[channel] ? popped_flags_q[channel] : kept_flags_q[channel];
       head_hold[channel] = nonempty_q[channel] && head_flags[channel].hold;
       candidate[channel] = nonempty_q[channel] && !head_flags[channel].hold
@@ -130,7 +141,7 @@ module bss_egress_sched
   assign request  = (|(eligible & candidate_old)) ? (eligible & candidate_old) : eligible;
 
   bss_rr_arbiter #(
-      .NUM(NUM_CHANNELS)
+      .NUM(Channels)
   ) u_channel_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -141,14 +152,14 @@ module bss_egress_sched
       .grant_index(grant_index)
   );
 
-  assign grant_stopped = slice_stop && (grant_index != CHANNEL_W'(MEM_CHANNEL));
+  assign grant_stopped = slice_stop && (grant_index != MemChannel);
   assign grant = grant_stopped ? '0 : arbiter_grant;
   assign pick_valid = arbiter_valid && !grant_stopped;
   assign pick_grant = grant;
 
   always_comb begin
     pick_index = '0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < Channels; channel++) begin
       pick_index |= arbiter_grant[channel] ? head_q[channel] : '0;
     end
   end
@@ -157,10 +168,9 @@ module bss_egress_sched
   // An entry heads at most one list, so the decoded heads are simply ORed.
   always_comb begin
     head_vector = '0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-        head_vector[entry] |= nonempty_q[channel]
-            && (head_q[channel] == INDEX_W'(unsigned'(entry)));
+    for (int channel = 0; channel < Channels; channel++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        head_vector[entry] |= nonempty_q[channel] && (head_q[channel] == IndexW'(unsigned'(entry)));
       end
     end
   end
@@ -169,7 +179,7 @@ module bss_egress_sched
 
   // HEAD FLAGS
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_flags_next[entry].hold = entry_hold_next[entry];
       entry_flags_next[entry].blocked = entry_blocked_next[entry];
       entry_flags_next[entry].old = entry_old_next[entry];
@@ -186,22 +196,22 @@ module bss_egress_sched
   // the entry behind its head, so a pop needs no pointer lookup after the
   // grant, which only selects between the two outcomes.
   always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < Channels; channel++) begin
       logic appended;
       logic single;
       logic double;
-      logic [INDEX_W-1:0] first;
-      logic [INDEX_W-1:0] last;
-      logic [INDEX_W-1:0] kept_head;
-      logic [INDEX_W-1:0] popped_head;
-      logic [INDEX_W-1:0] kept_second;
-      logic [INDEX_W-1:0] popped_second;
+      logic [IndexW-1:0] first;
+      logic [IndexW-1:0] last;
+      logic [IndexW-1:0] kept_head;
+      logic [IndexW-1:0] popped_head;
+      logic [IndexW-1:0] kept_second;
+      logic [IndexW-1:0] popped_second;
       head_flags_t first_flags;
 
       pop[channel] = nonempty_q[channel] && (grant[channel] || head_hold[channel]
           || (redirect_valid && (redirect_index == head_q[channel])));
-      append_unpark[channel] = unpark_valid && (unpark_channel == CHANNEL_W'(unsigned'(channel)));
-      append_join[channel] = join_valid && (join_channel == CHANNEL_W'(unsigned'(channel)));
+      append_unpark[channel] = unpark_valid && (unpark_channel == ChannelW'(unsigned'(channel)));
+      append_join[channel] = join_valid && (join_channel == ChannelW'(unsigned'(channel)));
       appended = append_unpark[channel] || append_join[channel];
 
       first = append_unpark[channel] ? unpark_index : join_index;
@@ -237,7 +247,7 @@ module bss_egress_sched
   // The entry that the decision would follow is found for every channel
   // first, because the decision's channel arrives late in the cycle.
   always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < Channels; channel++) begin
       join_after_valid[channel] = append_unpark[channel] || nonempty_q[channel];
       join_after_entry[channel] = append_unpark[channel] ? unpark_index : tail_q[channel];
     end
@@ -245,11 +255,11 @@ module bss_egress_sched
     unpark_link_entry = tail_q[unpark_channel];
     join_link_valid   = join_valid && join_after_valid[join_channel];
     join_link_entry   = join_after_entry[join_channel];
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic unpark_hit;
       logic join_hit;
-      unpark_hit = unpark_link_valid && (unpark_link_entry == INDEX_W'(unsigned'(entry)));
-      join_hit = join_link_valid && (join_link_entry == INDEX_W'(unsigned'(entry)));
+      unpark_hit = unpark_link_valid && (unpark_link_entry == IndexW'(unsigned'(entry)));
+      join_hit = join_link_valid && (join_link_entry == IndexW'(unsigned'(entry)));
       next_write[entry] = unpark_hit || join_hit;
       next_d[entry] = join_hit ? join_index : unpark_index;
     end
@@ -279,7 +289,7 @@ module bss_egress_sched
     if (!rst_n) begin
       next_q <= '0;
     end else begin
-      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         if (next_write[entry]) begin
           next_q[entry] <= next_d[entry];
         end
@@ -293,7 +303,7 @@ module bss_egress_sched
     if (!rst_n) begin
       slice_count_q <= '0;
     end else begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
         if (grant[slice] != slice_done[slice]) begin
           slice_count_q[slice] <= grant[slice] ? slice_count_q[slice] + 1'b1
               : slice_count_q[slice] - 1'b1;
@@ -305,8 +315,8 @@ module bss_egress_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_count_q <= '0;
-    end else if (grant[MEM_CHANNEL] != mem_done) begin
-      mem_count_q <= grant[MEM_CHANNEL] ? mem_count_q + 1'b1 : mem_count_q - 1'b1;
+    end else if (grant[MemChannel] != mem_done) begin
+      mem_count_q <= grant[MemChannel] ? mem_count_q + 1'b1 : mem_count_q - 1'b1;
     end
   end
 

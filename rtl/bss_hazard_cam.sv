@@ -1,55 +1,58 @@
 // Hazard CAM that links every new line to its youngest unlanded ID and line predecessors.
 module bss_hazard_cam
   import bss_pkg::*;
-(
+#(
+    parameter  int ENTRIES = NUM_ENTRIES,
+    localparam int IndexW  = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
     // C1 LINE AND ENTRY STATE
     input logic                   line_valid_c1,
-    input logic [    INDEX_W-1:0] line_index_c1,
+    input logic [     IndexW-1:0] line_index_c1,
     input logic [   AXI_ID_W-1:0] line_awid_c1,
     input logic [LINE_ADDR_W-1:0] line_addr_c1,
-    input logic [NUM_ENTRIES-1:0] entry_pending,     // allocated and not landed
-    input logic [NUM_ENTRIES-1:0] entry_land,        // landing in this cycle
-    input logic [NUM_ENTRIES-1:0] entry_placed_mem,  // listed or issued on memory
-    input logic [NUM_ENTRIES-1:0] entry_join_mem,    // joining memory in this cycle
+    input logic [    ENTRIES-1:0] entry_pending,     // allocated and not landed
+    input logic [    ENTRIES-1:0] entry_land,        // landing in this cycle
+    input logic [    ENTRIES-1:0] entry_placed_mem,  // listed or issued on memory
+    input logic [    ENTRIES-1:0] entry_join_mem,    // joining memory in this cycle
 
     // STORED KEYS
-    output logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line_addr,
+    output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line_addr,
 
     // C2 LINK
-    output logic                            link_valid_c2,
-    output logic [INDEX_W-1:0]              link_index_c2,
-    output logic [        1:0]              link_pred_valid_c2,  // 0 ID, 1 line
-    output logic [        1:0][INDEX_W-1:0] link_pred_index_c2,
-    output logic [        1:0]              link_pred_mem_c2
+    output logic                          link_valid_c2,
+    output logic [IndexW-1:0]             link_index_c2,
+    output logic [       1:0]             link_pred_valid_c2,  // 0 ID, 1 line
+    output logic [       1:0][IndexW-1:0] link_pred_index_c2,
+    output logic [       1:0]             link_pred_mem_c2
 );
 
   localparam int PredId = 0;
   localparam int PredLine = 1;
 
-  logic [NUM_ENTRIES-1:0][AXI_ID_W-1:0] awid_q;
-  logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr_q;
-  logic [NUM_ENTRIES-1:0] id_tail_q;  // youngest allocated line of its AXI ID
-  logic [NUM_ENTRIES-1:0] line_tail_q;  // youngest allocated line of its address
+  logic [ENTRIES-1:0][AXI_ID_W-1:0] awid_q;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr_q;
+  logic [ENTRIES-1:0] id_tail_q;  // youngest allocated line of its AXI ID
+  logic [ENTRIES-1:0] line_tail_q;  // youngest allocated line of its address
 
-  logic [NUM_ENTRIES-1:0] id_equal;
-  logic [NUM_ENTRIES-1:0] line_equal;
-  logic [NUM_ENTRIES-1:0] id_hit;
-  logic [NUM_ENTRIES-1:0] line_hit;
-  logic [NUM_ENTRIES-1:0] alloc_onehot;
+  logic [ENTRIES-1:0] id_equal;
+  logic [ENTRIES-1:0] line_equal;
+  logic [ENTRIES-1:0] id_hit;
+  logic [ENTRIES-1:0] line_hit;
+  logic [ENTRIES-1:0] alloc_onehot;
 
-  logic [1:0][NUM_ENTRIES-1:0] match_q;
+  logic [1:0][ENTRIES-1:0] match_q;
   logic link_valid_q;
-  logic [INDEX_W-1:0] link_index_q;
+  logic [IndexW-1:0] link_index_q;
 
   // C1 COMPARE
   // Only the tail of each ID and each address can match, so a hit is one-hot
   // and no age order is needed. A predecessor that lands in this cycle is
   // dropped here, and one that lands in the link cycle is dropped below.
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       id_equal[entry]   = awid_q[entry] == line_awid_c1;
       line_equal[entry] = line_addr_q[entry] == line_addr_c1;
     end
@@ -103,8 +106,8 @@ module bss_hazard_cam
       link_pred_valid_c2[kind] = |(match_q[kind] & ~entry_land);
       link_pred_mem_c2[kind]   = |(match_q[kind] & (entry_placed_mem | entry_join_mem));
       link_pred_index_c2[kind] = '0;
-      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-        link_pred_index_c2[kind] |= match_q[kind][entry] ? INDEX_W'(unsigned'(entry)) : '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        link_pred_index_c2[kind] |= match_q[kind][entry] ? IndexW'(unsigned'(entry)) : '0;
       end
     end
   end

@@ -1,66 +1,71 @@
 // Predecessor links and wait state of every tracker entry.
 module bss_tracker_links
   import bss_pkg::*;
-(
+#(
+    parameter  int ENTRIES  = NUM_ENTRIES,
+    parameter  int SLICES   = NUM_SLICES,
+    localparam int IndexW   = $clog2(ENTRIES),
+    localparam int ChannelW = $clog2(SLICES + 1)
+) (
     input logic clk,
     input logic rst_n,
 
     // LINK FROM THE CAM
-    input logic                            link_valid_c2,
-    input logic [INDEX_W-1:0]              link_index_c2,
-    input logic [        1:0]              link_pred_valid_c2,
-    input logic [        1:0][INDEX_W-1:0] link_pred_index_c2,
-    input logic [        1:0]              link_pred_mem_c2,
+    input logic                          link_valid_c2,
+    input logic [IndexW-1:0]             link_index_c2,
+    input logic [       1:0]             link_pred_valid_c2,
+    input logic [       1:0][IndexW-1:0] link_pred_index_c2,
+    input logic [       1:0]             link_pred_mem_c2,
 
     // DECISION
-    input logic                   decision_valid,
-    input logic [  CHANNEL_W-1:0] decision_channel,
-    input logic [    INDEX_W-1:0] decision_index,
-    input logic [NUM_ENTRIES-1:0] decision_onehot,
-    input logic [    INDEX_W-1:0] index_c4,
+    input logic                decision_valid,
+    input logic [ChannelW-1:0] decision_channel,
+    input logic [  IndexW-1:0] decision_index,
+    input logic [ ENTRIES-1:0] decision_onehot,
+    input logic [  IndexW-1:0] index_c4,
 
     // ENTRY STATE
-    input logic [NUM_ENTRIES-1:0]                parked_vector,
-    input logic [NUM_ENTRIES-1:0]                listed_vector,
-    input logic [NUM_ENTRIES-1:0]                placed_vector,  // listed or issued
-    input logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q,
-    input logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_d,
+    input logic [ENTRIES-1:0]               parked_vector,
+    input logic [ENTRIES-1:0]               listed_vector,
+    input logic [ENTRIES-1:0]               placed_vector,  // listed or issued
+    input logic [ENTRIES-1:0][ChannelW-1:0] channel_q,
+    input logic [ENTRIES-1:0][ChannelW-1:0] channel_d,
 
     // EVENTS
-    input logic [NUM_ENTRIES-1:0] land_vector,
-    input logic [NUM_ENTRIES-1:0] leave_vector,    // left the list or port it was on
-    input logic [NUM_ENTRIES-1:0] memory_vector,   // NACKed or redirected to memory
-    input logic                   unpark_valid,
-    input logic [    INDEX_W-1:0] unpark_index,
-    input logic [  CHANNEL_W-1:0] unpark_channel,
-    input logic [NUM_ENTRIES-1:0] unpark_vector,
+    input logic [ ENTRIES-1:0] land_vector,
+    input logic [ ENTRIES-1:0] leave_vector,    // left the list or port it was on
+    input logic [ ENTRIES-1:0] memory_vector,   // NACKed or redirected to memory
+    input logic                unpark_valid,
+    input logic [  IndexW-1:0] unpark_index,
+    input logic [ChannelW-1:0] unpark_channel,
+    input logic [ ENTRIES-1:0] unpark_vector,
 
     // WAIT STATE
-    output logic [NUM_ENTRIES-1:0] ready_vector,  // parked, every predecessor placed here
-    output logic [NUM_ENTRIES-1:0] elsewhere_vector,  // a predecessor bound for another channel
-    output logic [NUM_ENTRIES-1:0] hold_vector,  // listed behind a predecessor that left
-    output logic [NUM_ENTRIES-1:0] pred_left_next,    // hold_vector of the next cycle, less the decision
+    output logic [ENTRIES-1:0] ready_vector,  // parked, every predecessor placed here
+    output logic [ENTRIES-1:0] elsewhere_vector,  // a predecessor bound for another channel
+    output logic [ENTRIES-1:0] hold_vector,  // listed behind a predecessor that left
+    output logic [ENTRIES-1:0] pred_left_next,  // hold_vector of the next cycle, less the decision
     output logic decision_hold  // the decision is held from the next cycle
 );
 
-  localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
+  localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
 
   // Link to one predecessor, 0 by AXI ID and 1 by line address. The flags
   // are kept by events only, so an index is never read after it was freed.
   typedef struct packed {
-    logic               valid;       // predecessor not yet landed
-    logic [INDEX_W-1:0] index;
-    logic               on_channel;  // predecessor listed or issued on our channel
-    logic               on_memory;   // predecessor listed or issued on memory
-    logic               same_slice;  // predecessor decided for our slice and still bound for it
+    logic              valid;       // predecessor not yet landed
+    logic [IndexW-1:0] index;
+    logic              on_channel;  // predecessor listed or issued on our channel
+    logic              on_memory;   // predecessor listed or issued on memory
+    logic              same_slice;  // predecessor decided for our slice and still bound for it
   } pred_link_t;
 
-  pred_link_t [NUM_ENTRIES-1:0][1:0] link_q;
-  pred_link_t [NUM_ENTRIES-1:0][1:0] link_d;
-  logic [NUM_ENTRIES-1:0] pred_left_q;
-  logic [NUM_ENTRIES-1:0] pred_left_d;
+  pred_link_t [ENTRIES-1:0][1:0] link_q;
+  pred_link_t [ENTRIES-1:0][1:0] link_d;
+  logic [ENTRIES-1:0] pred_left_q;
+  logic [ENTRIES-1:0] pred_left_d;
 
-  logic [1:0][INDEX_W-1:0] decision_pred_q;
+  logic [1:0][IndexW-1:0] decision_pred_q;
   logic [1:0] decision_on_channel;
   logic [1:0] decision_pred_ok;
   logic [1:0] decision_settled;
@@ -70,8 +75,8 @@ module bss_tracker_links
   // The predecessor check of a C5 decision is written into its entry in C6,
   // and holds the entry from being picked in that cycle.
   logic settle_valid_q;
-  logic [INDEX_W-1:0] settle_index_q;
-  logic [NUM_ENTRIES-1:0] settle_onehot_q;
+  logic [IndexW-1:0] settle_index_q;
+  logic [ENTRIES-1:0] settle_onehot_q;
   logic settle_memory_q;
   logic settle_hold_q;
   logic [1:0] settle_on_channel_q;
@@ -79,7 +84,7 @@ module bss_tracker_links
 
   // WAIT VECTORS
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       ready_vector[entry] = parked_vector[entry]
           && (!link_q[entry][0].valid || link_q[entry][0].on_channel)
           && (!link_q[entry][1].valid || link_q[entry][1].on_channel);
@@ -91,7 +96,7 @@ module bss_tracker_links
   // Heads that leave in this cycle have no listed successor at a head, and
   // the port of a NACKed request is still paused, so the head check needs no
   // forwarding.
-  assign hold_vector = pred_left_q | (settle_onehot_q & {NUM_ENTRIES{settle_valid_q && settle_hold_q}});
+  assign hold_vector = pred_left_q | (settle_onehot_q & {ENTRIES{settle_valid_q && settle_hold_q}});
 
   // The egress scheduler keeps the hold bit of every list head in its own
   // register, so it is given the value that hold_vector takes next. The
@@ -118,7 +123,7 @@ module bss_tracker_links
   // because it is appended ahead of the decision.
   always_comb begin
     for (int kind = 0; kind < 2; kind++) begin
-      logic [INDEX_W-1:0] pred;
+      logic [IndexW-1:0] pred;
       logic same_channel;
       pred = decision_pred_q[kind];
       same_channel = channel_q[pred] == decision_channel;
@@ -157,7 +162,7 @@ module bss_tracker_links
 
   // LINK UPDATE
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic is_decision;
       logic is_settle;
       logic to_memory;
@@ -208,7 +213,7 @@ module bss_tracker_links
         end
         link.valid &= !land_vector[link.index];
 
-        if (link_valid_c2 && (link_index_c2 == INDEX_W'(unsigned'(entry)))) begin
+        if (link_valid_c2 && (link_index_c2 == IndexW'(unsigned'(entry)))) begin
           link.valid = link_pred_valid_c2[kind];
           link.index = link_pred_index_c2[kind];
           link.on_channel = 1'b0;

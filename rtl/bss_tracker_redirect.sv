@@ -1,73 +1,78 @@
 // Choice of the parked entry to unpark and the stash to redirect, a cycle ahead.
 module bss_tracker_redirect
   import bss_pkg::*;
-(
+#(
+    parameter  int ENTRIES  = NUM_ENTRIES,
+    parameter  int SLICES   = NUM_SLICES,
+    localparam int IndexW   = $clog2(ENTRIES),
+    localparam int ChannelW = $clog2(SLICES + 1)
+) (
     input logic clk,
     input logic rst_n,
 
     // ENTRY STATE
-    input logic [NUM_ENTRIES-1:0] parked_vector,
-    input logic [NUM_ENTRIES-1:0] listed_vector,
-    input logic [NUM_ENTRIES-1:0] stash_vector,
-    input logic [NUM_ENTRIES-1:0] head_vector,
-    input logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q,
-    input logic [NUM_ENTRIES-1:0] ready_vector,
-    input logic [NUM_ENTRIES-1:0] elsewhere_vector,
-    input logic [NUM_ENTRIES-1:0] hold_vector,
-    input logic [NUM_ENTRIES-1:0] old_vector,  // old epoch while locked
-    input logic [NUM_ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition
+    input logic [ENTRIES-1:0] parked_vector,
+    input logic [ENTRIES-1:0] listed_vector,
+    input logic [ENTRIES-1:0] stash_vector,
+    input logic [ENTRIES-1:0] head_vector,
+    input logic [ENTRIES-1:0][ChannelW-1:0] channel_q,
+    input logic [ENTRIES-1:0] ready_vector,
+    input logic [ENTRIES-1:0] elsewhere_vector,
+    input logic [ENTRIES-1:0] hold_vector,
+    input logic [ENTRIES-1:0] old_vector,  // old epoch while locked
+    input logic [ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition
 
     // UNPARK
-    output logic                   unpark_valid,
-    output logic [    INDEX_W-1:0] unpark_index,
-    output logic [  CHANNEL_W-1:0] unpark_channel,
-    output logic [NUM_ENTRIES-1:0] unpark_vector,
+    output logic                unpark_valid,
+    output logic [  IndexW-1:0] unpark_index,
+    output logic [ChannelW-1:0] unpark_channel,
+    output logic [ ENTRIES-1:0] unpark_vector,
 
     // REDIRECT
-    output logic                   redirect_valid,
-    output logic [    INDEX_W-1:0] redirect_index,
-    output logic [NUM_ENTRIES-1:0] redirect_vector
+    output logic               redirect_valid,
+    output logic [ IndexW-1:0] redirect_index,
+    output logic [ENTRIES-1:0] redirect_vector
 );
 
-  logic [NUM_ENTRIES-1:0] unpark_candidates;
-  logic [NUM_ENTRIES-1:0] unpark_search;
-  logic [NUM_ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
-  logic [NUM_ENTRIES-1:0] unpark_above;
-  logic [NUM_ENTRIES-1:0] unpark_above_onehot;
-  logic [NUM_ENTRIES-1:0] unpark_any_onehot;
-  logic [NUM_ENTRIES-1:0] unpark_below;
+  logic [ENTRIES-1:0] unpark_candidates;
+  logic [ENTRIES-1:0] unpark_search;
+  logic [ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
+  logic [ENTRIES-1:0] unpark_above;
+  logic [ENTRIES-1:0] unpark_above_onehot;
+  logic [ENTRIES-1:0] unpark_any_onehot;
+  logic [ENTRIES-1:0] unpark_below;
   logic unpark_above_found;
   logic unpark_found;
-  logic [INDEX_W-1:0] unpark_above_index;
-  logic [INDEX_W-1:0] unpark_any_index;
-  logic [NUM_ENTRIES-1:0] unpark_found_onehot;
-  logic [INDEX_W-1:0] unpark_found_index;
+  logic [IndexW-1:0] unpark_above_index;
+  logic [IndexW-1:0] unpark_any_index;
+  logic [ENTRIES-1:0] unpark_found_onehot;
+  logic [IndexW-1:0] unpark_found_index;
   logic unpark_chosen_q;
-  logic [INDEX_W-1:0] unpark_index_q;
-  logic [NUM_ENTRIES-1:0] unpark_onehot_q;
+  logic [IndexW-1:0] unpark_index_q;
+  logic [ENTRIES-1:0] unpark_onehot_q;
 
-  logic [NUM_ENTRIES-1:0] redirect_candidates;
-  logic [NUM_ENTRIES-1:0] redirect_search;
+  logic [ENTRIES-1:0] redirect_candidates;
+  logic [ENTRIES-1:0] redirect_search;
   logic redirect_found;
-  logic [INDEX_W-1:0] redirect_found_index;
-  logic [NUM_ENTRIES-1:0] redirect_found_onehot;
+  logic [IndexW-1:0] redirect_found_index;
+  logic [ENTRIES-1:0] redirect_found_onehot;
   logic redirect_chosen_q;
   logic redirect_listed_q;  // chosen at its list head
-  logic [INDEX_W-1:0] redirect_index_q;
-  logic [NUM_ENTRIES-1:0] redirect_onehot_q;
+  logic [IndexW-1:0] redirect_index_q;
+  logic [ENTRIES-1:0] redirect_onehot_q;
 
   // UNPARK
   // Blocked stashes stay parked until they are redirected. The entry chosen
   // in the last cycle is left out of the search, because it is still parked.
   assign unpark_candidates = ready_vector & ~blocked_vector;
-  assign unpark_search = unpark_candidates & ~(unpark_onehot_q &{NUM_ENTRIES{unpark_chosen_q}});
+  assign unpark_search = unpark_candidates & ~(unpark_onehot_q &{ENTRIES{unpark_chosen_q}});
 
   // Round robin over 128 entries from two searches, so no carry chain runs
   // across the vector.
   assign unpark_above = unpark_search & unpark_mask_q;
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_unpark_above (
       .in_vector(unpark_above),
       .found    (unpark_above_found),
@@ -76,7 +81,7 @@ module bss_tracker_redirect
   );
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_unpark_any (
       .in_vector(unpark_search),
       .found    (unpark_found),
@@ -89,7 +94,7 @@ module bss_tracker_redirect
 
   always_comb begin
     unpark_below = unpark_found_onehot;
-    for (int step = 0; step < INDEX_W; step++) begin
+    for (int step = 0; step < IndexW; step++) begin
       unpark_below |= unpark_below << (1 << step);
     end
   end
@@ -115,7 +120,7 @@ module bss_tracker_redirect
   end
 
   // Checked bit by bit under the one-hot choice, as the redirect below
-  assign unpark_vector = unpark_onehot_q & unpark_candidates & {NUM_ENTRIES{unpark_chosen_q}};
+  assign unpark_vector = unpark_onehot_q & unpark_candidates & {ENTRIES{unpark_chosen_q}};
   assign unpark_valid = |unpark_vector;
   assign unpark_index = unpark_index_q;
   assign unpark_channel = channel_q[unpark_index_q];
@@ -129,11 +134,10 @@ module bss_tracker_redirect
   assign redirect_candidates = (parked_vector & stash_vector & old_vector
       & (elsewhere_vector | blocked_vector))
       | (head_vector & listed_vector & blocked_vector & ~hold_vector);
-  assign redirect_search = redirect_candidates
-      & ~(redirect_onehot_q & {NUM_ENTRIES{redirect_chosen_q}});
+  assign redirect_search = redirect_candidates & ~(redirect_onehot_q &{ENTRIES{redirect_chosen_q}});
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_redirect_select (
       .in_vector(redirect_search),
       .found    (redirect_found),
@@ -162,7 +166,7 @@ module bss_tracker_redirect
   // The check is made bit by bit under the one-hot choice rather than through
   // the index, because the redirect feeds the hold bits of the next cycle.
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry] && (redirect_listed_q
           ? !hold_vector[entry] : (blocked_vector[entry] || elsewhere_vector[entry]));
     end

@@ -1,60 +1,82 @@
 // Write tracker that holds every line from acceptance until it has landed, in order.
 module bss_write_tracker
   import bss_pkg::*;
-(
+#(
+    parameter int ENTRIES = NUM_ENTRIES,
+    parameter int SLICES = NUM_SLICES,
+    parameter int SLICE_LIMIT = SLICE_OUTSTANDING,  // picks outstanding per slice port
+    parameter int MEM_LIMIT = MEM_OUTSTANDING,  // picks outstanding on memory
+    localparam int IndexW = $clog2(ENTRIES),
+    localparam int Channels = SLICES + 1,
+    localparam int ChannelW = $clog2(Channels)
+) (
     input logic clk,
     input logic rst_n,
 
     // INGRESS
-    input  logic                        ing_trk_take_valid_c0,
-    input  logic                        ing_trk_take_epoch_c0,
-    input  line_t                       ing_trk_line_c1,
-    output logic                        trk_ing_free_valid,
-    output logic          [INDEX_W-1:0] trk_ing_free_index,
-    output retire_event_t [        1:0] trk_ing_retire,
+    input  logic                       ing_trk_take_valid_c0,
+    input  logic                       ing_trk_take_epoch_c0,
+    input  line_t                      ing_trk_line_c1,
+    output logic                       trk_ing_free_valid,
+    output logic          [IndexW-1:0] trk_ing_free_index,
+    output retire_event_t [       1:0] trk_ing_retire,
 
     // CLASSIFY
     input decision_t cls_trk_decision_c5,
 
     // RECONFIGURATION
-    input  logic                                 rcf_trk_active_bank,
-    input  logic                                 rcf_trk_shadow_locked,
-    input  logic                                 rcf_trk_commit,
-    input  logic [NUM_PARTITIONS-1:0]            rcf_trk_shrink,
-    output logic [     NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count,
+    input  logic                                rcf_trk_active_bank,
+    input  logic                                rcf_trk_shadow_locked,
+    input  logic                                rcf_trk_commit,
+    input  logic [NUM_PARTITIONS-1:0]           rcf_trk_shrink,
+    output logic [     NUM_BANKS-1:0][IndexW:0] trk_rcf_inflight_count,
 
     // EGRESS
-    input  logic  [NUM_SLICES-1:0] sp_trk_ready,
-    input  logic                   mm_trk_ready,
-    output logic                   trk_dbuf_read_valid_c6,
-    output logic  [   INDEX_W-1:0] trk_dbuf_read_index_c6,
-    output logic  [NUM_SLICES-1:0] trk_sp_pick_valid_c7,
-    output logic                   trk_mm_pick_valid_c7,
-    output pick_t                  trk_all_pick_c7,
+    input  logic  [SLICES-1:0] sp_trk_ready,
+    input  logic               mm_trk_ready,
+    output logic               trk_dbuf_read_valid_c6,
+    output logic  [IndexW-1:0] trk_dbuf_read_index_c6,
+    output logic  [SLICES-1:0] trk_sp_pick_valid_c7,
+    output logic               trk_mm_pick_valid_c7,
+    output pick_t              trk_all_pick_c7,
 
     // RESPONSES
-    input index_event_t [NUM_SLICES-1:0] sp_trk_ack,
-    input index_event_t [NUM_SLICES-1:0] sp_trk_nack,
-    input logic                          mm_trk_b_valid,
-    input logic         [   INDEX_W-1:0] mm_trk_b_index,
-    input axi_resp_e                     mm_trk_b_resp,
+    input index_event_t [SLICES-1:0] sp_trk_ack,
+    input index_event_t [SLICES-1:0] sp_trk_nack,
+    input logic                      mm_trk_b_valid,
+    input logic         [IndexW-1:0] mm_trk_b_index,
+    input axi_resp_e                 mm_trk_b_resp,
 
     // CREDITS, COUNTERS AND ERRORS
-    output part_event_t   [NUM_SLICES-1:0] trk_cls_nack_credit,
-    output credit_event_t                  trk_cls_redirect_credit,
-    output part_event_t   [NUM_SLICES-1:0] trk_rgs_stash,
-    output part_event_t   [NUM_SLICES-1:0] trk_rgs_nack_fallback,
-    output part_event_t                    trk_rgs_redirect_fallback,
-    output err_event_t                     trk_evt_mem,
+    output part_event_t   [SLICES-1:0] trk_cls_nack_credit,
+    output credit_event_t              trk_cls_redirect_credit,
+    output part_event_t   [SLICES-1:0] trk_rgs_stash,
+    output part_event_t   [SLICES-1:0] trk_rgs_nack_fallback,
+    output part_event_t                trk_rgs_redirect_fallback,
+    output err_event_t                 trk_evt_mem,
 
     // READ GATE
-    output logic [NUM_ENTRIES-1:0]                  trk_rgt_pending,
-    output logic [NUM_ENTRIES-1:0]                  trk_rgt_retire,
-    output logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr
+    output logic [ENTRIES-1:0]                  trk_rgt_pending,
+    output logic [ENTRIES-1:0]                  trk_rgt_retire,
+    output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr
 );
 
-  localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
-  localparam int MemPointerW = $clog2(MEM_OUTSTANDING);
+  localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
+  localparam int MemPointerW = $clog2(MEM_LIMIT);
+  localparam int LandLevels = $clog2(SLICES);
+  localparam int LandW = $clog2(SLICES + 2);
+
+  // The retire report mirrors indexes by inversion and the memory epoch
+  // queue wraps its pointers, so both sizes must be powers of two.
+  if ((ENTRIES < 4) || (ENTRIES != (1 << IndexW))) begin : g_entries_check
+    $error("bss_write_tracker needs ENTRIES to be a power of two, 4 or more");
+  end
+  if ((MEM_LIMIT < 2) || (MEM_LIMIT != (1 << MemPointerW))) begin : g_mem_limit_check
+    $error("bss_write_tracker needs MEM_LIMIT to be a power of two, 2 or more");
+  end
+  if (SLICES < 2) begin : g_slices_check
+    $error("bss_write_tracker needs SLICES of at least 2");
+  end
 
   typedef struct packed {
     logic [RECORD_W-1:0]    record;
@@ -68,63 +90,67 @@ module bss_write_tracker
   } entry_info_t;
 
   // ENTRY STATE
-  entry_state_e [NUM_ENTRIES-1:0] state_q;
-  entry_state_e [NUM_ENTRIES-1:0] state_d;
-  logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q;
-  logic [NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_d;
-  entry_info_t [NUM_ENTRIES-1:0] info_q;
-  logic [NUM_ENTRIES-1:0] old_q;  // old epoch while the old bank is locked
-  logic [NUM_ENTRIES-1:0] old_d;
-  logic [NUM_ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
-  logic [NUM_ENTRIES-1:0] blocked_d;
-  logic [NUM_ENTRIES-1:0] reserved_q;
-  index_event_t [NUM_SLICES-1:0] nack_q;
+  entry_state_e [ENTRIES-1:0] state_q;
+  entry_state_e [ENTRIES-1:0] state_d;
+  logic [ENTRIES-1:0][ChannelW-1:0] channel_q;
+  logic [ENTRIES-1:0][ChannelW-1:0] channel_d;
+  entry_info_t [ENTRIES-1:0] info_q;
+  logic [ENTRIES-1:0] old_q;  // old epoch while the old bank is locked
+  logic [ENTRIES-1:0] old_d;
+  logic [ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
+  logic [ENTRIES-1:0] blocked_d;
+  logic [ENTRIES-1:0] reserved_q;
+  index_event_t [SLICES-1:0] nack_q;
 
   // ENTRY VECTORS
-  logic [NUM_ENTRIES-1:0] free_vector;
-  logic [NUM_ENTRIES-1:0] pending_vector;
-  logic [NUM_ENTRIES-1:0] parked_vector;
-  logic [NUM_ENTRIES-1:0] listed_vector;
-  logic [NUM_ENTRIES-1:0] placed_vector;
-  logic [NUM_ENTRIES-1:0] placed_mem_vector;
-  logic [NUM_ENTRIES-1:0] retired_vector;
-  logic [NUM_ENTRIES-1:0] stash_vector;
-  logic [NUM_ENTRIES-1:0] ready_vector;
-  logic [NUM_ENTRIES-1:0] elsewhere_vector;
-  logic [NUM_ENTRIES-1:0] hold_vector;
-  logic [NUM_ENTRIES-1:0] pred_left_next;
+  logic [ENTRIES-1:0] free_vector;
+  logic [ENTRIES-1:0] pending_vector;
+  logic [ENTRIES-1:0] parked_vector;
+  logic [ENTRIES-1:0] listed_vector;
+  logic [ENTRIES-1:0] placed_vector;
+  logic [ENTRIES-1:0] placed_mem_vector;
+  logic [ENTRIES-1:0] retired_vector;
+  logic [ENTRIES-1:0] stash_vector;
+  logic [ENTRIES-1:0] ready_vector;
+  logic [ENTRIES-1:0] elsewhere_vector;
+  logic [ENTRIES-1:0] hold_vector;
+  logic [ENTRIES-1:0] pred_left_next;
   logic decision_hold;
-  logic [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
 
   // EVENT VECTORS
-  logic [NUM_ENTRIES-1:0] ack_vector;
-  logic [NUM_ENTRIES-1:0] nack_vector;
-  logic [NUM_ENTRIES-1:0] b_vector;
-  logic [NUM_ENTRIES-1:0] land_vector;
-  logic [NUM_BANKS-1:0][NUM_SLICES:0] land_bank;  // landings per bank, memory last
-  logic [NUM_BANKS-1:0][INDEX_W:0] land_count;
-  logic [NUM_ENTRIES-1:0] epoch_vector;
-  logic [MEM_OUTSTANDING-1:0] mem_epoch_q;  // epochs of memory writes in pick order
+  logic [ENTRIES-1:0] ack_vector;
+  logic [ENTRIES-1:0] nack_vector;
+  logic [ENTRIES-1:0] b_vector;
+  logic [ENTRIES-1:0] land_vector;
+  logic [NUM_BANKS-1:0][SLICES:0] land_bank;  // landings per bank, memory last
+  logic [NUM_BANKS-1:0][IndexW:0] land_count;
+  logic [ENTRIES-1:0] epoch_vector;
+  logic [MEM_LIMIT-1:0] mem_epoch_q;  // epochs of memory writes in pick order
   logic [MemPointerW-1:0] mem_epoch_write_q;
   logic [MemPointerW-1:0] mem_epoch_read_q;
   logic mem_epoch_head;
-  logic [NUM_ENTRIES-1:0] leave_vector;
-  logic [NUM_ENTRIES-1:0] memory_vector;
-  logic [NUM_ENTRIES-1:0] alloc_vector;
-  logic [NUM_ENTRIES-1:0] take_vector;
-  logic [NUM_ENTRIES-1:0] report_vector;
-  logic [NUM_ENTRIES-1:0] unpark_vector;
-  logic [NUM_ENTRIES-1:0] redirect_vector;
-  logic [NUM_ENTRIES-1:0] issue_vector;
-  logic [NUM_ENTRIES-1:0] join_mem_vector;
-  logic [NUM_ENTRIES-1:0] head_vector;
-  logic [NUM_ENTRIES-1:0] park_vector;
+  logic [ENTRIES-1:0] leave_vector;
+  logic [ENTRIES-1:0] memory_vector;
+  logic [ENTRIES-1:0] alloc_vector;
+  logic [ENTRIES-1:0] take_vector;
+  logic [ENTRIES-1:0] report_vector;
+  logic [ENTRIES-1:0] unpark_vector;
+  logic [ENTRIES-1:0] redirect_vector;
+  logic [ENTRIES-1:0] issue_vector;
+  logic [ENTRIES-1:0] join_mem_vector;
+  logic [ENTRIES-1:0] head_vector;
+  logic [ENTRIES-1:0] park_vector;
+  logic [IndexW-1:0] line_index_c1;
+  logic [SLICES-1:0][IndexW-1:0] ack_index;
+  logic [SLICES-1:0][IndexW-1:0] nack_index;
+  logic [SLICES-1:0][IndexW-1:0] nack_index_q;
 
   // LINK FROM THE CAM
   logic link_valid_c2;
-  logic [INDEX_W-1:0] link_index_c2;
+  logic [IndexW-1:0] link_index_c2;
   logic [1:0] link_pred_valid_c2;
-  logic [1:0][INDEX_W-1:0] link_pred_index_c2;
+  logic [1:0][IndexW-1:0] link_pred_index_c2;
   logic [1:0] link_pred_mem_c2;
 
   // DECISION
@@ -134,50 +160,50 @@ module bss_write_tracker
   /* verilator lint_off UNUSEDSIGNAL */
   decision_t decision;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CHANNEL_W-1:0] decision_channel;
-  logic [INDEX_W-1:0] index_c3_q;
-  logic [INDEX_W-1:0] index_c4_q;
-  logic [INDEX_W-1:0] decision_index_q;
-  logic [NUM_ENTRIES-1:0] decision_onehot_q;
-  logic [NUM_ENTRIES-1:0] decision_onehot_d;
+  logic [ChannelW-1:0] decision_channel;
+  logic [IndexW-1:0] index_c3_q;
+  logic [IndexW-1:0] index_c4_q;
+  logic [IndexW-1:0] decision_index_q;
+  logic [ENTRIES-1:0] decision_onehot_q;
+  logic [ENTRIES-1:0] decision_onehot_d;
   logic decision_shrunk;
 
   // JOINS, PICK AND REDIRECT
   logic unpark_valid;
-  logic [INDEX_W-1:0] unpark_index;
-  logic [CHANNEL_W-1:0] unpark_channel;
+  logic [IndexW-1:0] unpark_index;
+  logic [ChannelW-1:0] unpark_channel;
   logic redirect_valid;
-  logic [INDEX_W-1:0] redirect_index;
+  logic [IndexW-1:0] redirect_index;
   logic pick_valid;
-  logic [INDEX_W-1:0] pick_index;
-  logic [NUM_CHANNELS-1:0] pick_grant;
-  logic [INDEX_W-1:0] pick_index_q;
-  logic [NUM_SLICES-1:0] slice_done;
+  logic [IndexW-1:0] pick_index;
+  logic [Channels-1:0] pick_grant;
+  logic [IndexW-1:0] pick_index_q;
+  logic [SLICES-1:0] slice_done;
 
   // FREE INDEX AND RETIRE REPORT
   logic free_valid_q;
-  logic [INDEX_W-1:0] free_index_q;
-  logic [NUM_ENTRIES-1:0] free_onehot_q;
-  logic [NUM_ENTRIES-1:0] free_available;
-  logic [NUM_ENTRIES-1:0] free_available_taken;
+  logic [IndexW-1:0] free_index_q;
+  logic [ENTRIES-1:0] free_onehot_q;
+  logic [ENTRIES-1:0] free_available;
+  logic [ENTRIES-1:0] free_available_taken;
   logic free_found;
-  logic [INDEX_W-1:0] free_next;
-  logic [NUM_ENTRIES-1:0] free_next_onehot;
+  logic [IndexW-1:0] free_next;
+  logic [ENTRIES-1:0] free_next_onehot;
   logic free_found_taken;
-  logic [INDEX_W-1:0] free_next_taken;
-  logic [NUM_ENTRIES-1:0] free_next_onehot_taken;
-  logic [NUM_ENTRIES-1:0] retire_low_onehot;
-  logic [NUM_ENTRIES-1:0] retire_high_onehot;
+  logic [IndexW-1:0] free_next_taken;
+  logic [ENTRIES-1:0] free_next_onehot_taken;
+  logic [ENTRIES-1:0] retire_low_onehot;
+  logic [ENTRIES-1:0] retire_high_onehot;
   logic retire_low_found;
-  logic [INDEX_W-1:0] retire_low_index;
+  logic [IndexW-1:0] retire_low_index;
   logic retire_high_found;
-  logic [INDEX_W-1:0] retire_high_reversed;
-  logic [INDEX_W-1:0] retire_high_index;
-  logic [NUM_ENTRIES-1:0] retired_reversed;
+  logic [IndexW-1:0] retire_high_reversed;
+  logic [IndexW-1:0] retire_high_index;
+  logic [ENTRIES-1:0] retired_reversed;
 
   // ENTRY VECTORS
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       free_vector[entry] = state_q[entry] == ENTRY_FREE;
       parked_vector[entry] = state_q[entry] == ENTRY_PARKED;
       listed_vector[entry] = state_q[entry] == ENTRY_LISTED;
@@ -202,15 +228,23 @@ module bss_write_tracker
   end
 
   always_comb begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      ack_index[slice] = sp_trk_ack[slice].index[IndexW-1:0];
+      nack_index[slice] = sp_trk_nack[slice].index[IndexW-1:0];
+      nack_index_q[slice] = nack_q[slice].index[IndexW-1:0];
+    end
+  end
+
+  always_comb begin
     ack_vector  = '0;
     nack_vector = '0;
     b_vector    = '0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
       if (sp_trk_ack[slice].valid) begin
-        ack_vector[sp_trk_ack[slice].index] = 1'b1;
+        ack_vector[ack_index[slice]] = 1'b1;
       end
       if (nack_q[slice].valid) begin
-        nack_vector[nack_q[slice].index] = 1'b1;
+        nack_vector[nack_index_q[slice]] = 1'b1;
       end
       slice_done[slice] = sp_trk_ack[slice].valid || sp_trk_nack[slice].valid;
     end
@@ -228,7 +262,7 @@ module bss_write_tracker
 
   // HAZARD CAM
   assign decision = cls_trk_decision_c5;
-  assign decision_channel = decision.stash ? CHANNEL_W'(decision.slice) : MemChannel;
+  assign decision_channel = decision.stash ? ChannelW'(decision.slice) : MemChannel;
 
   always_comb begin
     join_mem_vector = '0;
@@ -240,11 +274,15 @@ module bss_write_tracker
     end
   end
 
-  bss_hazard_cam u_hazard_cam (
+  assign line_index_c1 = ing_trk_line_c1.index[IndexW-1:0];
+
+  bss_hazard_cam #(
+      .ENTRIES(ENTRIES)
+  ) u_hazard_cam (
       .clk               (clk),
       .rst_n             (rst_n),
       .line_valid_c1     (ing_trk_line_c1.valid),
-      .line_index_c1     (ing_trk_line_c1.index),
+      .line_index_c1     (line_index_c1),
       .line_awid_c1      (ing_trk_line_c1.awid),
       .line_addr_c1      (ing_trk_line_c1.line_addr),
       .entry_pending     (pending_vector),
@@ -282,7 +320,10 @@ module bss_write_tracker
   assign decision_shrunk = rcf_trk_shrink[decision.partition];
 
   // PREDECESSOR LINKS
-  bss_tracker_links u_links (
+  bss_tracker_links #(
+      .ENTRIES(ENTRIES),
+      .SLICES (SLICES)
+  ) u_links (
       .clk               (clk),
       .rst_n             (rst_n),
       .link_valid_c2     (link_valid_c2),
@@ -315,7 +356,10 @@ module bss_write_tracker
   );
 
   // UNPARK AND REDIRECT
-  bss_tracker_redirect u_redirect (
+  bss_tracker_redirect #(
+      .ENTRIES(ENTRIES),
+      .SLICES (SLICES)
+  ) u_redirect (
       .clk             (clk),
       .rst_n           (rst_n),
       .parked_vector   (parked_vector),
@@ -340,7 +384,12 @@ module bss_write_tracker
   // The shrink flags are registered, so they are first seen the cycle after
   // the commit pulse. Slices get no pick in the pulse cycle itself. The
   // scheduler registers the flags of its list heads from their next values.
-  bss_egress_sched u_egress_sched (
+  bss_egress_sched #(
+      .ENTRIES    (ENTRIES),
+      .SLICES     (SLICES),
+      .SLICE_LIMIT(SLICE_LIMIT),
+      .MEM_LIMIT  (MEM_LIMIT)
+  ) u_egress_sched (
       .clk               (clk),
       .rst_n             (rst_n),
       .entry_hold        (hold_vector),
@@ -379,16 +428,16 @@ module bss_write_tracker
   // ALLOCATION AND REPORT VECTORS
   always_comb begin
     alloc_vector = '0;
-    alloc_vector[ing_trk_line_c1.index] = ing_trk_line_c1.valid;
+    alloc_vector[line_index_c1] = ing_trk_line_c1.valid;
     take_vector = ing_trk_take_valid_c0 ? free_onehot_q : '0;
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      report_vector[entry] = retire_low_onehot[entry] || retire_high_onehot[NUM_ENTRIES-1-entry];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      report_vector[entry] = retire_low_onehot[entry] || retire_high_onehot[ENTRIES-1-entry];
     end
   end
 
   // STATE UPDATE
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic is_decision;
 
       state_d[entry] = state_q[entry];
@@ -448,7 +497,7 @@ module bss_write_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         state_q[entry] <= ENTRY_FREE;
       end
       channel_q <= '0;
@@ -464,7 +513,7 @@ module bss_write_tracker
 
   // ENTRY PAYLOAD
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (alloc_vector[entry]) begin
         info_q[entry].record <= ing_trk_line_c1.record;
         info_q[entry].epoch <= ing_trk_line_c1.epoch;
@@ -500,7 +549,7 @@ module bss_write_tracker
   assign free_available_taken = free_available & ~free_onehot_q;
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_free_select (
       .in_vector(free_available),
       .found    (free_found),
@@ -509,7 +558,7 @@ module bss_write_tracker
   );
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_free_select_taken (
       .in_vector(free_available_taken),
       .found    (free_found_taken),
@@ -539,13 +588,13 @@ module bss_write_tracker
   // RETIRE REPORT
   // The lowest and the highest retired entry are reported in one cycle.
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      retired_reversed[entry] = retired_vector[NUM_ENTRIES-1-entry];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      retired_reversed[entry] = retired_vector[ENTRIES-1-entry];
     end
   end
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_retire_low (
       .in_vector(retired_vector),
       .found    (retire_low_found),
@@ -554,7 +603,7 @@ module bss_write_tracker
   );
 
   bss_find_first #(
-      .WIDTH(NUM_ENTRIES)
+      .WIDTH(ENTRIES)
   ) u_retire_high (
       .in_vector(retired_reversed),
       .found    (retire_high_found),
@@ -588,10 +637,10 @@ module bss_write_tracker
       trk_sp_pick_valid_c7 <= '0;
       trk_mm_pick_valid_c7 <= 1'b0;
     end else begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
         trk_sp_pick_valid_c7[slice] <= pick_grant[slice];
       end
-      trk_mm_pick_valid_c7 <= pick_grant[MEM_CHANNEL];
+      trk_mm_pick_valid_c7 <= pick_grant[MemChannel];
     end
   end
 
@@ -606,7 +655,8 @@ module bss_write_tracker
   end
 
   always_comb begin
-    trk_all_pick_c7.tag = pick_index_q;
+    trk_all_pick_c7.tag = '0;
+    trk_all_pick_c7.tag[IndexW-1:0] = pick_index_q;
     trk_all_pick_c7.line_addr = line_addr[pick_index_q];
     trk_all_pick_c7.partition = info_q[pick_index_q].partition;
     trk_all_pick_c7.way_mask = info_q[pick_index_q].way_mask;
@@ -621,9 +671,9 @@ module bss_write_tracker
       trk_cls_nack_credit <= '0;
       trk_rgs_nack_fallback <= '0;
     end else begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        logic [INDEX_W-1:0] answered;
-        answered = sp_trk_ack[slice].valid ? sp_trk_ack[slice].index : sp_trk_nack[slice].index;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        logic [IndexW-1:0] answered;
+        answered = sp_trk_ack[slice].valid ? ack_index[slice] : nack_index[slice];
         trk_rgs_stash[slice].valid <= sp_trk_ack[slice].valid;
         trk_rgs_stash[slice].partition <= info_q[answered].partition;
         trk_cls_nack_credit[slice].valid <= sp_trk_nack[slice].valid;
@@ -640,7 +690,7 @@ module bss_write_tracker
       trk_rgs_redirect_fallback <= '0;
     end else begin
       trk_cls_redirect_credit.valid <= redirect_valid;
-      trk_cls_redirect_credit.slice <= channel_q[redirect_index][SLICE_W-1:0];
+      trk_cls_redirect_credit.slice <= SLICE_W'(channel_q[redirect_index]);
       trk_cls_redirect_credit.partition <= info_q[redirect_index].partition;
       trk_rgs_redirect_fallback.valid <= redirect_valid;
       trk_rgs_redirect_fallback.partition <= info_q[redirect_index].partition;
@@ -685,15 +735,15 @@ module bss_write_tracker
 
   // IN-FLIGHT COUNTS
   always_comb begin
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       epoch_vector[entry] = info_q[entry].epoch;
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
         land_bank[bank][slice] = sp_trk_ack[slice].valid
-            && (epoch_vector[sp_trk_ack[slice].index] == bank[0]);
+            && (epoch_vector[ack_index[slice]] == bank[0]);
       end
-      land_bank[bank][NUM_SLICES] = mm_trk_b_valid && (mem_epoch_head == bank[0]);
+      land_bank[bank][SLICES] = mm_trk_b_valid && (mem_epoch_head == bank[0]);
     end
   end
 
@@ -702,20 +752,18 @@ module bss_write_tracker
   // chain behind the epoch lookup.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      logic [7:0][1:0] pairs;
-      logic [3:0][2:0] quads;
-      logic [1:0][3:0] octets;
-      for (int pair = 0; pair < 8; pair++) begin
-        pairs[pair] = 2'(land_bank[bank][2*pair]) + 2'(land_bank[bank][2*pair+1]);
+      logic [LandLevels:0][(1<<LandLevels)-1:0][LandW-1:0] sums;
+      sums = '0;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        sums[0][slice] = LandW'(land_bank[bank][slice]);
       end
-      pairs[0] += 2'(land_bank[bank][NUM_SLICES]);
-      for (int quad = 0; quad < 4; quad++) begin
-        quads[quad] = 3'(pairs[2*quad]) + 3'(pairs[2*quad+1]);
+      sums[0][0] += LandW'(land_bank[bank][SLICES]);
+      for (int level = 0; level < LandLevels; level++) begin
+        for (int node = 0; node < ((1 << LandLevels) >> (level + 1)); node++) begin
+          sums[level+1][node] = sums[level][2*node] + sums[level][2*node+1];
+        end
       end
-      for (int octet = 0; octet < 2; octet++) begin
-        octets[octet] = 4'(quads[2*octet]) + 4'(quads[2*octet+1]);
-      end
-      land_count[bank] = (INDEX_W + 1)'(octets[0]) + (INDEX_W + 1)'(octets[1]);
+      land_count[bank] = (IndexW + 1)'(sums[LandLevels][0]);
     end
   end
 
@@ -725,7 +773,7 @@ module bss_write_tracker
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - land_count[bank]
-            + (INDEX_W + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
+            + (IndexW + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
       end
     end
   end

@@ -1,20 +1,25 @@
 // Binds the ordering checker into bss_write_tracker.
-bind bss_write_tracker bss_write_tracker_checker u_bss_write_tracker_checker (
+bind bss_write_tracker bss_write_tracker_checker #(
+    .ENTRIES    (ENTRIES),
+    .SLICES     (SLICES),
+    .SLICE_LIMIT(SLICE_LIMIT),
+    .MEM_LIMIT  (MEM_LIMIT)
+) u_bss_write_tracker_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .ing_trk_take_valid_c0(ing_trk_take_valid_c0),
     .line_valid_c1        (ing_trk_line_c1.valid),
-    .line_index_c1        (ing_trk_line_c1.index),
+    .line_index_c1        (line_index_c1),
     .trk_ing_free_valid   (trk_ing_free_valid),
     .trk_ing_free_index   (trk_ing_free_index),
     .decision_valid_c5    (cls_trk_decision_c5.valid),
-    .decision_index_c5    (cls_trk_decision_c5.index),
+    .decision_index_c5    (cls_trk_decision_c5.index[IndexW-1:0]),
     .expected_index_c5    (decision_index_q),
     .sp_trk_ready         (sp_trk_ready),
     .mm_trk_ready         (mm_trk_ready),
     .trk_sp_pick_valid_c7 (trk_sp_pick_valid_c7),
     .trk_mm_pick_valid_c7 (trk_mm_pick_valid_c7),
-    .pick_tag_c7          (trk_all_pick_c7.tag),
+    .pick_tag_c7          (trk_all_pick_c7.tag[IndexW-1:0]),
     .sp_trk_ack           (sp_trk_ack),
     .sp_trk_nack          (sp_trk_nack),
     .mm_trk_b_valid       (mm_trk_b_valid),
@@ -23,7 +28,7 @@ bind bss_write_tracker bss_write_tracker_checker u_bss_write_tracker_checker (
     .mem_epoch_expected   (epoch_vector[mm_trk_b_index]),
     .state_q              (state_q),
     .channel_q            (channel_q),
-    .link_bits            ((NUM_ENTRIES * 2 * (INDEX_W + 4))'(u_links.link_q)),
+    .link_bits            ((ENTRIES * 2 * (IndexW + 4))'(u_links.link_q)),
     .hold_vector          (hold_vector),
     .blocked_vector       (blocked_q),
     .old_vector           (old_q),

@@ -2,82 +2,89 @@
 module bss_write_tracker_checker
   import bss_pkg::*;
 #(
-    parameter int LinkW = INDEX_W + 4  // valid, index, on_channel, on_memory, same_slice
+    parameter int ENTRIES = NUM_ENTRIES,
+    parameter int SLICES = NUM_SLICES,
+    parameter int SLICE_LIMIT = SLICE_OUTSTANDING,
+    parameter int MEM_LIMIT = MEM_OUTSTANDING,
+    localparam int IndexW = $clog2(ENTRIES),
+    localparam int Channels = SLICES + 1,
+    localparam int ChannelW = $clog2(Channels),
+    localparam int LinkW = IndexW + 4  // valid, index, on_channel, on_memory, same_slice
 ) (
     input logic clk,
     input logic rst_n,
 
     // PORTS
-    input logic                          ing_trk_take_valid_c0,
-    input logic                          line_valid_c1,
-    input logic         [   INDEX_W-1:0] line_index_c1,
-    input logic                          trk_ing_free_valid,
-    input logic         [   INDEX_W-1:0] trk_ing_free_index,
-    input logic                          decision_valid_c5,
-    input logic         [   INDEX_W-1:0] decision_index_c5,
-    input logic         [   INDEX_W-1:0] expected_index_c5,
-    input logic         [NUM_SLICES-1:0] sp_trk_ready,
-    input logic                          mm_trk_ready,
-    input logic         [NUM_SLICES-1:0] trk_sp_pick_valid_c7,
-    input logic                          trk_mm_pick_valid_c7,
-    input logic         [   INDEX_W-1:0] pick_tag_c7,
-    input index_event_t [NUM_SLICES-1:0] sp_trk_ack,
-    input index_event_t [NUM_SLICES-1:0] sp_trk_nack,
-    input logic                          mm_trk_b_valid,
-    input logic         [   INDEX_W-1:0] mm_trk_b_index,
-    input logic                          mem_epoch_head,
-    input logic                          mem_epoch_expected,
+    input logic                      ing_trk_take_valid_c0,
+    input logic                      line_valid_c1,
+    input logic         [IndexW-1:0] line_index_c1,
+    input logic                      trk_ing_free_valid,
+    input logic         [IndexW-1:0] trk_ing_free_index,
+    input logic                      decision_valid_c5,
+    input logic         [IndexW-1:0] decision_index_c5,
+    input logic         [IndexW-1:0] expected_index_c5,
+    input logic         [SLICES-1:0] sp_trk_ready,
+    input logic                      mm_trk_ready,
+    input logic         [SLICES-1:0] trk_sp_pick_valid_c7,
+    input logic                      trk_mm_pick_valid_c7,
+    input logic         [IndexW-1:0] pick_tag_c7,
+    input index_event_t [SLICES-1:0] sp_trk_ack,
+    input index_event_t [SLICES-1:0] sp_trk_nack,
+    input logic                      mm_trk_b_valid,
+    input logic         [IndexW-1:0] mm_trk_b_index,
+    input logic                      mem_epoch_head,
+    input logic                      mem_epoch_expected,
 
     // ENTRY STATE
-    input entry_state_e [        NUM_ENTRIES-1:0]                state_q,
-    input logic         [        NUM_ENTRIES-1:0][CHANNEL_W-1:0] channel_q,
-    input logic         [NUM_ENTRIES*2*LinkW-1:0]                link_bits,
-    input logic         [        NUM_ENTRIES-1:0]                hold_vector,
-    input logic         [        NUM_ENTRIES-1:0]                blocked_vector,
-    input logic         [        NUM_ENTRIES-1:0]                old_vector,
+    input entry_state_e [        ENTRIES-1:0]               state_q,
+    input logic         [        ENTRIES-1:0][ChannelW-1:0] channel_q,
+    input logic         [ENTRIES*2*LinkW-1:0]               link_bits,
+    input logic         [        ENTRIES-1:0]               hold_vector,
+    input logic         [        ENTRIES-1:0]               blocked_vector,
+    input logic         [        ENTRIES-1:0]               old_vector,
 
     // PICK
-    input logic                   pick_valid,
-    input logic [    INDEX_W-1:0] pick_index,
-    input logic [  CHANNEL_W-1:0] pick_channel,
-    input logic                   commit_pulse,
-    input logic                   settle_valid,
-    input logic [NUM_ENTRIES-1:0] settle_onehot,
-    input logic                   redirect_chosen,
-    input logic [    INDEX_W-1:0] redirect_index,
-    input logic                   redirect_valid,
-    input logic [NUM_ENTRIES-1:0] redirect_applied,
-    input logic [NUM_ENTRIES-1:0] redirect_candidates,
-    input logic [            1:0] settle_on_channel,
+    input logic                pick_valid,
+    input logic [  IndexW-1:0] pick_index,
+    input logic [ChannelW-1:0] pick_channel,
+    input logic                commit_pulse,
+    input logic                settle_valid,
+    input logic [ ENTRIES-1:0] settle_onehot,
+    input logic                redirect_chosen,
+    input logic [  IndexW-1:0] redirect_index,
+    input logic                redirect_valid,
+    input logic [ ENTRIES-1:0] redirect_applied,
+    input logic [ ENTRIES-1:0] redirect_candidates,
+    input logic [         1:0] settle_on_channel,
 
     // LISTS
-    input logic [NUM_CHANNELS-1:0]              list_nonempty,
-    input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_head,
-    input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_tail,
-    input logic [NUM_CHANNELS-1:0][INDEX_W-1:0] list_second,
-    input logic [NUM_CHANNELS-1:0][        2:0] list_head_flags,  // hold, blocked, old
-    input logic [ NUM_ENTRIES-1:0][INDEX_W-1:0] entry_next
+    input logic [Channels-1:0]             list_nonempty,
+    input logic [Channels-1:0][IndexW-1:0] list_head,
+    input logic [Channels-1:0][IndexW-1:0] list_tail,
+    input logic [Channels-1:0][IndexW-1:0] list_second,
+    input logic [Channels-1:0][       2:0] list_head_flags,  // hold, blocked, old
+    input logic [ ENTRIES-1:0][IndexW-1:0] entry_next
 );
 
-  localparam logic [CHANNEL_W-1:0] MemChannel = CHANNEL_W'(MEM_CHANNEL);
+  localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
 
   logic armed_q;
   logic take_q;
-  logic [INDEX_W-1:0] take_index_q;
-  logic [NUM_SLICES-1:0] sp_ready_q;
+  logic [IndexW-1:0] take_index_q;
+  logic [SLICES-1:0] sp_ready_q;
   logic mm_ready_q;
-  logic [NUM_SLICES-1:0][7:0] slice_outstanding_q;
+  logic [SLICES-1:0][7:0] slice_outstanding_q;
   logic [7:0] mem_outstanding_q;
-  logic [NUM_ENTRIES-1:0] landed_q;
-  longint unsigned sequence_q[NUM_ENTRIES];
+  logic [ENTRIES-1:0] landed_q;
+  longint unsigned sequence_q[ENTRIES];
   longint unsigned alloc_count_q;
 
-  typedef logic [NUM_ENTRIES-1:0][1:0][LinkW-1:0] link_array_t;
+  typedef logic [ENTRIES-1:0][1:0][LinkW-1:0] link_array_t;
 
   link_array_t link_q;
-  logic [NUM_ENTRIES-1:0] land_now;
-  logic [NUM_ENTRIES-1:0] ack_wrong;
-  logic [NUM_ENTRIES-1:0] nack_wrong;
+  logic [ENTRIES-1:0] land_now;
+  logic [ENTRIES-1:0] ack_wrong;
+  logic [ENTRIES-1:0] nack_wrong;
   logic b_wrong;
   logic link_wrong;
   logic lists_wrong;
@@ -159,11 +166,11 @@ module bss_write_tracker_checker
   // predecessor sits on, or is bound for, another channel.
   always_comb begin
     redirect_unneeded = 1'b0;
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic away;
       away = 1'b0;
       for (int kind = 0; kind < 2; kind++) begin
-        logic [INDEX_W-1:0] pred;
+        logic [IndexW-1:0] pred;
         pred = link_q[entry][kind][LinkW-2:3];
         away |= link_q[entry][kind][LinkW-1] && channel_q[pred] != channel_q[entry];
       end
@@ -189,7 +196,7 @@ module bss_write_tracker_checker
       slice_outstanding_q <= '0;
       mem_outstanding_q   <= '0;
     end else begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
         slice_outstanding_q[slice] <= slice_outstanding_q[slice]
             + 8'(trk_sp_pick_valid_c7[slice])
             - 8'(sp_trk_ack[slice].valid || sp_trk_nack[slice].valid);
@@ -198,10 +205,10 @@ module bss_write_tracker_checker
     end
   end
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     slice_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slice_outstanding_q[slice] <= 8'(unsigned'(SLICE_OUTSTANDING)))
+        slice_outstanding_q[slice] <= 8'(unsigned'(SLICE_LIMIT)))
     else $error("slice %0d has %0d outstanding", slice, slice_outstanding_q[slice]);
 
     slice_response_expected :
@@ -218,7 +225,7 @@ module bss_write_tracker_checker
 
   mem_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_outstanding_q <= 8'(unsigned'(MEM_OUTSTANDING)))
+      mem_outstanding_q <= 8'(unsigned'(MEM_LIMIT)))
   else $error("memory has %0d outstanding", mem_outstanding_q);
 
   // FREE INDEX AND ALLOCATION
@@ -259,15 +266,19 @@ module bss_write_tracker_checker
     ack_wrong  = '0;
     nack_wrong = '0;
     land_now   = '0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      logic [IndexW-1:0] acked;
+      logic [IndexW-1:0] nacked;
+      acked  = sp_trk_ack[slice].index[IndexW-1:0];
+      nacked = sp_trk_nack[slice].index[IndexW-1:0];
       if (sp_trk_ack[slice].valid) begin
-        land_now[sp_trk_ack[slice].index] = 1'b1;
-        ack_wrong[sp_trk_ack[slice].index] = state_q[sp_trk_ack[slice].index] != ENTRY_ISSUED
-            || channel_q[sp_trk_ack[slice].index] != CHANNEL_W'(unsigned'(slice));
+        land_now[acked] = 1'b1;
+        ack_wrong[acked] = state_q[acked] != ENTRY_ISSUED
+            || channel_q[acked] != ChannelW'(unsigned'(slice));
       end
       if (sp_trk_nack[slice].valid) begin
-        nack_wrong[sp_trk_nack[slice].index] = state_q[sp_trk_nack[slice].index] != ENTRY_ISSUED
-            || channel_q[sp_trk_nack[slice].index] != CHANNEL_W'(unsigned'(slice));
+        nack_wrong[nacked] = state_q[nacked] != ENTRY_ISSUED
+            || channel_q[nacked] != ChannelW'(unsigned'(slice));
       end
     end
     if (mm_trk_b_valid) begin
@@ -291,8 +302,8 @@ module bss_write_tracker_checker
       landed_q <= '0;
       alloc_count_q <= 0;
     end else begin
-      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-        if (line_valid_c1 && line_index_c1 == INDEX_W'(unsigned'(entry))) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (line_valid_c1 && line_index_c1 == IndexW'(unsigned'(entry))) begin
           landed_q[entry]   <= 1'b0;
           sequence_q[entry] <= alloc_count_q;
         end else if (land_now[entry]) begin
@@ -308,7 +319,7 @@ module bss_write_tracker_checker
   always_comb begin
     twice_landed   = |(land_now & landed_q);
     freed_unlanded = 1'b0;
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       freed_unlanded |= state_q[entry] == ENTRY_RETIRED && !landed_q[entry];
     end
   end
@@ -330,9 +341,9 @@ module bss_write_tracker_checker
   // A valid link names an older entry that has not landed.
   always_comb begin
     link_wrong = 1'b0;
-    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       for (int kind = 0; kind < 2; kind++) begin
-        logic [INDEX_W-1:0] pred;
+        logic [IndexW-1:0] pred;
         pred = link_q[entry][kind][LinkW-2:3];
         if (state_q[entry] != ENTRY_FREE && state_q[entry] != ENTRY_RETIRED
             && link_q[entry][kind][LinkW-1]) begin
@@ -377,15 +388,15 @@ module bss_write_tracker_checker
 
   always_comb begin
     lists_wrong = 1'b0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < Channels; channel++) begin
       int members;
       int walked;
-      logic [INDEX_W-1:0] cursor;
+      logic [IndexW-1:0] cursor;
       logic done;
       members = 0;
-      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-        if (state_q[entry] == ENTRY_LISTED && channel_q[entry] == CHANNEL_W'(unsigned'(channel))
-            && !(delivered && pick_tag_c7 == INDEX_W'(unsigned'(entry)))) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (state_q[entry] == ENTRY_LISTED && channel_q[entry] == ChannelW'(unsigned'(channel))
+            && !(delivered && pick_tag_c7 == IndexW'(unsigned'(entry)))) begin
           members++;
         end
       end
@@ -396,11 +407,11 @@ module bss_write_tracker_checker
       walked = 0;
       done   = !list_nonempty[channel];
       cursor = list_head[channel];
-      for (int step = 0; step < NUM_ENTRIES; step++) begin
+      for (int step = 0; step < ENTRIES; step++) begin
         if (!done) begin
           walked++;
           if (state_q[cursor] != ENTRY_LISTED
-              || channel_q[cursor] != CHANNEL_W'(unsigned'(channel))) begin
+              || channel_q[cursor] != ChannelW'(unsigned'(channel))) begin
             lists_wrong = 1'b1;
           end
           if (cursor == list_tail[channel]) begin
@@ -423,7 +434,7 @@ module bss_write_tracker_checker
   // HEAD FLAGS
   always_comb begin
     head_flags_wrong = 1'b0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < Channels; channel++) begin
       if (list_nonempty[channel] && list_head_flags[channel] != {hold_vector[list_head[channel]],
           blocked_vector[list_head[channel]], old_vector[list_head[channel]]}) begin
         head_flags_wrong = 1'b1;
