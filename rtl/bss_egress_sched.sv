@@ -46,7 +46,8 @@ module bss_egress_sched
 
     // HEADS
     output logic [ENTRIES-1:0] head_vector,
-    output logic [ENTRIES-1:0] park_vector   // heads sent back to parking
+    output logic [ENTRIES-1:0] park_vector,  // heads sent back to parking
+    output logic               parked_any    // a head went back to parking in the last cycle
 );
 
   localparam int SliceCountW = $clog2(SLICE_LIMIT + 1);
@@ -69,6 +70,7 @@ module bss_egress_sched
   head_flags_t [Channels-1:0] kept_flags_q;  // flags of the head if not popped
   head_flags_t [Channels-1:0] popped_flags_q;  // flags of the head after a pop
   logic [Channels-1:0] popped_q;
+  logic [Channels-1:0] parked_q;  // head went back to parking in the last cycle
   head_flags_t [Channels-1:0] head_flags;  // flags of the entry at head_q
   logic [SLICES-1:0][SliceCountW-1:0] slice_count_q;
   logic [MemCountW-1:0] mem_count_q;
@@ -84,7 +86,10 @@ module bss_egress_sched
   logic arbiter_valid;
   logic grant_stopped;
   logic [Channels-1:0] grant;
+  // The grant index is read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ChannelW-1:0] grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [Channels-1:0] pop;
   logic [Channels-1:0] append_unpark;
@@ -121,12 +126,14 @@ module bss_egress_sched
   // decision joins its list in C5 and can be picked from C6 on. The flags of
   // each head are kept per channel, which keeps the entry lookup through the
   // head index out of the pick cycle.
+  // The hold bits see a parked head a cycle late, so the head after it may
+  // still show no hold in the next cycle. That list is not picked then.
   always_comb begin
     for (int channel = 0; channel < Channels; channel++) begin
       head_flags[channel] = popped_q[channel] ? popped_flags_q[channel] : kept_flags_q[channel];
       head_hold[channel] = nonempty_q[channel] && head_flags[channel].hold;
       candidate[channel] = nonempty_q[channel] && !head_flags[channel].hold
-          && !head_flags[channel].blocked;
+          && !head_flags[channel].blocked && !parked_q[channel];
       candidate_old[channel] = head_flags[channel].old;
       third[channel] = next_q[second_q[channel]];
     end
@@ -152,8 +159,9 @@ module bss_egress_sched
       .grant_index(grant_index)
   );
 
-  assign grant_stopped = slice_stop && (grant_index != MemChannel);
-  assign grant = grant_stopped ? '0 : arbiter_grant;
+  // The grant is one-hot, so the stop is applied bit by bit.
+  assign grant_stopped = slice_stop && !arbiter_grant[MemChannel];
+  assign grant = arbiter_grant & ~(Channels'({SLICES{slice_stop}}));
   assign pick_valid = arbiter_valid && !grant_stopped;
   assign pick_grant = grant;
 
@@ -176,6 +184,7 @@ module bss_egress_sched
   end
 
   assign park_vector = head_vector & entry_hold;
+  assign parked_any  = |parked_q;
 
   // HEAD FLAGS
   always_comb begin
@@ -274,6 +283,7 @@ module bss_egress_sched
       kept_flags_q <= '0;
       popped_flags_q <= '0;
       popped_q <= '0;
+      parked_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
@@ -282,6 +292,7 @@ module bss_egress_sched
       kept_flags_q <= kept_flags_d;
       popped_flags_q <= popped_flags_d;
       popped_q <= pop;
+      parked_q <= head_hold;
     end
   end
 

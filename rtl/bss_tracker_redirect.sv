@@ -21,6 +21,7 @@ module bss_tracker_redirect
     input logic [ENTRIES-1:0] hold_vector,
     input logic [ENTRIES-1:0] old_vector,  // old epoch while locked
     input logic [ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition
+    input logic unpark_stop,  // links may still show a parked head as placed
 
     // UNPARK
     output logic                unpark_valid,
@@ -35,12 +36,13 @@ module bss_tracker_redirect
 );
 
   logic [ENTRIES-1:0] unpark_candidates;
-  logic [ENTRIES-1:0] unpark_search;
+  logic [ENTRIES-1:0] unpark_search_q;  // candidates of the last cycle, less its choices
   logic [ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
   logic [ENTRIES-1:0] unpark_above;
   logic [ENTRIES-1:0] unpark_above_onehot;
   logic [ENTRIES-1:0] unpark_any_onehot;
-  logic [ENTRIES-1:0] unpark_below;
+  logic [ENTRIES-1:0] unpark_after_above;  // entries after the first of unpark_above
+  logic [ENTRIES-1:0] unpark_after_any;
   logic unpark_above_found;
   logic unpark_found;
   logic [IndexW-1:0] unpark_above_index;
@@ -57,19 +59,28 @@ module bss_tracker_redirect
   logic [IndexW-1:0] redirect_found_index;
   logic [ENTRIES-1:0] redirect_found_onehot;
   logic redirect_chosen_q;
-  logic redirect_listed_q;  // chosen at its list head
   logic [IndexW-1:0] redirect_index_q;
   logic [ENTRIES-1:0] redirect_onehot_q;
 
   // UNPARK
-  // Blocked stashes stay parked until they are redirected. The entry chosen
-  // in the last cycle is left out of the search, because it is still parked.
+  // Blocked stashes stay parked until they are redirected.
   assign unpark_candidates = ready_vector & ~blocked_vector;
-  assign unpark_search = unpark_candidates & ~(unpark_onehot_q &{ENTRIES{unpark_chosen_q}});
+
+  // The round robin searches a registered copy of the candidates, which
+  // keeps the entry state out of the search, so a parked entry is chosen a
+  // cycle after it turns ready. The entries unparked and chosen in this cycle
+  // are left out of the copy, because the copy still shows them parked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_search_q <= '0;
+    end else begin
+      unpark_search_q <= unpark_candidates & ~unpark_vector & ~unpark_found_onehot;
+    end
+  end
 
   // Round robin over 128 entries from two searches, so no carry chain runs
   // across the vector.
-  assign unpark_above = unpark_search & unpark_mask_q;
+  assign unpark_above = unpark_search_q & unpark_mask_q;
 
   bss_find_first #(
       .WIDTH(ENTRIES)
@@ -83,7 +94,7 @@ module bss_tracker_redirect
   bss_find_first #(
       .WIDTH(ENTRIES)
   ) u_unpark_any (
-      .in_vector(unpark_search),
+      .in_vector(unpark_search_q),
       .found    (unpark_found),
       .index    (unpark_any_index),
       .one_hot  (unpark_any_onehot)
@@ -92,10 +103,14 @@ module bss_tracker_redirect
   assign unpark_found_onehot = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
   assign unpark_found_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
 
+  // The next mask is the prefix OR of the searched vector itself, built
+  // beside the search rather than after it.
   always_comb begin
-    unpark_below = unpark_found_onehot;
+    unpark_after_above = unpark_above << 1;
+    unpark_after_any   = unpark_search_q << 1;
     for (int step = 0; step < IndexW; step++) begin
-      unpark_below |= unpark_below << (1 << step);
+      unpark_after_above |= unpark_after_above << (1 << step);
+      unpark_after_any |= unpark_after_any << (1 << step);
     end
   end
 
@@ -103,7 +118,7 @@ module bss_tracker_redirect
     if (!rst_n) begin
       unpark_mask_q <= '1;
     end else if (unpark_found) begin
-      unpark_mask_q <= unpark_below << 1;
+      unpark_mask_q <= unpark_above_found ? unpark_after_above : unpark_after_any;
     end
   end
 
@@ -120,7 +135,8 @@ module bss_tracker_redirect
   end
 
   // Checked bit by bit under the one-hot choice, as the redirect below
-  assign unpark_vector = unpark_onehot_q & unpark_candidates & {ENTRIES{unpark_chosen_q}};
+  assign unpark_vector = unpark_onehot_q & unpark_candidates
+      & {ENTRIES{unpark_chosen_q && !unpark_stop}};
   assign unpark_valid = |unpark_vector;
   assign unpark_index = unpark_index_q;
   assign unpark_channel = channel_q[unpark_index_q];
@@ -150,12 +166,10 @@ module bss_tracker_redirect
       redirect_chosen_q <= 1'b0;
       redirect_index_q  <= '0;
       redirect_onehot_q <= '0;
-      redirect_listed_q <= 1'b0;
     end else begin
       redirect_chosen_q <= redirect_found;
       redirect_index_q  <= redirect_found_index;
       redirect_onehot_q <= redirect_found_onehot;
-      redirect_listed_q <= |(redirect_found_onehot & listed_vector);
     end
   end
 
@@ -167,8 +181,9 @@ module bss_tracker_redirect
   // the index, because the redirect feeds the hold bits of the next cycle.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry] && (redirect_listed_q
-          ? !hold_vector[entry] : (blocked_vector[entry] || elsewhere_vector[entry]));
+      redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry]
+          && (listed_vector[entry] ? !hold_vector[entry]
+          : (blocked_vector[entry] || elsewhere_vector[entry]));
     end
   end
 

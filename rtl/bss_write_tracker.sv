@@ -100,7 +100,6 @@ module bss_write_tracker
   logic [ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
   logic [ENTRIES-1:0] blocked_d;
   logic [ENTRIES-1:0] reserved_q;
-  index_event_t [SLICES-1:0] nack_q;
 
   // ENTRY VECTORS
   logic [ENTRIES-1:0] free_vector;
@@ -121,6 +120,7 @@ module bss_write_tracker
   // EVENT VECTORS
   logic [ENTRIES-1:0] ack_vector;
   logic [ENTRIES-1:0] nack_vector;
+  logic [ENTRIES-1:0] nack_next;
   logic [ENTRIES-1:0] b_vector;
   logic [ENTRIES-1:0] land_vector;
   logic [NUM_BANKS-1:0][SLICES:0] land_bank;  // landings per bank, memory last
@@ -131,6 +131,8 @@ module bss_write_tracker
   logic [MemPointerW-1:0] mem_epoch_read_q;
   logic mem_epoch_head;
   logic [ENTRIES-1:0] leave_vector;
+  logic parked_any;  // a head went back to parking in the last cycle
+  logic [ENTRIES-1:0] park_q;
   logic [ENTRIES-1:0] memory_vector;
   logic [ENTRIES-1:0] alloc_vector;
   logic [ENTRIES-1:0] take_vector;
@@ -144,7 +146,6 @@ module bss_write_tracker
   logic [IndexW-1:0] line_index_c1;
   logic [SLICES-1:0][IndexW-1:0] ack_index;
   logic [SLICES-1:0][IndexW-1:0] nack_index;
-  logic [SLICES-1:0][IndexW-1:0] nack_index_q;
 
   // LINK FROM THE CAM
   logic link_valid_c2;
@@ -218,33 +219,38 @@ module bss_write_tracker
   // RESPONSE EVENTS
   // NACKs are applied a cycle after the port reports them. The port stays
   // paused for two cycles after its last NACK event, so its next pick still
-  // sees every NACK applied.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nack_q <= '0;
-    end else begin
-      nack_q <= sp_trk_nack;
-    end
-  end
-
+  // sees every NACK applied. They are decoded before the register, which
+  // keeps the decode off the hold bits of the next cycle.
   always_comb begin
     for (int slice = 0; slice < SLICES; slice++) begin
-      ack_index[slice] = sp_trk_ack[slice].index[IndexW-1:0];
+      ack_index[slice]  = sp_trk_ack[slice].index[IndexW-1:0];
       nack_index[slice] = sp_trk_nack[slice].index[IndexW-1:0];
-      nack_index_q[slice] = nack_q[slice].index[IndexW-1:0];
     end
   end
 
   always_comb begin
-    ack_vector  = '0;
-    nack_vector = '0;
-    b_vector    = '0;
+    nack_next = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (sp_trk_nack[slice].valid) begin
+        nack_next[nack_index[slice]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nack_vector <= '0;
+    end else begin
+      nack_vector <= nack_next;
+    end
+  end
+
+  always_comb begin
+    ack_vector = '0;
+    b_vector   = '0;
     for (int slice = 0; slice < SLICES; slice++) begin
       if (sp_trk_ack[slice].valid) begin
         ack_vector[ack_index[slice]] = 1'b1;
-      end
-      if (nack_q[slice].valid) begin
-        nack_vector[nack_index_q[slice]] = 1'b1;
       end
       slice_done[slice] = sp_trk_ack[slice].valid || sp_trk_nack[slice].valid;
     end
@@ -257,7 +263,18 @@ module bss_write_tracker
 
   // A head that goes back to parking or is redirected leaves its channel as a
   // NACKed entry does, and its listed successors must not issue ahead of it.
-  assign leave_vector = nack_vector | park_vector | (redirect_vector & listed_vector);
+  // Parking is seen a cycle late, which keeps the head decode off the links.
+  // Its successors still look placed in that cycle, so the scheduler skips
+  // the next pick of that list and no entry is unparked then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q <= '0;
+    end else begin
+      park_q <= park_vector;
+    end
+  end
+
+  assign leave_vector = nack_vector | park_q | (redirect_vector & listed_vector);
   assign memory_vector = nack_vector | redirect_vector;
 
   // HAZARD CAM
@@ -372,6 +389,7 @@ module bss_write_tracker
       .hold_vector     (hold_vector),
       .old_vector      (old_q),
       .blocked_vector  (blocked_q),
+      .unpark_stop     (parked_any),
       .unpark_valid    (unpark_valid),
       .unpark_index    (unpark_index),
       .unpark_channel  (unpark_channel),
@@ -414,7 +432,8 @@ module bss_write_tracker
       .pick_index        (pick_index),
       .pick_grant        (pick_grant),
       .head_vector       (head_vector),
-      .park_vector       (park_vector)
+      .park_vector       (park_vector),
+      .parked_any        (parked_any)
   );
 
   // A picked entry turns ISSUED in the delivery cycle, from the registered

@@ -55,6 +55,10 @@ module bss_write_tracker_checker
     input logic                redirect_valid,
     input logic [ ENTRIES-1:0] redirect_applied,
     input logic [ ENTRIES-1:0] redirect_candidates,
+    input logic                unpark_valid,
+    input logic [  IndexW-1:0] unpark_index,
+    input logic [ ENTRIES-1:0] unpark_applied,
+    input logic [ ENTRIES-1:0] unpark_candidates,
     input logic [         1:0] settle_on_channel,
 
     // LISTS
@@ -67,6 +71,11 @@ module bss_write_tracker_checker
 );
 
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
+
+  // A candidate is chosen from a copy a cycle old and applied a cycle later,
+  // and the round robin passes every other entry at most once in between. A
+  // park in the cycle before the application drops the choice once more.
+  localparam int UnparkWait = 2 * ENTRIES + 8;
 
   logic armed_q;
   logic take_q;
@@ -93,6 +102,9 @@ module bss_write_tracker_checker
   logic pick_pred_away;
   logic twice_landed;
   logic redirect_unneeded;
+  logic unpark_early;
+  logic [ENTRIES-1:0][15:0] unpark_wait_q;
+  logic unpark_starved;
   logic freed_unlanded;
 
   assign link_q = link_array_t'(link_bits);
@@ -161,6 +173,62 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       redirect_valid == (redirect_chosen && redirect_candidates[redirect_index]))
   else $error("redirect of entry %0d disagrees with its candidate bit", redirect_index);
+
+  // UNPARK
+  // The predecessors are read from the entry states, not from the link flags
+  // that the tracker keeps, so a late flag update is caught here.
+  always_comb begin
+    unpark_early = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic waiting;
+      waiting = state_q[entry] != ENTRY_PARKED || blocked_vector[entry];
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [IndexW-1:0] pred;
+        logic placed;
+        pred = link_q[entry][kind][LinkW-2:3];
+        placed = (state_q[pred] == ENTRY_LISTED || state_q[pred] == ENTRY_ISSUED)
+            && channel_q[pred] == channel_q[entry];
+        waiting |= link_q[entry][kind][LinkW-1] && !placed;
+      end
+      unpark_early |= unpark_applied[entry] && waiting;
+    end
+  end
+
+  unpark_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      unpark_applied
+  ) && unpark_valid == (|unpark_applied) && (!unpark_valid || unpark_applied[unpark_index]))
+  else $error("unpark of entry %0d does not match the applied vector", unpark_index);
+
+  unpark_preds_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) !unpark_early)
+  else $error("entry unparked while a predecessor is off its channel or it is blocked");
+
+  // Bounded wait of an entry that stays ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_wait_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (!unpark_candidates[entry] || unpark_applied[entry]) begin
+          unpark_wait_q[entry] <= '0;
+        end else if (unpark_wait_q[entry] != '1) begin
+          unpark_wait_q[entry] <= unpark_wait_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    unpark_starved = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      unpark_starved |= unpark_wait_q[entry] >= 16'(UnparkWait);
+    end
+  end
+
+  unpark_bounded_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !unpark_starved)
+  else $error("a ready entry waited %0d cycles to be unparked", UnparkWait);
 
   // A parked stash outside a shrunk partition is redirected only while a
   // predecessor sits on, or is bound for, another channel.

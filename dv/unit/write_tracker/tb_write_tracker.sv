@@ -768,7 +768,7 @@ module tb_write_tracker;
   // Redirects chosen a cycle ahead and then dropped, counted for coverage only
   always @(posedge clk) begin
     if (rst_n && u_dut.u_redirect.redirect_chosen_q && !u_dut.redirect_valid) begin
-      if (u_dut.u_redirect.redirect_listed_q) begin
+      if (u_dut.listed_vector[u_dut.u_redirect.redirect_index_q]) begin
         cover_recheck_listed++;
       end else begin
         cover_recheck_parked++;
@@ -902,6 +902,19 @@ module tb_write_tracker;
     traffic_on = 1'b1;
     wait_cycles(5000);
     drain("chains");
+    set_defaults();
+
+    // Dense chains on two slices with many NACKs, so a parked successor
+    // turns ready just as its predecessor goes back to parking
+    id_span = 2;
+    line_span = 3;
+    slice_span = 2;
+    stash_percent = 80;
+    nack_percent = 30;
+    slice_latency_max = 4;
+    traffic_on = 1'b1;
+    wait_cycles(5000);
+    drain("dense-chains");
     set_defaults();
 
     // Commits with shrink and drain under chained traffic
