@@ -17,6 +17,8 @@ module bss_egress_sched
     input logic [ENTRIES-1:0] entry_hold,  // a predecessor left the channel
     input logic [ENTRIES-1:0] entry_hold_next,  // entry_hold of the next cycle, less the join
     input logic join_hold_next,  // the C5 decision is held from the next cycle
+    input logic settle_hold_next,  // the entry decided in the last cycle is held from the next
+    input logic [IndexW-1:0] settle_index,
     input logic [ENTRIES-1:0] entry_blocked_next,  // shrunk partition, no slice issue
     input logic [ENTRIES-1:0] entry_old_next,  // old epoch while the old bank is locked
 
@@ -45,9 +47,9 @@ module bss_egress_sched
     output logic [Channels-1:0] pick_grant,
 
     // HEADS
-    output logic [ENTRIES-1:0] head_vector,
-    output logic [ENTRIES-1:0] park_vector,  // heads sent back to parking
-    output logic               parked_any    // a head went back to parking in the last cycle
+    output logic [ ENTRIES-1:0] head_vector,
+    output logic [ ENTRIES-1:0] park_vector,  // heads sent back to parking
+    output logic [Channels-1:0] parked_lists  // head went back to parking in the last cycle
 );
 
   localparam int SliceCountW = $clog2(SLICE_LIMIT + 1);
@@ -102,16 +104,16 @@ module bss_egress_sched
   head_flags_t unpark_flags_next;
   head_flags_t join_flags_next;
   head_flags_t join_hold_flags;
+  head_flags_t settle_hold_flags;
   head_flags_t [Channels-1:0] kept_flags_d;
   head_flags_t [Channels-1:0] popped_flags_d;
   logic [ENTRIES-1:0] next_write;
   logic [ENTRIES-1:0][IndexW-1:0] next_d;
   logic unpark_link_valid;
   logic [IndexW-1:0] unpark_link_entry;
-  logic join_link_valid;
-  logic [Channels-1:0] join_after_valid;
-  logic [Channels-1:0][IndexW-1:0] join_after_entry;
-  logic [IndexW-1:0] join_link_entry;
+  logic join_after_unpark;  // the decision joins the list that the parked entry joins
+  logic join_tail_valid;
+  logic [IndexW-1:0] join_tail_entry;
 
   // PORT ROOM
   always_comb begin
@@ -183,8 +185,8 @@ module bss_egress_sched
     end
   end
 
-  assign park_vector = head_vector & entry_hold;
-  assign parked_any  = |parked_q;
+  assign park_vector  = head_vector & entry_hold;
+  assign parked_lists = parked_q;
 
   // HEAD FLAGS
   always_comb begin
@@ -194,6 +196,7 @@ module bss_egress_sched
       entry_flags_next[entry].old = entry_old_next[entry];
     end
     join_hold_flags = '{hold: join_hold_next, blocked: 1'b0, old: 1'b0};
+    settle_hold_flags = '{hold: settle_hold_next, blocked: 1'b0, old: 1'b0};
     unpark_flags_next = entry_flags_next[unpark_index]
         | ((unpark_index == join_index) ? join_hold_flags : '0);
     join_flags_next = entry_flags_next[join_index] | join_hold_flags;
@@ -239,12 +242,15 @@ module bss_egress_sched
 
       // Both outcomes of the flags are registered and the pop selects between
       // them in the next cycle. Synthesis otherwise moves the late pop in
-      // front of the entry lookup.
+      // front of the entry lookup. An entry settles the cycle after it joined
+      // its list, so it is never the parked entry or the decision that joins.
       first_flags = append_unpark[channel] ? unpark_flags_next : join_flags_next;
       kept_flags_d[channel] = nonempty_q[channel] ? (entry_flags_next[head_q[channel]]
-          | ((head_q[channel] == join_index) ? join_hold_flags : '0)) : first_flags;
+          | ((head_q[channel] == join_index) ? join_hold_flags : '0)
+          | ((head_q[channel] == settle_index) ? settle_hold_flags : '0)) : first_flags;
       popped_flags_d[channel] = single ? first_flags : (entry_flags_next[second_q[channel]]
-          | ((second_q[channel] == join_index) ? join_hold_flags : '0));
+          | ((second_q[channel] == join_index) ? join_hold_flags : '0)
+          | ((second_q[channel] == settle_index) ? settle_hold_flags : '0));
     end
   end
 
@@ -253,22 +259,21 @@ module bss_egress_sched
   // that the parked entry joins, and the predecessor of the C5 decision in
   // its list. The old tail is written even when the pop empties its list,
   // because the pointer of a tail is never read.
-  // The entry that the decision would follow is found for every channel
-  // first, because the decision's channel arrives late in the cycle.
+  // The decision follows either the parked entry or the old tail. Both
+  // compares are made first and the unpark valid only selects between them,
+  // because it arrives late from the live check of the parked entry.
   always_comb begin
-    for (int channel = 0; channel < Channels; channel++) begin
-      join_after_valid[channel] = append_unpark[channel] || nonempty_q[channel];
-      join_after_entry[channel] = append_unpark[channel] ? unpark_index : tail_q[channel];
-    end
     unpark_link_valid = unpark_valid && nonempty_q[unpark_channel];
     unpark_link_entry = tail_q[unpark_channel];
-    join_link_valid   = join_valid && join_after_valid[join_channel];
-    join_link_entry   = join_after_entry[join_channel];
+    join_after_unpark = unpark_valid && (unpark_channel == join_channel);
+    join_tail_valid   = nonempty_q[join_channel];
+    join_tail_entry   = tail_q[join_channel];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic unpark_hit;
       logic join_hit;
       unpark_hit = unpark_link_valid && (unpark_link_entry == IndexW'(unsigned'(entry)));
-      join_hit = join_link_valid && (join_link_entry == IndexW'(unsigned'(entry)));
+      join_hit = join_valid && (join_after_unpark ? (unpark_index == IndexW'(unsigned'(entry)))
+          : (join_tail_valid && (join_tail_entry == IndexW'(unsigned'(entry)))));
       next_write[entry] = unpark_hit || join_hit;
       next_d[entry] = join_hit ? join_index : unpark_index;
     end

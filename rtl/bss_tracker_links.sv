@@ -44,8 +44,11 @@ module bss_tracker_links
     output logic [ENTRIES-1:0] ready_vector,  // parked, every predecessor placed here
     output logic [ENTRIES-1:0] elsewhere_vector,  // a predecessor bound for another channel
     output logic [ENTRIES-1:0] hold_vector,  // listed behind a predecessor that left
-    output logic [ENTRIES-1:0] pred_left_next,  // hold_vector of the next cycle, less the decision
-    output logic decision_hold  // the decision is held from the next cycle
+    output logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
+    output logic [ENTRIES-1:0] pred_left_next,  // hold_vector of the next cycle, less two scalars
+    output logic decision_hold,  // the decision is held from the next cycle
+    output logic settle_hold,  // the settling entry is held from the next cycle
+    output logic [IndexW-1:0] settle_index
 );
 
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
@@ -64,6 +67,7 @@ module bss_tracker_links
   pred_link_t [ENTRIES-1:0][1:0] link_d;
   logic [ENTRIES-1:0] pred_left_q;
   logic [ENTRIES-1:0] pred_left_d;
+  logic [ENTRIES-1:0] left_seen_d;  // pred_left_d less the settling entry
 
   logic [1:0][IndexW-1:0] decision_pred_q;
   logic [1:0] decision_on_channel;
@@ -97,12 +101,16 @@ module bss_tracker_links
   // the port of a NACKed request is still paused, so the head check needs no
   // forwarding.
   assign hold_vector = pred_left_q | (settle_onehot_q & {ENTRIES{settle_valid_q && settle_hold_q}});
+  assign left_vector = pred_left_q;
 
   // The egress scheduler keeps the hold bit of every list head in its own
   // register, so it is given the value that hold_vector takes next. The
-  // decision's part is a late scalar and is matched by index there.
-  assign pred_left_next = pred_left_d;
+  // parts of the decision and of the settling entry are scalars and are
+  // matched by index there, which keeps them off the entry lookup.
+  assign pred_left_next = left_seen_d;
   assign decision_hold = decision_valid && !(&decision_pred_ok);
+  assign settle_hold = settle_valid_q && settle_hold_q;
+  assign settle_index = settle_index_q;
 
   // DECISION PREDECESSORS
   // The links of an entry are set in C2 and keep their index, so the
@@ -227,8 +235,8 @@ module bss_tracker_links
       // came back to the same channel later and so sits behind it now. The
       // bit is read only at list heads, so it is cleared a cycle after the
       // entry leaves its list, which keeps the pick off this path.
-      pred_left_d[entry] = (pred_left_q[entry] && listed_vector[entry]) || leave_seen
-          || (is_settle && settle_hold_q);
+      left_seen_d[entry] = (pred_left_q[entry] && listed_vector[entry]) || leave_seen;
+      pred_left_d[entry] = left_seen_d[entry] || (is_settle && settle_hold_q);
     end
   end
 

@@ -15,13 +15,14 @@ module bss_tracker_redirect
     input logic [ENTRIES-1:0] listed_vector,
     input logic [ENTRIES-1:0] stash_vector,
     input logic [ENTRIES-1:0] head_vector,
-    input logic [ENTRIES-1:0][ChannelW-1:0] channel_q,
+    input logic [ENTRIES-1:0][ChannelW-1:0] channel_d,  // channel of the next cycle
     input logic [ENTRIES-1:0] ready_vector,
     input logic [ENTRIES-1:0] elsewhere_vector,
     input logic [ENTRIES-1:0] hold_vector,
+    input logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
     input logic [ENTRIES-1:0] old_vector,  // old epoch while locked
     input logic [ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition
-    input logic unpark_stop,  // links may still show a parked head as placed
+    input logic [SLICES:0] parked_lists,  // head went back to parking in the last cycle
 
     // UNPARK
     output logic                unpark_valid,
@@ -35,26 +36,59 @@ module bss_tracker_redirect
     output logic [ENTRIES-1:0] redirect_vector
 );
 
+  localparam int GroupSize = (ENTRIES >= 32) ? 16 : ENTRIES / 2;
+  localparam int Groups = ENTRIES / GroupSize;
+  localparam int GroupW = $clog2(Groups);
+  localparam int LocalW = $clog2(GroupSize);
+
+  // UNPARK SEARCH
   logic [ENTRIES-1:0] unpark_candidates;
+  logic [ENTRIES-1:0] unpark_open;  // candidates less the entry unparked now
   logic [ENTRIES-1:0] unpark_search_q;  // candidates of the last cycle, less its choices
-  logic [ENTRIES-1:0] unpark_mask_q;  // entries after the last winner
-  logic [ENTRIES-1:0] unpark_above;
-  logic [ENTRIES-1:0] unpark_above_onehot;
-  logic [ENTRIES-1:0] unpark_any_onehot;
-  logic [ENTRIES-1:0] unpark_after_above;  // entries after the first of unpark_above
-  logic [ENTRIES-1:0] unpark_after_any;
-  logic unpark_above_found;
+  logic [Groups-1:0] group_open;
+  logic [Groups-1:0] group_q;  // group searched in this cycle, one-hot
+  logic [GroupW-1:0] group_index_q;
+  logic [Groups-1:0] group_mask_q;  // groups after the last chosen group
+  logic [Groups-1:0] group_above;
+  logic group_above_found;
+  logic group_found;
+  logic [GroupW-1:0] group_above_index;
+  logic [GroupW-1:0] group_any_index;
+  logic [Groups-1:0] group_above_onehot;
+  logic [Groups-1:0] group_any_onehot;
+  logic [Groups-1:0] group_after_above;
+  logic [Groups-1:0] group_after_any;
+  logic [Groups-1:0][GroupSize-1:0] local_mask_q;  // per group, entries after its last winner
+  logic [GroupSize-1:0] local_search;
+  logic [GroupSize-1:0] local_mask;
+  logic [GroupSize-1:0] local_above;
+  logic local_above_found;
+  logic [LocalW-1:0] local_above_index;
+  logic [LocalW-1:0] local_any_index;
+  logic [GroupSize-1:0] local_above_onehot;
+  logic [GroupSize-1:0] local_any_onehot;
+  logic [GroupSize-1:0] local_onehot;
+  logic [GroupSize-1:0] local_after_above;
+  logic [GroupSize-1:0] local_after_any;
   logic unpark_found;
-  logic [IndexW-1:0] unpark_above_index;
-  logic [IndexW-1:0] unpark_any_index;
   logic [ENTRIES-1:0] unpark_found_onehot;
   logic [IndexW-1:0] unpark_found_index;
   logic unpark_chosen_q;
   logic [IndexW-1:0] unpark_index_q;
   logic [ENTRIES-1:0] unpark_onehot_q;
+  logic [ChannelW-1:0] unpark_channel_q;
+  logic unpark_stop;
 
+  // REDIRECT SEARCH
   logic [ENTRIES-1:0] redirect_candidates;
   logic [ENTRIES-1:0] redirect_search;
+  logic [Groups-1:0] redirect_group_q;  // group searched in this cycle, one-hot
+  logic [GroupW-1:0] redirect_group_index;  // index of redirect_group_q
+  logic [Groups-1:0] redirect_group_open;
+  logic [Groups-1:0] redirect_group_onehot;
+  logic [GroupSize-1:0] redirect_local_search;
+  logic [LocalW-1:0] redirect_local_index;
+  logic [GroupSize-1:0] redirect_local_onehot;
   logic redirect_found;
   logic [IndexW-1:0] redirect_found_index;
   logic [ENTRIES-1:0] redirect_found_onehot;
@@ -65,81 +99,173 @@ module bss_tracker_redirect
   // UNPARK
   // Blocked stashes stay parked until they are redirected.
   assign unpark_candidates = ready_vector & ~blocked_vector;
+  assign unpark_open = unpark_candidates & ~unpark_vector;
 
-  // The round robin searches a registered copy of the candidates, which
-  // keeps the entry state out of the search, so a parked entry is chosen a
-  // cycle after it turns ready. The entries unparked and chosen in this cycle
-  // are left out of the copy, because the copy still shows them parked.
+  // The round robin runs in two levels, over groups of 16 entries and inside
+  // the chosen group, and the group is chosen a cycle ahead. The search inside
+  // the group reads a registered copy of the candidates, so the entry state
+  // reaches only the group choice, and a parked entry is chosen a cycle after
+  // it turns ready. The entry chosen in this cycle is left out of the copy,
+  // because the copy still shows it parked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_search_q <= '0;
     end else begin
-      unpark_search_q <= unpark_candidates & ~unpark_vector & ~unpark_found_onehot;
+      unpark_search_q <= unpark_open & ~unpark_found_onehot;
     end
   end
 
-  // Round robin over 128 entries from two searches, so no carry chain runs
-  // across the vector.
-  assign unpark_above = unpark_search_q & unpark_mask_q;
+  // GROUP CHOICE
+  // A group whose last candidate is chosen in this cycle can still be taken
+  // for the next, which then finds nothing, but only when no other group has
+  // a candidate.
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      group_open[group] = |unpark_open[group*GroupSize+:GroupSize];
+    end
+  end
+
+  assign group_above = group_open & group_mask_q;
 
   bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_unpark_above (
-      .in_vector(unpark_above),
-      .found    (unpark_above_found),
-      .index    (unpark_above_index),
-      .one_hot  (unpark_above_onehot)
+      .WIDTH(Groups)
+  ) u_group_above (
+      .in_vector(group_above),
+      .found    (group_above_found),
+      .index    (group_above_index),
+      .one_hot  (group_above_onehot)
   );
 
   bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_unpark_any (
-      .in_vector(unpark_search_q),
-      .found    (unpark_found),
-      .index    (unpark_any_index),
-      .one_hot  (unpark_any_onehot)
+      .WIDTH(Groups)
+  ) u_group_any (
+      .in_vector(group_open),
+      .found    (group_found),
+      .index    (group_any_index),
+      .one_hot  (group_any_onehot)
   );
-
-  assign unpark_found_onehot = unpark_above_found ? unpark_above_onehot : unpark_any_onehot;
-  assign unpark_found_index  = unpark_above_found ? unpark_above_index : unpark_any_index;
 
   // The next mask is the prefix OR of the searched vector itself, built
-  // beside the search rather than after it.
+  // beside the search rather than after it. The same holds inside the group.
   always_comb begin
-    unpark_after_above = unpark_above << 1;
-    unpark_after_any   = unpark_search_q << 1;
-    for (int step = 0; step < IndexW; step++) begin
-      unpark_after_above |= unpark_after_above << (1 << step);
-      unpark_after_any |= unpark_after_any << (1 << step);
+    group_after_above = group_above << 1;
+    group_after_any   = group_open << 1;
+    for (int step = 0; step < GroupW; step++) begin
+      group_after_above |= group_after_above << (1 << step);
+      group_after_any |= group_after_any << (1 << step);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unpark_mask_q <= '1;
-    end else if (unpark_found) begin
-      unpark_mask_q <= unpark_above_found ? unpark_after_above : unpark_after_any;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unpark_chosen_q <= 1'b0;
-      unpark_index_q  <= '0;
-      unpark_onehot_q <= '0;
+      group_q <= '0;
+      group_index_q <= '0;
+      group_mask_q <= '1;
     end else begin
-      unpark_chosen_q <= unpark_found;
-      unpark_index_q  <= unpark_found_index;
-      unpark_onehot_q <= unpark_found_onehot;
+      group_q <= group_above_found ? group_above_onehot : group_any_onehot;
+      group_index_q <= group_above_found ? group_above_index : group_any_index;
+      if (group_found) begin
+        group_mask_q <= group_above_found ? group_after_above : group_after_any;
+      end
     end
   end
 
-  // Checked bit by bit under the one-hot choice, as the redirect below
+  // SEARCH INSIDE THE GROUP
+  always_comb begin
+    local_search = '0;
+    local_mask   = '0;
+    for (int group = 0; group < Groups; group++) begin
+      if (group_q[group]) begin
+        local_search |= unpark_search_q[group*GroupSize+:GroupSize];
+        local_mask |= local_mask_q[group];
+      end
+    end
+  end
+
+  assign local_above = local_search & local_mask;
+
+  bss_find_first #(
+      .WIDTH(GroupSize)
+  ) u_local_above (
+      .in_vector(local_above),
+      .found    (local_above_found),
+      .index    (local_above_index),
+      .one_hot  (local_above_onehot)
+  );
+
+  bss_find_first #(
+      .WIDTH(GroupSize)
+  ) u_local_any (
+      .in_vector(local_search),
+      .found    (unpark_found),
+      .index    (local_any_index),
+      .one_hot  (local_any_onehot)
+  );
+
+  assign local_onehot = local_above_found ? local_above_onehot : local_any_onehot;
+
+  always_comb begin
+    local_after_above = local_above << 1;
+    local_after_any   = local_search << 1;
+    for (int step = 0; step < LocalW; step++) begin
+      local_after_above |= local_after_above << (1 << step);
+      local_after_any |= local_after_any << (1 << step);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_mask_q <= '1;
+    end else begin
+      for (int group = 0; group < Groups; group++) begin
+        if (group_q[group] && unpark_found) begin
+          local_mask_q[group] <= local_above_found ? local_after_above : local_after_any;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      unpark_found_onehot[group*GroupSize+:GroupSize] = group_q[group] ? local_onehot : '0;
+    end
+  end
+
+  assign unpark_found_index = {
+    group_index_q, local_above_found ? local_above_index : local_any_index
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_chosen_q  <= 1'b0;
+      unpark_index_q   <= '0;
+      unpark_onehot_q  <= '0;
+      unpark_channel_q <= '0;
+    end else begin
+      unpark_chosen_q  <= unpark_found;
+      unpark_index_q   <= unpark_found_index;
+      unpark_onehot_q  <= unpark_found_onehot;
+      unpark_channel_q <= channel_d[unpark_found_index];
+    end
+  end
+
+  // Checked bit by bit under the one-hot choice, as the redirect below. The
+  // links see a parked head a cycle late, so its successors still look ready
+  // in the next cycle, and no parked entry joins that list then. The channel
+  // is registered with the choice, from its value in the next cycle.
+  assign unpark_channel = unpark_channel_q;
+
+  always_comb begin
+    unpark_stop = 1'b0;
+    for (int channel = 0; channel <= SLICES; channel++) begin
+      unpark_stop |= parked_lists[channel] && (unpark_channel == ChannelW'(channel));
+    end
+  end
+
   assign unpark_vector = unpark_onehot_q & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};
-  assign unpark_valid = |unpark_vector;
+  assign unpark_valid = unpark_chosen_q && !unpark_stop && |(unpark_onehot_q & unpark_candidates);
   assign unpark_index = unpark_index_q;
-  assign unpark_channel = channel_q[unpark_index_q];
 
   // REDIRECT
   // While the old bank is locked, an old-epoch stash that waits for a
@@ -152,14 +278,70 @@ module bss_tracker_redirect
       | (head_vector & listed_vector & blocked_vector & ~hold_vector);
   assign redirect_search = redirect_candidates & ~(redirect_onehot_q &{ENTRIES{redirect_chosen_q}});
 
+  // The lowest candidate is found in two levels, as for the unpark, with the
+  // group chosen a cycle ahead. The search inside the group reads the live
+  // candidates, so a choice is still applied in the cycle after it is made.
+  always_comb begin
+    redirect_local_search = '0;
+    for (int group = 0; group < Groups; group++) begin
+      if (redirect_group_q[group]) begin
+        redirect_local_search |= redirect_search[group*GroupSize+:GroupSize];
+      end
+    end
+  end
+
   bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_redirect_select (
-      .in_vector(redirect_search),
+      .WIDTH(GroupSize)
+  ) u_redirect_local (
+      .in_vector(redirect_local_search),
       .found    (redirect_found),
-      .index    (redirect_found_index),
-      .one_hot  (redirect_found_onehot)
+      .index    (redirect_local_index),
+      .one_hot  (redirect_local_onehot)
   );
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      redirect_found_onehot[group*GroupSize+:GroupSize] =
+          redirect_group_q[group] ? redirect_local_onehot : '0;
+    end
+  end
+
+  // The group index is encoded after its register, off the group choice.
+  always_comb begin
+    redirect_group_index = '0;
+    for (int group = 0; group < Groups; group++) begin
+      redirect_group_index |= redirect_group_q[group] ? GroupW'(group) : '0;
+    end
+  end
+
+  assign redirect_found_index = {redirect_group_index, redirect_local_index};
+
+  // The entry chosen now is left out of the next group choice, so a group is
+  // not searched again after its last candidate was taken.
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      redirect_group_open[group] = |(redirect_search[group*GroupSize+:GroupSize]
+          & ~redirect_found_onehot[group*GroupSize+:GroupSize]);
+    end
+  end
+
+  // The lowest open group, as a one-hot vector
+  always_comb begin
+    logic [Groups-1:0] below;
+    below = redirect_group_open << 1;
+    for (int step = 0; step < GroupW; step++) begin
+      below |= below << (1 << step);
+    end
+    redirect_group_onehot = redirect_group_open & ~below;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      redirect_group_q <= '0;
+    end else begin
+      redirect_group_q <= redirect_group_onehot;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,13 +358,15 @@ module bss_tracker_redirect
   // The chosen entry keeps its state, channel and flags until it is applied,
   // because no other search can take it. Only its hold bit, or its wait when
   // parked, can change, so only that is read again. A parked wait ends only
-  // when the predecessor lands.
+  // when the predecessor lands. A listed entry was a head when it was chosen,
+  // so it is not the entry that settles now, and its hold bit is read without
+  // the settle, which keeps the settle off the hold bits of the next cycle.
   // The check is made bit by bit under the one-hot choice rather than through
   // the index, because the redirect feeds the hold bits of the next cycle.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry]
-          && (listed_vector[entry] ? !hold_vector[entry]
+          && (listed_vector[entry] ? !left_vector[entry]
           : (blocked_vector[entry] || elsewhere_vector[entry]));
     end
   end

@@ -113,8 +113,11 @@ module bss_write_tracker
   logic [ENTRIES-1:0] ready_vector;
   logic [ENTRIES-1:0] elsewhere_vector;
   logic [ENTRIES-1:0] hold_vector;
+  logic [ENTRIES-1:0] left_vector;
   logic [ENTRIES-1:0] pred_left_next;
   logic decision_hold;
+  logic settle_hold;
+  logic [IndexW-1:0] settle_index;
   logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr;
 
   // EVENT VECTORS
@@ -131,7 +134,7 @@ module bss_write_tracker
   logic [MemPointerW-1:0] mem_epoch_read_q;
   logic mem_epoch_head;
   logic [ENTRIES-1:0] leave_vector;
-  logic parked_any;  // a head went back to parking in the last cycle
+  logic [Channels-1:0] parked_lists;  // head went back to parking in the last cycle
   logic [ENTRIES-1:0] park_q;
   logic [ENTRIES-1:0] memory_vector;
   logic [ENTRIES-1:0] alloc_vector;
@@ -265,7 +268,7 @@ module bss_write_tracker
   // NACKed entry does, and its listed successors must not issue ahead of it.
   // Parking is seen a cycle late, which keeps the head decode off the links.
   // Its successors still look placed in that cycle, so the scheduler skips
-  // the next pick of that list and no entry is unparked then.
+  // the next pick of that list and no parked entry joins it then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_q <= '0;
@@ -368,8 +371,11 @@ module bss_write_tracker
       .ready_vector      (ready_vector),
       .elsewhere_vector  (elsewhere_vector),
       .hold_vector       (hold_vector),
+      .left_vector       (left_vector),
       .pred_left_next    (pred_left_next),
-      .decision_hold     (decision_hold)
+      .decision_hold     (decision_hold),
+      .settle_hold       (settle_hold),
+      .settle_index      (settle_index)
   );
 
   // UNPARK AND REDIRECT
@@ -383,13 +389,14 @@ module bss_write_tracker
       .listed_vector   (listed_vector),
       .stash_vector    (stash_vector),
       .head_vector     (head_vector),
-      .channel_q       (channel_q),
+      .channel_d       (channel_d),
       .ready_vector    (ready_vector),
       .elsewhere_vector(elsewhere_vector),
       .hold_vector     (hold_vector),
+      .left_vector     (left_vector),
       .old_vector      (old_q),
       .blocked_vector  (blocked_q),
-      .unpark_stop     (parked_any),
+      .parked_lists    (parked_lists),
       .unpark_valid    (unpark_valid),
       .unpark_index    (unpark_index),
       .unpark_channel  (unpark_channel),
@@ -413,6 +420,8 @@ module bss_write_tracker
       .entry_hold        (hold_vector),
       .entry_hold_next   (pred_left_next),
       .join_hold_next    (decision_hold),
+      .settle_hold_next  (settle_hold),
+      .settle_index      (settle_index),
       .entry_blocked_next(blocked_d),
       .entry_old_next    (old_d),
       .unpark_valid      (unpark_valid),
@@ -433,7 +442,7 @@ module bss_write_tracker
       .pick_grant        (pick_grant),
       .head_vector       (head_vector),
       .park_vector       (park_vector),
-      .parked_any        (parked_any)
+      .parked_lists      (parked_lists)
   );
 
   // A picked entry turns ISSUED in the delivery cycle, from the registered

@@ -188,7 +188,8 @@ module tb_write_tracker;
   longint redirect_cycles[$];
   longint mem_release_cycle;
   int mem_release_offset;  // memory answers this many cycles after a commit, -1 for never
-  bit nack_at_commit[NUM_SLICES];
+  int nack_at_commit[NUM_SLICES];  // cycles from a commit to a forced NACK, -1 for none
+  longint nack_due[NUM_SLICES];
   int slice_outstanding[NUM_SLICES];
   int mem_outstanding;
   int slice_peak[NUM_SLICES];
@@ -515,6 +516,9 @@ module tb_write_tracker;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       bit forced;
       forced = forced_ack_cycle[slice] == cycle;
+      if (nack_due[slice] == cycle) begin
+        force_nack[slice] = 1'b1;
+      end
       if (slice_queue[slice].size() > 0
           && ((!frozen[slice] && slice_queue[slice][0].due <= cycle) || forced || force_nack[slice]))
       begin
@@ -603,8 +607,10 @@ module tb_write_tracker;
         mem_release_cycle = cycle + mem_release_offset;
       end
       foreach (nack_at_commit[slice]) begin
-        force_nack[slice] |= nack_at_commit[slice];
-        nack_at_commit[slice] = 1'b0;
+        if (nack_at_commit[slice] >= 0) begin
+          nack_due[slice] = cycle + nack_at_commit[slice];
+          nack_at_commit[slice] = -1;
+        end
       end
     end else if (rcf_trk_shadow_locked && trk_rcf_inflight_count[!rcf_trk_active_bank] == 0) begin
       unlock_pending = 1'b1;
@@ -864,6 +870,8 @@ module tb_write_tracker;
     traffic_on = 1'b0;
     foreach (occupant[index]) occupant[index] = -1;
     foreach (forced_ack_cycle[slice]) forced_ack_cycle[slice] = -1;
+    foreach (nack_at_commit[slice]) nack_at_commit[slice] = -1;
+    foreach (nack_due[slice]) nack_due[slice] = -1;
     set_defaults();
     ing_trk_take_valid_c0 = 1'b0;
     ing_trk_take_epoch_c0 = 1'b0;
@@ -1099,8 +1107,8 @@ module tb_write_tracker;
     set_defaults();
 
     // Listed re-check: H of a shrinking partition heads the slice 7 list
-    // behind P, which is outstanding there. P is NACKed in the commit cycle,
-    // so H turns held just after it is chosen for the redirect.
+    // behind P, which is outstanding there. P is NACKed in the cycle after
+    // the commit, so H turns held just after it is chosen for the redirect.
     nack_percent = 0;
     frozen[7] = 1'b1;
     script.push_back(item(50, 'hc00, 1'b1, 7, 11));
@@ -1110,7 +1118,7 @@ module tb_write_tracker;
     wait_cycles(20);
     commit_shrink_request = '0;
     commit_shrink_request[12] = 1'b1;
-    nack_at_commit[7] = 1'b1;
+    nack_at_commit[7] = 1;
     commit_request = 1'b1;
     wait_cycles(20);
     frozen[7] = 1'b0;
