@@ -33,12 +33,11 @@ module bss_tracker_links
 
     // EVENTS
     input logic [ ENTRIES-1:0] land_vector,
-    input logic [ ENTRIES-1:0] leave_vector,    // left the list or port it was on
-    input logic [ ENTRIES-1:0] memory_vector,   // NACKed or redirected to memory
+    input logic [ ENTRIES-1:0] leave_vector,   // left the list or port it was on
+    input logic [ ENTRIES-1:0] memory_vector,  // NACKed or redirected to memory
     input logic                unpark_valid,
     input logic [  IndexW-1:0] unpark_index,
     input logic [ChannelW-1:0] unpark_channel,
-    input logic [ ENTRIES-1:0] unpark_vector,
 
     // WAIT STATE
     output logic [ENTRIES-1:0] ready_vector,  // parked, every predecessor placed here
@@ -128,14 +127,16 @@ module bss_tracker_links
   // C5 DECISION
   // The predecessor's placement is read through the link only while the link
   // is valid, and a parked entry that joins in this cycle counts as placed
-  // because it is appended ahead of the decision.
+  // because it is appended ahead of the decision. That entry is matched by
+  // index, so the late unpark valid comes last.
   always_comb begin
     for (int kind = 0; kind < 2; kind++) begin
       logic [IndexW-1:0] pred;
       logic same_channel;
       pred = decision_pred_q[kind];
       same_channel = channel_q[pred] == decision_channel;
-      decision_on_channel[kind] = (placed_vector[pred] || unpark_vector[pred]) && same_channel;
+      decision_on_channel[kind] = (placed_vector[pred] || (unpark_valid && (unpark_index == pred)))
+          && same_channel;
       decision_pred_ok[kind] = !link_q[decision_index][kind].valid || decision_on_channel[kind];
       decision_settled[kind] = decision_on_channel[kind] && !leave_vector[pred];
       decision_same_slice[kind] = same_channel && (decision_channel != MemChannel)

@@ -317,11 +317,22 @@ module bss_tracker_redirect
   assign redirect_found_index = {redirect_group_index, redirect_local_index};
 
   // The entry chosen now is left out of the next group choice, so a group is
-  // not searched again after its last candidate was taken.
+  // not searched again after its last candidate was taken. The group being
+  // searched stays open only with two candidates or more, which is the same
+  // and keeps the search itself off the group choice.
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
-      redirect_group_open[group] = |(redirect_search[group*GroupSize+:GroupSize]
-          & ~redirect_found_onehot[group*GroupSize+:GroupSize]);
+      logic [GroupSize-1:0] members;
+      logic seen;
+      logic twice;
+      members = redirect_search[group*GroupSize+:GroupSize];
+      seen = 1'b0;
+      twice = 1'b0;
+      for (int member = 0; member < GroupSize; member++) begin
+        twice |= seen && members[member];
+        seen |= members[member];
+      end
+      redirect_group_open[group] = redirect_group_q[group] ? twice : seen;
     end
   end
 

@@ -367,7 +367,6 @@ module bss_write_tracker
       .unpark_valid      (unpark_valid),
       .unpark_index      (unpark_index),
       .unpark_channel    (unpark_channel),
-      .unpark_vector     (unpark_vector),
       .ready_vector      (ready_vector),
       .elsewhere_vector  (elsewhere_vector),
       .hold_vector       (hold_vector),
