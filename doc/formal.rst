@@ -23,8 +23,8 @@ bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 t
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
 bss_event_log       full size                     full, k-induction (k = 6)  61 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
-bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  89 s
-bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 s
+bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
+bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
 =================== ============================= ========================== ===============
 
 Properties

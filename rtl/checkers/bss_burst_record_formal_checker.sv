@@ -352,7 +352,7 @@ module bss_burst_record_formal_checker
     assign watch_index = watch[IndexW-1:0];
 
     always_comb begin
-      lane_wrong = 1'b0;
+      lane_wrong = !in_range && watch_pending_q;
       if (in_range) begin
         lane_wrong = watch_pending_q != pending_q[watch_index];
         if (watch_pending_q) begin
