@@ -74,6 +74,7 @@ module bss_ingress
     logic [AXI_CACHE_W-1:0] cache;
     logic [AXI_PROT_W-1:0]  prot;
     awuser_t                user;
+    logic [UpperW-1:0]      upper_plus;  // upper address bits plus one
   } aw_request_t;
 
   aw_request_t aw_incoming;
@@ -102,9 +103,6 @@ module bss_ingress
   logic beat_incr_q;  // the carry reaches every upper bit
   logic [WrapUpperW-1:0] beat_wrap_mask_q;  // else only these, inside the wrap container
   logic [UpperW-1:0] beat_upper;
-  logic [UpperW-1:0] head_upper_plus;
-  logic [UpperW-1:0] port_upper_plus;
-  logic [UpperW-1:0] first_upper_plus;
   logic [StepW-1:0] next_low;
   logic next_carry;
   logic next_incr;
@@ -129,7 +127,8 @@ module bss_ingress
           burst: s_axi_awburst,
           cache: s_axi_awcache,
           prot: s_axi_awprot,
-          user: awuser_t'(s_axi_awuser)
+          user: awuser_t'(s_axi_awuser),
+          upper_plus: plus_one(s_axi_awaddr[ADDR_W-1:StepW])
       };
 
   assign s_axi_awready = init_done && aw_queue_ready;
@@ -169,8 +168,8 @@ module bss_ingress
   // The next beat's low bits are added up in the beat cycle, but its carry
   // into the upper bits is applied in the next one, by a choice between the
   // upper bits and their registered increment. The increment of a first beat
-  // is taken from both address sources before the queue mux, so no adder sits
-  // behind the AW pins' size or the queue's valid.
+  // is made from the AW pins and kept in the AW queue with its burst, so no
+  // adder sits behind the AW size pins or the queue read.
   always_comb begin
     logic [UpperW-1:0] taken;
     taken = beat_incr_q ? beat_upper_plus_q
@@ -180,11 +179,8 @@ module bss_ingress
     beat_upper = beat_carry_q ? taken : beat_upper_q;
   end
 
-  assign beat_addr = first_beat ? burst.addr : {beat_upper, beat_low_q};
+  assign beat_addr   = first_beat ? burst.addr : {beat_upper, beat_low_q};
   assign beat_record = first_beat ? record_free_index : burst_record_q;
-  assign head_upper_plus = plus_one(aw_head.addr[ADDR_W-1:StepW]);
-  assign port_upper_plus = plus_one(s_axi_awaddr[ADDR_W-1:StepW]);
-  assign first_upper_plus = aw_queue_valid ? head_upper_plus : port_upper_plus;
 
   always_comb begin
     logic [AXI_SIZE_W-1:0] size;
@@ -253,7 +249,7 @@ module bss_ingress
     if (w_handshake && !last_beat) begin
       beat_low_q <= next_low;
       beat_upper_q <= beat_addr[ADDR_W-1:StepW];
-      beat_upper_plus_q <= first_beat ? first_upper_plus : plus_one(beat_upper);
+      beat_upper_plus_q <= first_beat ? burst.upper_plus : plus_one(beat_upper);
     end
   end
 
