@@ -121,7 +121,8 @@ bss_burst_record    B pick ignores the predecessor link                         
 bss_burst_record    second retirement of a cycle left out of BRESP                         lane check fails at step 5
 bss_burst_record    successor released by any pick, not only its predecessor's             order check fails at step 8
 bss_burst_record    free search does not skip the record being set up                      free offer check fails at step 5
+bss_burst_record    setup blocks on a predecessor picked in the setup cycle                order check fails at step 6
 bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL                   bound check fails at step 9
 =================== ====================================================================== =======================================
 
-The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its five RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
+The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
