@@ -71,7 +71,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
-A burst record is allocated at the burst's first beat and set up in the next cycle from registered copies of its AWID and AWLEN, so the AW pins and the W handshake reach only the free-record offer and a few setup flops. The setup links the record to the youngest pending record of its AWID that has not yet been picked for its B. The B pick is a round robin over the records that are done and not blocked by such a link, made a cycle ahead of a two-entry skid buffer on the B channel. Picking a record unblocks its successor on the same edge, so the successor can be picked in the next cycle, and one AWID gets one B per cycle while its lines keep landing.
+A burst record is allocated at the burst's first beat and set up in the next cycle from registered copies of its AWID and AWLEN, so the AW pins and the W handshake reach only the free-record offer and a few setup flops. The setup links the record to the youngest pending record of its AWID that has not yet been picked for its B, and a predecessor picked in the setup cycle itself leaves the new record unblocked. The B pick is a round robin over the records that are done and not blocked by such a link, made a cycle ahead of a two-entry skid buffer on the B channel. Picking a record unblocks its successor on the same edge, so the successor can be picked in the next cycle, and one AWID gets one B per cycle while its lines keep landing.
 
 NACK and restart
 ----------------
