@@ -23,8 +23,8 @@ bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 t
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
 bss_event_log       full size                     full, k-induction (k = 6)  61 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
-bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  89 s
-bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 s
+bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
+bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -121,7 +121,8 @@ bss_burst_record    B pick ignores the predecessor link                         
 bss_burst_record    second retirement of a cycle left out of BRESP                         lane check fails at step 5
 bss_burst_record    successor released by any pick, not only its predecessor's             order check fails at step 8
 bss_burst_record    free search does not skip the record being set up                      free offer check fails at step 5
+bss_burst_record    setup blocks on a predecessor picked in the setup cycle                order check fails at step 6
 bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL                   bound check fails at step 9
 =================== ====================================================================== =======================================
 
-The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its five RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
+The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
