@@ -53,3 +53,5 @@ rtl/checkers/bss_slice_port_formal_checker.sv
 rtl/checkers/bss_slice_port_formal_bind.sv
 rtl/checkers/bss_burst_record_formal_checker.sv
 rtl/checkers/bss_burst_record_formal_bind.sv
+rtl/checkers/bss_write_tracker_formal_checker.sv
+rtl/checkers/bss_write_tracker_formal_bind.sv

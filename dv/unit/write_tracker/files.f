@@ -10,3 +10,5 @@ rtl/checkers/bss_rr_arbiter_checker.sv
 rtl/checkers/bss_rr_arbiter_bind.sv
 rtl/checkers/bss_write_tracker_checker.sv
 rtl/checkers/bss_write_tracker_bind.sv
+rtl/checkers/bss_write_tracker_formal_checker.sv
+rtl/checkers/bss_write_tracker_formal_bind.sv
