@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 22
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+prep -top bss_write_tracker_harness
+
+[files]
+../rtl/bss_pkg.sv
+../rtl/bss_find_first.sv
+../rtl/bss_rr_arbiter.sv
+../rtl/bss_hazard_cam.sv
+../rtl/bss_tracker_links.sv
+../rtl/bss_tracker_redirect.sv
+../rtl/bss_egress_sched.sv
+../rtl/bss_write_tracker.sv
+../rtl/bss_reconfig.sv
+../rtl/checkers/bss_write_tracker_formal_checker.sv
+bss_write_tracker_bind.sv
+bss_write_tracker_harness.sv
