@@ -17,6 +17,8 @@ module bss_egress_sched
     input logic [ENTRIES-1:0] entry_hold,  // a predecessor left the channel
     input logic [ENTRIES-1:0] entry_hold_next,  // entry_hold of the next cycle, less the join
     input logic join_hold_next,  // the C5 decision is held from the next cycle
+    input logic settle_hold_next,  // the entry decided in the last cycle is held from the next
+    input logic [IndexW-1:0] settle_index,
     input logic [ENTRIES-1:0] entry_blocked_next,  // shrunk partition, no slice issue
     input logic [ENTRIES-1:0] entry_old_next,  // old epoch while the old bank is locked
 
@@ -45,8 +47,9 @@ module bss_egress_sched
     output logic [Channels-1:0] pick_grant,
 
     // HEADS
-    output logic [ENTRIES-1:0] head_vector,
-    output logic [ENTRIES-1:0] park_vector   // heads sent back to parking
+    output logic [ ENTRIES-1:0] head_vector,
+    output logic [ ENTRIES-1:0] park_vector,  // heads sent back to parking
+    output logic [Channels-1:0] parked_lists  // head went back to parking in the last cycle
 );
 
   localparam int SliceCountW = $clog2(SLICE_LIMIT + 1);
@@ -69,6 +72,7 @@ module bss_egress_sched
   head_flags_t [Channels-1:0] kept_flags_q;  // flags of the head if not popped
   head_flags_t [Channels-1:0] popped_flags_q;  // flags of the head after a pop
   logic [Channels-1:0] popped_q;
+  logic [Channels-1:0] parked_q;  // head went back to parking in the last cycle
   head_flags_t [Channels-1:0] head_flags;  // flags of the entry at head_q
   logic [SLICES-1:0][SliceCountW-1:0] slice_count_q;
   logic [MemCountW-1:0] mem_count_q;
@@ -84,7 +88,10 @@ module bss_egress_sched
   logic arbiter_valid;
   logic grant_stopped;
   logic [Channels-1:0] grant;
+  // The grant index is read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ChannelW-1:0] grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [Channels-1:0] pop;
   logic [Channels-1:0] append_unpark;
@@ -97,16 +104,16 @@ module bss_egress_sched
   head_flags_t unpark_flags_next;
   head_flags_t join_flags_next;
   head_flags_t join_hold_flags;
+  head_flags_t settle_hold_flags;
   head_flags_t [Channels-1:0] kept_flags_d;
   head_flags_t [Channels-1:0] popped_flags_d;
   logic [ENTRIES-1:0] next_write;
   logic [ENTRIES-1:0][IndexW-1:0] next_d;
   logic unpark_link_valid;
   logic [IndexW-1:0] unpark_link_entry;
-  logic join_link_valid;
-  logic [Channels-1:0] join_after_valid;
-  logic [Channels-1:0][IndexW-1:0] join_after_entry;
-  logic [IndexW-1:0] join_link_entry;
+  logic join_after_unpark;  // the decision joins the list that the parked entry joins
+  logic join_tail_valid;
+  logic [IndexW-1:0] join_tail_entry;
 
   // PORT ROOM
   always_comb begin
@@ -121,12 +128,14 @@ module bss_egress_sched
   // decision joins its list in C5 and can be picked from C6 on. The flags of
   // each head are kept per channel, which keeps the entry lookup through the
   // head index out of the pick cycle.
+  // The hold bits see a parked head a cycle late, so the head after it may
+  // still show no hold in the next cycle. That list is not picked then.
   always_comb begin
     for (int channel = 0; channel < Channels; channel++) begin
       head_flags[channel] = popped_q[channel] ? popped_flags_q[channel] : kept_flags_q[channel];
       head_hold[channel] = nonempty_q[channel] && head_flags[channel].hold;
       candidate[channel] = nonempty_q[channel] && !head_flags[channel].hold
-          && !head_flags[channel].blocked;
+          && !head_flags[channel].blocked && !parked_q[channel];
       candidate_old[channel] = head_flags[channel].old;
       third[channel] = next_q[second_q[channel]];
     end
@@ -152,8 +161,9 @@ module bss_egress_sched
       .grant_index(grant_index)
   );
 
-  assign grant_stopped = slice_stop && (grant_index != MemChannel);
-  assign grant = grant_stopped ? '0 : arbiter_grant;
+  // The grant is one-hot, so the stop is applied bit by bit.
+  assign grant_stopped = slice_stop && !arbiter_grant[MemChannel];
+  assign grant = arbiter_grant & ~(Channels'({SLICES{slice_stop}}));
   assign pick_valid = arbiter_valid && !grant_stopped;
   assign pick_grant = grant;
 
@@ -175,7 +185,8 @@ module bss_egress_sched
     end
   end
 
-  assign park_vector = head_vector & entry_hold;
+  assign park_vector  = head_vector & entry_hold;
+  assign parked_lists = parked_q;
 
   // HEAD FLAGS
   always_comb begin
@@ -185,6 +196,7 @@ module bss_egress_sched
       entry_flags_next[entry].old = entry_old_next[entry];
     end
     join_hold_flags = '{hold: join_hold_next, blocked: 1'b0, old: 1'b0};
+    settle_hold_flags = '{hold: settle_hold_next, blocked: 1'b0, old: 1'b0};
     unpark_flags_next = entry_flags_next[unpark_index]
         | ((unpark_index == join_index) ? join_hold_flags : '0);
     join_flags_next = entry_flags_next[join_index] | join_hold_flags;
@@ -230,12 +242,15 @@ module bss_egress_sched
 
       // Both outcomes of the flags are registered and the pop selects between
       // them in the next cycle. Synthesis otherwise moves the late pop in
-      // front of the entry lookup.
+      // front of the entry lookup. An entry settles the cycle after it joined
+      // its list, so it is never the parked entry or the decision that joins.
       first_flags = append_unpark[channel] ? unpark_flags_next : join_flags_next;
       kept_flags_d[channel] = nonempty_q[channel] ? (entry_flags_next[head_q[channel]]
-          | ((head_q[channel] == join_index) ? join_hold_flags : '0)) : first_flags;
+          | ((head_q[channel] == join_index) ? join_hold_flags : '0)
+          | ((head_q[channel] == settle_index) ? settle_hold_flags : '0)) : first_flags;
       popped_flags_d[channel] = single ? first_flags : (entry_flags_next[second_q[channel]]
-          | ((second_q[channel] == join_index) ? join_hold_flags : '0));
+          | ((second_q[channel] == join_index) ? join_hold_flags : '0)
+          | ((second_q[channel] == settle_index) ? settle_hold_flags : '0));
     end
   end
 
@@ -244,22 +259,21 @@ module bss_egress_sched
   // that the parked entry joins, and the predecessor of the C5 decision in
   // its list. The old tail is written even when the pop empties its list,
   // because the pointer of a tail is never read.
-  // The entry that the decision would follow is found for every channel
-  // first, because the decision's channel arrives late in the cycle.
+  // The decision follows either the parked entry or the old tail. Both
+  // compares are made first and the unpark valid only selects between them,
+  // because it arrives late from the live check of the parked entry.
   always_comb begin
-    for (int channel = 0; channel < Channels; channel++) begin
-      join_after_valid[channel] = append_unpark[channel] || nonempty_q[channel];
-      join_after_entry[channel] = append_unpark[channel] ? unpark_index : tail_q[channel];
-    end
     unpark_link_valid = unpark_valid && nonempty_q[unpark_channel];
     unpark_link_entry = tail_q[unpark_channel];
-    join_link_valid   = join_valid && join_after_valid[join_channel];
-    join_link_entry   = join_after_entry[join_channel];
+    join_after_unpark = unpark_valid && (unpark_channel == join_channel);
+    join_tail_valid   = nonempty_q[join_channel];
+    join_tail_entry   = tail_q[join_channel];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic unpark_hit;
       logic join_hit;
       unpark_hit = unpark_link_valid && (unpark_link_entry == IndexW'(unsigned'(entry)));
-      join_hit = join_link_valid && (join_link_entry == IndexW'(unsigned'(entry)));
+      join_hit = join_valid && (join_after_unpark ? (unpark_index == IndexW'(unsigned'(entry)))
+          : (join_tail_valid && (join_tail_entry == IndexW'(unsigned'(entry)))));
       next_write[entry] = unpark_hit || join_hit;
       next_d[entry] = join_hit ? join_index : unpark_index;
     end
@@ -274,6 +288,7 @@ module bss_egress_sched
       kept_flags_q <= '0;
       popped_flags_q <= '0;
       popped_q <= '0;
+      parked_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
@@ -282,6 +297,7 @@ module bss_egress_sched
       kept_flags_q <= kept_flags_d;
       popped_flags_q <= popped_flags_d;
       popped_q <= pop;
+      parked_q <= head_hold;
     end
   end
 
