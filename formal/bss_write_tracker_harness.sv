@@ -294,8 +294,7 @@ module bss_write_tracker_harness
       issued = 0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (u_dut.state_q[entry] == ENTRY_ISSUED && u_dut.channel_q[entry] == ChannelW'(channel)
-            && !(channel != MemChannel && u_dut.nack_q[channel % SLICES].valid
-            && u_dut.nack_q[channel % SLICES].index[IndexW-1:0] == IndexW'(entry))) begin
+            && !u_dut.nack_vector[entry]) begin
           issued++;
         end
       end
@@ -422,9 +421,11 @@ module bss_write_tracker_harness
           if (u_dut.state_q[entry] == ENTRY_PARKED || u_dut.state_q[entry] == ENTRY_LISTED
               || u_dut.state_q[entry] == ENTRY_ISSUED) begin
             links_wrong |= link[entry][kind].valid && link[entry][kind].on_channel
-                && !placed_on(link[entry][kind].index, u_dut.channel_q[entry]);
+                && !placed_on(link[entry][kind].index, u_dut.channel_q[entry])
+                && !u_dut.park_q[link[entry][kind].index];
             links_wrong |= link[entry][kind].valid && link[entry][kind].on_memory
-                && !placed_on(link[entry][kind].index, ChannelW'(MemChannel));
+                && !placed_on(link[entry][kind].index, ChannelW'(MemChannel))
+                && !u_dut.park_q[link[entry][kind].index];
             if (!(u_dut.u_links.settle_valid_q
                 && u_dut.u_links.settle_index_q == IndexW'(entry))) begin
               links_wrong |= link[entry][kind].valid && link[entry][kind].same_slice
@@ -489,7 +490,9 @@ module bss_write_tracker_harness
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (u_dut.state_q[entry] == ENTRY_LISTED && !delivering[entry] && !u_dut.hold_vector[entry]) begin
         for (int other = 0; other < ENTRIES; other++) begin
-          if (nearest[entry][other]) begin
+          // A head sent back to parking holds its successors from the
+          // cycle after, and its list is not picked in between.
+          if (nearest[entry][other] && !u_dut.park_q[other]) begin
             order_wrong |= !(u_dut.state_q[other] == ENTRY_ISSUED
                 && u_dut.channel_q[other] == u_dut.channel_q[entry])
                 && !(u_dut.state_q[other] == ENTRY_LISTED && !delivering[other]
