@@ -1,9 +1,15 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 15
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top bss_slice_port_harness bss_pkg.sv bss_fifo.sv bss_slice_port.sv bss_slice_port_formal_checker.sv bss_slice_port_formal_bind.sv bss_slice_port_harness.sv

@@ -57,6 +57,20 @@ module bss_slice_port_harness
     end
   end
 
+  // REACHED SCENARIOS
+  // Covered in their own task, to show what the bounded proof reaches.
+  formal_cover_nack_with_full_port :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sp_trk_nack.valid && u_dut.occupancy == 3'd4 && u_dut.outstanding_count > 1);
+
+  formal_cover_restart_acked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.response_taken && u_dut.oldest.restart && !slice_rsp_nack);
+
+  formal_cover_restart_nacked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.response_taken && u_dut.oldest.restart && slice_rsp_nack);
+
   bss_slice_port #(
       .SLICE(0)
   ) u_dut (
