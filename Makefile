@@ -263,7 +263,7 @@ synth: check-files
 # Every formal/<name>.sby runs with all its tasks. SymbiYosys exits 0 only
 # when every task passes, so a failed, undecided or timed-out proof fails.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_WALL_SECONDS ?= 600
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
