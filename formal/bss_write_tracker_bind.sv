@@ -4,6 +4,7 @@ bind bss_write_tracker bss_write_tracker_formal_checker #(
     .SLICES        (SLICES),
     .RESPONSE_BOUND(`RESPONSE_BOUND),
     .LAND_BOUND    (`LAND_BOUND),
+    .REPORT_BOUND  (ENTRIES / 2 + 2),
     .DEEP_CHECKS   (1'b1)
 ) u_bss_write_tracker_formal_checker (
     .clk             (clk),

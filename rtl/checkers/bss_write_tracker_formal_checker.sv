@@ -6,7 +6,7 @@ module bss_write_tracker_formal_checker
     parameter int SLICES = NUM_SLICES,
     parameter int RESPONSE_BOUND = 0,  // 0 leaves the landing bound unchecked
     parameter int LAND_BOUND = 255,
-    parameter int REPORT_BOUND = ENTRIES / 2 + 2,
+    parameter int REPORT_BOUND = ENTRIES + 2,
     parameter bit DEEP_CHECKS = 1'b0,  // order record lemmas, for the proof
     localparam int IndexW = $clog2(ENTRIES),
     localparam int ChannelW = $clog2(SLICES + 1)
