@@ -467,8 +467,8 @@ module bss_write_tracker_harness
   formal_links_invariant :
   assert property (@(posedge clk) disable iff (!rst_n) !links_wrong);
 
-  // A listed entry that is not held has every predecessor ahead of it on its
-  // own channel, and a port answers an entry only after its predecessors or
+  // A listed entry that is not held has its nearest predecessors ahead of it on
+  // its own channel, and a port answers an entry only after them or
   // inside a go-back-N window.
   always_comb begin
     logic [ENTRIES-1:0][IndexW:0] position;
