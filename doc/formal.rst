@@ -1,19 +1,19 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance and the NACK pause of the slice port. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, and ownership and order in the write tracker. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well.
 
 The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``.
 
 Running
 -------
 
-``make formal`` runs every ``formal/<name>.sby`` with all its tasks, eight at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Each proof has a harness in ``formal/`` that resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
+``make formal`` runs every ``formal/<name>.sby`` with all its tasks, ``JOBS`` files at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Each proof has a harness in ``formal/`` that resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
 
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times of the tasks in one ``make formal`` run on 8 cores, which took 71 seconds in all.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times of the tasks in one ``make formal`` run on 8 cores, which took 71 seconds in all. The slice port cover and the write tracker rows come from a later ``make formal FORMAL_JOBS=1`` run, which took 9.5 minutes in all, and the write tracker cover time from its task alone after trace files were turned off for it.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -23,7 +23,10 @@ bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 t
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
 bss_event_log       full size                     full, k-induction (k = 6)  61 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
+bss_slice_port      full size                     cover, 15 cycles           2 s
 bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  74 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           74 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -70,10 +73,24 @@ bss_burst_record. The checker keeps every pending record and its AWID from the p
 - Once a record has retired every line and no earlier record of its AWID waits, its B is accepted within ``MAX_WAIT`` cycles in which BREADY is high or BVALID is low. This is 7 in the proof and 131 in simulation.
 
 
+bss_write_tracker. The checker keeps its own record of every entry from the pins: the C1 line, the decision, the picks delivered to each port, the responses, and the unlanded older entries of the same AXI ID and of the same line address. It takes only the retire report and the redirect of an entry from the tracker, because neither names an entry at the pins. Simulation runs the checker on the full-size tracker.
+
+- Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line is accepted, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
+- Order. When a pick is delivered on a channel, every unlanded older entry of its ID or its line is already outstanding on that same channel. When an entry lands, no older entry of its ID or line is unlanded. Both hold through NACK reissue, redirects and shrink, because the memory channel is checked like the slices.
+- Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
+- Epochs. No old-epoch stash of a shrunk partition reaches a slice port from the cycle after the commit pulse until the lock clears. The in-flight count of each bank equals the lines of that epoch taken and not yet landed, so the old bank is released only when its last line has landed.
+- Every decision comes exactly four cycles after its C1 line.
+
+The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the head flags, outstanding counts, memory epoch queue, free index and decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
+
+Assumptions
+-----------
+
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
+- Write tracker: ingress takes a line only on an offered free index, in the active bank of that cycle, with AXI ID 0 or 1 and line address 0 or 1. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
 
 Limits
 ------
@@ -82,7 +99,11 @@ Limits
 - The arbiter is not proved at NUM 128 (write tracker). PDR did not finish in 10 minutes.
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
-- The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. k-induction at depth 6 found unreachable states and does not prove it.
+- The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. It could not be closed without a bound: PDR had not finished after 15 minutes, and k-induction at depths 6 and 12 fails in the induction step. At depth 12 it is the response order check that fails, which compares the checker's own copy of the sent tags with the port's events, and nothing ties that copy to the 32-entry outstanding FIFO. Closing it needs invariants that tie the copy, the pause and the restart flags to the port's registers.
+- We take 15 cycles as enough for the slice port because its control reads the outstanding FIFO only as empty or not, and the request queue only against its ready threshold and full. A cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. Every state of the pause, the owed restart and the go-back-N window is therefore visited with the queue both full and draining. A longer trace would differ only in how many requests are outstanding, which the port does not look at. The order of the 32-entry FIFO rests on the FIFO proof at depths 3, 4 and 8.
+- The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 6 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
+- The landing bound is not proved. The checker asserts that an entry lands within ``LAND_BOUND`` cycles of its C1 line, counting only cycles in which every port is ready or in its NACK pause and no answer is older than ``RESPONSE_BOUND`` cycles. A bounded run with answers within 2 cycles needed 5.5 minutes to reach 18 cycles. It found that a bound of 12 cycles is too small: a stash whose partition shrinks right after its decision is redirected, parked and written to memory, and waits more than 12 cycles, which is correct behaviour. A bound that covers such paths needs more cycles than a bounded run can reach in the time budget. PDR with a bound of 24 cycles had not finished after 15 minutes. Simulation checks a bound of 2,048 cycles with answers within 128 cycles, which catches a hang but not a slow path.
+- The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - The burst record is proved with 8 records instead of 128 (``RECORDS``), and only to 15 cycles, because depth 16 took 2.5 minutes. The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 
 Planted faults
@@ -107,4 +128,12 @@ bss_burst_record    B pick ignores whether every line has retired               
 bss_burst_record    B pick ignores the predecessor link                                    order check fails at step 8
 bss_burst_record    second retirement of a cycle left out of BRESP                         payload check fails at step 7
 bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL                   bound check fails at step 9
+bss_write_tracker   egress pick ignores the hold flag of a list head                       induction fails, BMC fails at step 11
+bss_write_tracker   a NACK does not move the entry to the memory channel                   induction fails, BMC fails at step 13
+bss_write_tracker   hazard CAM matches line predecessors against the ID tails              link check fails at step 7 (a)
+bss_write_tracker   memory landings counted in the wrong bank                              in-flight check fails at step 12
 =================== ====================================================================== =======================================
+
+(a) With the harness invariants removed, the order check fails at step 12.
+
+Every write tracker fault was run with the same harness as a bounded run to 18 cycles, which gives the step. The first two were also run with the ``prove`` task, where the induction fails.
