@@ -13,16 +13,16 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times of the tasks in one ``make formal`` run on 8 cores, which took 71 seconds in all. The slice port cover and the write tracker rows come from a later ``make formal FORMAL_JOBS=1`` run, which took 9.5 minutes in all, and the write tracker cover time from its task alone after trace files were turned off for it.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 9.5 minutes in all. The burst record row is from an earlier run on 8 cores, and the write tracker cover row from its task alone after trace files were turned off for it.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
 =================== ============================= ========================== ===============
-bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 25 s
-bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 11 s
-bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
-bss_event_log       full size                     full, k-induction (k = 6)  61 s
-bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
+bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 8 s
+bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 3 s
+bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  26 to 36 s
+bss_event_log       full size                     full, k-induction (k = 6)  27 s
+bss_slice_port      full size                     bounded, 15 cycles, BMC    7 s
 bss_slice_port      full size                     cover, 15 cycles           2 s
 bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
 bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  74 s
