@@ -11,21 +11,21 @@ module bss_write_tracker_harness
     localparam int IndexW = $clog2(ENTRIES),
     localparam int ChannelW = $clog2(SLICES + 1)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         take_request,
-    input logic                         line_awid,
-    input logic                         line_addr,
-    input logic                         decision_stash,
-    input logic         [  SLICE_W-1:0] decision_slice,
-    input logic                         decision_partition,
-    input logic         [   SLICES-1:0] sp_ready_request,
-    input logic                         mm_ready_request,
-    input logic         [     SLICES:0] respond,
-    input logic         [   SLICES-1:0] nack_request,
-    input axi_resp_e                    bresp,
-    input logic                         commit_request,
-    input logic         [NUM_BANKS-1:0][1:0] way_bits
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           take_request,
+    input logic                           line_awid,
+    input logic                           line_addr,
+    input logic                           decision_stash,
+    input logic      [  SLICE_W-1:0]      decision_slice,
+    input logic                           decision_partition,
+    input logic      [   SLICES-1:0]      sp_ready_request,
+    input logic                           mm_ready_request,
+    input logic      [     SLICES:0]      respond,
+    input logic      [   SLICES-1:0]      nack_request,
+    input axi_resp_e                      bresp,
+    input logic                           commit_request,
+    input logic      [NUM_BANKS-1:0][1:0] way_bits
 );
 
   localparam int Channels = SLICES + 1;
@@ -187,7 +187,7 @@ module bss_write_tracker_harness
   always_comb begin
     for (int channel = 0; channel < Channels; channel++) begin
       deliver[channel] = (channel == MemChannel) ? mm_pick_valid_c7 : sp_pick_valid_c7[channel];
-      answer[channel] = respond[channel] && count_q[channel] != '0;
+      answer[channel]  = respond[channel] && count_q[channel] != '0;
       if (PROGRESS && count_q[channel] != '0 && int'(age_q[channel][0]) >= RESPONSE_BOUND) begin
         assume (respond[channel]);
       end
@@ -262,23 +262,23 @@ module bss_write_tracker_harness
 
   always_comb begin
     sp_ready = '0;
-    sp_ack = '0;
-    sp_nack = '0;
+    sp_ack   = '0;
+    sp_nack  = '0;
     for (int slice = 0; slice < SLICES; slice++) begin
       if (PROGRESS) begin
         sp_ready[slice] = !pause_q[slice] && !answer_nack[slice];
       end else begin
         sp_ready[slice] = sp_ready_request[slice] && !pause_q[slice] && !answer_nack[slice];
       end
-      sp_ack[slice].valid = answer[slice] && !answer_nack[slice];
-      sp_ack[slice].index = INDEX_W'(queue_q[slice][0]);
+      sp_ack[slice].valid  = answer[slice] && !answer_nack[slice];
+      sp_ack[slice].index  = INDEX_W'(queue_q[slice][0]);
       sp_nack[slice].valid = answer_nack[slice];
       sp_nack[slice].index = INDEX_W'(queue_q[slice][0]);
     end
-    mm_ready = PROGRESS || mm_ready_request;
+    mm_ready   = PROGRESS || mm_ready_request;
     mm_b_valid = answer[MemChannel];
     mm_b_index = queue_q[MemChannel][0];
-    mm_b_resp = bresp;
+    mm_b_resp  = bresp;
     assume (bresp != RESP_EXOKAY);
   end
 
@@ -420,12 +420,12 @@ module bss_write_tracker_harness
           links_wrong |= link[entry][kind].valid && !youngest[link[entry][kind].index];
           if (u_dut.state_q[entry] == ENTRY_PARKED || u_dut.state_q[entry] == ENTRY_LISTED
               || u_dut.state_q[entry] == ENTRY_ISSUED) begin
-            links_wrong |= link[entry][kind].valid && link[entry][kind].on_channel
-                && !placed_on(link[entry][kind].index, u_dut.channel_q[entry])
-                && !u_dut.park_q[link[entry][kind].index];
-            links_wrong |= link[entry][kind].valid && link[entry][kind].on_memory
-                && !placed_on(link[entry][kind].index, ChannelW'(MemChannel))
-                && !u_dut.park_q[link[entry][kind].index];
+            links_wrong |= link[entry][kind].valid && link[entry][kind].on_channel && !placed_on(
+                link[entry][kind].index, u_dut.channel_q[entry]
+            ) && !u_dut.park_q[link[entry][kind].index];
+            links_wrong |= link[entry][kind].valid && link[entry][kind].on_memory && !placed_on(
+                link[entry][kind].index, ChannelW'(MemChannel)
+            ) && !u_dut.park_q[link[entry][kind].index];
             if (!(u_dut.u_links.settle_valid_q
                 && u_dut.u_links.settle_index_q == IndexW'(entry))) begin
               links_wrong |= link[entry][kind].valid && link[entry][kind].same_slice
@@ -448,7 +448,7 @@ module bss_write_tracker_harness
           && !(line_c1.valid && line_c1.index[IndexW-1:0] == IndexW'(entry))) begin
         logic younger_id;
         logic younger_line;
-        younger_id = 1'b0;
+        younger_id   = 1'b0;
         younger_line = 1'b0;
         for (int other = 0; other < ENTRIES; other++) begin
           younger_id |= pred_kind[0][other][entry];
@@ -477,7 +477,7 @@ module bss_write_tracker_harness
     for (int channel = 0; channel < Channels; channel++) begin
       logic [IndexW-1:0] cursor;
       logic done;
-      done = !u_dut.u_egress_sched.nonempty_q[channel];
+      done   = !u_dut.u_egress_sched.nonempty_q[channel];
       cursor = u_dut.u_egress_sched.head_q[channel];
       for (int step = 0; step < ENTRIES; step++) begin
         if (!done) begin
@@ -488,7 +488,8 @@ module bss_write_tracker_harness
       end
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (u_dut.state_q[entry] == ENTRY_LISTED && !delivering[entry] && !u_dut.hold_vector[entry]) begin
+      if (u_dut.state_q[entry] == ENTRY_LISTED && !delivering[entry]
+          && !u_dut.hold_vector[entry]) begin
         for (int other = 0; other < ENTRIES; other++) begin
           // A head sent back to parking holds its successors from the
           // cycle after, and its list is not picked in between.
@@ -505,7 +506,7 @@ module bss_write_tracker_harness
     end
     for (int channel = 0; channel < Channels; channel++) begin
       logic doomed;
-      doomed = channel != MemChannel && window_q[channel % SLICES];
+      doomed = channel != MemChannel && window_q[channel%SLICES];
       for (int slot = 0; slot < ENTRIES; slot++) begin
         if (slot < int'(count_q[channel])) begin
           doomed &= !restart_q[channel][slot];
@@ -561,7 +562,8 @@ module bss_write_tracker_harness
     internals_wrong |= stage_valid_q != stage_valid;
     internals_wrong |= stage_index_q != stage_index;
     for (int stage = 0; stage < 4; stage++) begin
-      internals_wrong |= stage_valid_q[stage] && stage_epoch_q[stage] != epoch[stage_index_q[stage]];
+      internals_wrong |= stage_valid_q[stage]
+          && stage_epoch_q[stage] != epoch[stage_index_q[stage]];
     end
     internals_wrong |= u_dut.u_hazard_cam.link_index_q != stage_index[2];
     internals_wrong |= u_dut.index_c3_q != stage_index[3];

@@ -15,24 +15,24 @@ module bss_write_tracker_formal_checker
     input logic rst_n,
 
     // INGRESS
-    input logic                         take_valid_c0,
-    input logic                         take_epoch_c0,
-    input logic                         free_valid,
-    input logic          [  IndexW-1:0] free_index,
+    input logic                       take_valid_c0,
+    input logic                       take_epoch_c0,
+    input logic                       free_valid,
+    input logic          [IndexW-1:0] free_index,
     // Only the fields that identify a line and its order are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input line_t                        line_c1,
+    input line_t                      line_c1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input retire_event_t [         1:0] retire,
+    input retire_event_t [       1:0] retire,
 
     // CLASSIFY AND RECONFIGURATION
     /* verilator lint_off UNUSEDSIGNAL */
-    input decision_t                                  decision_c5,
+    input decision_t                                decision_c5,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                       active_bank,
-    input logic                                       shadow_locked,
-    input logic      [NUM_PARTITIONS-1:0]             shrink,
-    input logic      [     NUM_BANKS-1:0][IndexW:0]   inflight_count,
+    input logic                                     active_bank,
+    input logic                                     shadow_locked,
+    input logic      [NUM_PARTITIONS-1:0]           shrink,
+    input logic      [     NUM_BANKS-1:0][IndexW:0] inflight_count,
 
     // EGRESS
     input logic         [SLICES-1:0] sp_ready,
@@ -52,9 +52,9 @@ module bss_write_tracker_formal_checker
     input logic         [ENTRIES-1:0][ChannelW-1:0] channel,
     input logic         [ENTRIES-1:0]               report,
     input logic         [ENTRIES-1:0]               redirect,
-    input logic         [ SLICES:0]                 list_nonempty,
-    input logic         [ SLICES:0][  IndexW-1:0]   list_head,
-    input logic         [ SLICES:0][  IndexW-1:0]   list_tail,
+    input logic         [   SLICES:0]               list_nonempty,
+    input logic         [   SLICES:0][  IndexW-1:0] list_head,
+    input logic         [   SLICES:0][  IndexW-1:0] list_tail,
     input logic         [ENTRIES-1:0][  IndexW-1:0] entry_next
 );
 
@@ -90,8 +90,8 @@ module bss_write_tracker_formal_checker
     nack_now = '0;
     land_channel = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      alloc_now[entry] = line_c1.valid && line_c1.index[IndexW-1:0] == IndexW'(entry);
-      decide_now[entry] = decision_c5.valid && decision_c5.index[IndexW-1:0] == IndexW'(entry);
+      alloc_now[entry]   = line_c1.valid && line_c1.index[IndexW-1:0] == IndexW'(entry);
+      decide_now[entry]  = decision_c5.valid && decision_c5.index[IndexW-1:0] == IndexW'(entry);
       deliver_now[entry] = delivered && pick_c7.tag == INDEX_W'(entry);
       if (mm_b_valid && mm_b_index == IndexW'(entry)) begin
         land_now[entry] = 1'b1;
@@ -124,7 +124,7 @@ module bss_write_tracker_formal_checker
   logic [ENTRIES-1:0][ChannelW-1:0] outstanding_channel_q;
   logic [ENTRIES-1:0][AXI_ID_W-1:0] awid_q;
   logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr_q;
-  logic [1:0][ENTRIES-1:0][ENTRIES-1:0] pred_kind_q;  // unlanded older entries, 0 same ID, 1 same line
+  logic [1:0][ENTRIES-1:0][ENTRIES-1:0] pred_kind_q;  // older unlanded, 0 by ID, 1 by line
   logic [ENTRIES-1:0][ENTRIES-1:0] pred_q;
   logic [1:0][ENTRIES-1:0] ordered_new;
   logic [NUM_BANKS-1:0][IndexW:0] inflight_q;
@@ -170,10 +170,10 @@ module bss_write_tracker_formal_checker
           pred_kind_q[1][entry] <= ordered_new[1];
         end else begin
           if (report[entry]) begin
-            active_q[entry] <= 1'b0;
+            active_q[entry]  <= 1'b0;
             decided_q[entry] <= 1'b0;
-            landed_q[entry] <= 1'b0;
-            moved_q[entry] <= 1'b0;
+            landed_q[entry]  <= 1'b0;
+            moved_q[entry]   <= 1'b0;
           end
           if (decide_now[entry] && !report[entry]) begin
             decided_q[entry] <= 1'b1;
@@ -302,8 +302,10 @@ module bss_write_tracker_formal_checker
 
   formal_inflight_lines :
   assert property (@(posedge clk) disable iff (!rst_n) !inflight_wrong)
-  else $error("lines in flight %0d, %0d differ from the unlanded entries", inflight_q[0],
-              inflight_q[1]);
+  else
+    $error(
+        "lines in flight %0d, %0d differ from the unlanded entries", inflight_q[0], inflight_q[1]
+    );
 
   // The acceptance order of unlanded entries costs a cube of the entry count
   // per cycle, so simulation leaves it to the proof.
@@ -399,8 +401,7 @@ module bss_write_tracker_formal_checker
   else $error("line allocated into busy entry %0d", line_c1.index);
 
   formal_free_index_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !free_valid || !active_q[free_index])
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid || !active_q[free_index])
   else $error("free index %0d names a busy entry", free_index);
 
   // RETIRE REPORT AT THE PINS
@@ -506,8 +507,14 @@ module bss_write_tracker_formal_checker
 
   formal_inflight_exact :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_count == inflight_q)
-  else $error("in-flight counts %0d, %0d differ from the lines in flight %0d, %0d",
-              inflight_count[0], inflight_count[1], inflight_q[0], inflight_q[1]);
+  else
+    $error(
+        "in-flight counts %0d, %0d differ from the lines in flight %0d, %0d",
+        inflight_count[0],
+        inflight_count[1],
+        inflight_q[0],
+        inflight_q[1]
+    );
 
   // ENTRY STATE
   logic state_wrong;
@@ -555,7 +562,7 @@ module bss_write_tracker_formal_checker
             && !deliver_now[entry];
       end
       walked = '0;
-      done = !list_nonempty[list];
+      done   = !list_nonempty[list];
       cursor = list_head[list];
       for (int step = 0; step < ENTRIES; step++) begin
         if (!done) begin
