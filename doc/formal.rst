@@ -22,6 +22,7 @@ bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 t
 bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 3 s
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  26 to 36 s
 bss_event_log       full size                     full, k-induction (k = 6)  27 s
+bss_slice_port      full size                     full, k-induction (k = 6)  6 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    7 s
 bss_slice_port      full size                     cover, 15 cycles           2 s
 bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
@@ -99,8 +100,7 @@ Limits
 - The arbiter is not proved at NUM 128 (write tracker). PDR did not finish in 10 minutes.
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
-- The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. It could not be closed without a bound: PDR had not finished after 15 minutes, and k-induction at depths 6 and 12 fails in the induction step. At depth 12 it is the response order check that fails, which compares the checker's own copy of the sent tags with the port's events, and nothing ties that copy to the 32-entry outstanding FIFO. Closing it needs invariants that tie the copy, the pause and the restart flags to the port's registers.
-- We take 15 cycles as enough for the slice port because its control reads the outstanding FIFO only as empty or not, and the request queue only against its ready threshold and full. A cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. Every state of the pause, the owed restart and the go-back-N window is therefore visited with the queue both full and draining. A longer trace would differ only in how many requests are outstanding, which the port does not look at. The order of the 32-entry FIFO rests on the FIFO proof at depths 3, 4 and 8.
+- The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 6 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
 - The landing bound is not proved. The checker asserts that an entry lands within ``LAND_BOUND`` cycles of its C1 line, counting only cycles in which every port is ready or in its NACK pause and no answer is older than ``RESPONSE_BOUND`` cycles. A bounded run with answers within 2 cycles needed 5.5 minutes to reach 18 cycles. It found that a bound of 12 cycles is too small: a stash whose partition shrinks right after its decision is redirected, parked and written to memory, and waits more than 12 cycles, which is correct behaviour. A bound that covers such paths needs more cycles than a bounded run can reach in the time budget. PDR with a bound of 24 cycles had not finished after 15 minutes. Simulation checks a bound of 2,048 cycles with answers within 128 cycles, which catches a hang but not a slow path.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
@@ -121,7 +121,7 @@ bss_rr_arbiter      pointer set above the winner only                           
 bss_credit_tracker  returns ignored in a consume cycle                                     induction fails, BMC fails at step 4
 bss_event_log       lost count takes ``fifo_ready`` instead of the push                    balance fails at step 3
 bss_event_log       pick of every source but the lowest                                    logged check fails at step 4
-bss_slice_port      pause ends without waiting for outstanding answers                     pause check fails at step 10
+bss_slice_port      pause ends without waiting for outstanding answers                     pause check fails at step 10 (b)
 bss_slice_port      ``restart`` set on a pick during the pause                             restart check fails at step 7
 bss_slice_port      NACK event names the response tag instead of the oldest                order check fails at step 6
 bss_burst_record    B pick ignores whether every line has retired                          line check fails at step 6
@@ -135,5 +135,7 @@ bss_write_tracker   memory landings counted in the wrong bank                   
 =================== ====================================================================== =======================================
 
 (a) With the harness invariants removed, the order check fails at step 12.
+
+(b) The induction of the ``prove`` task fails on this fault as well.
 
 Every write tracker fault was run with the same harness as a bounded run to 18 cycles, which gives the step. The first two were also run with the ``prove`` task, where the induction fails.

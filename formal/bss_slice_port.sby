@@ -1,13 +1,18 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 6
 bmc: mode bmc
+bmc: depth 15
 cover: mode cover
-depth 15
+cover: depth 15
 
 [engines]
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 

@@ -57,6 +57,81 @@ module bss_slice_port_harness
     end
   end
 
+  // INDUCTION INVARIANTS
+  // The checker's counts and copy of the sent tags follow the port's queue,
+  // output register and outstanding FIFO.
+  localparam int OutstandingPointerW = $clog2(SLICE_OUTSTANDING);
+
+  logic port_wrong;
+
+  always_comb begin
+    logic [OutstandingPointerW-1:0] read_pointer;
+    logic [OutstandingPointerW-1:0] write_pointer;
+    port_wrong = 1'b0;
+    read_pointer = u_dut.u_outstanding.read_pointer_q;
+    write_pointer = u_dut.u_outstanding.write_pointer_q;
+    port_wrong |= u_dut.u_bss_slice_port_formal_checker.unsent_q != CountWidth'(u_dut.occupancy);
+    port_wrong |= u_dut.u_bss_slice_port_formal_checker.outstanding_q
+        != CountWidth'(u_dut.outstanding_count);
+    port_wrong |= int'(held_q) > SLICE_OUTSTANDING;
+    port_wrong |= held_q != u_dut.u_bss_slice_port_formal_checker.unsent_q
+        + u_dut.u_bss_slice_port_formal_checker.outstanding_q
+        + CountWidth'(u_dut.u_bss_slice_port_formal_checker.answer_q);
+    port_wrong |= write_pointer
+        != OutstandingPointerW'(read_pointer + OutstandingPointerW'(u_dut.outstanding_count));
+    for (int slot = 0; slot < SLICE_OUTSTANDING; slot++) begin
+      if (slot < int'(u_dut.outstanding_count)) begin
+        port_wrong |= u_dut.u_bss_slice_port_formal_checker.sent_q[slot]
+            != u_dut.u_outstanding.storage_q[OutstandingPointerW'(read_pointer
+            + OutstandingPointerW'(slot))][INDEX_W:1];
+      end
+    end
+  end
+
+  // Every request left in the port during a pause is owed, the restart mark
+  // only ever sits in the output register, and it is due exactly while the
+  // port owes it or holds it.
+  logic pause_wrong;
+
+  always_comb begin
+    logic [CountWidth-1:0] unsent;
+    logic [CountWidth-1:0] outstanding;
+    logic [CountWidth-1:0] owed_sends;
+    logic [CountWidth-1:0] owed_answers;
+    logic restart_held;
+    unsent = u_dut.u_bss_slice_port_formal_checker.unsent_q;
+    outstanding = u_dut.u_bss_slice_port_formal_checker.outstanding_q;
+    owed_sends = u_dut.u_bss_slice_port_formal_checker.owed_sends_q;
+    owed_answers = u_dut.u_bss_slice_port_formal_checker.owed_answers_q;
+    restart_held = u_dut.request_valid_q && u_dut.request_restart_q;
+    pause_wrong = 1'b0;
+    if (u_dut.pause_q) begin
+      pause_wrong |= owed_sends != unsent || owed_answers != unsent + outstanding;
+      pause_wrong |= !u_dut.restart_owed_q || restart_held;
+    end else begin
+      pause_wrong |= owed_sends != '0 || owed_answers != '0;
+      pause_wrong |= u_dut.u_bss_slice_port_formal_checker.late_pick_q;
+      pause_wrong |= u_dut.restart_owed_q && (unsent != '0 || outstanding != '0);
+    end
+    pause_wrong |= u_dut.u_bss_slice_port_formal_checker.restart_due_q
+        != (u_dut.restart_owed_q || restart_held);
+    pause_wrong |= restart_held && outstanding != '0;
+    pause_wrong |= int'(u_dut.u_request_queue.write_pointer_q)
+        != (int'(u_dut.u_request_queue.read_pointer_q) + int'(u_dut.queue_count)) % 3;
+    pause_wrong |= int'(u_dut.u_request_queue.read_pointer_q) > 2 || int'(u_dut.queue_count) > 3;
+    for (int slot = 0; slot < 3; slot++) begin
+      int position;
+      position = (int'(u_dut.u_request_queue.read_pointer_q) + slot) % 3;
+      pause_wrong |= slot < int'(u_dut.queue_count) && u_dut.u_request_queue.storage_q[position][0];
+    end
+  end
+
+  formal_pause_invariant :
+  assert property (@(posedge clk) disable iff (!rst_n) !pause_wrong);
+
+  formal_port_invariant :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_wrong);
+
   // REACHED SCENARIOS
   // Covered in their own task, to show what the bounded proof reaches.
   formal_cover_nack_with_full_port :
