@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, and ownership and order in the write tracker. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, and ownership and order in the write tracker. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
 
 The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``.
 
