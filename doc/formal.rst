@@ -13,21 +13,21 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 9.5 minutes in all. The burst record row is from an earlier run on 8 cores, and the write tracker cover row from its task alone after trace files were turned off for it.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst record row is from an earlier run on 8 cores.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
 =================== ============================= ========================== ===============
-bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 8 s
-bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 3 s
-bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  26 to 36 s
-bss_event_log       full size                     full, k-induction (k = 6)  27 s
-bss_slice_port      full size                     full, k-induction (k = 6)  6 s
-bss_slice_port      full size                     bounded, 15 cycles, BMC    7 s
-bss_slice_port      full size                     cover, 15 cycles           2 s
+bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 13 s
+bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 5 s
+bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  64 to 77 s
+bss_event_log       full size                     full, k-induction (k = 6)  29 s
+bss_slice_port      full size                     full, k-induction (k = 6)  10 s
+bss_slice_port      full size                     bounded, 15 cycles, BMC    21 s
+bss_slice_port      full size                     cover, 15 cycles           3 s
 bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
-bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  74 s
-bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           74 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  78 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           61 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -101,7 +101,7 @@ Limits
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
 - The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
-- The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 6 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
+- The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
 - The landing bound is not proved. The checker asserts that an entry lands within ``LAND_BOUND`` cycles of its C1 line, counting only cycles in which every port is ready or in its NACK pause and no answer is older than ``RESPONSE_BOUND`` cycles. A bounded run with answers within 2 cycles needed 5.5 minutes to reach 18 cycles. It found that a bound of 12 cycles is too small: a stash whose partition shrinks right after its decision is redirected, parked and written to memory, and waits more than 12 cycles, which is correct behaviour. A bound that covers such paths needs more cycles than a bounded run can reach in the time budget. PDR with a bound of 24 cycles had not finished after 15 minutes. Simulation checks a bound of 2,048 cycles with answers within 128 cycles, which catches a hang but not a slow path.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - The burst record is proved with 8 records instead of 128 (``RECORDS``), and only to 15 cycles, because depth 16 took 2.5 minutes. The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
