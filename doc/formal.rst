@@ -102,7 +102,7 @@ Limits
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
 - The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
-- The landing bound is not proved. The checker asserts that an entry lands within ``LAND_BOUND`` cycles of its C1 line, counting only cycles in which every port is ready or in its NACK pause and no answer is older than ``RESPONSE_BOUND`` cycles. A bounded run with answers within 2 cycles needed 5.5 minutes to reach 18 cycles. It found that a bound of 12 cycles is too small: a stash whose partition shrinks right after its decision is redirected, parked and written to memory, and waits more than 12 cycles, which is correct behaviour. A bound that covers such paths needs more cycles than a bounded run can reach in the time budget. PDR with a bound of 24 cycles had not finished after 15 minutes. Simulation checks a bound of 2,048 cycles with answers within 128 cycles, which catches a hang but not a slow path.
+- The landing bound is not proved. The checker asserts that an entry lands within ``LAND_BOUND`` cycles of its C1 line, counting only cycles in which every port is ready or in its NACK pause and no answer is older than ``RESPONSE_BOUND`` cycles. A bounded run with answers within 2 cycles needed 5.5 minutes to reach 18 cycles. It found that a bound of 12 cycles is too small: a stash whose partition shrinks right after its decision is redirected, parked and written to memory, and waits more than 12 cycles, which is correct behaviour. A bound that covers such paths needs more cycles than a bounded run can reach in the time budget. PDR with a bound of 24 cycles had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions. Simulation checks a bound of 2,048 cycles with answers within 128 cycles, which catches a hang but not a slow path.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - The burst record is proved with 8 records instead of 128 (``RECORDS``), and only to 15 cycles, because depth 16 took 2.5 minutes. The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 
