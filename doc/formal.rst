@@ -136,6 +136,6 @@ bss_write_tracker   memory landings counted in the wrong bank                   
 
 (a) With the harness invariants removed, the order check fails at step 12.
 
-(b) The induction of the ``prove`` task fails on this fault as well.
+(b) With the pause cleared while requests are still outstanding, the induction of the ``prove`` task fails as well.
 
 Every write tracker fault was run with the same harness as a bounded run to 18 cycles, which gives the step. The first two were also run with the ``prove`` task, where the induction fails.
