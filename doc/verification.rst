@@ -157,4 +157,4 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-- ``perf_acceptance_one_id`` measures 50.59% against the 95% limit (``make test``), because bursts of one AWID get at most one B every two cycles, so the burst records fill.
+No test is marked ``known`` at present.
