@@ -62,6 +62,7 @@ random_bready_few_ids  2 to 4 IDs, BREADY stalls of random length, memory errors
 fallback_full          full partitions, zero effective mask, zero limit, returns by credit port Credits and fallback, Counters
 donor_fallback         donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
 burst_types            narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
+read_range_every_size  reads of every ARSIZE and burst type, a write at each end of the range     Read path
 sideband               malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
 memory_errors          SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
 errlog_counters        each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "directed_support.h"
 
 using namespace bss;
@@ -255,4 +257,89 @@ BSS_TEST(cc_read_pending_fallback) {
     }
   }
   verdict("cc_read_pending_fallback");
+}
+
+// Narrow, WRAP and odd reads of every ARSIZE against a pending write at each end of their line range
+BSS_TEST(read_range_every_size) {
+  begin(bench, "read_range_every_size", 400000);
+  bench.start();
+  bench.configure(steering_bank());
+  Watch watch(bench);
+  const int base_index = 16;  // a page offset of 1 KB aligns every WRAP container
+
+  struct Shape {
+    int size;
+    int len;
+    int burst;
+    int offset;
+  };
+  std::vector<Shape> shapes;
+  for (int size = 0; size <= 7; size++) {
+    int bytes = 1 << std::min(size, 6);
+    int last_slot = kLineBytes - bytes;
+    for (int lines = 1; lines <= 3; lines++)
+      shapes.push_back({size, std::min(255, lines * kLineBytes / bytes), kBurstIncr, last_slot});
+    shapes.push_back({size, std::min(255, kLineBytes / bytes), kBurstIncr, last_slot + (bytes > 1 ? 1 : 0)});
+    for (int len : {3, 7, 15}) shapes.push_back({size, len, kBurstWrap, bytes * (len + 1) / 2});
+    shapes.push_back({size, std::min(255, 2 * kLineBytes / bytes), kBurstReserved, last_slot});
+    shapes.push_back({size, 2, kBurstWrap, last_slot});
+  }
+
+  int scenario = 0;
+  int held = 0, free_reads = 0;
+  for (const Shape& shape : shapes) {
+    int low = 64, high = -1;
+    uint64_t start = (page_line(0, base_index) << 6) + uint64_t(shape.offset);
+    for (uint64_t address : beat_addresses(start, shape.len, shape.size, shape.burst)) {
+      int index = int((address >> 6) & 63);
+      low = std::min(low, index);
+      high = std::max(high, index);
+    }
+
+    for (int target : {low, high, low - 1, high + 1}) {
+      if (target < 0 || target > 63) continue;
+      scenario++;
+      int page = 3000 + scenario;
+      bool inside = target >= low && target <= high;
+      uint64_t line = page_line(page, target);
+      uint64_t serial = bench.axi.next_serial();
+      bench.send(line_burst(5, line, kMemoryTag));
+      bench.wait_until([&] { return bench.scoreboard.record(serial) != nullptr; }, 200, "write accepted");
+      bench.step(2);
+
+      ReadRequest read;
+      read.arid = uint8_t(scenario);
+      read.addr = (page_line(page, base_index) << 6) + uint64_t(shape.offset);
+      read.len = uint8_t(shape.len);
+      read.size = uint8_t(shape.size);
+      read.burst = uint8_t(shape.burst);
+      size_t ar_before = watch.ar_cycles.size();
+      size_t memory_ar_before = watch.memory_ar_cycles.size();
+      bench.read_lines(read);
+      settle(bench);
+
+      if (watch.ar_cycles.size() <= ar_before || watch.memory_ar_cycles.size() <= memory_ar_before) {
+        report().error("ARSIZE %d ARLEN %d burst %d: AR not taken or not forwarded", shape.size, shape.len,
+                       shape.burst);
+        continue;
+      }
+      const LineRecord& written = history(bench, serial);
+      uint64_t forwarded = watch.memory_ar_cycles[memory_ar_before];
+      if (inside) {
+        held++;
+        check(forwarded > written.land_cycle,
+              "ARSIZE %d ARLEN %d burst %d, lines %d to %d: AR reached memory in cycle %llu before the write to "
+              "line %d landed in cycle %llu",
+              shape.size, shape.len, shape.burst, low, high, ull(forwarded), target, ull(written.land_cycle));
+      } else {
+        free_reads++;
+        check(forwarded < written.land_cycle,
+              "ARSIZE %d ARLEN %d burst %d, lines %d to %d: AR waited for the write to line %d outside its range "
+              "(forwarded %llu, landed %llu)",
+              shape.size, shape.len, shape.burst, low, high, target, ull(forwarded), ull(written.land_cycle));
+      }
+    }
+  }
+  report().info("%d reads held by a write in their range, %d reads with the write just outside", held, free_reads);
+  verdict("read_range_every_size");
 }
