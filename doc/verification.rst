@@ -122,7 +122,7 @@ reset_under_traffic         reset is asserted while lines are in flight
 Mutants
 -------
 
-Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fault that is applied only to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the design itself. The table is committed before any run. A row leaves it only if its copy does not build or its line is gone, and later draws only add rows. Where a later change rewrote a drawn line and the same fault still applies to the new text, the row's text follows the line, and its number is kept. M12 left the table when the burst record's B pick was rebuilt and its line was removed, and M31 was drawn from the same unit in its place. M17 left it when the tracker's list update was rebuilt for timing, and M32 was drawn from the write tracker in its place. M21 left it when the event log's LOST update was rebuilt for timing, and M33 was drawn from the registers and events in its place. M33 was run once before its row was committed, by mistake. It survived, and it is waived as equivalent with its reason in the table. An equivalence run of the register block with it (eqy, SAT strategy) proved 7,366 of 11,477 partitions equal and was stopped by its 20-minute limit, so it is not counted as a proof.
+Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fault that is applied only to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the design itself. The table is committed before any run. A row leaves it only if its copy does not build or its line is gone, and later draws only add rows. Where a later change rewrote a drawn line and the same fault still applies to the new text, the row's text follows the line, and its number is kept. M12 left the table when the burst record's B pick was rebuilt and its line was removed, and M31 was drawn from the same unit in its place. M17 left it when the tracker's list update was rebuilt for timing, and M32 was drawn from the write tracker in its place. M21 left it when the event log's LOST update was rebuilt for timing, and M33 was drawn from the registers and events in its place. M11 left it when the burst record's allocation moved to a setup cycle and its line was removed, and M50 was drawn from the ingress in its place. M14 left it when the egress scheduler's room check was rewritten and its line was removed, and M40 was drawn from the write tracker in its place. M33 was run once before its row was committed, by mistake. It survived, and it is waived as equivalent with its reason in the table. An equivalence run of the register block with it (eqy, SAT strategy) proved 7,366 of 11,477 partitions equal and was stopped by its 20-minute limit, so it is not counted as a proof.
 
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed key stream, so the same files and table give the same draw. A line qualifies when one of these operators can change it:
 
