@@ -90,7 +90,7 @@ module bss_egress_sched
   logic [Channels-1:0] grant;
   // The grant index is read only by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ChannelW-1:0] grant_index;
+  (* unused *) logic [ChannelW-1:0] grant_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [Channels-1:0] pop;
