@@ -1,11 +1,4 @@
 // APB4 register port, control registers and the shadow and active tables.
-
-// PSTRB and PPROT are unused ports, waived for slang here and for Verilator
-// at the ports.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
-// verilog_format: on
 module bss_regs
   import bss_pkg::*;
 (
@@ -18,14 +11,16 @@ module bss_regs
     input  logic                  apb_pwrite,
     input  logic [APB_ADDR_W-1:0] apb_paddr,
     input  logic [APB_DATA_W-1:0] apb_pwdata,
-    // Every write writes the whole register, and PPROT is not checked.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [           3:0] apb_pstrb,
-    input  logic [           2:0] apb_pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pready,
     output logic                  apb_pslverr,
+
+    // Every write writes the whole register and PPROT is not checked, so these
+    // two are never read. They are kept so the APB4 port ends here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    (* unused *) input logic [3:0] apb_pstrb,
+    (* unused *) input logic [2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECONFIGURATION
     input  logic                          init_done,
@@ -149,7 +144,7 @@ module bss_regs
   read_source_e read_source_q;
   logic [APB_DATA_W-1:0] table_mask_q;
   logic [APB_DATA_W-1:0] control_rdata_q;
-  logic [APB_DATA_W-1:0] bank_rdata_q;
+  logic bank_select_q;
   logic [APB_DATA_W-1:0] counter_rdata_q;
   logic [APB_ADDR_W-1:0] offset_q;
   logic tag_wait_q;
@@ -262,13 +257,15 @@ module bss_regs
   // in the first cycle with init_done high.
   assign tag_issue_late = tag_wait_q && init_done;
 
+  // Only valid and write are gated. Index and data go to the macro pins
+  // ungated, to keep the decode of the late APB address off the data pins.
   always_comb begin
-    rgs_cls_tag_access = '0;
-    if (tag_issue_late) begin
-      rgs_cls_tag_access = tag_pending_q;
-    end else if (setup_tag_access.valid && init_done) begin
-      rgs_cls_tag_access = setup_tag_access;
-    end
+    tag_access_t source;
+
+    source = tag_issue_late ? tag_pending_q : setup_tag_access;
+    rgs_cls_tag_access = source;
+    rgs_cls_tag_access.valid = tag_issue_late || (setup_tag_access.valid && init_done);
+    rgs_cls_tag_access.write = rgs_cls_tag_access.valid && source.write;
   end
 
   always_comb begin
@@ -298,9 +295,8 @@ module bss_regs
   // BANKS
   // Active registers read the active bank through the shadow address. The
   // remap and the bank choice use their own short decode rather than the
-  // region, so the bank read mux starts early in the setup cycle. Addresses
-  // outside the two active ranges are remapped harmlessly, because their
-  // bank data is never returned.
+  // region. Addresses outside the two active ranges are remapped harmlessly,
+  // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
       || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
 
@@ -323,6 +319,7 @@ module bss_regs
         .write_valid (bank_write_valid[b]),
         .write_offset(offset_q),
         .write_data  (apb_pwdata),
+        .read_capture(capture),
         .read_offset (bank_read_offset),
         .read_data   (bank_read_data[b]),
         .bank_cfg    (rgs_all_bank_cfg[b])
@@ -400,16 +397,18 @@ module bss_regs
     end
   end
 
-  // The read data is sampled in the setup cycle, one register per source,
-  // and the region picks among them in the access phase.
+  // Control and counter data are sampled in the setup cycle. The banks
+  // register their decoded read select instead and give the data in the
+  // access phase, which reads the same values because only this port writes
+  // them and the active bank can only flip at the end of an access phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_rdata_q <= '0;
-      bank_rdata_q <= '0;
+      bank_select_q   <= 1'b0;
       counter_rdata_q <= '0;
     end else if (capture) begin
       control_rdata_q <= control_rdata;
-      bank_rdata_q <= bank_read_data[active_read?rcf_rgs_active_bank : shadow_bank];
+      bank_select_q   <= active_read ? rcf_rgs_active_bank : shadow_bank;
       counter_rdata_q <= counter_read_data;
     end
   end
@@ -434,7 +433,7 @@ module bss_regs
   always_comb begin
     case (read_source_q)
       READ_CONTROL: apb_prdata = control_rdata_q;
-      READ_BANK: apb_prdata = bank_rdata_q;
+      READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_rdata;
@@ -480,7 +479,3 @@ module bss_regs
   assign irq = irq_q;
 
 endmodule
-
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on
