@@ -74,6 +74,8 @@ perf_acceptance_16id   the 16-ID stream, reported without a target              
 perf_acceptance_one_id acceptance over 20,000 cycles of the one-ID stream                       Performance targets
 perf_commit_stall      stalled W cycles in the 256 cycles after a commit                        Performance targets
 perf_release           last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
+perf_release_chain_80  the same after a one-ID chain over two slices, 80 lines in flight       Performance targets
+perf_release_chain_126 the same with 126 lines in flight                                        Performance targets
 ====================== ======================================================================== =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
@@ -158,4 +160,5 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-No test is marked ``known`` at present.
+- ``perf_release_chain_80`` measures 352 cycles against the 256-cycle old bank release limit (``make test``). The old-epoch stashes of the chain are redirected to memory at the commit and land there in order, and they drain more slowly than 64 outstanding memory writes would allow.
+- ``perf_release_chain_126`` measures 497 cycles against the same limit (``make test``). At 64 memory writes outstanding and about 96 cycles per write, 126 redirected lines need at least two memory round trips, so the limit may not be reachable for this chain.

@@ -480,3 +480,62 @@ BSS_TEST(cc_shrink_waiting_stashes) {
   }
   verdict("cc_shrink_waiting_stashes");
 }
+
+namespace {
+
+// Old bank release after a one-ID chain of single-line stashes that alternate between two slices, with the
+// commit in the cycle of the last old-epoch acceptance
+void release_after_chain(Bench& bench, const char* name, int target) {
+  begin(bench, name, 200000);
+  bench.start();
+  bench.configure(steering_bank());
+  for (SliceModel& slice : bench.slices.slice) {
+    slice.config.latency_min = 4;
+    slice.config.latency_max = 4;
+  }
+  Watch watch(bench);
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+
+  int sent = 0;
+  bool started = false;
+  size_t in_flight = 0;
+  auto send_next = [&] {
+    bench.send(line_burst(3, page_line(2200 + sent / 64, sent % 64), slice_tag(sent % 2)));
+    sent++;
+  };
+  watch.each_cycle = [&](uint64_t) {
+    if (started) return;
+    if (bench.scoreboard.unlanded() + 2 >= size_t(target)) {
+      bench.apb.start(true, reg::kCommit, 1);
+      while (bench.axi.queued_bursts() < 2) send_next();
+      in_flight = bench.scoreboard.unlanded();
+      started = true;
+      return;
+    }
+    while (bench.axi.queued_bursts() < 1) send_next();
+  };
+  size_t rises = watch.irq_rises.size();
+  bench.wait_until([&] { return started && bench.apb.done(); }, 4000, "COMMIT");
+  watch.each_cycle = nullptr;
+  check(!bench.apb.result().slverr, "%s: COMMIT refused", name);
+  uint64_t t = bench.apb.result().cycle;
+  bench.wait_until([&] { return bench.axi.idle(); }, 200, "last bursts accepted");
+  uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());
+  size_t old_lines = 0;
+  for (uint64_t serial = bench.axi.next_serial() - uint64_t(sent); serial < bench.axi.next_serial(); serial++)
+    if (history(bench, serial).accept_cycle <= t) old_lines++;
+  check(last_old == t, "%s: last old-epoch acceptance in cycle %llu, commit in %llu", name, ull(last_old), ull(t));
+  uint64_t cycles = release_time(bench, watch, rises, last_old, name);
+  report().info("%s: %zu lines in flight at the commit setup, %zu old-epoch lines, commit in %llu", name, in_flight,
+                old_lines, ull(t));
+  report().info("measured old bank release, %d-line chain: %llu cycles (target at most %d)", target, ull(cycles),
+                kReleaseLimit);
+  verdict(name);
+}
+
+}  // namespace
+
+BSS_TEST(perf_release_chain_80) { release_after_chain(bench, "perf_release_chain_80", 80); }
+
+BSS_TEST(perf_release_chain_126) { release_after_chain(bench, "perf_release_chain_126", 126); }
