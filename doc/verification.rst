@@ -74,8 +74,8 @@ perf_acceptance_16id   the 16-ID stream, reported without a target              
 perf_acceptance_one_id acceptance over 20,000 cycles of the one-ID stream                       Performance targets
 perf_commit_stall      stalled W cycles in the 256 cycles after a commit                        Performance targets
 perf_release           last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
-perf_release_chain_80  the same after a one-ID chain over two slices, 80 lines in flight       Performance targets
-perf_release_chain_126 the same with 126 lines in flight                                        Performance targets
+perf_release_chain_80  release after a one-ID chain over two slices, 80 lines in flight         Performance targets
+perf_release_chain_126 the same chain with 126 lines in flight                                  Performance targets
 ====================== ======================================================================== =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
