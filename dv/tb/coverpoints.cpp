@@ -48,6 +48,7 @@ CoverPoints::CoverPoints() {
   records_full_bready_low_ = add("records_full_bready_low");
   b_back_to_back_ = add("b_same_id_back_to_back");
   b_held_record_complete_ = add("b_held_same_id_complete");
+  b_after_first_beat_ = add("b_after_same_id_first_beat");
   ar_held_by_write_ = add("ar_held_by_write");
   tracker_full_ = add("tracker_full");
 
@@ -112,6 +113,7 @@ void CoverPoints::clear_ports() {
   open_records_ = 0;
   previous_b_ = false;
   b_held_ = false;
+  first_beat_cycle_ = UINT64_MAX;
 }
 
 // SAMPLE
@@ -178,7 +180,8 @@ void CoverPoints::sample_upstream(Bench& bench) {
 
   // W, one accepted line per handshake
   if (top->s_axi_wvalid && top->s_axi_wready) {
-    if (!w_in_burst_) open_records_++;
+    bool first_beat = !w_in_burst_;
+    if (first_beat) open_records_++;
     w_in_burst_ = !top->s_axi_wlast;
     for (uint64_t serial = next_serial_; serial < bench.axi.next_serial(); serial++) {
       const ModelLine* line = bench.model.line(serial);
@@ -188,6 +191,10 @@ void CoverPoints::sample_upstream(Bench& bench) {
       tracked.line_addr = line->key.line_addr;
       tracked_.push_back(tracked);
       next_serial_ = serial + 1;
+      if (first_beat) {
+        first_beat_cycle_ = bench.cycle();
+        first_beat_id_ = line->key.awid;
+      }
       break;
     }
   }
@@ -197,6 +204,9 @@ void CoverPoints::sample_upstream(Bench& bench) {
   if (b_handshake) {
     open_records_ = std::max(0, open_records_ - 1);
     if (previous_b_ && previous_b_id_ == top->s_axi_bid) hit(b_back_to_back_);
+    if (b_held_ && held_id_ == top->s_axi_bid && first_beat_cycle_ + 1 == bench.cycle() &&
+        first_beat_id_ == top->s_axi_bid)
+      hit(b_after_first_beat_);
   }
   previous_b_ = b_handshake;
   previous_b_id_ = top->s_axi_bid;

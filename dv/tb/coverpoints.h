@@ -55,7 +55,7 @@ class CoverPoints {
   int error_cause_[kCauseMemWrite + 1];
   int memory_slverr_, memory_decerr_, errlog_lost_;
   int tracker_full_, memory_outstanding_full_, slice_outstanding_full_, records_full_bready_low_;
-  int b_back_to_back_, b_held_record_complete_;
+  int b_back_to_back_, b_held_record_complete_, b_after_first_beat_;
   int ar_held_by_write_, reset_under_traffic_;
 
   // PORT STATE
@@ -74,6 +74,8 @@ class CoverPoints {
   bool b_held_ = false;  // BVALID high and BREADY low in the previous cycle
   uint8_t held_id_ = 0;
   int held_complete_ = 0;  // bursts of the held ID with every line landed
+  uint64_t first_beat_cycle_ = UINT64_MAX;
+  uint8_t first_beat_id_ = 0;
 };
 
 CoverPoints& coverpoints();
