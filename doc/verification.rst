@@ -63,6 +63,8 @@ fallback_full          full partitions, zero effective mask, zero limit, returns
 donor_fallback         donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
 burst_types            narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
 read_range_every_size  reads of every ARSIZE and burst type, a write at each end of the range     Read path
+order_parked_head      one ID from memory to a slice and a later line on that slice, gaps 1-6   Ordering
+b_pick_successor_setup a held B taken around the first beat of the next burst of its ID         B responses
 sideband               malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
 memory_errors          SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
 errlog_counters        each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
@@ -112,6 +114,7 @@ narrow_beat, awsize_7       an AW with AWSIZE below 6, or 7, is accepted
 records_full_bready_low     128 bursts hold a record while BVALID is high and BREADY low
 b_same_id_back_to_back      B handshakes with the same BID in two consecutive cycles
 b_held_same_id_complete     a later burst of the held B's ID lands its last line while BVALID is high and BREADY low
+b_after_same_id_first_beat  a held B is taken in the cycle after the first beat of a burst with its ID
 ar_held_by_write            an AR is accepted while a write to one of its lines has not landed
 tracker_full                128 accepted lines have not landed
 error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the eight causes
