@@ -103,14 +103,18 @@ void Bench::step_once() {
   apb.sample(top_, cycle_, model, is_active);
   if (apb.done() && apb.result().cycle == cycle_) apb_progress_ = cycle_;
 
-  // A transfer under way in reset completes in the second cycle out of reset
+  // A transfer under way in reset completes in the second cycle out of reset. A tag-table transfer also waits
+  // for the sweep, so it may complete later, but never before that cycle.
   if (apb.begun_in_reset() && is_active) {
     bool completed = apb.done() && apb.result().cycle == cycle_;
-    if (completed && cycle_ != release_cycle_ + 3)
-      report().error("APB transfer begun in reset completed in cycle %llu, reset released in cycle %llu",
-                     ull(cycle_), ull(release_cycle_));
-    if (!apb.done() && cycle_ == release_cycle_ + 3)
+    bool tag = apb.addr() >= reg::tag_entry(0) && apb.addr() <= reg::tag_entry(kTags - 1);
+    if (completed && (tag ? cycle_ < release_cycle_ + 3 : cycle_ != release_cycle_ + 3))
+      report().error("APB transfer to 0x%04x begun in reset completed in cycle %llu, reset released in cycle %llu",
+                     apb.addr(), ull(cycle_), ull(release_cycle_));
+    if (!tag && !apb.done() && cycle_ == release_cycle_ + 3)
       report().error("APB transfer begun in reset not completed in the second cycle out of reset");
+    if (tag && !apb.done() && cycle_ == release_cycle_ + kInitDoneLimit + 3)
+      report().error("APB tag-table transfer begun in reset not completed %d cycles after the release", kInitDoneLimit);
   }
   if (is_active) {
     scoreboard.sample(top_, cycle_, settled());
