@@ -14,7 +14,7 @@ The testbench steps the clock one cycle at a time. In every cycle the agents dri
 - a memory model (AXI4 slave) with random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served from one memory image that slice ACKs and memory B responses both write,
 - a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
 
-Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset.
+Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset. A tag-table transfer begun in reset also waits for the sweep, so it must complete no earlier than that cycle and within 300 cycles of the release.
 
 Every W beat carries a data signature derived from a serial number, so each slice request and memory write is matched to exactly one accepted line by its line address, strobe and strobed bytes.
 
@@ -70,6 +70,7 @@ memory_errors          SLVERR and DECERR, an error on the first line with late l
 errlog_counters        each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
 reset_traffic          reset in mid-traffic with both banks half-written, then traffic again    Clock and reset
 first_access           APB access in the first cycle after reset, AXI offered through the sweep Clock and reset
+apb_across_reset       TCAM, tag-table, register and unmapped APB transfers set up in reset     Clock and reset
 perf_latency           AW handshake to slice request valid on an idle block                     Performance targets
 perf_acceptance        acceptance over 20,000 cycles of the 95% stream                          Performance targets
 perf_acceptance_16id   the 16-ID stream, reported without a target                              Performance targets

@@ -95,3 +95,58 @@ BSS_TEST(b_pick_successor_setup) {
   }
   verdict("b_pick_successor_setup");
 }
+
+// APB transfers set up while the block is held in reset and completed after the release
+BSS_TEST(apb_across_reset) {
+  begin(bench, "apb_across_reset", 200000);
+  bench.start();
+  Watch watch(bench);
+
+  struct Transfer {
+    bool write;
+    uint16_t addr;
+    uint32_t data;
+    bool error;
+    const char* name;
+  };
+  const Transfer transfers[] = {
+      {true, reg::rule_ctrl(3), 0x80000000u | 17, false, "RULE_CTRL[3] write"},
+      {true, reg::rule_value(3, 1), 0x5A5A1234u, false, "RULE_VALUE1[3] write"},
+      {true, reg::tag_entry(7), stash_entry(9, 4), false, "TAG_ENTRY[7] write"},
+      {false, reg::kId, 0, false, "ID read"},
+      {false, reg::kClusterMapLo, 0, false, "CLUSTER_MAP_LO read"},
+      {false, 0x0034, 0, true, "unmapped read"},
+      {true, 0x0038, 0x12345678u, true, "unmapped write"},
+  };
+  for (const Transfer& transfer : transfers) {
+    for (int setup_before_release = 1; setup_before_release <= 2; setup_before_release++) {
+      bench.assert_reset();
+      watch.clear();
+      bench.step(4);
+      bench.apb.start(transfer.write, transfer.addr, transfer.data);
+      bench.step(uint64_t(setup_before_release));
+      bench.release_reset();
+      uint64_t release = bench.release_cycle();
+      bench.wait_until([&] { return bench.apb.done(); }, 2000, "transfer across the reset");
+      ApbResult result = bench.apb.result();
+      bool tag = transfer.addr >= reg::tag_entry(0);
+      check(tag ? result.cycle >= release + 3 : result.cycle == release + 3,
+            "%s: released in cycle %llu, completed in cycle %llu", transfer.name, ull(release), ull(result.cycle));
+      check(result.slverr == transfer.error, "%s: PSLVERR %d", transfer.name, result.slverr);
+      if (transfer.addr == reg::kId) check(result.data == reg::kIdValue, "ID read 0x%08x", result.data);
+      if (transfer.addr == reg::kClusterMapLo)
+        check(result.data == reg::kClusterMapLoReset, "CLUSTER_MAP_LO read 0x%08x", result.data);
+      if (!transfer.write && transfer.error) check(result.data == 0, "%s: PRDATA 0x%08x", transfer.name, result.data);
+
+      // A write that was taken reads back, and the model checks every read
+      bench.wait_init_done();
+      if (transfer.write && !transfer.error) {
+        uint32_t value = bench.read(transfer.addr);
+        check(value == transfer.data, "%s: reads back 0x%08x, written 0x%08x", transfer.name, value, transfer.data);
+      }
+      report().info("%s, setup %d cycles before the release: completed in cycle %llu (release %llu), PSLVERR %d",
+                    transfer.name, setup_before_release, ull(result.cycle), ull(release), result.slverr);
+    }
+  }
+  verdict("apb_across_reset");
+}
