@@ -63,7 +63,7 @@ fallback_full          full partitions, zero effective mask, zero limit, returns
 donor_fallback         donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
 burst_types            narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
 read_range_every_size  reads of every ARSIZE and burst type, a write at each end of the range     Read path
-order_parked_head      one ID from memory to a slice, a later line to it after 1 to 6 cycles     Ordering
+order_parked_head      one ID across a parked head, memory and slice both ways, gaps 1 to 6     Ordering
 b_pick_successor_setup a held B taken around the first beat of the next burst of its ID         B responses
 sideband               malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
 memory_errors          SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port

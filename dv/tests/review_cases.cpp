@@ -9,39 +9,54 @@ unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
 }  // namespace
 
-// One ID across a head that goes back to parking: Q to memory, H to slice 2 a cycle later, N to slice 2 after H
+// One ID across a head that goes back to parking: Q on one channel, H a cycle later and N after H on another.
+// Lines are distinct or all one address, and Q goes to memory or to the slice.
 BSS_TEST(order_parked_head) {
-  begin(bench, "order_parked_head", 200000);
+  begin(bench, "order_parked_head", 400000);
   bench.start();
   bench.configure(steering_bank());
   const int slice = 2;
+  bench.slices.slice[slice].config.latency_min = 30;
+  bench.slices.slice[slice].config.latency_max = 30;
   Watch watch(bench);
 
-  for (int gap = 1; gap <= 6; gap++) {
-    uint64_t q = page_line(2400 + gap, 0);
-    uint64_t h = page_line(2400 + gap, 1);
-    uint64_t n = page_line(2400 + gap, 2);
-    uint64_t serial_q = bench.axi.next_serial();
-    uint64_t start = bench.cycle() + 2;
-    watch.at(start, [&bench, q] { bench.send(line_burst(3, q, kMemoryTag)); });
-    watch.at(start + 1, [&bench, h] { bench.send(line_burst(3, h, slice_tag(slice))); });
-    watch.at(start + 1 + uint64_t(gap), [&bench, n] { bench.send(line_burst(3, n, slice_tag(slice))); });
-    step_to(bench, start + uint64_t(gap) + 3);
-    settle(bench);
+  int number = 0;
+  for (bool q_on_slice : {false, true}) {
+    for (bool one_line : {false, true}) {
+      for (int gap = 1; gap <= 6; gap++) {
+        number++;
+        uint64_t q = page_line(2400 + number, 0);
+        uint64_t h = one_line ? q : page_line(2400 + number, 1);
+        uint64_t n = one_line ? q : page_line(2400 + number, 2);
+        int q_tag = q_on_slice ? slice_tag(slice) : kMemoryTag;
+        int later_tag = q_on_slice ? kMemoryTag : slice_tag(slice);
+        int later_channel = q_on_slice ? int(kMemoryChannel) : slice;
+        uint64_t serial_q = bench.axi.next_serial();
+        uint64_t start = bench.cycle() + 2;
+        watch.at(start, [&bench, q, q_tag] { bench.send(line_burst(3, q, q_tag)); });
+        watch.at(start + 1, [&bench, h, later_tag] { bench.send(line_burst(3, h, later_tag)); });
+        watch.at(start + 1 + uint64_t(gap), [&bench, n, later_tag] { bench.send(line_burst(3, n, later_tag)); });
+        step_to(bench, start + uint64_t(gap) + 3);
+        settle(bench);
 
-    const LineRecord& line_q = history(bench, serial_q);
-    const LineRecord& line_h = history(bench, serial_q + 1);
-    const LineRecord& line_n = history(bench, serial_q + 2);
-    check(line_h.accept_cycle == line_q.accept_cycle + 1 && line_n.accept_cycle == line_h.accept_cycle + uint64_t(gap),
-          "gap %d: W cycles %llu, %llu, %llu, not the planned spacing", gap, ull(line_q.accept_cycle),
-          ull(line_h.accept_cycle), ull(line_n.accept_cycle));
-    check(line_q.channel == kMemoryChannel && line_h.channel == slice && line_n.channel == slice,
-          "gap %d: channels %d, %d, %d", gap, line_q.channel, line_h.channel, line_n.channel);
-    check_landed_after(bench, serial_q, serial_q + 1, "H after Q");
-    check_landed_after(bench, serial_q + 1, serial_q + 2, "N after H");
-    report().info("gap %d: Q accepted %llu landed %llu, H accepted %llu landed %llu, N accepted %llu landed %llu", gap,
-                  ull(line_q.accept_cycle), ull(line_q.land_cycle), ull(line_h.accept_cycle), ull(line_h.land_cycle),
-                  ull(line_n.accept_cycle), ull(line_n.land_cycle));
+        const LineRecord& line_q = history(bench, serial_q);
+        const LineRecord& line_h = history(bench, serial_q + 1);
+        const LineRecord& line_n = history(bench, serial_q + 2);
+        check(line_h.accept_cycle == line_q.accept_cycle + 1 &&
+                  line_n.accept_cycle == line_h.accept_cycle + uint64_t(gap),
+              "case %d: W cycles %llu, %llu, %llu, not the planned spacing", number, ull(line_q.accept_cycle),
+              ull(line_h.accept_cycle), ull(line_n.accept_cycle));
+        check(line_h.channel == later_channel && line_n.channel == later_channel,
+              "case %d: H and N landed on channels %d and %d, expected %d", number, line_h.channel, line_n.channel,
+              later_channel);
+        check_landed_after(bench, serial_q, serial_q + 1, "H after Q");
+        check_landed_after(bench, serial_q + 1, serial_q + 2, "N after H");
+        report().info("case %d (Q on %s, %s, gap %d): Q accepted %llu landed %llu, H %llu landed %llu, N %llu landed "
+                      "%llu", number, q_on_slice ? "the slice" : "memory", one_line ? "one line" : "three lines", gap,
+                      ull(line_q.accept_cycle), ull(line_q.land_cycle), ull(line_h.accept_cycle),
+                      ull(line_h.land_cycle), ull(line_n.accept_cycle), ull(line_n.land_cycle));
+      }
+    }
   }
   verdict("order_parked_head");
 }
