@@ -78,6 +78,7 @@ module bss_tracker_redirect
   logic [ENTRIES-1:0] unpark_onehot_q;
   logic [ChannelW-1:0] unpark_channel_q;
   logic unpark_stop;
+  logic unpark_hold;  // the stopped choice is kept and tried again
 
   // REDIRECT SEARCH
   logic [ENTRIES-1:0] redirect_candidates;
@@ -105,13 +106,14 @@ module bss_tracker_redirect
   // the chosen group, and the group is chosen a cycle ahead. The search inside
   // the group reads a registered copy of the candidates, so the entry state
   // reaches only the group choice, and a parked entry is chosen a cycle after
-  // it turns ready. The entry chosen in this cycle is left out of the copy,
-  // because the copy still shows it parked.
+  // it turns ready. The entry chosen in this cycle, or the stopped choice
+  // that is kept, is left out of the copy, because the copy still shows it
+  // parked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_search_q <= '0;
     end else begin
-      unpark_search_q <= unpark_open & ~unpark_found_onehot;
+      unpark_search_q <= unpark_open & ~(unpark_hold ? unpark_onehot_q : unpark_found_onehot);
     end
   end
 
@@ -161,7 +163,7 @@ module bss_tracker_redirect
       group_q <= '0;
       group_index_q <= '0;
       group_mask_q <= '1;
-    end else begin
+    end else if (!unpark_hold) begin
       group_q <= group_above_found ? group_above_onehot : group_any_onehot;
       group_index_q <= group_above_found ? group_above_index : group_any_index;
       if (group_found) begin
@@ -218,7 +220,7 @@ module bss_tracker_redirect
       local_mask_q <= '1;
     end else begin
       for (int group = 0; group < Groups; group++) begin
-        if (group_q[group] && unpark_found) begin
+        if (group_q[group] && unpark_found && !unpark_hold) begin
           local_mask_q[group] <= local_above_found ? local_after_above : local_after_any;
         end
       end
@@ -241,18 +243,23 @@ module bss_tracker_redirect
       unpark_index_q   <= '0;
       unpark_onehot_q  <= '0;
       unpark_channel_q <= '0;
-    end else begin
+    end else if (!unpark_hold) begin
       unpark_chosen_q  <= unpark_found;
       unpark_index_q   <= unpark_found_index;
       unpark_onehot_q  <= unpark_found_onehot;
       unpark_channel_q <= channel_d[unpark_found_index];
+    end else begin
+      unpark_channel_q <= channel_d[unpark_index_q];
     end
   end
 
   // Checked bit by bit under the one-hot choice, as the redirect below. The
   // links see a parked head a cycle late, so its successors still look ready
-  // in the next cycle, and no parked entry joins that list then. The channel
-  // is registered with the choice, from its value in the next cycle.
+  // in the next cycle, and no parked entry joins that list then. A choice
+  // stopped so is kept and tried again, and the search of that cycle is
+  // dropped with both pointers kept, so a stop never costs an entry its turn.
+  // The channel is registered with the choice, from its value in the next
+  // cycle, and again for a kept choice.
   assign unpark_channel = unpark_channel_q;
 
   always_comb begin
@@ -261,6 +268,8 @@ module bss_tracker_redirect
       unpark_stop |= parked_lists[channel] && (unpark_channel == ChannelW'(channel));
     end
   end
+
+  assign unpark_hold = unpark_chosen_q && unpark_stop;
 
   assign unpark_vector = unpark_onehot_q & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};

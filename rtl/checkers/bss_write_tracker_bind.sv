@@ -47,6 +47,7 @@ bind bss_write_tracker bss_write_tracker_checker #(
     .unpark_index         (unpark_index),
     .unpark_applied       (unpark_vector),
     .unpark_candidates    (u_redirect.unpark_candidates),
+    .unpark_resolved      (u_redirect.unpark_chosen_q && !u_redirect.unpark_stop),
     .settle_on_channel    (u_links.settle_on_channel_q),
     .list_nonempty        (u_egress_sched.nonempty_q),
     .list_head            (u_egress_sched.head_q),

@@ -59,6 +59,7 @@ module bss_write_tracker_checker
     input logic [  IndexW-1:0] unpark_index,
     input logic [ ENTRIES-1:0] unpark_applied,
     input logic [ ENTRIES-1:0] unpark_candidates,
+    input logic                unpark_resolved,      // last choice applied or dropped
     input logic [         1:0] settle_on_channel,
 
     // LISTS
@@ -72,10 +73,11 @@ module bss_write_tracker_checker
 
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
 
-  // A candidate is chosen from a copy a cycle old and applied a cycle later,
-  // and the round robin passes every other entry at most once in between. A
-  // park in the cycle before the application drops the choice once more.
-  localparam int UnparkWait = 2 * ENTRIES + 8;
+  // The round robin passes every other entry at most once before it reaches
+  // a waiting candidate. The bound counts choices that are applied or
+  // dropped, because a stopped choice is kept for as long as its list parks
+  // heads, which has no bound in cycles.
+  localparam int UnparkWait = ENTRIES + 2;
 
   logic armed_q;
   logic take_q;
@@ -204,7 +206,7 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) !unpark_early)
   else $error("entry unparked while a predecessor is off its channel or it is blocked");
 
-  // Bounded wait of an entry that stays ready
+  // Bounded wait of an entry that stays ready, in choices of other entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_wait_q <= '0;
@@ -212,7 +214,7 @@ module bss_write_tracker_checker
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (!unpark_candidates[entry] || unpark_applied[entry]) begin
           unpark_wait_q[entry] <= '0;
-        end else if (unpark_wait_q[entry] != '1) begin
+        end else if (unpark_resolved && unpark_wait_q[entry] != '1) begin
           unpark_wait_q[entry] <= unpark_wait_q[entry] + 1'b1;
         end
       end
@@ -222,13 +224,13 @@ module bss_write_tracker_checker
   always_comb begin
     unpark_starved = 1'b0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      unpark_starved |= unpark_wait_q[entry] >= 16'(UnparkWait);
+      unpark_starved |= unpark_wait_q[entry] > 16'(UnparkWait);
     end
   end
 
   unpark_bounded_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !unpark_starved)
-  else $error("a ready entry waited %0d cycles to be unparked", UnparkWait);
+  else $error("a ready entry saw more than %0d other unpark choices", UnparkWait);
 
   // A parked stash outside a shrunk partition is redirected only while a
   // predecessor sits on, or is bound for, another channel.
