@@ -229,6 +229,7 @@ module tb_write_tracker;
   int cover_shrink_redirect;
   int cover_drain_redirect;
   int cover_recheck_parked;
+  longint redirect_log[$];  // cycles of applied redirects
   int cover_recheck_listed;
   int reuse_index;
 
@@ -771,6 +772,12 @@ module tb_write_tracker;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && u_dut.redirect_valid) begin
+      redirect_log.push_back(cycle);
+    end
+  end
+
   // Redirects chosen a cycle ahead and then dropped, counted for coverage only
   always @(posedge clk) begin
     if (rst_n && u_dut.u_redirect.redirect_chosen_q && !u_dut.redirect_valid) begin
@@ -1104,6 +1111,35 @@ module tb_write_tracker;
       mem_release_offset = offset;
       drain("recheck-parked");
     end
+    set_defaults();
+
+    // Redirect rate: P(j) waits on slices 8 to 11 for X(j) on memory, and
+    // memory holds every B until the drain redirects are done, so all 24 are
+    // candidates at once. They must go one per cycle, with the first two
+    // cycles of the choice pipeline as the only gap.
+    nack_percent = 0;
+    mem_frozen   = 1'b1;
+    for (int pair = 0; pair < 24; pair++) begin
+      script.push_back(item(120 + pair, 'hf00 + pair, 1'b0, 0, 14));
+      script.push_back(item(120 + pair, 'hf80 + pair, 1'b1, 8 + pair % 4, 14));
+    end
+    wait_cycles(200);
+    redirect_log.delete();
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    begin
+      int commits_before;
+      commits_before = commits.size();
+      while (commits.size() == commits_before) wait_cycles(1);
+    end
+    wait_cycles(60);
+    check(redirect_log.size() == 24 && redirect_log[$] - redirect_log[0] <= 25, $sformatf(
+          "redirect rate: %0d redirects over %0d cycles",
+          redirect_log.size(),
+          redirect_log.size() > 0 ? redirect_log[$] - redirect_log[0] + 1 : 0
+          ));
+    mem_frozen = 1'b0;
+    drain("redirect-rate");
     set_defaults();
 
     // Listed re-check: H of a shrinking partition heads the slice 7 list
