@@ -1142,6 +1142,28 @@ module tb_write_tracker;
     drain("redirect-rate");
     set_defaults();
 
+    // Late view of a parked head: Q goes to memory and H, of the same ID, to
+    // slice 2, so H joins held and goes back to parking at the head. N, of
+    // the same ID, follows H by one to seven cycles and must land after it.
+    nack_percent = 0;
+    for (int gap = 0; gap < 7; gap++) begin
+      int line_h;
+      int line_n;
+      mem_frozen = 1'b1;
+      script.push_back(item(150 + gap, 'h1100 + 16 * gap, 1'b0, 0, 15));
+      script.push_back(item(150 + gap, 'h1101 + 16 * gap, 1'b1, 2, 15));
+      wait_cycles(gap);
+      script.push_back(item(150 + gap, 'h1102 + 16 * gap, 1'b1, 2, 15));
+      wait_cycles(40);
+      mem_frozen = 1'b0;
+      drain("parked-head");
+      line_h = serial_of(150 + gap, 'h1101 + 16 * gap);
+      line_n = serial_of(150 + gap, 'h1102 + 16 * gap);
+      check(line_h >= 0 && line_n >= 0 && lines[line_h].land_cycle < lines[line_n].land_cycle,
+            $sformatf("parked-head: N landed before H with a gap of %0d", gap + 1));
+    end
+    set_defaults();
+
     // Listed re-check: H of a shrinking partition heads the slice 7 list
     // behind P, which is outstanding there. P is NACKed in the cycle after
     // the commit, so H turns held just after it is chosen for the redirect.
