@@ -164,5 +164,5 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-- ``perf_release_chain_80`` measures 352 cycles against the 256-cycle old bank release limit (``make test``). The old-epoch stashes of the chain are redirected to memory at the commit and land there in order, and they drain more slowly than 64 outstanding memory writes would allow.
-- ``perf_release_chain_126`` measures 497 cycles against the same limit (``make test``). At 64 memory writes outstanding and about 96 cycles per write, 126 redirected lines need at least two memory round trips, so the limit may not be reachable for this chain.
+- ``perf_release_chain_80`` measures 356 cycles against the 256-cycle old bank release limit (``make test``). The old-epoch stashes of the chain are redirected to memory at the commit and land there in order, and they drain more slowly than 64 outstanding memory writes would allow.
+- ``perf_release_chain_126`` measures 493 cycles against the same limit (``make test``). At 64 memory writes outstanding and about 96 cycles per write, 126 redirected lines need at least two memory round trips, so the limit may not be reachable for this chain.
