@@ -3,12 +3,15 @@ rtl/bss_fifo.sv
 rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
 rtl/bss_regs.sv
+rtl/bss_rule_tcam.sv
 rtl/bss_event_log.sv
 rtl/bss_reconfig.sv
 rtl/checkers/bss_fifo_checker.sv
 rtl/checkers/bss_fifo_bind.sv
 rtl/checkers/bss_regs_checker.sv
 rtl/checkers/bss_regs_bind.sv
+rtl/checkers/bss_rule_tcam_checker.sv
+rtl/checkers/bss_rule_tcam_bind.sv
 rtl/checkers/bss_event_log_checker.sv
 rtl/checkers/bss_event_log_bind.sv
 rtl/checkers/bss_reconfig_checker.sv

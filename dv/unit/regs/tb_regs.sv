@@ -1,4 +1,4 @@
-// Registers, event log and reconfiguration against a register-map model.
+// Registers, rule TCAM, event log and reconfiguration against a register-map model.
 module tb_regs;
   import bss_pkg::*;
 
@@ -151,10 +151,28 @@ module tb_regs;
       .irq                      (irq)
   );
 
-  // TABLE STAND-INS
-  // Both banks of the TCAM words and the tag table as plain arrays. The tag
-  // array clears on reset, as the sweep does, and init_done rises after it.
-  logic [APB_DATA_W-1:0] tcam_words[NUM_BANKS][NUM_RULES][9];
+  // RULE TCAM
+  // The real TCAM, so its APB side is checked through the register port.
+  // Lookups stay idle.
+  logic tcam_hit;
+  logic [TAG_INDEX_W-1:0] tcam_tag_index;
+
+  bss_rule_tcam u_rule_tcam (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active_bank        (rcf_all_active_bank),
+      .lookup_valid_c1    (1'b0),
+      .lookup_epoch_c1    (1'b0),
+      .lookup_key_c1      ('0),
+      .hit_c2             (tcam_hit),
+      .tag_index_c2       (tcam_tag_index),
+      .rgs_cls_tcam_access(rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
+  );
+
+  // TAG-TABLE STAND-IN
+  // Both banks as plain arrays. They clear on reset, as the sweep does, and
+  // init_done rises after it.
   logic [APB_DATA_W-1:0] tag_entries[NUM_BANKS][NUM_TAGS];
   int sweep_count;
 
@@ -171,24 +189,14 @@ module tb_regs;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int r = 0; r < NUM_RULES; r++) begin
-          for (int k = 0; k < 9; k++) tcam_words[b][r][k] = '0;
-        end
         for (int i = 0; i < NUM_TAGS; i++) tag_entries[b][i] = '0;
       end
-      cls_rgs_tcam_rdata <= '0;
-      cls_rgs_tag_rdata  <= '0;
+      cls_rgs_tag_rdata <= '0;
     end else begin
       if (rgs_cls_tcam_access.valid) begin
         check(rgs_cls_tcam_access.word <= 8, "TCAM access to a word above 8");
-        if (rgs_cls_tcam_access.write) begin
-          tcam_words[!rcf_all_active_bank][rgs_cls_tcam_access.rule][rgs_cls_tcam_access.word] =
-              rgs_cls_tcam_access.wdata;
-        end else begin
-          cls_rgs_tcam_rdata <=
-              tcam_words[!rcf_all_active_bank][rgs_cls_tcam_access.rule][rgs_cls_tcam_access.word];
-        end
       end
+      check(!tcam_hit, "TCAM hit with lookups idle");
       if (rgs_cls_tag_access.valid) begin
         check(init_done, "tag-table access before init_done");
         if (rgs_cls_tag_access.write) begin
@@ -959,6 +967,96 @@ module tb_regs;
     #1 inflight_count = '0;
   endtask
 
+  // A transfer raised while reset is held. With release_in_setup set, reset
+  // ends right after the setup phase, otherwise one access-phase cycle later.
+  task automatic access_across_reset(input bit write, input int address, input logic [31:0] wdata,
+                                     input bit release_in_setup, output logic [31:0] rdata,
+                                     output bit error);
+    int cycles;
+    #1;
+    rst_n = 1'b0;
+    clear_events();
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = APB_ADDR_W'(address);
+    apb_pwdata = wdata;
+    @(posedge clk);
+    if (!release_in_setup) begin
+      #1 apb_penable = 1'b1;
+      @(posedge clk);
+    end
+    #1;
+    apb_penable = 1'b1;
+    rst_n = 1'b1;
+
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!apb_pready && cycles < SweepCycles + 10);
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    check(apb_pready, $sformatf("%h held across the reset release never completed", address));
+    if (address < 'h4000 || address >= 'h5000) begin
+      check(cycles == 2, $sformatf(
+            "%h held across the reset release completed in cycle %0d out of reset", address, cycles
+            ));
+    end
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic test_reset_release();
+    logic [31:0] rdata;
+    bit error;
+    for (int release_in_setup = 0; release_in_setup < 2; release_in_setup++) begin
+      // Writes, read back in normal transfers
+      access_across_reset(1'b1, 'h1000 + 64 * 3 + 4 * 8, 32'h8000_0155, 1'(release_in_setup), rdata,
+                          error);
+      check(!error, "RULE_CTRL[3] write across the reset release got PSLVERR");
+      apb_read('h1000 + 64 * 3 + 4 * 8, rdata);
+      check(rdata == 32'h8000_0155, $sformatf(
+            "RULE_CTRL[3] written across the reset release reads %h", rdata));
+
+      access_across_reset(1'b1, 'h4000 + 4 * 37, 32'h40A3_00F0, 1'(release_in_setup), rdata, error);
+      check(!error, "TAG_ENTRY[37] write across the reset release got PSLVERR");
+      apb_read('h4000 + 4 * 37, rdata);
+      check(rdata == 32'h40A3_00F0, $sformatf(
+            "TAG_ENTRY[37] written across the reset release reads %h", rdata));
+
+      access_across_reset(1'b1, 'h0100 + 8 * 5, 32'h0000_0F0F, 1'(release_in_setup), rdata, error);
+      check(!error, "PART_WAYS[5] write across the reset release got PSLVERR");
+      apb_read('h0100 + 8 * 5, rdata);
+      check(rdata == 32'h0000_0F0F, $sformatf(
+            "PART_WAYS[5] written across the reset release reads %h", rdata));
+
+      // Reads with their reset values
+      access_across_reset(1'b0, 'h0000, '0, 1'(release_in_setup), rdata, error);
+      check(!error && rdata == 32'h4253_5355, $sformatf(
+            "ID read across the reset release: %h, error %0b", rdata, error));
+      access_across_reset(1'b0, 'h0004, '0, 1'(release_in_setup), rdata, error);
+      check(!error && rdata == 32'h0001_0000, $sformatf(
+            "VERSION read across the reset release: %h, error %0b", rdata, error));
+      access_across_reset(1'b0, 'h0044, '0, 1'(release_in_setup), rdata, error);
+      check(!error && rdata == 32'h7654_3210, $sformatf(
+            "CLUSTER_MAP_LO read across the reset release: %h, error %0b", rdata, error));
+      access_across_reset(1'b0, 'h0100 + 8 * 5, '0, 1'(release_in_setup), rdata, error);
+      check(!error && rdata == 32'h0000_FFFF, $sformatf(
+            "PART_WAYS[5] read across the reset release: %h, error %0b", rdata, error));
+
+      // Unmapped
+      access_across_reset(1'b0, 'h0060, '0, 1'(release_in_setup), rdata, error);
+      check(error && rdata == '0, $sformatf(
+            "unmapped read across the reset release: %h, error %0b", rdata, error));
+      access_across_reset(1'b1, 'h0034, 32'hFFFF_FFFF, 1'(release_in_setup), rdata, error);
+      check(error, "unmapped write across the reset release got no PSLVERR");
+    end
+    idle(SweepCycles + 2);
+    read_all();
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     logic [31:0] rdata;
@@ -1067,6 +1165,9 @@ module tb_regs;
     apb_penable = 1'b0;
     idle(SweepCycles + 2);
     read_all();
+
+    $display("%0t: reset release", $time);
+    test_reset_release();
 
     check(commits_seen >= 10 && releases_seen >= 10, $sformatf(
           "random phase made %0d commits and %0d releases", commits_seen, releases_seen));
