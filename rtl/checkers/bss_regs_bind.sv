@@ -5,6 +5,7 @@ bind bss_regs bss_regs_checker u_bss_regs_checker (
     .apb_psel             (apb_psel),
     .apb_penable          (apb_penable),
     .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
     .apb_pready           (apb_pready),
     .apb_pslverr          (apb_pslverr),
     .init_done            (init_done),

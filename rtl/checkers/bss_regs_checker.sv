@@ -2,29 +2,32 @@
 module bss_regs_checker
   import bss_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      apb_psel,
-    input logic                      apb_penable,
-    input logic                      apb_pwrite,
-    input logic                      apb_pready,
-    input logic                      apb_pslverr,
-    input logic                      init_done,
-    input logic                      rcf_rgs_active_bank,
-    input logic                      rcf_rgs_shadow_locked,
-    input logic                      rgs_rcf_commit,
-    input bank_cfg_t [NUM_BANKS-1:0] rgs_all_bank_cfg,
-    input logic                      rgs_cls_tcam_valid,
-    input logic                      rgs_cls_tag_valid,
-    input logic                      rgs_evt_pop,
-    input logic                      rgs_evt_clear_lost,
-    input logic                      irq
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       apb_psel,
+    input logic                       apb_penable,
+    input logic                       apb_pwrite,
+    input logic      [APB_ADDR_W-1:0] apb_paddr,
+    input logic                       apb_pready,
+    input logic                       apb_pslverr,
+    input logic                       init_done,
+    input logic                       rcf_rgs_active_bank,
+    input logic                       rcf_rgs_shadow_locked,
+    input logic                       rgs_rcf_commit,
+    input bank_cfg_t [ NUM_BANKS-1:0] rgs_all_bank_cfg,
+    input logic                       rgs_cls_tcam_valid,
+    input logic                       rgs_cls_tag_valid,
+    input logic                       rgs_evt_pop,
+    input logic                       rgs_evt_clear_lost,
+    input logic                       irq
 );
 
   logic armed_q;
   logic locked_q;
   bank_cfg_t [NUM_BANKS-1:0] bank_cfg_q;
   logic access_done;
+  logic table_address;
+  logic table_issued_q;  // table access made by the transfer under way
 
   assign access_done = apb_psel && apb_penable && apb_pready;
 
@@ -69,6 +72,24 @@ module bss_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rgs_cls_tag_valid |-> init_done && !rcf_rgs_shadow_locked)
   else $error("tag-table access while locked or before init_done");
+
+  // A table transfer that ends without PSLVERR must have issued its access.
+  // After a reset the issue can fall in an access-phase cycle, because the
+  // setup phase may have been in reset.
+  assign table_address = (apb_paddr[15:12] == 4'h1) || (apb_paddr[15:12] == 4'h4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_issued_q <= 1'b0;
+    end else if (access_done || rgs_cls_tcam_valid || rgs_cls_tag_valid) begin
+      table_issued_q <= !access_done;
+    end
+  end
+
+  table_access_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_done && !apb_pslverr && table_address |-> table_issued_q)
+  else $error("table transfer at %h completed without a table access", apb_paddr);
 
   one_table_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(rgs_cls_tcam_valid && rgs_cls_tag_valid))
