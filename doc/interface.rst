@@ -8,7 +8,7 @@ Clock and reset
 
 There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``). The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Because there is only one clock domain, a reset always resets the whole block. The APB port runs on the same clock.
 
-While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset. It completes, with ``apb_pready`` high, in the second cycle out of reset (the first being the cycle that starts with the synchronizer's release edge). A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
+While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset. It completes, with ``apb_pready`` high, in the second cycle out of reset (the first being the cycle that starts with the synchronizer's release edge). A tag-table access waits longer, until the sweep below is done. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
 
 After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY), which takes 256 cycles. Until the sweep is done:
 
@@ -417,7 +417,7 @@ Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows).
-- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``bss_regs`` issues them in the APB setup cycle, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
+- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
 - A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory. Each is a one-cycle pulse and all may arrive in one cycle.
 - Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order.
