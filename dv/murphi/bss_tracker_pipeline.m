@@ -4,6 +4,9 @@ const
   NSLICES: 2;
   STASH_SLICES: 1;                      -- slices that C4 may choose
   COMPLETION_CHECK: false;              -- liveness pass, too slow at three entries
+  GROUP_SIZE: 2;                        -- entries per unpark and redirect group
+  NGROUPS: (NENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  LATE_MARKS_PIPE: false;               -- late return to parking also marks C3 to C5
   MEM: 2;                               -- memory channel index
   NO_PICK: 3;
   NCOMMITS: 1;
@@ -17,6 +20,9 @@ const
 type
   entry_index: 0..NENTRIES-1;
   entry_count: 0..NENTRIES;
+  group_index: 0..NGROUPS-1;
+  group_count: 0..NGROUPS;
+  group_offset: 0..GROUP_SIZE-1;
   channel: 0..MEM;
   pick_choice: 0..NO_PICK;
   slice_index: 0..NSLICES-1;
@@ -47,6 +53,9 @@ type
     line_tail: boolean;
     held: boolean;                      -- go back to parking at the head
     blocked: boolean;                   -- shrink redirect pending
+    returning: boolean;                 -- parked, but the links still see it placed
+    stale_id: boolean;                  -- C4 read saw the ID predecessor returning
+    stale_line: boolean;                -- C4 read saw the line predecessor returning
   end;
 
   c1_line: record
@@ -123,8 +132,13 @@ var
   commits: commit_count;
   shrink_old: boolean;
   in_flight: array [epoch] of flight_count;
-  unpark_next: entry_count;             -- chosen a cycle ahead
-  redirect_next: entry_count;           -- chosen a cycle ahead
+  unpark_group: group_count;            -- chosen a cycle before the search
+  unpark_copy: entry_flags;             -- registered candidates, kept for that group only
+  unpark_next: entry_count;             -- found by the search, applied next cycle
+  unpark_group_last: group_index;
+  unpark_entry_last: array [group_index] of group_offset;
+  redirect_group: group_count;
+  redirect_next: entry_count;
   chosen: boolean;                      -- downstream behaviour of this cycle is fixed
   downstream: downstream_choice;
   landed: entry_flags;                  -- checker only
@@ -147,9 +161,23 @@ begin
   return entries[e].epoch != active;
 end;
 
+-- The links see a head that went back to parking as placed for one more cycle.
+function placed(now: entry_table; p: entry_index; c: channel): boolean;
+begin
+  return (now[p].state = E_LISTED | now[p].state = E_ISSUED | now[p].state = E_PARKED & now[p].returning)
+       & now[p].dest = c;
+end;
+
 function on_channel(p: entry_index; c: channel): boolean;
 begin
-  return (entries[p].state = E_LISTED | entries[p].state = E_ISSUED) & entries[p].dest = c;
+  return placed(entries, p, c);
+end;
+
+function stopped(c: channel): boolean;
+begin
+  return exists e: entry_index do
+    entries[e].state = E_PARKED & entries[e].returning & entries[e].dest = c
+  endexists;
 end;
 
 function waits_allow(e: entry_index; c: channel): boolean;
@@ -166,12 +194,18 @@ end;
 
 function waits_allowed(now: entry_table; e: entry_index; c: channel): boolean;
 begin
-  return (!now[e].id_wait
-          | (now[now[e].id_pred].state = E_LISTED | now[now[e].id_pred].state = E_ISSUED)
-            & now[now[e].id_pred].dest = c)
-       & (!now[e].line_wait
-          | (now[now[e].line_pred].state = E_LISTED | now[now[e].line_pred].state = E_ISSUED)
-            & now[now[e].line_pred].dest = c);
+  return (!now[e].id_wait | placed(now, now[e].id_pred, c))
+       & (!now[e].line_wait | placed(now, now[e].line_pred, c));
+end;
+
+-- The C5 line uses its C4 read. A predecessor seen returning there still counts as placed,
+-- because nothing can move it in the two cycles after it parks.
+function join_allowed(now: entry_table; e: entry_index; c: channel): boolean;
+begin
+  return (!now[e].id_wait | placed(now, now[e].id_pred, c)
+          | now[e].stale_id & now[now[e].id_pred].dest = c)
+       & (!now[e].line_wait | placed(now, now[e].line_pred, c)
+          | now[e].stale_line & now[now[e].line_pred].dest = c);
 end;
 
 -- UNPARK AND REDIRECT ENGINES
@@ -200,22 +234,75 @@ begin
   return false;
 end;
 
--- Lowest qualifying entry, skipping the one chosen in the cycle before.
-function unpark_search(skip: entry_count): entry_count;
+function group_entry(g: group_index; o: group_offset): entry_count;
 begin
-  for e: entry_index do
-    if e != skip & unpark_ok(e) then
-      return e;
-    end;
+  if g * GROUP_SIZE + o < NENTRIES then
+    return g * GROUP_SIZE + o;
   end;
   return NENTRIES;
 end;
 
-function redirect_search(skip: entry_count): entry_count;
+function group_has(candidates: entry_flags; g: group_index): boolean;
 begin
-  for e: entry_index do
-    if e != skip & redirect_ok(e) then
-      return e;
+  return exists o: group_offset do
+    group_entry(g, o) != NENTRIES & candidates[group_entry(g, o)]
+  endexists;
+end;
+
+-- Round robin over the groups, starting after the last one chosen
+function unpark_group_choice(candidates: entry_flags): group_count;
+var g: group_index;
+begin
+  for i := 1 to NGROUPS do
+    g := (unpark_group_last + i) % NGROUPS;
+    if group_has(candidates, g) then
+      return g;
+    end;
+  end;
+  return NGROUPS;
+end;
+
+-- Round robin inside the group, over the registered copy
+function unpark_search(): entry_count;
+var e: entry_count;
+begin
+  if unpark_group = NGROUPS then
+    return NENTRIES;
+  end;
+  for i := 1 to GROUP_SIZE do
+    e := group_entry(unpark_group, (unpark_entry_last[unpark_group] + i) % GROUP_SIZE);
+    if e != NENTRIES then
+      if unpark_copy[e] then
+        return e;
+      end;
+    end;
+  end;
+  error "unpark group chosen without a candidate";
+end;
+
+function redirect_group_choice(candidates: entry_flags): group_count;
+begin
+  for g: group_index do
+    if group_has(candidates, g) then
+      return g;
+    end;
+  end;
+  return NGROUPS;
+end;
+
+-- Lowest candidate of the chosen group, on the live state
+function redirect_search(): entry_count;
+var e: entry_count;
+begin
+  if redirect_group = NGROUPS then
+    return NENTRIES;
+  end;
+  for o: group_offset do
+    e := group_entry(redirect_group, o);
+    if e != NENTRIES then
+      if redirect_ok(e) then
+        return e;
+      end;
     end;
   end;
   return NENTRIES;
@@ -279,7 +366,7 @@ end;
 
 function eligible(c: channel; ready0: boolean; ready1: boolean): boolean;
 begin
-  return pick_candidate(c) != NENTRIES & port_room(c, ready0, ready1);
+  return pick_candidate(c) != NENTRIES & !stopped(c) & port_room(c, ready0, ready1);
 end;
 
 function downstream_legal(answer0: answer_choice; answer1: answer_choice;
@@ -392,8 +479,13 @@ var settle_to: array [entry_index] of channel;
 var landing: entry_flags;
 var unpark: entry_count;
 var redirect: entry_count;
-var unpark_search_result: entry_count;
-var redirect_search_result: entry_count;
+var unpark_candidates: entry_flags;
+var redirect_candidates: entry_flags;
+var unpark_found: entry_count;
+var redirect_found: entry_count;
+var unpark_chosen: group_count;
+var redirect_chosen: group_count;
+var late_event: entry_flags;
 var picked: entry_count;
 var c5: entry_count;
 var alloc: entry_count;
@@ -418,16 +510,17 @@ begin
   end;
   for e: entry_index do
     retire_event[e] := false;
+    late_event[e] := false;
     leave_event[e] := false;
     settle[e] := false;
     undefine settle_to[e];
     landing[e] := false;
   end;
 
-  -- Engine choices, all on the state at the start of the cycle
+  -- Engines, all on the state at the start of the cycle
   unpark := NENTRIES;
   if unpark_next != NENTRIES then
-    if unpark_ok(unpark_next) then
+    if unpark_ok(unpark_next) & !stopped(entries[unpark_next].dest) then
       unpark := unpark_next;
     end;
   end;
@@ -437,8 +530,25 @@ begin
       redirect := redirect_next;
     end;
   end;
-  unpark_search_result := unpark_search(unpark_next);
-  redirect_search_result := redirect_search(redirect_next);
+  unpark_found := unpark_search();
+  redirect_found := redirect_search();
+  for e: entry_index do
+    unpark_candidates[e] := unpark_ok(e);
+    redirect_candidates[e] := redirect_ok(e);
+  end;
+  unpark_chosen := unpark_group_choice(unpark_candidates);
+  redirect_chosen := redirect_group_choice(redirect_candidates);
+
+  -- Links see last cycle's returns to parking
+  for e: entry_index do
+    if now[e].state = E_PARKED then
+      if now[e].returning then
+        late_event[e] := true;
+        leave_event[e] := true;
+        entries[e].returning := false;
+      end;
+    end;
+  end;
 
   -- Registered responses
   for s: slice_index do
@@ -478,10 +588,10 @@ begin
     if lists[c].fill > 0 then
       h := lists[c].slot[0];
       if now[h].held then
-        leave_event[h] := true;
         list_pop(lists[c]);
         entries[h].state := E_PARKED;
         entries[h].held := false;
+        entries[h].returning := true;
       end;
     end;
   end;
@@ -606,6 +716,7 @@ begin
     elsif e = picked then
       entries[e].state := E_ISSUED;
     elsif settle[e] then
+      assert !(now[e].state = E_PARKED & now[e].returning) "entry moved while the links see it placed";
       if settle_to[e] = MEM & now[e].dest != MEM then
         entries[e].blocked := false;
       end;
@@ -613,7 +724,9 @@ begin
       entries[e].held := false;
       if e = c5 then
         entries[e].state := E_LISTED;
-        entries[e].held := !waits_allowed(now, e, settle_to[e]);
+        entries[e].held := now[e].held | !join_allowed(now, e, settle_to[e]);
+        undefine entries[e].stale_id;
+        undefine entries[e].stale_line;
       elsif waits_allowed(now, e, settle_to[e]) then
         entries[e].state := E_LISTED;
       else
@@ -623,6 +736,8 @@ begin
       entries[e].stage := now[e].stage + 1;
       if now[e].stage = 4 then
         entries[e].dest := (target != MEM & old_line(e) & shrink_old) ? MEM : target;
+        entries[e].stale_id := now[e].id_wait & late_event[now[e].id_pred];
+        entries[e].stale_line := now[e].line_wait & late_event[now[e].line_pred];
       end;
     end;
   end;
@@ -641,6 +756,10 @@ begin
         if entries[e].state = E_LISTED & leave_event[entries[e].id_pred] then
           entries[e].held := true;
         end;
+        if LATE_MARKS_PIPE & entries[e].state = E_PIPE & entries[e].stage >= 4
+           & late_event[entries[e].id_pred] then
+          entries[e].held := true;
+        end;
         if retire_event[entries[e].id_pred] then
           entries[e].id_wait := false;
           undefine entries[e].id_pred;
@@ -648,6 +767,10 @@ begin
       end;
       if entries[e].line_wait then
         if entries[e].state = E_LISTED & leave_event[entries[e].line_pred] then
+          entries[e].held := true;
+        end;
+        if LATE_MARKS_PIPE & entries[e].state = E_PIPE & entries[e].stage >= 4
+           & late_event[entries[e].line_pred] then
           entries[e].held := true;
         end;
         if retire_event[entries[e].line_pred] then
@@ -689,6 +812,7 @@ begin
     entries[alloc].line_tail := true;
     entries[alloc].held := false;
     entries[alloc].blocked := false;
+    entries[alloc].returning := false;
     matches := 0;
     for v: entry_index do
       if now[v].state != E_FREE then
@@ -757,8 +881,23 @@ begin
     end;
   end;
 
-  unpark_next := unpark_search_result;
-  redirect_next := redirect_search_result;
+  -- Engine registers
+  if unpark_found != NENTRIES then
+    unpark_entry_last[unpark_group] := unpark_found % GROUP_SIZE;
+  end;
+  unpark_next := unpark_found;
+  undefine unpark_copy;
+  unpark_group := unpark_chosen;
+  if unpark_chosen != NGROUPS then
+    unpark_group_last := unpark_chosen;
+    for o: group_offset do
+      if group_entry(unpark_chosen, o) != NENTRIES then
+        unpark_copy[group_entry(unpark_chosen, o)] := unpark_candidates[group_entry(unpark_chosen, o)];
+      end;
+    end;
+  end;
+  redirect_next := redirect_found;
+  redirect_group := redirect_chosen;
 end;
 
 -- INITIAL STATE
@@ -801,7 +940,14 @@ begin
   shrink_old := false;
   in_flight[0] := 0;
   in_flight[1] := 0;
+  unpark_group := NGROUPS;
+  undefine unpark_copy;
   unpark_next := NENTRIES;
+  unpark_group_last := NGROUPS - 1;
+  for g: group_index do
+    unpark_entry_last[g] := (g = NGROUPS - 1) ? NENTRIES - 1 - g * GROUP_SIZE : GROUP_SIZE - 1;
+  end;
+  redirect_group := NGROUPS;
   redirect_next := NENTRIES;
   chosen := false;
   undefine downstream;
@@ -851,6 +997,10 @@ cover "old-epoch stash parked behind its own slice while locked"
 cover "old-epoch stash parked behind another channel while locked"
   exists e: entry_index do drains(e) endexists;
 
+-- These two need three live entries, so the two-entry run drops them.
+cover "list stopped with a successor of the returning head listed" exists h: entry_index do exists e: entry_index do entries[h].state = E_PARKED & entries[h].returning & entries[e].state = E_LISTED & (entries[e].id_wait & entries[e].id_pred = h | entries[e].line_wait & entries[e].line_pred = h) endexists endexists;
+cover "C4 read saw a predecessor returning to parking" exists e: entry_index do entries[e].state = E_PIPE & entries[e].stage = 5 & (entries[e].stale_id | entries[e].stale_line) endexists;
+
 -- Deadlock: work remains, yet no stage, port, queue or list can move even with every
 -- downstream agent ready and answering.
 function can_move(): boolean;
@@ -871,6 +1021,15 @@ begin
     if entries[e].state = E_PIPE | unpark_ok(e) | redirect_ok(e) then
       return true;
     end;
+    if entries[e].state = E_PARKED then
+      if entries[e].returning then
+        return true;
+      end;
+    end;
+  end;
+  if unpark_group != NGROUPS | unpark_next != NENTRIES
+     | redirect_group != NGROUPS | redirect_next != NENTRIES then
+    return true;
   end;
   for c: channel do
     if lists[c].fill > 0 then
