@@ -1,7 +1,7 @@
 Model checking of the ordering and replay rules
 ===============================================
 
-We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written, and have kept both models in step with the specification since. They are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
+We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. The pipeline model now follows the tracker ordering of the microarchitecture notes (Ordering), including the two-level unpark and redirect choice and the late view of a head that goes back to parking. Where that text leaves a choice open, the model takes the reading its words give, and the decisions are listed at the end of this note. The models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
 
 Both models check the same properties:
 
@@ -33,36 +33,45 @@ Pipeline model
 ``bss_tracker_pipeline.m`` advances the tracker one clock at a time. Each cycle first fixes what the slices and memory do (answer, ready, B), then the ingress input, the C4 decision, the egress pick and a commit. It contains:
 
 - the C0 handshake with the in-flight count of its epoch, and the C1 compare against per-entry ID and line tail bits, with retirements of the same cycle forwarded into the link
-- the C2 to C5 stages, the decision at C4, and the list join at C5 without the predecessor check, which marks the entry held when the check fails
+- the C2 to C5 stages, the decision at C4, the predecessor read for the C5 line in C4, and the list join at C5 without the predecessor check, which marks the entry held when the check fails
 - per-entry wait bits cleared by retire events, and a sticky held bit, set by that check or by a predecessor leaving the list, that sends the entry back to parking when it reaches the head
+- the late link view of a head going back to parking, which still counts as placed on its channel for one cycle and only then marks its listed successors, and the stop of that list for the same cycle (no pick and no unpark into it)
 - three FIFO issue lists, one pick per cycle over the heads from C6 on, and C7 and C8 port stages (request valid two cycles after the pick)
-- the unpark and redirect engines, each choosing the lowest qualifying entry a cycle ahead, skipping the entry it chose in the cycle before, and acting only if that entry still qualifies
+- the unpark and redirect engines in two levels, with the group chosen a cycle before it is searched and the chosen entry applied in the cycle after the search, only if it still qualifies and its list is not stopped
+- a round robin at both levels for the unpark, whose search reads a registered copy of the candidates, and the lowest candidate of the lowest group for the redirect, whose search reads the live state
 - in-order slice responses registered for one cycle, an ACK applied in that cycle and a NACK in the next, the go-back-N window and the port pause
 - NACK reissue, the shrink and drain redirects, retirement, the old-bank lock, and the slice grant dropped in the commit cycle
 
-The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving, so the two-entry run also checks completion as a liveness property, from every reachable state.
+The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving, so the two-entry run also checks completion as a liveness property, from every reachable state.
 
 It leaves out credits, donor mode, reads, B records and the outstanding limits, which three entries never reach. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
 
+Groups hold two entries in the three-entry run (entries 0 and 1, and entry 2 alone) and one entry in the two-entry run. That is enough to show a group chosen a cycle ahead and a search inside it, but not the 16-entry groups themselves. No run checks how many cycles an unpark or a redirect takes. The round robin bound, the redirect rate and the number of times a stop can push back the same entry are left to simulation.
+
 The model is run at two sizes:
 
-- Three entries, three writes and one slice that C4 may choose. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor, but no index is reused and the other channel is always memory.
-- Two entries, three writes and both slices, with the liveness check. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice.
+- Three entries, three writes and one slice that C4 may choose. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. It runs twice, once with the plan reading of the late view (``bss_tracker_pipeline``) and once with the reading that closes it (``bss_tracker_pipeline_marks``, ``LATE_MARKS_PIPE``).
+- Two entries, three writes and both slices, with the liveness check. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice. A head can go back to parking, but no line can then wait on it in C4 or be listed behind it, because that takes three live entries. The two readings of the late view are therefore the same here, and this run drops the two cover properties that need three entries.
 
-Three entries with both slices did not finish within the budget (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). The liveness pass raised the two-entry run from 28 s to 113 s, so the three-entry run leaves it off (``COMPLETION_CHECK``).
+Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass raised the two-entry run from 28 s to 113 s at that time, so the three-entry run leaves it off (``COMPLETION_CHECK``).
+
+``make model`` expects the plan reading to stop at its known counterexample, and fails if that run passes, stops at another error or runs past the budget. The other runs must pass.
 
 Results
 -------
 
-These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1). Both cover properties were hit in every run.
+These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine. Every cover property of a run that finished was hit, four in the three-entry run and two in the others.
 
-=========================== ======= ====== ====== ========= =========== ======== ==========
-model                       entries writes slices states    rules fired time (s) result
-=========================== ======= ====== ====== ========= =========== ======== ==========
-bss_nack_exchange           3       3      2      1,034,720 3,408,598   33       no error
-bss_tracker_pipeline        3       3      1      2,460,018 3,921,200   123      no error
-bss_tracker_pipeline_e2     2       3      2      706,056   1,093,104   113      no error
-=========================== ======= ====== ====== ========= =========== ======== ==========
+=========================== ======= ====== ====== ========= =========== ======== ===========================
+run                         entries writes slices states    rules fired time (s) result
+=========================== ======= ====== ====== ========= =========== ======== ===========================
+bss_nack_exchange           3       3      2      1,034,720 3,408,598   35       no error
+bss_tracker_pipeline        3       3      1      732,716   1,000,157   36       known counterexample
+bss_tracker_pipeline_marks  3       3      1      3,341,918 5,173,960   134      no error
+bss_tracker_pipeline_e2     2       3      2      832,132   1,263,256   142      no error
+=========================== ======= ====== ====== ========= =========== ======== ===========================
+
+A run that stops at an error explores a number of states that depends on thread timing. The known counterexample was found after 64,483 states (2 s) and after 732,716 states (36 s) in our two runs of ``make model``.
 
 Counterexamples found
 ---------------------
@@ -71,7 +80,23 @@ The first run of the message model failed. Write A (ID 0, line 0) went to memory
 
 The narrower drain rule, which leaves a stash parked behind a predecessor bound for its own slice, gave no counterexample in either model, so it added no test.
 
-We also planted faults in copies of the current models outside the repository. In the table, e3 is the three-entry pipeline run and e2 the two-entry one. Each of these faults was found:
+The plan reading of the late view fails at three entries. Writes Q, H and N have their W handshakes in cycles 0, 1 and 4. H shares an AXI ID or a line with Q, and N shares both with H. Q is decided for memory and H and N for slice 0.
+
+===== ==================================================================================
+cycle seen in the trace
+===== ==================================================================================
+5     Q joins the memory list at C5
+6     H joins the slice 0 list at C5 and is marked held, because Q is on memory. Q is picked.
+7     H is the head of slice 0 with its held bit set and goes back to parking
+8     The links still see H on slice 0, so slice 0 is stopped. N reads its predecessors in C4 and sees H listed. The late leave of H marks only listed entries.
+9     N joins the slice 0 list at C5 without the held mark
+10    N is picked, and its request is valid and accepted in cycle 12
+13    Slice 0 ACKs N, so N lands while H is still parked behind Q
+===== ==================================================================================
+
+N must land after H, which cannot land before Q's B. The mirror case (Q to slice 0, H and N to memory) fails the same way, with N written to memory in cycle 12. Which of the two traces a run gives depends on thread timing, and in some of them a commit in cycle 0 is what sends Q to memory. When the late event also marks lines in C3 to C5 that wait on the returning head, N joins held in cycle 9 and goes back to parking at the head, and the three-entry run finds no error. By the model's rules only a W gap of 3 cycles between H and N breaks. With gaps of 1 and 2, N is listed or joining at C5 when the late event comes, and from a gap of 4 its C4 read sees H parked. This was reasoned from the model and not run gap by gap.
+
+We also planted faults in copies of the models outside the repository. In the table, e3 is the three-entry pipeline run and e2 the two-entry one. These faults were planted in the pipeline model before the two-level choice was added, and each was found:
 
 ========================================================== =========== ==================================================
 planted fault                                              model       outcome
@@ -88,6 +113,20 @@ old-epoch count started at C1 instead of C0                e2          old bank 
 
 The held-head fault passes at two entries, because a chain that needs it takes three. Two weaker drains in the message model also pass, as they should: one that ignores predecessors parked on another channel, and one with no drain at all.
 
+The current pipeline model was checked the same way, with each fault planted in a copy of the three-entry run that marks lines in C3 to C5:
+
+==================================================== ======================================================== ========
+planted fault                                        outcome                                                  time (s)
+==================================================== ======================================================== ========
+a stopped list can still be picked                   write lands ahead of an older write                      3
+the late return to parking does not count as leaving write lands ahead of an older write                      21
+the unpark is applied without checking it again      a head is moved while the links still see it placed      3
+the redirect is applied without checking it again    an entry no longer listed is popped from its list        6
+parked entries can still join a stopped list         no error (3,339,298 states)                              131
+==================================================== ======================================================== ========
+
+The last fault passes because an entry that joins in the stop cycle behind the returning head, or behind one of its successors, is marked by the late event or by the next one. The model lets a leave mark an entry that joins in the same cycle, so it needs the stop of picks for order but not the stop of unparks. The stop of unparks matters only in a design that does not mark such a join.
+
 The counterexample and the planted faults of the first runs gave these directed tests:
 
 - Case (a). Three writes with one ID and one line are stashed to slice 0. Slice 0 NACKs the first while the second is valid in C8 with ready low. Expected: the second goes out with restart 0 and is NACKed, nothing else is picked for slice 0 until its NACK has been applied, and the first two land in memory in order before the third reaches any channel.
@@ -96,6 +135,7 @@ The counterexample and the planted faults of the first runs gave these directed 
 - Forwarding. With two free entries, the ACK of the youngest write of an ID is applied in the cycle that the next write of that ID is in C1. Expected: the new write does not wait, and the freed index is reused by the following write with no hang.
 - Lock. A W handshake falls in the commit cycle, then software writes the shadow bank at once. Expected: PSLVERR, because the line counts in the old epoch from C0.
 - Shrink of a parked stash. A stash parks behind a memory write to its line, and a shrinking commit arrives while it is parked. Expected: it is written to memory.
+- Late return to parking (top-level test ``order_parked_head``). The case above and its mirror, with N's W gap after H swept from 1 to 6 cycles. Expected: N lands after H in every case.
 
 Rules the specification must state
 ----------------------------------
@@ -109,6 +149,10 @@ Building the models forced these decisions:
 - While the old bank is locked, every old-epoch stash that waits for a predecessor bound for another channel is redirected to memory, including one parked before the commit. A stash whose predecessors are all bound for its own slice is left to join its list, even while one of them is still parked. The redirect is decided when it is applied, not at the commit, so a stash whose predecessor lands first joins its own slice instead. Either outcome is correct.
 - The held bit is sticky and is set by a failed check at the C5 join, a NACK, a redirect or a head going back to parking. Going back to parking must count as leaving. A lookup of the predecessor's channel at pick time is not enough, because a re-parked predecessor can rejoin the same list behind its successor.
 - A join at C5, a NACK reissue or a redirect reads each predecessor's state through its index, which is valid while the wait bit is set. A predecessor that leaves in the same cycle marks the joining entry.
+- The C5 line's predecessor read is made in C4. The model reads at the start of C5, which stands for the C4 read with the NACKs, redirects, joins and retirements of that cycle forwarded into it. The plan does not say whether the late event of a head going back to parking is forwarded too. In the plan reading it is not, so a line in C4 in the late cycle sees the head as placed, and the late event marks only listed entries and the line joining at C5. That reading gives the counterexample above. The late event must also mark lines in C3 to C5 that wait on the head, and a held mark on a line in the pipeline must be kept into its C5 join.
+- A head that goes back to parking is seen as placed by the links for exactly one cycle, and nothing can move it in that cycle or the next (the model asserts the first). Its list is stopped in that cycle for picks and unparks. A NACK reissue, a redirect and the C5 line may still join the stopped list. They read the head as placed and are marked by its late event in the same cycle.
+- Both groups are chosen from the live candidates in the cycle before the search. The unpark searches a registered copy of that same cycle's candidates, and the redirect searches the live state of its group. The choice is applied in the cycle after the search if it still qualifies, two cycles after an entry first qualifies. With the group registered from the copy instead, the unpark would take three cycles, not the two the plan gives.
+- The unpark round robin pointers move when a group or an entry is chosen, not when the choice is applied, so a stopped or stale choice is simply dropped. Neither search skips its previous choice, which the plan no longer asks for. A stale repeat of the redirect choice is dropped at the apply.
 - A parked entry joins its list when each predecessor has landed or is listed or issued on the same channel. A predecessor parked for the same channel does not count, because it would join behind its successor.
 - Several entries can join the memory list in one cycle (NACK reissues, a redirect, an unparked entry and the C5 line). No two of them are ever ordered against each other, so the append order among them is free.
 - A write whose W handshake is in the commit cycle takes the old epoch, and it is counted in that epoch from C0.
