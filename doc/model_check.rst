@@ -1,7 +1,7 @@
 Model checking of the ordering and replay rules
 ===============================================
 
-We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. The pipeline model now follows the tracker ordering of the microarchitecture notes (Ordering), including the two-level unpark and redirect choice and the late view of a head that goes back to parking. Where that text leaves a choice open, the model takes the reading its words give, and the decisions are listed at the end of this note. The models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
+We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. The pipeline model now follows the tracker ordering of the microarchitecture notes (Ordering), including the two-level unpark and redirect choice and the late view of a head that goes back to parking. Where that text leaves a choice open, the model takes the reading its words give, and the decisions are listed at the end of this note. The models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. The one exception is a run kept for a known counterexample, described below. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
 
 Both models check the same properties:
 
