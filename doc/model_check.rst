@@ -113,11 +113,12 @@ old-epoch count started at C1 instead of C0                e2          old bank 
 
 The held-head fault passes at two entries, because a chain that needs it takes three. Two weaker drains in the message model also pass, as they should: one that ignores predecessors parked on another channel, and one with no drain at all.
 
-The current pipeline model was checked the same way, with each fault planted in a copy of the three-entry run that marks lines in C3 to C5:
+The current pipeline model was checked the same way, with each fault planted in a copy of the three-entry run that marks lines in C3 to C5 (and the first also in the two-entry run):
 
 ==================================================== ======================================================== ========
 planted fault                                        outcome                                                  time (s)
 ==================================================== ======================================================== ========
+C5 join never marked held                            write lands ahead of an older write (e3 and e2)          1
 a stopped list can still be picked                   write lands ahead of an older write                      3
 the late return to parking does not count as leaving write lands ahead of an older write                      21
 the unpark is applied without checking it again      a head is moved while the links still see it placed      3
