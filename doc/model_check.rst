@@ -35,7 +35,7 @@ Pipeline model
 - the C0 handshake with the in-flight count of its epoch, and the C1 compare against per-entry ID and line tail bits, with retirements of the same cycle forwarded into the link
 - the C2 to C5 stages, the decision at C4, the predecessor read for the C5 line in C4, and the list join at C5 without the predecessor check, which marks the entry held when the check fails
 - per-entry wait bits cleared by retire events, and a sticky held bit, set by that check or by a predecessor leaving the list, that sends the entry back to parking when it reaches the head
-- the late link view of a head going back to parking, which still counts as placed on its channel for one cycle and only then marks its listed successors, and the stop of that list for the same cycle (no pick and no unpark into it)
+- the late link view of a head going back to parking, which still counts as placed on its channel for one cycle and only then marks its listed successors and the lines in C3 to C5 that wait on it, and the stop of that list for the same cycle (no pick and no unpark into it)
 - three FIFO issue lists, one pick per cycle over the heads from C6 on, and C7 and C8 port stages (request valid two cycles after the pick)
 - the unpark and redirect engines in two levels, with the group chosen a cycle before it is searched and the chosen entry applied in the cycle after the search, only if it still qualifies and its list is not stopped
 - a round robin at both levels for the unpark, whose search reads a registered copy of the candidates, and the lowest candidate of the lowest group for the redirect, whose search reads the live state
@@ -50,12 +50,10 @@ Groups hold two entries in the three-entry run (entries 0 and 1, and entry 2 alo
 
 The model is run at two sizes:
 
-- Three entries, three writes and one slice that C4 may choose. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. It runs twice, once with the plan reading of the late view (``bss_tracker_pipeline``) and once with the reading that closes it (``bss_tracker_pipeline_marks``, ``LATE_MARKS_PIPE``).
+- Three entries, three writes and one slice that C4 may choose. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. The constant ``LATE_MARKS_PIPE`` selects whether the late event also marks lines in C3 to C5. It is true, which is what the design does (a C5 join reads its predecessor's state in C5, so a head that went back to parking in the cycle before is seen as parked).
 - Two entries, three writes and both slices, with the liveness check. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice. A head can go back to parking, but no line can then wait on it in C4 or be listed behind it, because that takes three live entries. The two readings of the late view are therefore the same here, and this run drops the two cover properties that need three entries.
 
 Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass raised the two-entry run from 28 s to 113 s at that time, so the three-entry run leaves it off (``COMPLETION_CHECK``).
-
-``make model`` expects the plan reading to stop at its known counterexample, and fails if that run passes, stops at another error or runs past the budget. The other runs must pass.
 
 Results
 -------
@@ -66,12 +64,9 @@ These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (De
 run                         entries writes slices states    rules fired time (s) result
 =========================== ======= ====== ====== ========= =========== ======== ===========================
 bss_nack_exchange           3       3      2      1,034,720 3,408,598   35       no error
-bss_tracker_pipeline        3       3      1      732,716   1,000,157   36       known counterexample
-bss_tracker_pipeline_marks  3       3      1      3,341,918 5,173,960   134      no error
+bss_tracker_pipeline        3       3      1      3,341,918 5,173,960   134      no error
 bss_tracker_pipeline_e2     2       3      2      832,132   1,263,256   142      no error
 =========================== ======= ====== ====== ========= =========== ======== ===========================
-
-A run that stops at an error explores a number of states that depends on thread timing. The known counterexample was found after 64,483 states (2 s) and after 732,716 states (36 s) in our two runs of ``make model``.
 
 Counterexamples found
 ---------------------
@@ -80,7 +75,7 @@ The first run of the message model failed. Write A (ID 0, line 0) went to memory
 
 The narrower drain rule, which leaves a stash parked behind a predecessor bound for its own slice, gave no counterexample in either model, so it added no test.
 
-The plan reading of the late view fails at three entries. Writes Q, H and N have their W handshakes in cycles 0, 1 and 4. H shares an AXI ID or a line with Q, and N shares both with H. Q is decided for memory and H and N for slice 0.
+With ``LATE_MARKS_PIPE`` false, which was one reading of the microarchitecture notes before they stated the C5 read, the three-entry run fails. Writes Q, H and N have their W handshakes in cycles 0, 1 and 4. H shares an AXI ID or a line with Q, and N shares both with H. Q is decided for memory and H and N for slice 0.
 
 ===== ==================================================================================
 cycle seen in the trace
@@ -150,10 +145,10 @@ Building the models forced these decisions:
 - While the old bank is locked, every old-epoch stash that waits for a predecessor bound for another channel is redirected to memory, including one parked before the commit. A stash whose predecessors are all bound for its own slice is left to join its list, even while one of them is still parked. The redirect is decided when it is applied, not at the commit, so a stash whose predecessor lands first joins its own slice instead. Either outcome is correct.
 - The held bit is sticky and is set by a failed check at the C5 join, a NACK, a redirect or a head going back to parking. Going back to parking must count as leaving. A lookup of the predecessor's channel at pick time is not enough, because a re-parked predecessor can rejoin the same list behind its successor.
 - A join at C5, a NACK reissue or a redirect reads each predecessor's state through its index, which is valid while the wait bit is set. A predecessor that leaves in the same cycle marks the joining entry.
-- The C5 line's predecessor read is made in C4. The model reads at the start of C5, which stands for the C4 read with the NACKs, redirects, joins and retirements of that cycle forwarded into it. The plan does not say whether the late event of a head going back to parking is forwarded too. In the plan reading it is not, so a line in C4 in the late cycle sees the head as placed, and the late event marks only listed entries and the line joining at C5. That reading gives the counterexample above. The late event must also mark lines in C3 to C5 that wait on the head, and a held mark on a line in the pipeline must be kept into its C5 join.
+- The C5 line's predecessor read is made in C4. The model reads at the start of C5, which stands for the C4 read with the NACKs, redirects, joins and retirements of that cycle forwarded into it. The late event of a head going back to parking must reach it too. Without that, a line in C4 in the late cycle sees the head as placed, the late event marks only listed entries and the line joining at C5, and the counterexample above follows. The model therefore lets the late event mark lines in C3 to C5 that wait on the head and keeps that mark into the C5 join. The design reaches the same result by reading the predecessor's state in C5.
 - A head that goes back to parking is seen as placed by the links for exactly one cycle, and nothing can move it in that cycle or the next (the model asserts the first). Its list is stopped in that cycle for picks and unparks. A NACK reissue, a redirect and the C5 line may still join the stopped list. They read the head as placed and are marked by its late event in the same cycle.
 - Both groups are chosen from the live candidates in the cycle before the search. The unpark searches a registered copy of that same cycle's candidates, and the redirect searches the live state of its group. The choice is applied in the cycle after the search if it still qualifies, two cycles after an entry first qualifies. With the group registered from the copy instead, the unpark would take three cycles, not the two the plan gives.
-- The unpark round robin pointers move when a group or an entry is chosen, not when the choice is applied, so a stopped or stale choice is simply dropped. Neither search skips its previous choice, which the plan no longer asks for. A stale repeat of the redirect choice is dropped at the apply.
+- The unpark round robin pointers move when a group or an entry is chosen, not when the choice is applied, so a stopped or stale choice is simply dropped, and neither search skips its previous choice. The design differs in both points: its searches skip the entry chosen in the cycle before, and a stopped unpark keeps its choice and is tried again with both pointers held. Both change only how many cycles a choice takes, which no run counts, so the model keeps the simpler rule. A stale repeat of the redirect choice is dropped at the apply.
 - A parked entry joins its list when each predecessor has landed or is listed or issued on the same channel. A predecessor parked for the same channel does not count, because it would join behind its successor.
 - Several entries can join the memory list in one cycle (NACK reissues, a redirect, an unparked entry and the C5 line). No two of them are ever ordered against each other, so the append order among them is free.
 - A write whose W handshake is in the commit cycle takes the old epoch, and it is counted in that epoch from C0.

@@ -6,7 +6,7 @@ const
   COMPLETION_CHECK: false;              -- liveness pass, too slow at three entries
   GROUP_SIZE: 2;                        -- entries per unpark and redirect group
   NGROUPS: (NENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
-  LATE_MARKS_PIPE: false;               -- late return to parking also marks C3 to C5
+  LATE_MARKS_PIPE: true;               -- late return to parking also marks C3 to C5
   MEM: 2;                               -- memory channel index
   NO_PICK: 3;
   NCOMMITS: 1;

@@ -7,17 +7,12 @@ MODEL_CFLAGS := -std=c11 -O2 -mcx16
 MODEL_THREADS ?= 0
 
 # The tracker model runs with three entries and one slice, and again with two entries and two
-# slices, where three writes reuse an index and completion is checked. The marks run closes the
-# late view of a head going back to parking, which the plan reading leaves open.
-MODEL_RUNS := bss_nack_exchange bss_tracker_pipeline_marks bss_tracker_pipeline_e2
-
-# Runs that must stop at this assertion until the specification settles the case
-MODEL_KNOWN := bss_tracker_pipeline
-KNOWN_bss_tracker_pipeline := write landed ahead of an older write of its ID or line
+# slices, where three writes reuse an index and completion is checked.
+MODEL_RUNS := bss_nack_exchange bss_tracker_pipeline bss_tracker_pipeline_e2
 
 .PHONY: model
 .PRECIOUS: $(MODEL_BUILD)/%.m $(MODEL_BUILD)/%.c $(MODEL_BUILD)/%.bin
-model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)) $(addsuffix .known,$(MODEL_KNOWN)))
+model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)))
 
 $(MODEL_BUILD)/bss_tracker_pipeline_e2.m: $(MODEL_DIR)/bss_tracker_pipeline.m
 	@mkdir -p $(@D)
@@ -31,10 +26,6 @@ $(MODEL_BUILD)/bss_tracker_pipeline_e2.m: $(MODEL_DIR)/bss_tracker_pipeline.m
 	grep -q '^  GROUP_SIZE: 1;' $@
 	test $$(grep -c '^cover ' $@) -eq 2
 
-$(MODEL_BUILD)/bss_tracker_pipeline_marks.m: $(MODEL_DIR)/bss_tracker_pipeline.m
-	@mkdir -p $(@D)
-	sed -e 's/^  LATE_MARKS_PIPE: false;/  LATE_MARKS_PIPE: true;/' $< > $@
-	grep -q '^  LATE_MARKS_PIPE: true;' $@
 
 $(MODEL_BUILD)/%.m: $(MODEL_DIR)/%.m
 	@mkdir -p $(@D)
@@ -57,19 +48,4 @@ $(MODEL_BUILD)/%.pass: $(MODEL_BUILD)/%.bin
 	if [ $$status -eq 124 ]; then echo "$*: over the $(MODEL_BUDGET) s budget"; exit 1; fi; \
 	if [ $$status -ne 0 ]; then grep -m1 -A2 'error trace' $(MODEL_BUILD)/$*.log; grep 'not hit' $(MODEL_BUILD)/$*.log; exit 1; fi; \
 	grep -q 'No error found' $(MODEL_BUILD)/$*.log || exit 1
-	@touch $@
-
-# A known run passes only if it stops at its recorded assertion.
-$(MODEL_BUILD)/%.known: $(MODEL_BUILD)/%.bin
-	@rm -f $@
-	@start=$$(date +%s); \
-	timeout $(MODEL_BUDGET) $(abspath $<) > $(MODEL_BUILD)/$*.log 2>&1; status=$$?; \
-	end=$$(date +%s); \
-	grep -E 'states, .* rules fired' $(MODEL_BUILD)/$*.log | tail -1; \
-	echo "$*: exit $$status after $$((end - start)) s"; \
-	if [ $$status -eq 124 ]; then echo "$*: over the $(MODEL_BUDGET) s budget"; exit 1; fi; \
-	if [ $$status -eq 0 ]; then echo "$*: no longer finds its known counterexample"; exit 1; fi; \
-	grep -q 'Assertion failed: .*: $(KNOWN_$*)$$' $(MODEL_BUILD)/$*.log \
-	  || { echo "$*: stopped at an error other than the known one"; grep -m1 -A1 'error trace' $(MODEL_BUILD)/$*.log; exit 1; }
-	@echo "$*: known counterexample, $(KNOWN_$*)"
 	@touch $@
