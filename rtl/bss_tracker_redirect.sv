@@ -32,6 +32,7 @@ module bss_tracker_redirect
 
     // REDIRECT
     output logic               redirect_valid,
+    output logic               redirect_listed,  // the redirected entry is at its list head
     output logic [ IndexW-1:0] redirect_index,
     output logic [ENTRIES-1:0] redirect_vector
 );
@@ -88,12 +89,14 @@ module bss_tracker_redirect
   logic [Groups-1:0] redirect_group_open;
   logic [Groups-1:0] redirect_group_onehot;
   logic [GroupSize-1:0] redirect_local_search;
+  logic [GroupSize-1:0] redirect_local_listed;
   logic [LocalW-1:0] redirect_local_index;
   logic [GroupSize-1:0] redirect_local_onehot;
   logic redirect_found;
   logic [IndexW-1:0] redirect_found_index;
   logic [ENTRIES-1:0] redirect_found_onehot;
   logic redirect_chosen_q;
+  logic redirect_listed_q;  // chosen at its list head
   logic [IndexW-1:0] redirect_index_q;
   logic [ENTRIES-1:0] redirect_onehot_q;
 
@@ -292,9 +295,11 @@ module bss_tracker_redirect
   // candidates, so a choice is still applied in the cycle after it is made.
   always_comb begin
     redirect_local_search = '0;
+    redirect_local_listed = '0;
     for (int group = 0; group < Groups; group++) begin
       if (redirect_group_q[group]) begin
         redirect_local_search |= redirect_search[group*GroupSize+:GroupSize];
+        redirect_local_listed |= listed_vector[group*GroupSize+:GroupSize];
       end
     end
   end
@@ -366,10 +371,12 @@ module bss_tracker_redirect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       redirect_chosen_q <= 1'b0;
+      redirect_listed_q <= 1'b0;
       redirect_index_q  <= '0;
       redirect_onehot_q <= '0;
     end else begin
       redirect_chosen_q <= redirect_found;
+      redirect_listed_q <= |(redirect_local_onehot & redirect_local_listed);
       redirect_index_q  <= redirect_found_index;
       redirect_onehot_q <= redirect_found_onehot;
     end
@@ -378,20 +385,22 @@ module bss_tracker_redirect
   // The chosen entry keeps its state, channel and flags until it is applied,
   // because no other search can take it. Only its hold bit, or its wait when
   // parked, can change, so only that is read again. A parked wait ends only
-  // when the predecessor lands. A listed entry was a head when it was chosen,
-  // so it is not the entry that settles now, and its hold bit is read without
-  // the settle, which keeps the settle off the hold bits of the next cycle.
+  // when the predecessor lands. Its state is therefore registered with the
+  // choice, which keeps the state decode off the hold bits of the next cycle.
+  // A listed entry was a head when it was chosen, so it is not the entry that
+  // settles now, and its hold bit is read without the settle.
   // The check is made bit by bit under the one-hot choice rather than through
   // the index, because the redirect feeds the hold bits of the next cycle.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry]
-          && (listed_vector[entry] ? !left_vector[entry]
+          && (redirect_listed_q ? !left_vector[entry]
           : (blocked_vector[entry] || elsewhere_vector[entry]));
     end
   end
 
-  assign redirect_valid = |redirect_vector;
-  assign redirect_index = redirect_index_q;
+  assign redirect_valid  = |redirect_vector;
+  assign redirect_listed = redirect_listed_q;
+  assign redirect_index  = redirect_index_q;
 
 endmodule

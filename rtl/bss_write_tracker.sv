@@ -177,6 +177,7 @@ module bss_write_tracker
   logic [IndexW-1:0] unpark_index;
   logic [ChannelW-1:0] unpark_channel;
   logic redirect_valid;
+  logic redirect_listed;
   logic [IndexW-1:0] redirect_index;
   logic pick_valid;
   logic [IndexW-1:0] pick_index;
@@ -277,7 +278,7 @@ module bss_write_tracker
     end
   end
 
-  assign leave_vector = nack_vector | park_q | (redirect_vector & listed_vector);
+  assign leave_vector = nack_vector | park_q | (redirect_vector & {ENTRIES{redirect_listed}});
   assign memory_vector = nack_vector | redirect_vector;
 
   // HAZARD CAM
@@ -401,6 +402,7 @@ module bss_write_tracker
       .unpark_channel  (unpark_channel),
       .unpark_vector   (unpark_vector),
       .redirect_valid  (redirect_valid),
+      .redirect_listed (redirect_listed),
       .redirect_index  (redirect_index),
       .redirect_vector (redirect_vector)
   );
