@@ -63,7 +63,7 @@ Each of the 17 channels has an issue list, linked through one next pointer per e
 
 Several steps are arranged so that the late inputs of the cycle meet little logic:
 
-- Classify has a fixed latency, so the tracker carries each line's index from the CAM link to C5 itself and reads the predecessors of the C5 line in C4. Only the channel is taken from the decision. The checker asserts that the decision's own index matches.
+- Classify has a fixed latency, so the tracker carries each line's index from the CAM link to C5 itself and reads the predecessor indexes of the C5 line in C4. Only the channel is taken from the decision. The checker asserts that the decision's own index matches. Whether a predecessor is placed is read from its entry state in C5, so a head that goes back to parking at the end of a cycle is seen as not placed by every decision from the next cycle on, and a decision in the parking cycle itself is marked by the late leave of that head.
 - The parked entry to unpark and the stash to redirect are chosen a cycle ahead and applied only if the entry still qualifies. The search skips the entry chosen in the cycle before, so both keep one unpark and one redirect per cycle while candidates wait.
 - Both choices run in two levels, over groups of 16 entries and then inside one group. The group is chosen a cycle before it is searched, so the entry state meets only a 16-entry search. The unpark search also reads a registered copy of the candidates. A parked entry that turns ready, and a stash that becomes a redirect candidate, are therefore applied two cycles after that, not one.
 - The unpark is a round robin at both levels. A group with a candidate is chosen within 8 group choices, and a candidate within 16 searches of its group, so a ready entry is chosen within 128 choices of other entries. The redirect takes the lowest candidate of the lowest group. The group being searched stays open for the next choice only while it holds a second candidate, so a group is not searched again after its last candidate was taken.
