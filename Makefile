@@ -34,6 +34,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
 SLANG_LINT := slang -Wextra -Werror -q
 
 .PHONY: all lint elab test test-unit test-top coverage model synth mutants formal clean \
+	pnr-equiv pnr-gates FORCE \
 	check-tools check-files unit-results unit-build top-results
 
 all: lint elab test
@@ -283,6 +284,96 @@ formal:
 # own copy of rtl/ and run against the test that must catch it.
 mutants:
 	@MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh
+
+# EQUIVALENCE OF ROUTED UNITS
+# Every unit that the layout takes is proved equal to its RTL, at the
+# parameters it was synthesized with, in $(PNR_DIR)/<unit>/equiv/. The
+# stages that the unit synthesis wrote guide the search where they exist.
+PNR_DIR ?= $(BUILD)/pnr
+EQUIV_UNITS ?= $(PNR_UNITS)
+EQUIV_JOBS ?= 1
+EQUIV_RESULTS := $(foreach unit,$(EQUIV_UNITS),$(PNR_DIR)/$(unit)/equiv.result)
+
+pnr-equiv: check-files
+	@test -n "$(strip $(EQUIV_UNITS))" || { echo "FAIL no units to compare"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(EQUIV_JOBS) $(EQUIV_RESULTS) || true
+	@for result in $(EQUIV_RESULTS); do \
+	  test -f $$result || { mkdir -p $$(dirname $$result); echo "FAIL $$result was not written" | tee $$result; }; \
+	done; \
+	$(call summary,$(EQUIV_RESULTS))
+
+# A unit fails when its netlist or parameters are missing, when the reference
+# cannot be built, and for every answer of the checker but a proof.
+$(PNR_DIR)/%/equiv.result: FORCE
+	@unit_dir=$(@D); run_dir=$$unit_dir/equiv; \
+	netlist=$$unit_dir/results/asap7/$*/base/6_final.v; \
+	rm -rf $$run_dir $@ && mkdir -p $$run_dir/in; \
+	if [ ! -s $$netlist ]; then echo "FAIL $* no routed netlist $$netlist" | tee $@; exit 0; fi; \
+	if [ ! -f $$unit_dir/parameters.txt ]; then echo "FAIL $* no parameters.txt" | tee $@; exit 0; fi; \
+	cp $$netlist $$run_dir/in/$*.v; \
+	hints=; if [ -d $$unit_dir/synth/stages ]; then cp -r $$unit_dir/synth/stages $$run_dir/in/stages; hints=in/stages; fi; \
+	parameters=$$(cat $$unit_dir/parameters.txt); \
+	if ! $(call equiv_ref,$*,$$parameters,$$run_dir/in/reference.v,$(RTL_FILES)) > $$run_dir/reference.log 2>&1; then \
+	  echo "FAIL $* reference (see $$run_dir/reference.log)" | tee $@; exit 0; fi; \
+	golden_x=free; grep -Eq '$(EQUIV_X_FINDINGS)' $$run_dir/in/reference.v.findings && golden_x=dont_care; \
+	$(call equiv_job,$*,in/reference.v,in/$*.v,$$golden_x) > $$run_dir/job.yaml; \
+	if [ -n "$$hints" ]; then $(call equiv_hints,$$hints) >> $$run_dir/job.yaml; fi; \
+	start=$$(date +%s); \
+	(cd $$run_dir && timeout $$(($(EQUIV_WALL_SECONDS) + 300)) $(equiv_run)) > $$run_dir/run.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status = 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "$$result $* exit $$status in $$seconds s, golden_x $$golden_x" | tee $@
+
+# GATE-LEVEL SIMULATION
+# The synthesized full design (make synth) runs the smoke test in the C++
+# testbench, and leaves reset from unknown state in the four-state simulator
+# with every control output known. Synthesis runs first where its netlist is
+# missing or older than the RTL. Its slack check does not stop these tests.
+GATES_DIR := $(BUILD)/gates
+GATES_NETLIST := $(SYNTH_DIR)/bss_top.v
+GATES_TESTS ?= smoke:1
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS := $(addprefix $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v \
+	INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+GATES_FILES := $(GATES_NETLIST) $(MODEL_FILES) $(ASAP7_CELL_MODELS)
+GATES_BINARY := $(GATES_DIR)/top/obj/Vbss_top
+GATES_WALL_SECONDS ?= 3600
+
+pnr-gates: check-files
+	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/top $(GATES_DIR)/reset
+	@if [ ! -s $(GATES_NETLIST) ] || [ -n "$$(find $(RTL_FILES) -newer $(GATES_NETLIST))" ]; then \
+	  $(MAKE) --no-print-directory synth TOPS=bss_top || true; fi
+	@if [ ! -s $(GATES_NETLIST) ] || [ -n "$$(find $(RTL_FILES) -newer $(GATES_NETLIST))" ]; then \
+	  echo "FAIL no current netlist $(GATES_NETLIST)" | tee $(GATES_DIR)/netlist.result; fi
+	@for file in $(GATES_FILES); do \
+	  test -f $$file || echo "FAIL $$file is missing" | tee $(GATES_DIR)/files.result; \
+	done
+	@if ls $(GATES_DIR)/*.result > /dev/null 2>&1; then exit 0; fi; \
+	printf '%s\n' $(abspath $(GATES_FILES)) > $(GATES_DIR)/top/files.f; \
+	start=$$(date +%s); \
+	if timeout $(GATES_WALL_SECONDS) $(call gate_sim_cpp,$(GATES_DIR)/top/files.f,bss_top,$(abspath $(HARNESS_SOURCES)),$(GATES_DIR)/top/obj,Vbss_top,$(HARNESS_CFLAGS)) \
+	     > $(GATES_DIR)/top/build.log 2>&1; then \
+	  echo "built the C++ testbench on the netlist in $$(( $$(date +%s) - start )) s"; \
+	  for run in $(GATES_TESTS); do \
+	    name=$${run%%:*}; seed=$${run##*:}; log=$(GATES_DIR)/top/$$name.$$seed.log; start=$$(date +%s); \
+	    if timeout $(GATES_WALL_SECONDS) $(GATES_BINARY) +test=$$name +seed=$$seed > $$log 2>&1 < /dev/null; then \
+	      status=PASS; else status=FAIL; fi; \
+	    echo "$$status gate-level $$name seed $$seed in $$(( $$(date +%s) - start )) s" \
+	      | tee $(GATES_DIR)/top/$$name.$$seed.result; \
+	  done; \
+	else \
+	  echo "FAIL gate-level testbench build (see $(GATES_DIR)/top/build.log)" | tee $(GATES_DIR)/top/build.result; \
+	fi; \
+	log=$(GATES_DIR)/reset/reset_from_x.log; start=$$(date +%s); \
+	if timeout $(GATES_WALL_SECONDS) $(call gate_sim_sv,rtl/bss_pkg.sv dv/gates/tb_reset_from_x.sv $(GATES_FILES),tb_reset_from_x) \
+	     > $$log 2>&1 < /dev/null \
+	   && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
+	  status=PASS; else status=FAIL; fi; \
+	echo "$$status gate-level reset from unknown state in $$(( $$(date +%s) - start )) s" \
+	  | tee $(GATES_DIR)/reset/reset_from_x.result
+	@$(call summary,$$(find $(GATES_DIR) -name '*.result'))
+
+FORCE:
 
 clean:
 	rm -rf $(BUILD)
