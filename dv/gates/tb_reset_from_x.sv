@@ -391,11 +391,10 @@ module tb_reset_from_x;
     rst_n = 1'b0;
     drive_idle();
     repeat (ResetCycles) @(negedge clk);
+    // APB setup phase at the first rising edge with rst_n high
     rst_n = 1'b1;
-
-    // APB access in the first cycle out of reset
-    @(negedge clk);
     apb_read(IdAddress, data, done);
+    $display("ID read 0x%08x, done %0d in cycle %0d", data, done, cycle);
     expect_true(done, "APB read of ID started in the first cycle after reset did not complete");
     expect_true(!done || data === IdValue, $sformatf("ID read 0x%08x, expected 0x%08x", data, IdValue));
 
