@@ -27,3 +27,6 @@ synth_run = SYNTH_TOP=$(1) SYNTH_SDC=$(2) SYNTH_OUT=$(3) SYNTH_FILES="$(4)" \
 
 # COMMANDS THAT THE FLOW NEEDS ON PATH
 TOOL_COMMANDS := poppy gatesyn
+TOOL_COMMANDS += laypnr
+
+include tools/pnr.mk
