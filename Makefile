@@ -34,6 +34,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
 SLANG_LINT := slang -Wextra -Werror -q
 
 .PHONY: all lint elab test test-unit test-top coverage model synth mutants formal clean \
+	pnr pnr-layout FORCE \
 	check-tools check-files unit-results unit-build top-results
 
 all: lint elab test
@@ -283,6 +284,49 @@ formal:
 # own copy of rtl/ and run against the test that must catch it.
 mutants:
 	@MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh
+
+# LAYOUT
+# Every unit is synthesized flat and laid out as its own top with the stock
+# flow, one config and one SDC for all. PNR_UNITS picks units, and
+# PNR_PARAMETERS_<unit> holds a unit's parameter overrides (name=value words)
+# for a reduced size. Each unit's results stay in $(PNR_DIR)/<unit>/.
+PNR_DIR := $(BUILD)/pnr
+LAYOUT_DIR := syn/layout
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_UNITS ?= bss_event_log bss_reconfig bss_mem_master bss_slice_port bss_read_gate \
+	bss_regs bss_data_buffer bss_classify bss_write_tracker bss_ingress
+PNR_PARAMETERS_bss_slice_port ?= SLICE=0
+PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=3
+PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/layout.result)
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
+	$(MAKE) --no-print-directory pnr-gates || status=1; \
+	exit $$status
+
+pnr-layout: check-files
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_RESULTS) || true
+	@$(LAYOUT_DIR)/report.sh $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
+	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+
+# A unit that fails synthesis or the flow leaves its log, and the report
+# then fails on its missing files.
+$(PNR_DIR)/%/layout.result: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)/synth
+	@echo "$(PNR_PARAMETERS_$*)" > $(@D)/parameters.txt
+	@echo "layout $* $(PNR_PARAMETERS_$*) $(PNR_FLOW_$*)"
+	@$(call pnr_synth_run,$*,$(PNR_PARAMETERS_$*),$(LAYOUT_DIR)/constraints.sdc,$(abspath $(@D)/synth),$(RTL_FILES)) \
+	  > $(@D)/synth/synth.log 2>&1 || { echo "FAIL $* synthesis (see $(@D)/synth/synth.log)"; exit 1; }
+	@$(call pnr_flow_run,$(abspath $(LAYOUT_DIR)/config.mk),$(abspath $(@D)), \
+	  UNIT=$* UNIT_NETLIST=$(abspath $(@D)/synth/$*.v) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_$*)) \
+	  > $(@D)/flow.log 2>&1 || { echo "FAIL $* layout (see $(@D)/flow.log)"; exit 1; }
+	@echo "done $*" > $@
+
+FORCE:
 
 clean:
 	rm -rf $(BUILD)

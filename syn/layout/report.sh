@@ -1,0 +1,65 @@
+#!/bin/sh
+# Usage: report.sh PNR_DIR UNIT...
+
+pnr_dir=$1
+shift
+status=0
+
+echo "| unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | result |"
+echo "|---|---|---|---|---|---|---|---|---|"
+
+for unit in "$@"; do
+  reports=$pnr_dir/$unit/reports/asap7/$unit/base
+  size=full
+  if [ -s "$pnr_dir/$unit/parameters.txt" ] && [ -n "$(tr -d ' \n' < "$pnr_dir/$unit/parameters.txt")" ]; then
+    size=$(tr '\n' ' ' < "$pnr_dir/$unit/parameters.txt" | sed 's/ *$//')
+  fi
+
+  missing=
+  for file in "$reports/6_corners.rpt" "$reports/5_route_drc.rpt"; do
+    [ -f "$file" ] || missing="$missing\n  missing $file"
+  done
+  if [ -n "$missing" ]; then
+    printf '| %s | %s | | | | | | | fail (no report) |%b\n' "$unit" "$size" "$missing"
+    status=1
+    continue
+  fi
+
+  # Every line of both reports must be read, or the unit fails.
+  awk -v unit="$unit" -v size="$size" '
+    FILENAME ~ /6_corners.rpt$/ {
+      if ($1 == "setup" && $2 == "slack" && NF == 4) { setup[$3] = $4; next }
+      if ($1 == "hold" && $2 == "slack" && NF == 4) { hold[$3] = $4; next }
+      if ($1 == "cells" && NF == 2) { cells = $2; next }
+      if ($1 == "area" && NF == 2) { area = $2; next }
+      if ($1 == "unrouted" && $2 == "nets" && NF == 3) { unrouted = $3; next }
+      bad = bad "\n  unparsed in " FILENAME ": " $0; next
+    }
+    FILENAME ~ /5_route_drc.rpt$/ {
+      if ($0 ~ /^violation type:/) { drc++; next }
+      if ($0 ~ /^[ \t]+(srcs|bbox|comment|congestion)/) { next }
+      bad = bad "\n  unparsed in " FILENAME ": " $0; next
+    }
+    END {
+      split("WC BC", corners, " ")
+      for (i = 1; i <= 2; i++) {
+        if (!(corners[i] in setup) || !(corners[i] in hold)) bad = bad "\n  no slack for corner " corners[i]
+      }
+      if (cells == "" || area == "" || unrouted == "") bad = bad "\n  cells, area or unrouted nets missing"
+      result = "pass"
+      for (i = 1; i <= 2; i++) {
+        if (setup[corners[i]] < 0) result = "fail (setup " corners[i] ")"
+        if (hold[corners[i]] < 0) result = "fail (hold " corners[i] ")"
+      }
+      if (drc > 0) result = "fail (DRC)"
+      if (unrouted > 0) result = "fail (unrouted)"
+      if (bad != "") {
+        printf "| %s | %s | | | | | | | fail (report) |%s\n", unit, size, bad
+        exit 1
+      }
+      printf "| %s | %s | %d | %.1f | %.1f | %.1f | %d | %d | %s |\n", unit, size, cells, area, setup["WC"], hold["BC"], drc, unrouted, result
+      exit (result != "pass")
+    }' "$reports/6_corners.rpt" "$reports/5_route_drc.rpt" || status=1
+done
+
+exit $status
