@@ -16,17 +16,13 @@ for unit in "$@"; do
   fi
 
   missing=
+  files=
   for file in "$reports/6_corners.rpt" "$reports/5_route_drc.rpt"; do
-    [ -f "$file" ] || missing="$missing\n  missing $file"
+    if [ -f "$file" ]; then files="$files $file"; else missing="$missing $file"; fi
   done
-  if [ -n "$missing" ]; then
-    printf '| %s | %s | | | | | | | fail (no report) |%b\n' "$unit" "$size" "$missing"
-    status=1
-    continue
-  fi
 
   # Every line of both reports must be read, or the unit fails.
-  awk -v unit="$unit" -v size="$size" '
+  awk -v unit="$unit" -v size="$size" -v missing="$missing" '
     FILENAME ~ /6_corners.rpt$/ {
       if ($1 == "setup" && $2 == "slack" && NF == 4) { setup[$3] = $4; next }
       if ($1 == "hold" && $2 == "slack" && NF == 4) { hold[$3] = $4; next }
@@ -41,6 +37,8 @@ for unit in "$@"; do
       bad = bad "\n  unparsed in " FILENAME ": " $0; next
     }
     END {
+      count = split(missing, absent, " ")
+      for (i = 1; i <= count; i++) bad = bad "\n  missing " absent[i]
       split("WC BC", corners, " ")
       for (i = 1; i <= 2; i++) {
         if (!(corners[i] in setup) || !(corners[i] in hold)) bad = bad "\n  no slack for corner " corners[i]
@@ -54,12 +52,13 @@ for unit in "$@"; do
       if (drc > 0) result = "fail (DRC)"
       if (unrouted > 0) result = "fail (unrouted)"
       if (bad != "") {
-        printf "| %s | %s | | | | | | | fail (report) |%s\n", unit, size, bad
+        drc_count = missing ~ /5_route_drc/ ? "" : drc + 0
+        printf "| %s | %s | | | | | %s | | fail (report) |%s\n", unit, size, drc_count, bad
         exit 1
       }
       printf "| %s | %s | %d | %.1f | %.1f | %.1f | %d | %d | %s |\n", unit, size, cells, area, setup["WC"], hold["BC"], drc, unrouted, result
       exit (result != "pass")
-    }' "$reports/6_corners.rpt" "$reports/5_route_drc.rpt" || status=1
+    }' /dev/null $files || status=1
 done
 
 exit $status
