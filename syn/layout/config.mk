@@ -20,6 +20,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
@@ -37,6 +38,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
+
+# Hold is repaired with 20 ps to spare, because the routed parasitics of the
+# data buffer took back up to 9 ps of what the repair after global route gave.
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_report.tcl
