@@ -16,6 +16,16 @@ set data_inputs [delete_from_list [all_inputs] $clock_ports]
 
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
+
+# A unit's rst_n comes straight from the flop of the block's reset
+# synchronizer, with no logic in front, so it is given a tenth of the period
+# for that flop and the wire across the block. The data budget left the reset
+# tree of the classify path too little time once hold buffers were added.
+set reset_inputs [get_ports -quiet rst_n]
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -clock clk -max [expr {0.10 * $clock_period}] $reset_inputs
+}
+
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
@@ -23,9 +33,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # EXCEPTIONS
-# A unit's rst_n comes from the block's reset synchronizer, so its release is
-# timed like any other input once the layout has buffered it. Until then the
-# recovery checks are cut, as in the full synthesis.
+# The release of rst_n is timed once the layout has buffered it. Until then
+# the recovery checks are cut, as in the full synthesis.
 if {[info exists before_placement] && $before_placement} {
   set_false_path -to [all_registers -async_pins]
 }
