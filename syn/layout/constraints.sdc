@@ -2,6 +2,13 @@
 set clock_period 2083
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Port delays refer to a virtual copy of the clock. The router gives it the
+# arrival of the unit's own tree, because the neighbours on the far side of
+# every port sit on the same tree in the block. Against the ideal clock, the
+# 470 ps tree of the classify path made every input a hold violation, and the
+# hold buffers then broke setup.
+create_clock -name clk_ports -period $clock_period
+
 # PORT BUDGETS
 # Every unit is laid out as its own top with the block's port budgets, so a
 # unit keeps 40% of the period for paths that pass straight through it.
@@ -14,20 +21,20 @@ set output_min 0
 set clock_ports [get_ports clk]
 set data_inputs [delete_from_list [all_inputs] $clock_ports]
 
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
+set_input_delay -clock clk_ports -max $input_max $data_inputs
+set_input_delay -clock clk_ports -min $input_min $data_inputs
 
 # A unit's rst_n comes straight from the flop of the block's reset
 # synchronizer, with no logic in front, so it is given a tenth of the period
-# for that flop and the wire across the block. The data budget left the reset
-# tree of the classify path too little time once hold buffers were added.
+# for that flop and the wire across the block. The rest goes to the unit's
+# reset tree.
 set reset_inputs [get_ports -quiet rst_n]
 if {[llength $reset_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {0.10 * $clock_period}] $reset_inputs
+  set_input_delay -clock clk_ports -max [expr {0.10 * $clock_period}] $reset_inputs
 }
 
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_output_delay -clock clk_ports -max $output_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
