@@ -299,6 +299,7 @@ PNR_UNITS ?= bss_event_log bss_reconfig bss_mem_master bss_slice_port bss_read_g
 PNR_PARAMETERS_bss_slice_port ?= SLICE=0
 PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=3
 PNR_FLOW_bss_data_buffer ?= CORE_UTILIZATION=20
+PNR_FLOW_bss_classify ?= PLACE_PINS_ARGS=
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/layout.result)
 
 pnr:
