@@ -35,6 +35,7 @@ SLANG_LINT := slang -Wextra -Wunused-port -Wunused-but-set-port -Wunused-variabl
 	-Wunused-but-set-variable -Wunused-net -Wunused-but-set-net -Werror -q
 
 .PHONY: all lint elab test test-unit test-top coverage model synth mutants formal clean \
+	pnr pnr-layout pnr-equiv pnr-gates FORCE \
 	check-tools check-files unit-results unit-build top-results
 
 all: lint elab test
@@ -284,6 +285,138 @@ formal:
 # own copy of rtl/ and run against the test that must catch it.
 mutants:
 	@MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh
+
+# LAYOUT
+# Every unit is synthesized flat and laid out as its own top with the stock
+# flow, one config and one SDC for all. PNR_UNITS picks units, and
+# PNR_PARAMETERS_<unit> holds a unit's parameter overrides (name=value words)
+# for a reduced size. Each unit's results stay in $(PNR_DIR)/<unit>/.
+PNR_DIR := $(BUILD)/pnr
+LAYOUT_DIR := syn/layout
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_UNITS ?= bss_event_log bss_reconfig bss_mem_master bss_slice_port bss_read_gate \
+	bss_regs bss_data_buffer bss_classify bss_write_tracker bss_ingress
+PNR_PARAMETERS_bss_slice_port ?= SLICE=0
+PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=3
+PNR_FLOW_bss_data_buffer ?= CORE_UTILIZATION=20
+PNR_FLOW_bss_classify ?= PLACE_PINS_ARGS=
+PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/layout.result)
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
+	$(MAKE) --no-print-directory pnr-gates || status=1; \
+	exit $$status
+
+pnr-layout: check-files
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_RESULTS) || true
+	@$(LAYOUT_DIR)/report.sh $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
+	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+
+# A unit that fails synthesis or the flow leaves its log, and the report
+# then fails on its missing files.
+$(PNR_DIR)/%/layout.result: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)/synth
+	@echo "$(PNR_PARAMETERS_$*)" > $(@D)/parameters.txt
+	@echo "layout $* $(PNR_PARAMETERS_$*) $(PNR_FLOW_$*)"
+	@$(call pnr_synth_run,$*,$(PNR_PARAMETERS_$*),$(LAYOUT_DIR)/constraints.sdc,$(abspath $(@D)/synth),$(RTL_FILES)) \
+	  > $(@D)/synth/synth.log 2>&1 || { echo "FAIL $* synthesis (see $(@D)/synth/synth.log)"; exit 1; }
+	@$(call pnr_flow_run,$(abspath $(LAYOUT_DIR)/config.mk),$(abspath $(@D)), \
+	  UNIT=$* UNIT_NETLIST=$(abspath $(@D)/synth/$*.v) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_$*)) \
+	  > $(@D)/flow.log 2>&1 || { echo "FAIL $* layout (see $(@D)/flow.log)"; exit 1; }
+	@echo "done $*" > $@
+
+# EQUIVALENCE OF ROUTED UNITS
+# Every unit that the layout takes is proved equal to its RTL, at the
+# parameters it was synthesized with, in $(PNR_DIR)/<unit>/equiv/. The
+# stages that the unit synthesis wrote guide the search where they exist.
+EQUIV_UNITS ?= $(PNR_UNITS)
+EQUIV_JOBS ?= 1
+EQUIV_RESULTS := $(foreach unit,$(EQUIV_UNITS),$(PNR_DIR)/$(unit)/equiv.result)
+
+pnr-equiv: check-files
+	@test -n "$(strip $(EQUIV_UNITS))" || { echo "FAIL no units to compare"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(EQUIV_JOBS) $(EQUIV_RESULTS) || true
+	@for result in $(EQUIV_RESULTS); do \
+	  test -f $$result || { mkdir -p $$(dirname $$result); echo "FAIL $$result was not written" | tee $$result; }; \
+	done; \
+	$(call summary,$(EQUIV_RESULTS))
+
+# A unit fails when its netlist or parameters are missing, when the reference
+# cannot be built, and for every answer of the checker but a proof.
+$(PNR_DIR)/%/equiv.result: FORCE
+	@unit_dir=$(@D); run_dir=$$unit_dir/equiv; \
+	netlist=$$unit_dir/results/asap7/$*/base/6_final.v; \
+	rm -rf $$run_dir $@ && mkdir -p $$run_dir/in; \
+	if [ ! -s $$netlist ]; then echo "FAIL $* no routed netlist $$netlist" | tee $@; exit 0; fi; \
+	if [ ! -f $$unit_dir/parameters.txt ]; then echo "FAIL $* no parameters.txt" | tee $@; exit 0; fi; \
+	cp $$netlist $$run_dir/in/$*.v; \
+	hints=; if [ -d $$unit_dir/synth/stages ]; then cp -r $$unit_dir/synth/stages $$run_dir/in/stages; hints=in/stages; fi; \
+	parameters=$$(cat $$unit_dir/parameters.txt); \
+	if ! $(call equiv_ref,$*,$$parameters,$$run_dir/in/reference.v,$(RTL_FILES)) > $$run_dir/reference.log 2>&1; then \
+	  echo "FAIL $* reference (see $$run_dir/reference.log)" | tee $@; exit 0; fi; \
+	golden_x=free; grep -Eq '$(EQUIV_X_FINDINGS)' $$run_dir/in/reference.v.findings && golden_x=dont_care; \
+	$(call equiv_job,$*,in/reference.v,in/$*.v,$$golden_x) > $$run_dir/job.yaml; \
+	if [ -n "$$hints" ]; then $(call equiv_hints,$$hints) >> $$run_dir/job.yaml; fi; \
+	start=$$(date +%s); \
+	(cd $$run_dir && timeout $$(($(EQUIV_WALL_SECONDS) + 300)) $(equiv_run)) > $$run_dir/run.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status = 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "$$result $* exit $$status in $$seconds s, golden_x $$golden_x" | tee $@
+
+# GATE-LEVEL SIMULATION
+# The synthesized full design (make synth) runs the smoke test in the C++
+# testbench, and leaves reset from unknown state in the four-state simulator
+# with every control output known. Synthesis runs first where its netlist is
+# missing or older than the RTL. Its slack check does not stop these tests.
+GATES_DIR := $(BUILD)/gates
+GATES_NETLIST := $(SYNTH_DIR)/bss_top.v
+GATES_TESTS ?= smoke:1
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS := $(addprefix $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v \
+	INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+GATES_FILES := $(GATES_NETLIST) $(MODEL_FILES) $(ASAP7_CELL_MODELS)
+GATES_BINARY := $(GATES_DIR)/top/obj/Vbss_top
+GATES_WALL_SECONDS ?= 3600
+
+pnr-gates: check-files
+	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/top $(GATES_DIR)/reset
+	@if [ ! -s $(GATES_NETLIST) ] || [ -n "$$(find $(RTL_FILES) -newer $(GATES_NETLIST))" ]; then \
+	  $(MAKE) --no-print-directory synth TOPS=bss_top || true; fi
+	@if [ ! -s $(GATES_NETLIST) ] || [ -n "$$(find $(RTL_FILES) -newer $(GATES_NETLIST))" ]; then \
+	  echo "FAIL no current netlist $(GATES_NETLIST)" | tee $(GATES_DIR)/netlist.result; fi
+	@for file in $(GATES_FILES); do \
+	  test -f $$file || echo "FAIL $$file is missing" | tee $(GATES_DIR)/files.result; \
+	done
+	@if ls $(GATES_DIR)/*.result > /dev/null 2>&1; then exit 0; fi; \
+	printf '%s\n' $(abspath $(GATES_FILES)) > $(GATES_DIR)/top/files.f; \
+	start=$$(date +%s); \
+	if timeout $(GATES_WALL_SECONDS) $(call gate_sim_cpp,$(GATES_DIR)/top/files.f,bss_top,$(abspath $(HARNESS_SOURCES)),$(GATES_DIR)/top/obj,Vbss_top,$(HARNESS_CFLAGS)) \
+	     > $(GATES_DIR)/top/build.log 2>&1; then \
+	  echo "built the C++ testbench on the netlist in $$(( $$(date +%s) - start )) s"; \
+	  for run in $(GATES_TESTS); do \
+	    name=$${run%%:*}; seed=$${run##*:}; log=$(GATES_DIR)/top/$$name.$$seed.log; start=$$(date +%s); \
+	    if timeout $(GATES_WALL_SECONDS) $(GATES_BINARY) +test=$$name +seed=$$seed > $$log 2>&1 < /dev/null; then \
+	      status=PASS; else status=FAIL; fi; \
+	    echo "$$status gate-level $$name seed $$seed in $$(( $$(date +%s) - start )) s" \
+	      | tee $(GATES_DIR)/top/$$name.$$seed.result; \
+	  done; \
+	else \
+	  echo "FAIL gate-level testbench build (see $(GATES_DIR)/top/build.log)" | tee $(GATES_DIR)/top/build.result; \
+	fi; \
+	log=$(GATES_DIR)/reset/reset_from_x.log; start=$$(date +%s); \
+	if timeout $(GATES_WALL_SECONDS) $(call gate_sim_sv,rtl/bss_pkg.sv dv/gates/tb_reset_from_x.sv $(GATES_FILES),tb_reset_from_x) \
+	     > $$log 2>&1 < /dev/null \
+	   && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
+	  status=PASS; else status=FAIL; fi; \
+	echo "$$status gate-level reset from unknown state in $$(( $$(date +%s) - start )) s" \
+	  | tee $(GATES_DIR)/reset/reset_from_x.result
+	@$(call summary,$$(find $(GATES_DIR) -name '*.result'))
+
+FORCE:
 
 clean:
 	rm -rf $(BUILD)
