@@ -14,7 +14,7 @@ The testbench steps the clock one cycle at a time. In every cycle the agents dri
 - a memory model (AXI4 slave) with random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served from one memory image that slice ACKs and memory B responses both write,
 - a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
 
-Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset.
+Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset. A tag-table transfer begun in reset also waits for the sweep, so it must complete no earlier than that cycle and within 300 cycles of the release.
 
 Every W beat carries a data signature derived from a serial number, so each slice request and memory write is matched to exactly one accepted line by its line address, strobe and strobed bytes.
 
@@ -62,17 +62,23 @@ random_bready_few_ids  2 to 4 IDs, BREADY stalls of random length, memory errors
 fallback_full          full partitions, zero effective mask, zero limit, returns by credit port Credits and fallback, Counters
 donor_fallback         donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
 burst_types            narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
+read_range_every_size  reads of every ARSIZE and burst type, a write at each end of the range     Read path
+order_parked_head      one ID across a parked head, memory and slice both ways, gaps 1 to 6     Ordering
+b_pick_successor_setup a held B taken around the first beat of the next burst of its ID         B responses
 sideband               malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
 memory_errors          SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
 errlog_counters        each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
 reset_traffic          reset in mid-traffic with both banks half-written, then traffic again    Clock and reset
 first_access           APB access in the first cycle after reset, AXI offered through the sweep Clock and reset
+apb_across_reset       TCAM, tag-table, register and unmapped APB transfers set up in reset     Clock and reset
 perf_latency           AW handshake to slice request valid on an idle block                     Performance targets
 perf_acceptance        acceptance over 20,000 cycles of the 95% stream                          Performance targets
 perf_acceptance_16id   the 16-ID stream, reported without a target                              Performance targets
 perf_acceptance_one_id acceptance over 20,000 cycles of the one-ID stream                       Performance targets
 perf_commit_stall      stalled W cycles in the 256 cycles after a commit                        Performance targets
 perf_release           last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
+perf_release_chain_80  release after a one-ID chain over two slices, 80 lines in flight         Performance targets
+perf_release_chain_126 the same chain with 126 lines in flight                                  Performance targets
 ====================== ======================================================================== =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
@@ -109,6 +115,7 @@ narrow_beat, awsize_7       an AW with AWSIZE below 6, or 7, is accepted
 records_full_bready_low     128 bursts hold a record while BVALID is high and BREADY low
 b_same_id_back_to_back      B handshakes with the same BID in two consecutive cycles
 b_held_same_id_complete     a later burst of the held B's ID lands its last line while BVALID is high and BREADY low
+b_after_same_id_first_beat  a held B is taken in the cycle after the first beat of a burst with its ID
 ar_held_by_write            an AR is accepted while a write to one of its lines has not landed
 tracker_full                128 accepted lines have not landed
 error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the eight causes
@@ -121,7 +128,7 @@ reset_under_traffic         reset is asserted while lines are in flight
 Mutants
 -------
 
-Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fault that is applied only to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the design itself. The table is committed before any run. A row leaves it only if its copy does not build or its line is gone, and later draws only add rows. Where a later change rewrote a drawn line and the same fault still applies to the new text, the row's text follows the line, and its number is kept. M12 left the table when the burst record's B pick was rebuilt and its line was removed, and M31 was drawn from the same unit in its place. M17 left it when the tracker's list update was rebuilt for timing, and M32 was drawn from the write tracker in its place. M21 left it when the event log's LOST update was rebuilt for timing, and M33 was drawn from the registers and events in its place. M33 was run once before its row was committed, by mistake. It survived, and it is waived as equivalent with its reason in the table. An equivalence run of the register block with it (eqy, SAT strategy) proved 7,366 of 11,477 partitions equal and was stopped by its 20-minute limit, so it is not counted as a proof.
+Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fault that is applied only to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the design itself. The table is committed before any run. A row leaves it only if its copy does not build or its line is gone, and later draws only add rows. Where a later change rewrote a drawn line and the same fault still applies to the new text, the row's text follows the line, and its number is kept. M12 left the table when the burst record's B pick was rebuilt and its line was removed, and M31 was drawn from the same unit in its place. M17 left it when the tracker's list update was rebuilt for timing, and M32 was drawn from the write tracker in its place. M21 left it when the event log's LOST update was rebuilt for timing, and M33 was drawn from the registers and events in its place. M11 left it when the burst record's allocation moved to a setup cycle and its line was removed, and M50 was drawn from the ingress in its place. M14 left it when the egress scheduler's room check was rewritten and its line was removed, and M40 was drawn from the write tracker in its place. M33 was run once before its row was committed, by mistake. It survived, and it is waived as equivalent with its reason in the table. An equivalence run of the register block with it (eqy, SAT strategy) proved 7,366 of 11,477 partitions equal and was stopped by its 20-minute limit, so it is not counted as a proof.
 
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed key stream, so the same files and table give the same draw. A line qualifies when one of these operators can change it:
 
@@ -157,4 +164,5 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-- ``perf_acceptance_one_id`` measures 50.59% against the 95% limit (``make test``), because bursts of one AWID get at most one B every two cycles, so the burst records fill.
+- ``perf_release_chain_80`` measures 356 cycles against the 256-cycle old bank release limit (``make test``). The old-epoch stashes of the chain are redirected to memory at the commit and land there in order, and they drain more slowly than 64 outstanding memory writes would allow.
+- ``perf_release_chain_126`` measures 493 cycles against the same limit (``make test``). At 64 memory writes outstanding and about 96 cycles per write, 126 redirected lines need at least two memory round trips, so the limit may not be reachable for this chain.

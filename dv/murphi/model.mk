@@ -17,10 +17,15 @@ model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)))
 $(MODEL_BUILD)/bss_tracker_pipeline_e2.m: $(MODEL_DIR)/bss_tracker_pipeline.m
 	@mkdir -p $(@D)
 	sed -e 's/^  NENTRIES: 3;/  NENTRIES: 2;/' -e 's/^  STASH_SLICES: 1;/  STASH_SLICES: 2;/' \
-	    -e 's/^  COMPLETION_CHECK: false;/  COMPLETION_CHECK: true;/' $< > $@
+	    -e 's/^  COMPLETION_CHECK: false;/  COMPLETION_CHECK: true;/' \
+	    -e 's/^  GROUP_SIZE: 2;/  GROUP_SIZE: 1;/' \
+	    -e '/^cover "list stopped with a successor/d' -e '/^cover "C4 read saw a predecessor/d' $< > $@
 	grep -q '^  NENTRIES: 2;' $@
 	grep -q '^  STASH_SLICES: 2;' $@
 	grep -q '^  COMPLETION_CHECK: true;' $@
+	grep -q '^  GROUP_SIZE: 1;' $@
+	test $$(grep -c '^cover ' $@) -eq 2
+
 
 $(MODEL_BUILD)/%.m: $(MODEL_DIR)/%.m
 	@mkdir -p $(@D)
