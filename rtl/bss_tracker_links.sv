@@ -41,6 +41,7 @@ module bss_tracker_links
 
     // WAIT STATE
     output logic [ENTRIES-1:0] ready_vector,  // parked, every predecessor placed here
+    output logic [ENTRIES-1:0] follow_vector,  // parked ID successor of the unpark choice
     output logic [ENTRIES-1:0] elsewhere_vector,  // a predecessor bound for another channel
     output logic [ENTRIES-1:0] hold_vector,  // listed behind a predecessor that left
     output logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
@@ -93,6 +94,24 @@ module bss_tracker_links
           && (!link_q[entry][1].valid || link_q[entry][1].on_channel);
       elsewhere_vector[entry] = (link_q[entry][0].valid && !link_q[entry][0].same_slice)
           || (link_q[entry][1].valid && !link_q[entry][1].same_slice);
+    end
+  end
+
+  // UNPARK FOLLOWER
+  // A parked entry whose last unplaced predecessor by AXI ID is the unpark
+  // choice of this cycle, on its own channel, can be chosen now to join right
+  // behind it. Only the ID successor qualifies, which keeps the vector one-hot.
+  // The choice is checked again when it is applied, as every unpark is.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic id_follows;
+      logic line_ok;
+      id_follows = link_q[entry][0].valid && !link_q[entry][0].on_channel
+          && (link_q[entry][0].index == unpark_index);
+      line_ok = !link_q[entry][1].valid || link_q[entry][1].on_channel
+          || (link_q[entry][1].index == unpark_index);
+      follow_vector[entry] = parked_vector[entry] && id_follows && line_ok
+          && (channel_q[entry] == unpark_channel);
     end
   end
 

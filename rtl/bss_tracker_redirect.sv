@@ -17,6 +17,7 @@ module bss_tracker_redirect
     input logic [ENTRIES-1:0] head_vector,
     input logic [ENTRIES-1:0][ChannelW-1:0] channel_d,  // channel of the next cycle
     input logic [ENTRIES-1:0] ready_vector,
+    input logic [ENTRIES-1:0] follow_vector,  // parked ID successor of the unpark choice
     input logic [ENTRIES-1:0] elsewhere_vector,
     input logic [ENTRIES-1:0] hold_vector,
     input logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
@@ -78,6 +79,10 @@ module bss_tracker_redirect
   logic [IndexW-1:0] unpark_index_q;
   logic [ENTRIES-1:0] unpark_onehot_q;
   logic [ChannelW-1:0] unpark_channel_q;
+  logic [ENTRIES-1:0] follow_open;
+  logic follow_found;
+  logic [IndexW-1:0] follow_index;
+  logic take_follow;
   logic unpark_stop;
   logic unpark_hold;  // the stopped choice is kept and tried again
 
@@ -240,12 +245,34 @@ module bss_tracker_redirect
     group_index_q, local_above_found ? local_above_index : local_any_index
   };
 
+  // FOLLOWER
+  // When the search finds nothing, the ID successor of the entry that joins
+  // now is chosen instead, so a chain of parked entries joins one a cycle
+  // rather than one every three. It never takes a turn from a search
+  // candidate, and it is not ready yet, so the search copy never holds it.
+  // It keeps the channel of the entry ahead, because a parked entry changes
+  // channel only by a redirect, and the apply check sees that.
+  assign follow_open = follow_vector & ~blocked_vector & {ENTRIES{unpark_chosen_q}};
+  assign follow_found = |follow_open;
+  assign take_follow = follow_found && !unpark_found;
+
+  always_comb begin
+    follow_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      follow_index |= follow_open[entry] ? IndexW'(entry) : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_chosen_q  <= 1'b0;
       unpark_index_q   <= '0;
       unpark_onehot_q  <= '0;
       unpark_channel_q <= '0;
+    end else if (take_follow && !unpark_hold) begin
+      unpark_chosen_q  <= 1'b1;
+      unpark_index_q   <= follow_index;
+      unpark_onehot_q  <= follow_open;
     end else if (!unpark_hold) begin
       unpark_chosen_q  <= unpark_found;
       unpark_index_q   <= unpark_found_index;

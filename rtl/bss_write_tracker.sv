@@ -111,6 +111,7 @@ module bss_write_tracker
   logic [ENTRIES-1:0] retired_vector;
   logic [ENTRIES-1:0] stash_vector;
   logic [ENTRIES-1:0] ready_vector;
+  logic [ENTRIES-1:0] follow_vector;
   logic [ENTRIES-1:0] elsewhere_vector;
   logic [ENTRIES-1:0] hold_vector;
   logic [ENTRIES-1:0] left_vector;
@@ -369,6 +370,7 @@ module bss_write_tracker
       .unpark_index      (unpark_index),
       .unpark_channel    (unpark_channel),
       .ready_vector      (ready_vector),
+      .follow_vector     (follow_vector),
       .elsewhere_vector  (elsewhere_vector),
       .hold_vector       (hold_vector),
       .left_vector       (left_vector),
@@ -391,6 +393,7 @@ module bss_write_tracker
       .head_vector     (head_vector),
       .channel_d       (channel_d),
       .ready_vector    (ready_vector),
+      .follow_vector   (follow_vector),
       .elsewhere_vector(elsewhere_vector),
       .hold_vector     (hold_vector),
       .left_vector     (left_vector),
