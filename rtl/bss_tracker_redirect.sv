@@ -77,12 +77,11 @@ module bss_tracker_redirect
   logic [IndexW-1:0] unpark_found_index;
   logic unpark_chosen_q;
   logic [IndexW-1:0] unpark_index_q;
-  logic [ENTRIES-1:0] unpark_onehot_q;
+  logic [ENTRIES-1:0] unpark_onehot;  // decoded from the registered index
   logic [ChannelW-1:0] unpark_channel_q;
   logic [ENTRIES-1:0] follow_open;
   logic follow_found;
   logic [IndexW-1:0] follow_index;
-  logic take_follow;
   logic unpark_stop;
   logic unpark_hold;  // the stopped choice is kept and tried again
 
@@ -121,7 +120,7 @@ module bss_tracker_redirect
     if (!rst_n) begin
       unpark_search_q <= '0;
     end else begin
-      unpark_search_q <= unpark_open & ~(unpark_hold ? unpark_onehot_q : unpark_found_onehot);
+      unpark_search_q <= unpark_open & ~(unpark_hold ? unpark_onehot : unpark_found_onehot);
     end
   end
 
@@ -250,11 +249,8 @@ module bss_tracker_redirect
   // now is chosen instead, so a chain of parked entries joins one a cycle
   // rather than one every three. It never takes a turn from a search
   // candidate, and it is not ready yet, so the search copy never holds it.
-  // It keeps the channel of the entry ahead, because a parked entry changes
-  // channel only by a redirect, and the apply check sees that.
   assign follow_open = follow_vector & ~blocked_vector & {ENTRIES{unpark_chosen_q}};
   assign follow_found = |follow_open;
-  assign take_follow = follow_found && !unpark_found;
 
   always_comb begin
     follow_index = '0;
@@ -267,20 +263,21 @@ module bss_tracker_redirect
     if (!rst_n) begin
       unpark_chosen_q  <= 1'b0;
       unpark_index_q   <= '0;
-      unpark_onehot_q  <= '0;
       unpark_channel_q <= '0;
-    end else if (take_follow && !unpark_hold) begin
-      unpark_chosen_q  <= 1'b1;
-      unpark_index_q   <= follow_index;
-      unpark_onehot_q  <= follow_open;
     end else if (!unpark_hold) begin
-      unpark_chosen_q  <= unpark_found;
-      unpark_index_q   <= unpark_found_index;
-      unpark_onehot_q  <= unpark_found_onehot;
-      unpark_channel_q <= channel_d[unpark_found_index];
+      unpark_chosen_q  <= unpark_found || follow_found;
+      unpark_index_q   <= unpark_found ? unpark_found_index : follow_index;
+      unpark_channel_q <= unpark_found ? channel_d[unpark_found_index] : channel_d[follow_index];
     end else begin
       unpark_channel_q <= channel_d[unpark_index_q];
     end
+  end
+
+  // The choice is kept as an index only and decoded here, so a kept choice
+  // always names exactly one entry.
+  always_comb begin
+    unpark_onehot = '0;
+    unpark_onehot[unpark_index_q] = 1'b1;
   end
 
   // Checked bit by bit under the one-hot choice, as the redirect below. The
@@ -301,9 +298,9 @@ module bss_tracker_redirect
 
   assign unpark_hold = unpark_chosen_q && unpark_stop;
 
-  assign unpark_vector = unpark_onehot_q & unpark_candidates
+  assign unpark_vector = unpark_onehot & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};
-  assign unpark_valid = unpark_chosen_q && !unpark_stop && |(unpark_onehot_q & unpark_candidates);
+  assign unpark_valid = unpark_chosen_q && !unpark_stop && |(unpark_onehot & unpark_candidates);
   assign unpark_index = unpark_index_q;
 
   // REDIRECT
