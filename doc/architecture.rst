@@ -67,6 +67,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 - The parked entry to unpark and the stash to redirect are chosen a cycle ahead and applied only if the entry still qualifies. The search skips the entry chosen in the cycle before, so both keep one unpark and one redirect per cycle while candidates wait.
 - Both choices run in two levels, over groups of 16 entries and then inside one group. The group is chosen a cycle before it is searched, so the entry state meets only a 16-entry search. The unpark search also reads a registered copy of the candidates. A parked entry that turns ready, and a stash that becomes a redirect candidate, are therefore applied two cycles after that, not one.
 - The unpark is a round robin at both levels. A group with a candidate is chosen within 8 group choices, and a candidate within 16 searches of its group, so a ready entry is chosen within 128 choices of other entries. The redirect takes the lowest candidate of the lowest group. The group being searched stays open for the next choice only while it holds a second candidate, so a group is not searched again after its last candidate was taken.
+- When the unpark search finds nothing, the unpark takes the parked ID successor of the entry that joins in this cycle, if that successor is bound for the same channel and waits for nothing else. A chain of parked lines of one AXI ID then joins one per cycle instead of one every three cycles, which the old bank release needs after a long chain has been redirected to memory. The successor is checked again when it is applied, as every unpark is, and it never takes a turn from a search candidate.
 - The links see a head that goes back to parking a cycle late, which keeps the head decode off the hold bits. Its successors still look placed in that cycle, so the scheduler does not pick that list then and no parked entry joins it. A stopped unpark is kept and tried again in the next cycle, with both round-robin pointers held, so it keeps its turn.
 - Each list keeps the entry behind its head in a register, so a pop needs no pointer lookup after the grant.
 - A slice grant in the commit pulse cycle is dropped after the arbiter rather than masked before it, which costs at most one pick per commit.
