@@ -1164,6 +1164,48 @@ module tb_write_tracker;
     end
     set_defaults();
 
+    // Chain join rate: one ID alternates slices 12 and 13, and slice 12 holds
+    // the first line, so the other 23 park behind it. The drain redirects
+    // them all, and once the first line lands they must reach memory one a
+    // cycle, not one every three.
+    nack_percent = 0;
+    mem_ready_percent = 100;
+    mem_frozen = 1'b1;
+    frozen[12] = 1'b1;
+    for (int step = 0; step < 24; step++) begin
+      script.push_back(item(170, 'h1300 + step, 1'b1, 12 + step % 2, 13));
+    end
+    wait_cycles(200);
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    wait_cycles(60);
+    frozen[12] = 1'b0;
+    wait_cycles(100);
+    mem_frozen = 1'b0;
+    drain("chain-rate");
+    begin
+      longint first_pick;
+      longint last_pick;
+      int chained;
+      first_pick = -1;
+      last_pick = -1;
+      chained = 0;
+      for (int step = 1; step < 24; step++) begin
+        int line_p;
+        line_p = serial_of(170, 'h1300 + step);
+        if (line_p >= 0 && lines[line_p].redirected && lines[line_p].pick_channel == MEM_CHANNEL)
+        begin
+          chained++;
+          if (first_pick < 0) first_pick = lines[line_p].pick_cycle;
+          last_pick = lines[line_p].pick_cycle;
+        end
+      end
+      check(chained == 23 && last_pick - first_pick <= 25, $sformatf(
+            "chain-rate: %0d lines reached memory over %0d cycles", chained,
+            last_pick - first_pick + 1));
+    end
+    set_defaults();
+
     // Listed re-check: H of a shrinking partition heads the slice 7 list
     // behind P, which is outstanding there. P is NACKed in the cycle after
     // the commit, so H turns held just after it is chosen for the redirect.
