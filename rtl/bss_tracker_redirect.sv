@@ -17,6 +17,7 @@ module bss_tracker_redirect
     input logic [ENTRIES-1:0] head_vector,
     input logic [ENTRIES-1:0][ChannelW-1:0] channel_d,  // channel of the next cycle
     input logic [ENTRIES-1:0] ready_vector,
+    input logic [ENTRIES-1:0] follow_vector,  // parked ID successor of the unpark choice
     input logic [ENTRIES-1:0] elsewhere_vector,
     input logic [ENTRIES-1:0] hold_vector,
     input logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
@@ -76,8 +77,11 @@ module bss_tracker_redirect
   logic [IndexW-1:0] unpark_found_index;
   logic unpark_chosen_q;
   logic [IndexW-1:0] unpark_index_q;
-  logic [ENTRIES-1:0] unpark_onehot_q;
+  logic [ENTRIES-1:0] unpark_onehot;  // decoded from the registered index
   logic [ChannelW-1:0] unpark_channel_q;
+  logic [ENTRIES-1:0] follow_open;
+  logic follow_found;
+  logic [IndexW-1:0] follow_index;
   logic unpark_stop;
   logic unpark_hold;  // the stopped choice is kept and tried again
 
@@ -116,7 +120,7 @@ module bss_tracker_redirect
     if (!rst_n) begin
       unpark_search_q <= '0;
     end else begin
-      unpark_search_q <= unpark_open & ~(unpark_hold ? unpark_onehot_q : unpark_found_onehot);
+      unpark_search_q <= unpark_open & ~(unpark_hold ? unpark_onehot : unpark_found_onehot);
     end
   end
 
@@ -240,20 +244,40 @@ module bss_tracker_redirect
     group_index_q, local_above_found ? local_above_index : local_any_index
   };
 
+  // FOLLOWER
+  // When the search finds nothing, the ID successor of the entry that joins
+  // now is chosen instead, so a chain of parked entries joins one a cycle
+  // rather than one every three. It never takes a turn from a search
+  // candidate, and it is not ready yet, so the search copy never holds it.
+  assign follow_open = follow_vector & ~blocked_vector & {ENTRIES{unpark_chosen_q}};
+  assign follow_found = |follow_open;
+
+  always_comb begin
+    follow_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      follow_index |= follow_open[entry] ? IndexW'(entry) : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_chosen_q  <= 1'b0;
       unpark_index_q   <= '0;
-      unpark_onehot_q  <= '0;
       unpark_channel_q <= '0;
     end else if (!unpark_hold) begin
-      unpark_chosen_q  <= unpark_found;
-      unpark_index_q   <= unpark_found_index;
-      unpark_onehot_q  <= unpark_found_onehot;
-      unpark_channel_q <= channel_d[unpark_found_index];
+      unpark_chosen_q  <= unpark_found || follow_found;
+      unpark_index_q   <= unpark_found ? unpark_found_index : follow_index;
+      unpark_channel_q <= unpark_found ? channel_d[unpark_found_index] : channel_d[follow_index];
     end else begin
       unpark_channel_q <= channel_d[unpark_index_q];
     end
+  end
+
+  // The choice is kept as an index only and decoded here, so a kept choice
+  // always names exactly one entry.
+  always_comb begin
+    unpark_onehot = '0;
+    unpark_onehot[unpark_index_q] = 1'b1;
   end
 
   // Checked bit by bit under the one-hot choice, as the redirect below. The
@@ -274,9 +298,9 @@ module bss_tracker_redirect
 
   assign unpark_hold = unpark_chosen_q && unpark_stop;
 
-  assign unpark_vector = unpark_onehot_q & unpark_candidates
+  assign unpark_vector = unpark_onehot & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};
-  assign unpark_valid = unpark_chosen_q && !unpark_stop && |(unpark_onehot_q & unpark_candidates);
+  assign unpark_valid = unpark_chosen_q && !unpark_stop && |(unpark_onehot & unpark_candidates);
   assign unpark_index = unpark_index_q;
 
   // REDIRECT
