@@ -226,7 +226,7 @@ The old bank stays locked while any old-epoch line is in flight, from its accept
 
 Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
-Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel cannot then hold the old bank for more than one memory round trip.
+Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel then holds the old bank for about one memory round trip while it sends no more than 64 lines to memory. A longer chain needs a second round trip, because at most 64 memory writes are outstanding.
 
 A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its partition, and is written to memory in its original order position.
 
