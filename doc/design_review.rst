@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -80,3 +80,33 @@ Findings
      - high
      - The drain redirect covers every old-epoch stash that waits for a predecessor on another channel while the bank is locked, including those parked before the commit.
      - ``rv4_drain_parked``; Murphi message model
+   * - R5
+     - With the group chosen a cycle ahead and no skip of the last choice, the drain redirect was worked to one stash every two cycles, and a one-ID chain of 80 stashes alternating between two slices then holds the old bank about 266 cycles. Measured on the design, the redirected chain also rejoined the memory list only one line every three cycles, for 356 cycles.
+     - high
+     - The redirect search already skipped the last choice, which the notes now say again. An unpark that finds no candidate takes the parked ID successor of the line being unparked in that cycle, so a redirected chain reaches memory one line a cycle (242 cycles). By an estimate from the interface figures, a chain of more than about 90 memory lines cannot meet 256 cycles with 64 memory writes outstanding, and the 126-line chain is listed as a known issue.
+     - ``perf_release_chain_80``, ``perf_release_chain_126`` (known); ``tb_write_tracker`` redirect-rate and chain-rate phases
+   * - R6
+     - A head goes back to parking and the links see it a cycle late. A line of its ID whose C4 read falls in that cycle sees the head as placed, joins its list unmarked and lands ahead of the head, which waits for a memory B.
+     - medium
+     - The design reads the predecessor's state at the C5 join, so the line joins held. The microarchitecture notes now say so, and the pipeline model takes the same reading. With the other reading the model finds the case.
+     - ``order_parked_head`` (gaps 1 to 6 and the mirror case); ``tb_write_tracker`` parked-head phase; Murphi cycle model
+   * - R7
+     - An unpark choice that is stopped because its list just parked a head is dropped after the round-robin pointers have moved past it, so the entry waits a full round again, and this can repeat.
+     - medium
+     - A stopped choice is kept and tried again in the next cycle with both pointers held. The checker bounds the wait in choices of other entries.
+     - ``tb_write_tracker`` (bounded-wait assertion); ``unpark_bounded_wait`` in every simulation
+   * - R8
+     - An APB write to a TCAM word begun while the block is held in reset would be lost if the table access were issued only in the setup cycle.
+     - medium
+     - None needed. The registers issue the access in the first cycle of the transfer with PSEL high after reset, which the specification now states.
+     - ``apb_across_reset``; ``tb_regs``
+   * - R9
+     - A burst's predecessor of the same AWID is picked for its B in the setup cycle of the new record, so the new record links to a record that was already picked and its ID hangs.
+     - low
+     - None needed. The setup treats a pick in its own cycle as done, which the notes now say.
+     - ``b_pick_successor_setup``; burst-record proof (order property)
+   * - R10
+     - The known-issue list still gave the one-ID stream at 50.59%.
+     - low
+     - The list was updated from the run after one B per cycle per ID landed.
+     - ``perf_acceptance_one_id``
