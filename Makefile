@@ -290,6 +290,14 @@ mutants:
 # flow, one config and one SDC for all. PNR_UNITS picks units, and
 # PNR_PARAMETERS_<unit> holds a unit's parameter overrides (name=value words)
 # for a reduced size. Each unit's results stay in $(PNR_DIR)/<unit>/.
+#
+# PNR_FLOW_<unit> holds flow variables of a unit's own:
+# - a lower utilization where a unit has far more pins than its cells can line
+#   up along the die (reconfiguration, data buffer)
+# - pins on every second track for the classify path, which has room for
+#   them, because pins on every track left two shorts on M7 at its edge
+# - no port buffers for the write tracker, whose worst path runs from port to
+#   port
 PNR_DIR := $(BUILD)/pnr
 LAYOUT_DIR := syn/layout
 PNR_JOBS ?= 2
@@ -300,6 +308,7 @@ PNR_PARAMETERS_bss_slice_port ?= SLICE=0
 PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=3
 PNR_FLOW_bss_data_buffer ?= CORE_UTILIZATION=20
 PNR_FLOW_bss_classify ?= PLACE_PINS_ARGS=
+PNR_FLOW_bss_write_tracker ?= DONT_BUFFER_PORTS=1
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/layout.result)
 
 pnr:
