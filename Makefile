@@ -31,7 +31,8 @@ MISSING_FILES := $(filter-out $(wildcard $(SIM_FILES)),$(SIM_FILES))
 # LINT SETTINGS
 LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats $(LINT_WAIVERS)
-SLANG_LINT := slang -Wextra -Werror -q
+SLANG_LINT := slang -Wextra -Wunused-port -Wunused-but-set-port -Wunused-variable \
+	-Wunused-but-set-variable -Wunused-net -Wunused-but-set-net -Werror -q
 
 .PHONY: all lint elab test test-unit test-top coverage model synth mutants formal clean \
 	pnr pnr-layout FORCE \
@@ -264,7 +265,7 @@ synth: check-files
 # Every formal/<name>.sby runs with all its tasks. SymbiYosys exits 0 only
 # when every task passes, so a failed, undecided or timed-out proof fails.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_WALL_SECONDS ?= 600
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 

@@ -1,29 +1,34 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance and the NACK pause of the slice port. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, and ownership and order in the write tracker. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
 
 The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``.
 
 Running
 -------
 
-``make formal`` runs every ``formal/<name>.sby`` with all its tasks, eight at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Each proof has a harness in ``formal/`` that resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
+``make formal`` runs every ``formal/<name>.sby`` with all its tasks, ``JOBS`` files at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Each proof has a harness in ``formal/`` that resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
 
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times of the tasks in one ``make formal`` run on 8 cores, which took 71 seconds in all.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
 =================== ============================= ========================== ===============
-bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 25 s
-bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 11 s
-bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  54 to 69 s
-bss_event_log       full size                     full, k-induction (k = 6)  61 s
-bss_slice_port      full size                     bounded, 15 cycles, BMC    27 s
-bss_burst_record    8 records, AWID 0 and 1       bounded, 15 cycles, BMC    29 s
+bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 13 s
+bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 5 s
+bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  64 to 77 s
+bss_event_log       full size                     full, k-induction (k = 6)  29 s
+bss_slice_port      full size                     full, k-induction (k = 6)  10 s
+bss_slice_port      full size                     bounded, 15 cycles, BMC    21 s
+bss_slice_port      full size                     cover, 15 cycles           3 s
+bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
+bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  78 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           61 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -60,7 +65,7 @@ bss_slice_port. The checker counts picks, sends and answers at the port's pins.
 - At most four picks wait in the port, and at most 32 requests are outstanding.
 - ``sp_trk_ready`` is high again three cycles after the port has emptied.
 
-bss_burst_record. The checker keeps every pending record and its AWID from the pins. It follows one record, which the proof picks as a free constant (a flop that is never reset or loaded). Simulation follows every record.
+bss_burst_record. The checker keeps every pending record, its AWID and its age rank from the pins. It follows one record, which the proof picks as a free constant (a flop that is never reset or loaded). Simulation follows every record.
 
 - A pending record is never allocated again.
 - A record sends its B only while it is pending, so it sends at most one per allocation.
@@ -69,11 +74,36 @@ bss_burst_record. The checker keeps every pending record and its AWID from the p
 - BID is the burst's AWID and BRESP is the worst response of its lines.
 - Once a record has retired every line and no earlier record of its AWID waits, its B is accepted within ``MAX_WAIT`` cycles in which BREADY is high or BVALID is low. This is 7 in the proof and 131 in simulation.
 
+The induction rests on invariants in the same checker, which tie the state of the records to what the pins have shown. The proof task removes only the wait bound, and the bound task checks every property to 15 cycles.
+
+- A record is pending in the design exactly when the pins have allocated it and not yet accepted its B, except in the cycle after its allocation, when it is set up. The offered free record is not pending, and every pending record is older than the one being set up.
+- A pending record holds its burst's AWID, and it is done exactly when its count has run out. The followed record's count and response match the lines and responses seen at the pins.
+- A pending record that no longer waits for its pick sits in exactly one of the pick register, the skid entry and the B output. A record there is done and carries its own ID and response.
+- The tail flag marks the youngest pending record of each AWID. Pending records have distinct age ranks, each below their number.
+- An older record of the same AWID sits in a slot that goes out earlier. A waiting record that is not blocked has no older record of its AWID still waiting. A blocked record's predecessor waits, has the same AWID and is older, and no pending record of that AWID lies between the two.
+- In the harness, a record's count equals the lines it still owes, taken or not, so a done record gets no retirement.
+
+Simulation checks the pairwise invariants for one record a cycle, in turn, against all others, which keeps the 128-record checker fast.
+
+
+bss_write_tracker. The checker keeps its own record of every entry from the pins: the C1 line, the decision, the picks delivered to each port, the responses, and the unlanded older entries of the same AXI ID and of the same line address. It takes only the retire report and the redirect of an entry from the tracker, because neither names an entry at the pins. Simulation runs the checker on the full-size tracker.
+
+- Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line is accepted, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
+- Order. When a pick is delivered on a channel, every unlanded older entry of its ID or its line is already outstanding on that same channel. When an entry lands, no older entry of its ID or line is unlanded. Both hold through NACK reissue, redirects and shrink, because the memory channel is checked like the slices.
+- Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
+- Epochs. No old-epoch stash of a shrunk partition reaches a slice port from the cycle after the commit pulse until the lock clears. The in-flight count of each bank equals the lines of that epoch taken and not yet landed, so the old bank is released only when its last line has landed.
+- Every decision comes exactly four cycles after its C1 line.
+
+The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the head flags, outstanding counts, memory epoch queue, free index and decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
+
+Assumptions
+-----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
+- Write tracker: ingress takes a line only on an offered free index, in the active bank of that cycle, with AXI ID 0 or 1 and line address 0 or 1. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
 
 Limits
 ------
@@ -82,8 +112,12 @@ Limits
 - The arbiter is not proved at NUM 128 (write tracker). PDR did not finish in 10 minutes.
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
-- The slice port proof is bounded at 15 cycles, which reaches a NACK with several requests in the port, the drain and the restart, but not 32 outstanding requests. k-induction at depth 6 found unreachable states and does not prove it.
-- The burst record is proved with 8 records instead of 128 (``RECORDS``), and only to 15 cycles, because depth 16 took 2.5 minutes. The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
+- The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
+- The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
+- The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
+- The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
+- The landing bound is not proved. The checker asserts that an entry lands within ``LAND_BOUND`` cycles of its C1 line, counting only cycles in which every port is ready or in its NACK pause and no answer is older than ``RESPONSE_BOUND`` cycles. A bounded run with answers within 2 cycles needed 5.5 minutes to reach 18 cycles. It found that a bound of 12 cycles is too small: a stash whose partition shrinks right after its decision is redirected, parked and written to memory, and waits more than 12 cycles, which is correct behaviour. A bound that covers such paths needs more cycles than a bounded run can reach in the time budget. PDR with a bound of 24 cycles had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions. Simulation checks a bound of 2,048 cycles with answers within 128 cycles, which catches a hang but not a slow path.
+- The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 
 Planted faults
 --------------
@@ -100,11 +134,26 @@ bss_rr_arbiter      pointer set above the winner only                           
 bss_credit_tracker  returns ignored in a consume cycle                                     induction fails, BMC fails at step 4
 bss_event_log       lost count takes ``fifo_ready`` instead of the push                    balance fails at step 3
 bss_event_log       pick of every source but the lowest                                    logged check fails at step 4
-bss_slice_port      pause ends without waiting for outstanding answers                     pause check fails at step 10
+bss_slice_port      pause ends without waiting for outstanding answers                     pause check fails at step 10 (b)
 bss_slice_port      ``restart`` set on a pick during the pause                             restart check fails at step 7
 bss_slice_port      NACK event names the response tag instead of the oldest                order check fails at step 6
-bss_burst_record    B pick ignores whether every line has retired                          line check fails at step 6
-bss_burst_record    B pick ignores the predecessor link                                    order check fails at step 8
-bss_burst_record    second retirement of a cycle left out of BRESP                         payload check fails at step 7
+bss_burst_record    B pick ignores whether every line has retired                          slot check fails at step 6
+bss_burst_record    B pick ignores the predecessor link                                    order check fails at step 7
+bss_burst_record    second retirement of a cycle left out of BRESP                         lane check fails at step 5
+bss_burst_record    successor released by any pick, not only its predecessor's             order check fails at step 8
+bss_burst_record    free search does not skip the record being set up                      free offer check fails at step 5
+bss_burst_record    setup blocks on a predecessor picked in the setup cycle                order check fails at step 6
 bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL                   bound check fails at step 9
+bss_write_tracker   egress pick ignores the hold flag of a list head                       induction fails, BMC fails at step 11
+bss_write_tracker   a NACK does not move the entry to the memory channel                   induction fails, BMC fails at step 13
+bss_write_tracker   hazard CAM matches line predecessors against the ID tails              link check fails at step 7 (a)
+bss_write_tracker   memory landings counted in the wrong bank                              in-flight check fails at step 12
 =================== ====================================================================== =======================================
+
+The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
+
+(a) With the harness invariants removed, the order check fails at step 12.
+
+(b) With the pause cleared while requests are still outstanding, the induction of the ``prove`` task fails as well.
+
+Every write tracker fault was run with the same harness as a bounded run to 18 cycles, which gives the step. The first two were also run with the ``prove`` task, where the induction fails.

@@ -1,7 +1,7 @@
 Model checking of the ordering and replay rules
 ===============================================
 
-We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. Both models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error or runs past 300 s. Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
+We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. The pipeline model now follows the tracker ordering of the microarchitecture notes (Ordering), including the two-level unpark and redirect choice and the late view of a head that goes back to parking. Where that text leaves a choice open, the model takes the reading its words give, and the decisions are listed at the end of this note. The models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. The one exception is a run kept for a known counterexample, described below. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
 
 Both models check the same properties:
 
@@ -12,12 +12,18 @@ Both models check the same properties:
 
 A response that the receiving side does not expect (nothing outstanding, wrong tag, an entry not issued on that port, a credit return to a zero count) is an error in both models.
 
+Both models also carry two cover properties for the drain, and a run fails if either is never hit. One is an old-epoch stash parked behind another channel while the bank is locked, which the drain must redirect. The other is an old-epoch stash parked while locked whose predecessors are all bound for its own slice, which the drain must leave alone.
+
+Neither model checks how long the drain takes. A redirect only moves a stash to a channel where it is still ordered, so it can never break a property above. A copy of the message model with no drain redirect at all, and without the cover that needs one, passes (1,034,024 states). The release time is the old bank release target of ``make test``, which these runs do not measure.
+
 Message model
 -------------
 
 ``bss_nack_exchange.m`` has the SSU, two slices and memory as agents exchanging messages over ordered channels. Three writes are accepted in order, each with a free choice of AXI ID (two), line (two) and target (slice 0, slice 1 or memory). A slice answers its oldest request with ACK or NACK, keeps the go-back-N window and returns credits on its own port at any later time. The SSU keeps the three issue lists, parking, the one-deep port output stage, the pause after a NACK, the restart bit, credit accounting with a limit of two stashes per slice, NACK reissue to memory and one commit at any point, with or without a shrink of the partition.
 
-Two extra invariants are checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. While the old bank is locked, no old-epoch stash may be parked. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired and every credit returned.
+A redirect of a parked stash is a rule of its own, enabled while the stash qualifies. It is shared by the shrink (a blocked stash) and the drain (an old-epoch stash, while the bank is locked, with a predecessor bound for another channel). Because the rule can fire at any later point, the model also covers a predecessor that lands, or is itself redirected, before the redirect reaches its successor.
+
+One extra invariant is checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired and every credit returned.
 
 It has a single partition and leaves out donor mode, reads, B-response records and the error log. Slices always follow the protocol, so the SSU's tolerance of slice protocol errors is not checked.
 
@@ -27,71 +33,124 @@ Pipeline model
 ``bss_tracker_pipeline.m`` advances the tracker one clock at a time. Each cycle first fixes what the slices and memory do (answer, ready, B), then the ingress input, the C4 decision, the egress pick and a commit. It contains:
 
 - the C0 handshake with the in-flight count of its epoch, and the C1 compare against per-entry ID and line tail bits, with retirements of the same cycle forwarded into the link
-- the C2 to C5 stages, the decision at C4 and the join or park at C5 with the bypass pick to an empty list
-- per-entry wait bits cleared by retire events, and a sticky bit that marks a predecessor leaving the list the entry is on
-- three FIFO issue lists, one pick per cycle over eligible heads, and C6 and C7 port stages (request valid two cycles after the pick)
-- in-order slice responses registered for one cycle before the tracker applies them, the go-back-N window and the port pause
-- NACK reissue, the shrink and drain redirects (one redirect per cycle), retirement and the old-bank lock
+- the C2 to C5 stages, the decision at C4, the predecessor read for the C5 line in C4, and the list join at C5 without the predecessor check, which marks the entry held when the check fails
+- per-entry wait bits cleared by retire events, and a sticky held bit, set by that check or by a predecessor leaving the list, that sends the entry back to parking when it reaches the head
+- the late link view of a head going back to parking, which still counts as placed on its channel for one cycle and only then marks its listed successors and the lines in C3 to C5 that wait on it, and the stop of that list for the same cycle (no pick and no unpark into it)
+- three FIFO issue lists, one pick per cycle over the heads from C6 on, and C7 and C8 port stages (request valid two cycles after the pick)
+- the unpark and redirect engines in two levels, with the group chosen a cycle before it is searched and the chosen entry applied in the cycle after the search, only if it still qualifies and its list is not stopped
+- a round robin at both levels for the unpark, whose search reads a registered copy of the candidates, and the lowest candidate of the lowest group for the redirect, whose search reads the live state
+- in-order slice responses registered for one cycle, an ACK applied in that cycle and a NACK in the next, the go-back-N window and the port pause
+- NACK reissue, the shrink and drain redirects, retirement, the old-bank lock, and the slice grant dropped in the commit cycle
 
-The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Deadlock is checked as an invariant: while work remains, some stage, port, list or parked entry must be able to move when every slice and memory is ready and answering. It leaves out credits, donor mode, reads, B records and the outstanding limits, which three entries never reach. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit.
+The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving, so the two-entry run also checks completion as a liveness property, from every reachable state.
 
-The model is run at two sizes, because three entries with four writes did not finish within the budget (over 9 million states after 300 s). At three entries and three writes the DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), but no index is reused. At two entries the third write reuses an index, which the retirement forwarding needs.
+It leaves out credits, donor mode, reads, B records and the outstanding limits, which three entries never reach. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
+
+Groups hold two entries in the three-entry run (entries 0 and 1, and entry 2 alone) and one entry in the two-entry run. That is enough to show a group chosen a cycle ahead and a search inside it, but not the 16-entry groups themselves. No run checks how many cycles an unpark or a redirect takes. The round robin bound, the redirect rate and the number of times a stop can push back the same entry are left to simulation.
+
+The model is run at two sizes:
+
+- Three entries, three writes and one slice that C4 may choose. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. The constant ``LATE_MARKS_PIPE`` selects whether the late event also marks lines in C3 to C5. It is true, which is what the design does (a C5 join reads its predecessor's state in C5, so a head that went back to parking in the cycle before is seen as parked).
+- Two entries, three writes and both slices, with the liveness check. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice. A head can go back to parking, but no line can then wait on it in C4 or be listed behind it, because that takes three live entries. The two readings of the late view are therefore the same here, and this run drops the two cover properties that need three entries.
+
+Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass raised the two-entry run from 28 s to 113 s at that time, so the three-entry run leaves it off (``COMPLETION_CHECK``).
 
 Results
 -------
 
-The runs were made on an 8-thread machine with rumur v2025.02.02.
+These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine. Every cover property of a run that finished was hit, four in the three-entry run and two in the others.
 
-============================== ======= ======= ========= ========== ==========
-model                          entries writes  states    time (s)   result
-============================== ======= ======= ========= ========== ==========
-bss_nack_exchange              3       3       955,468   30         no error
-bss_tracker_pipeline           3       3       5,147,912 188        no error
-bss_tracker_pipeline (e2)      2       3       523,924   20         no error
-============================== ======= ======= ========= ========== ==========
-
-The pipeline model at three entries takes most of the budget. On a machine with fewer cores it can run past 300 s, and then the size must be cut again.
+=========================== ======= ====== ====== ========= =========== ======== ===========================
+run                         entries writes slices states    rules fired time (s) result
+=========================== ======= ====== ====== ========= =========== ======== ===========================
+bss_nack_exchange           3       3      2      1,034,720 3,408,598   35       no error
+bss_tracker_pipeline        3       3      1      3,341,918 5,173,960   134      no error
+bss_tracker_pipeline_e2     2       3      2      832,132   1,263,256   142      no error
+=========================== ======= ====== ====== ========= =========== ======== ===========================
 
 Counterexamples found
 ---------------------
 
 The first run of the message model failed. Write A (ID 0, line 0) went to memory and write B (ID 0, line 0) was decided for slice 0 and parked behind it. A's B response came back, a commit shrank the partition, and B then joined the slice 0 list and was issued with its old way mask. The shrink had only blocked listed stashes. The fix, now in both models, blocks parked stashes and the decision that leaves C4 in the commit cycle as well.
 
-We also planted faults in copies of the models outside the repository. Each was found:
+The narrower drain rule, which leaves a stash parked behind a predecessor bound for its own slice, gave no counterexample in either model, so it added no test.
 
-==================================================== =================== ======================================================
-planted fault                                        model               outcome
-==================================================== =================== ======================================================
-no pause after a NACK                                both                same-ID write ACKed ahead of two NACKed older writes
-pause waits only for requests already sent           pipeline            case (a): queued write overtakes the one held in C7
-drain redirect skips stashes parked before commit    message             old-epoch stash parked while the old bank is locked
-no forwarding of a retirement in the compare cycle   pipeline (e2)       deadlock, entry waits on a freed index
-old-epoch count started at C1 instead of C0          pipeline (e2)       old bank unlocked with an old-epoch line in C1
-==================================================== =================== ======================================================
+With ``LATE_MARKS_PIPE`` false, which was one reading of the microarchitecture notes before they stated the C5 read, the three-entry run fails. Writes Q, H and N have their W handshakes in cycles 0, 1 and 4. H shares an AXI ID or a line with Q, and N shares both with H. Q is decided for memory and H and N for slice 0.
 
-The traces give these directed tests:
+===== ==================================================================================
+cycle seen in the trace
+===== ==================================================================================
+5     Q joins the memory list at C5
+6     H joins the slice 0 list at C5 and is marked held, because Q is on memory. Q is picked.
+7     H is the head of slice 0 with its held bit set and goes back to parking
+8     The links still see H on slice 0, so slice 0 is stopped. N reads its predecessors in C4 and sees H listed. The late leave of H marks only listed entries.
+9     N joins the slice 0 list at C5 without the held mark
+10    N is picked, and its request is valid and accepted in cycle 12
+13    Slice 0 ACKs N, so N lands while H is still parked behind Q
+===== ==================================================================================
 
-- Case (a). Three writes with one ID and one line are stashed to slice 0. Slice 0 NACKs the first while the second is valid in C7 with ready low. Expected: the second goes out with restart 0 and is NACKed, nothing else is picked for slice 0 until its NACK has been applied, and the first two land in memory in order before the third reaches any channel.
+N must land after H, which cannot land before Q's B. The mirror case (Q to slice 0, H and N to memory) fails the same way, with N written to memory in cycle 12. Which of the two traces a run gives depends on thread timing, and in some of them a commit in cycle 0 is what sends Q to memory. When the late event also marks lines in C3 to C5 that wait on the returning head, N joins held in cycle 9 and goes back to parking at the head, and the three-entry run finds no error. By the model's rules only a W gap of 3 cycles between H and N breaks. With gaps of 1 and 2, N is listed or joining at C5 when the late event comes, and from a gap of 4 its C4 read sees H parked. This was reasoned from the model and not run gap by gap.
+
+We also planted faults in copies of the models outside the repository. In the table, e3 is the three-entry pipeline run and e2 the two-entry one. These faults were planted in the pipeline model before the two-level choice was added, and each was found:
+
+========================================================== =========== ==================================================
+planted fault                                              model       outcome
+========================================================== =========== ==================================================
+no pause after a NACK                                      message, e2 write lands ahead of an older NACKed write
+pause waits only for requests already sent                 e2, e3      write lands ahead of an older write
+pause ends before the NACK is applied                      e2          write lands ahead of an older write
+C5 join never marked held                                  e2          write lands ahead of an older write
+going back to parking does not count as leaving            e3          write lands ahead of an older write
+a parked predecessor on the same channel lets a stash join message, e3 write lands ahead of an older write
+no forwarding of a retirement in the compare cycle         e2          deadlock
+old-epoch count started at C1 instead of C0                e2          old bank unlocked with an old-epoch line in flight
+========================================================== =========== ==================================================
+
+The held-head fault passes at two entries, because a chain that needs it takes three. Two weaker drains in the message model also pass, as they should: one that ignores predecessors parked on another channel, and one with no drain at all.
+
+The current pipeline model was checked the same way, with each fault planted in a copy of the three-entry run that marks lines in C3 to C5 (and the first also in the two-entry run):
+
+==================================================== ======================================================== ========
+planted fault                                        outcome                                                  time (s)
+==================================================== ======================================================== ========
+C5 join never marked held                            write lands ahead of an older write (e3 and e2)          1
+a stopped list can still be picked                   write lands ahead of an older write                      3
+the late return to parking does not count as leaving write lands ahead of an older write                      21
+the unpark is applied without checking it again      a head is moved while the links still see it placed      3
+the redirect is applied without checking it again    an entry no longer listed is popped from its list        6
+parked entries can still join a stopped list         no error (3,339,298 states)                              131
+==================================================== ======================================================== ========
+
+The last fault passes because an entry that joins in the stop cycle behind the returning head, or behind one of its successors, is marked by the late event or by the next one. The model lets a leave mark an entry that joins in the same cycle, so it needs the stop of picks for order but not the stop of unparks. The stop of unparks matters only in a design that does not mark such a join.
+
+The counterexample and the planted faults of the first runs gave these directed tests:
+
+- Case (a). Three writes with one ID and one line are stashed to slice 0. Slice 0 NACKs the first while the second is valid in C8 with ready low. Expected: the second goes out with restart 0 and is NACKed, nothing else is picked for slice 0 until its NACK has been applied, and the first two land in memory in order before the third reaches any channel.
 - No pause. Writes A (ID 0, line 0) and B (ID 0, line 1) are stashed to slice 1 and both NACKed. C (ID 0, line 1) is decided for slice 1 after A's NACK is applied but before B's. Expected: C is not sent until B's NACK has been applied, and A, B and C land in order.
-- Drain. Write A is stashed to slice 1 and write B (other ID, same line) is decided for slice 0 and parks. A commit without a shrink follows. Expected: B is redirected to memory at the commit, with its credit returned and the fallback counter incremented.
+- Drain. Write A is stashed to slice 1 and write B (other ID, same line) is decided for slice 0 and parks. A commit without a shrink follows. Expected: B is redirected to memory a few cycles after the commit, with its credit returned and the fallback counter incremented, unless A has landed first, in which case B may go to slice 0.
 - Forwarding. With two free entries, the ACK of the youngest write of an ID is applied in the cycle that the next write of that ID is in C1. Expected: the new write does not wait, and the freed index is reused by the following write with no hang.
 - Lock. A W handshake falls in the commit cycle, then software writes the shadow bank at once. Expected: PSLVERR, because the line counts in the old epoch from C0.
 - Shrink of a parked stash. A stash parks behind a memory write to its line, and a shrinking commit arrives while it is parked. Expected: it is written to memory.
+- Late return to parking (top-level test ``order_parked_head``). The case above and its mirror, with N's W gap after H swept from 1 to 6 cycles. Expected: N lands after H in every case.
 
 Rules the specification must state
 ----------------------------------
 
 Building the models forced these decisions:
 
-- A request in C6 or C7 counts as issued. A shrink does not recall it, and after a NACK it stays valid with restart 0. The restart bit is set only at the pick.
+- A request in C7 or C8 counts as issued. A shrink does not recall it, and after a NACK it stays valid with restart 0. The restart bit is set only at the pick.
 - After a NACK the port picks nothing until every request sent or picked before the NACK has been answered and the last response has been applied in the tracker. The next pick carries restart = 1.
 - A slice returns a credit only for a stash it ACKed. The SSU returns the credit of a NACKed or redirected stash itself.
-- A shrink blocks every old-epoch stash of the partition not yet picked: parked, listed, and the one leaving C4 in the commit cycle. A line picked in the commit cycle counts as issued.
-- While the old bank is locked, every old-epoch stash that waits for a predecessor bound for another channel is redirected to memory, including one parked before the commit. A stash whose predecessors are all bound for its own slice is left to join its list, even while one of them is still parked. The message model redirects every parked old-epoch stash, which is stricter.
-- The bit that marks a predecessor leaving is sticky and is set by a NACK, a redirect or a head going back to parking. Going back to parking must count as leaving. A lookup of the predecessor's channel at pick time is not enough, because a re-parked predecessor can rejoin the same list behind its successor.
+- A shrink blocks every old-epoch stash of the partition not yet picked: parked, listed, and the one leaving C4 in the commit cycle. No slice is picked in the commit cycle, and a memory pick in that cycle counts as issued.
+- While the old bank is locked, every old-epoch stash that waits for a predecessor bound for another channel is redirected to memory, including one parked before the commit. A stash whose predecessors are all bound for its own slice is left to join its list, even while one of them is still parked. The redirect is decided when it is applied, not at the commit, so a stash whose predecessor lands first joins its own slice instead. Either outcome is correct.
+- The held bit is sticky and is set by a failed check at the C5 join, a NACK, a redirect or a head going back to parking. Going back to parking must count as leaving. A lookup of the predecessor's channel at pick time is not enough, because a re-parked predecessor can rejoin the same list behind its successor.
 - A join at C5, a NACK reissue or a redirect reads each predecessor's state through its index, which is valid while the wait bit is set. A predecessor that leaves in the same cycle marks the joining entry.
-- A parked entry joins its list only when all its wait bits have cleared.
-- Several entries can join the memory list in one cycle (NACK reissues, a redirect, unparked entries and the C5 line). No two of them are ever ordered against each other, so the append order among them is free.
+- The C5 line's predecessor read is made in C4. The model reads at the start of C5, which stands for the C4 read with the NACKs, redirects, joins and retirements of that cycle forwarded into it. The late event of a head going back to parking must reach it too. Without that, a line in C4 in the late cycle sees the head as placed, the late event marks only listed entries and the line joining at C5, and the counterexample above follows. The model therefore lets the late event mark lines in C3 to C5 that wait on the head and keeps that mark into the C5 join. The design reaches the same result by reading the predecessor's state in C5.
+- A head that goes back to parking is seen as placed by the links for exactly one cycle, and nothing can move it in that cycle or the next (the model asserts the first). Its list is stopped in that cycle for picks and unparks. A NACK reissue, a redirect and the C5 line may still join the stopped list. They read the head as placed and are marked by its late event in the same cycle.
+- Both groups are chosen from the live candidates in the cycle before the search. The unpark searches a registered copy of that same cycle's candidates, and the redirect searches the live state of its group. The choice is applied in the cycle after the search if it still qualifies, two cycles after an entry first qualifies. With the group registered from the copy instead, the unpark would take three cycles, not the two the plan gives.
+- The unpark round robin pointers move when a group or an entry is chosen, not when the choice is applied, so a stopped or stale choice is simply dropped, and neither search skips its previous choice. The design differs in both points: its searches skip the entry chosen in the cycle before, and a stopped unpark keeps its choice and is tried again with both pointers held. Both change only how many cycles a choice takes, which no run counts, so the model keeps the simpler rule. A stale repeat of the redirect choice is dropped at the apply.
+- A parked entry joins its list when each predecessor has landed or is listed or issued on the same channel. A predecessor parked for the same channel does not count, because it would join behind its successor.
+- Several entries can join the memory list in one cycle (NACK reissues, a redirect, an unparked entry and the C5 line). No two of them are ever ordered against each other, so the append order among them is free.
 - A write whose W handshake is in the commit cycle takes the old epoch, and it is counted in that epoch from C0.
-- A slice response is applied in the tracker one cycle after it arrives.
+- A slice ACK is applied in the tracker one cycle after it arrives and a NACK one cycle later.
 - Two writes of one chain never land in the same cycle on different channels. The models count that as an order violation.

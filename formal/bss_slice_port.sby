@@ -1,9 +1,20 @@
+[tasks]
+prove
+bmc
+cover
+
 [options]
-mode bmc
-depth 15
+prove: mode prove
+prove: depth 6
+bmc: mode bmc
+bmc: depth 15
+cover: mode cover
+cover: depth 15
 
 [engines]
-abc bmc3
+prove: smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top bss_slice_port_harness bss_pkg.sv bss_fifo.sv bss_slice_port.sv bss_slice_port_formal_checker.sv bss_slice_port_formal_bind.sv bss_slice_port_harness.sv

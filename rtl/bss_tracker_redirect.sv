@@ -17,6 +17,7 @@ module bss_tracker_redirect
     input logic [ENTRIES-1:0] head_vector,
     input logic [ENTRIES-1:0][ChannelW-1:0] channel_d,  // channel of the next cycle
     input logic [ENTRIES-1:0] ready_vector,
+    input logic [ENTRIES-1:0] follow_vector,  // parked ID successor of the unpark choice
     input logic [ENTRIES-1:0] elsewhere_vector,
     input logic [ENTRIES-1:0] hold_vector,
     input logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
@@ -32,6 +33,7 @@ module bss_tracker_redirect
 
     // REDIRECT
     output logic               redirect_valid,
+    output logic               redirect_listed,  // the redirected entry is at its list head
     output logic [ IndexW-1:0] redirect_index,
     output logic [ENTRIES-1:0] redirect_vector
 );
@@ -77,7 +79,12 @@ module bss_tracker_redirect
   logic [IndexW-1:0] unpark_index_q;
   logic [ENTRIES-1:0] unpark_onehot_q;
   logic [ChannelW-1:0] unpark_channel_q;
+  logic [ENTRIES-1:0] follow_open;
+  logic follow_found;
+  logic [IndexW-1:0] follow_index;
+  logic take_follow;
   logic unpark_stop;
+  logic unpark_hold;  // the stopped choice is kept and tried again
 
   // REDIRECT SEARCH
   logic [ENTRIES-1:0] redirect_candidates;
@@ -87,12 +94,14 @@ module bss_tracker_redirect
   logic [Groups-1:0] redirect_group_open;
   logic [Groups-1:0] redirect_group_onehot;
   logic [GroupSize-1:0] redirect_local_search;
+  logic [GroupSize-1:0] redirect_local_listed;
   logic [LocalW-1:0] redirect_local_index;
   logic [GroupSize-1:0] redirect_local_onehot;
   logic redirect_found;
   logic [IndexW-1:0] redirect_found_index;
   logic [ENTRIES-1:0] redirect_found_onehot;
   logic redirect_chosen_q;
+  logic redirect_listed_q;  // chosen at its list head
   logic [IndexW-1:0] redirect_index_q;
   logic [ENTRIES-1:0] redirect_onehot_q;
 
@@ -105,13 +114,14 @@ module bss_tracker_redirect
   // the chosen group, and the group is chosen a cycle ahead. The search inside
   // the group reads a registered copy of the candidates, so the entry state
   // reaches only the group choice, and a parked entry is chosen a cycle after
-  // it turns ready. The entry chosen in this cycle is left out of the copy,
-  // because the copy still shows it parked.
+  // it turns ready. The entry chosen in this cycle, or the stopped choice
+  // that is kept, is left out of the copy, because the copy still shows it
+  // parked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_search_q <= '0;
     end else begin
-      unpark_search_q <= unpark_open & ~unpark_found_onehot;
+      unpark_search_q <= unpark_open & ~(unpark_hold ? unpark_onehot_q : unpark_found_onehot);
     end
   end
 
@@ -161,7 +171,7 @@ module bss_tracker_redirect
       group_q <= '0;
       group_index_q <= '0;
       group_mask_q <= '1;
-    end else begin
+    end else if (!unpark_hold) begin
       group_q <= group_above_found ? group_above_onehot : group_any_onehot;
       group_index_q <= group_above_found ? group_above_index : group_any_index;
       if (group_found) begin
@@ -218,7 +228,7 @@ module bss_tracker_redirect
       local_mask_q <= '1;
     end else begin
       for (int group = 0; group < Groups; group++) begin
-        if (group_q[group] && unpark_found) begin
+        if (group_q[group] && unpark_found && !unpark_hold) begin
           local_mask_q[group] <= local_above_found ? local_after_above : local_after_any;
         end
       end
@@ -235,24 +245,51 @@ module bss_tracker_redirect
     group_index_q, local_above_found ? local_above_index : local_any_index
   };
 
+  // FOLLOWER
+  // When the search finds nothing, the ID successor of the entry that joins
+  // now is chosen instead, so a chain of parked entries joins one a cycle
+  // rather than one every three. It never takes a turn from a search
+  // candidate, and it is not ready yet, so the search copy never holds it.
+  // It keeps the channel of the entry ahead, because a parked entry changes
+  // channel only by a redirect, and the apply check sees that.
+  assign follow_open = follow_vector & ~blocked_vector & {ENTRIES{unpark_chosen_q}};
+  assign follow_found = |follow_open;
+  assign take_follow = follow_found && !unpark_found;
+
+  always_comb begin
+    follow_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      follow_index |= follow_open[entry] ? IndexW'(entry) : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unpark_chosen_q  <= 1'b0;
       unpark_index_q   <= '0;
       unpark_onehot_q  <= '0;
       unpark_channel_q <= '0;
-    end else begin
+    end else if (take_follow && !unpark_hold) begin
+      unpark_chosen_q  <= 1'b1;
+      unpark_index_q   <= follow_index;
+      unpark_onehot_q  <= follow_open;
+    end else if (!unpark_hold) begin
       unpark_chosen_q  <= unpark_found;
       unpark_index_q   <= unpark_found_index;
       unpark_onehot_q  <= unpark_found_onehot;
       unpark_channel_q <= channel_d[unpark_found_index];
+    end else begin
+      unpark_channel_q <= channel_d[unpark_index_q];
     end
   end
 
   // Checked bit by bit under the one-hot choice, as the redirect below. The
   // links see a parked head a cycle late, so its successors still look ready
-  // in the next cycle, and no parked entry joins that list then. The channel
-  // is registered with the choice, from its value in the next cycle.
+  // in the next cycle, and no parked entry joins that list then. A choice
+  // stopped so is kept and tried again, and the search of that cycle is
+  // dropped with both pointers kept, so a stop never costs an entry its turn.
+  // The channel is registered with the choice, from its value in the next
+  // cycle, and again for a kept choice.
   assign unpark_channel = unpark_channel_q;
 
   always_comb begin
@@ -261,6 +298,8 @@ module bss_tracker_redirect
       unpark_stop |= parked_lists[channel] && (unpark_channel == ChannelW'(channel));
     end
   end
+
+  assign unpark_hold = unpark_chosen_q && unpark_stop;
 
   assign unpark_vector = unpark_onehot_q & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};
@@ -283,9 +322,11 @@ module bss_tracker_redirect
   // candidates, so a choice is still applied in the cycle after it is made.
   always_comb begin
     redirect_local_search = '0;
+    redirect_local_listed = '0;
     for (int group = 0; group < Groups; group++) begin
       if (redirect_group_q[group]) begin
         redirect_local_search |= redirect_search[group*GroupSize+:GroupSize];
+        redirect_local_listed |= listed_vector[group*GroupSize+:GroupSize];
       end
     end
   end
@@ -357,10 +398,12 @@ module bss_tracker_redirect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       redirect_chosen_q <= 1'b0;
+      redirect_listed_q <= 1'b0;
       redirect_index_q  <= '0;
       redirect_onehot_q <= '0;
     end else begin
       redirect_chosen_q <= redirect_found;
+      redirect_listed_q <= |(redirect_local_onehot & redirect_local_listed);
       redirect_index_q  <= redirect_found_index;
       redirect_onehot_q <= redirect_found_onehot;
     end
@@ -369,20 +412,22 @@ module bss_tracker_redirect
   // The chosen entry keeps its state, channel and flags until it is applied,
   // because no other search can take it. Only its hold bit, or its wait when
   // parked, can change, so only that is read again. A parked wait ends only
-  // when the predecessor lands. A listed entry was a head when it was chosen,
-  // so it is not the entry that settles now, and its hold bit is read without
-  // the settle, which keeps the settle off the hold bits of the next cycle.
+  // when the predecessor lands. Its state is therefore registered with the
+  // choice, which keeps the state decode off the hold bits of the next cycle.
+  // A listed entry was a head when it was chosen, so it is not the entry that
+  // settles now, and its hold bit is read without the settle.
   // The check is made bit by bit under the one-hot choice rather than through
   // the index, because the redirect feeds the hold bits of the next cycle.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry]
-          && (listed_vector[entry] ? !left_vector[entry]
+          && (redirect_listed_q ? !left_vector[entry]
           : (blocked_vector[entry] || elsewhere_vector[entry]));
     end
   end
 
-  assign redirect_valid = |redirect_vector;
-  assign redirect_index = redirect_index_q;
+  assign redirect_valid  = |redirect_vector;
+  assign redirect_listed = redirect_listed_q;
+  assign redirect_index  = redirect_index_q;
 
 endmodule

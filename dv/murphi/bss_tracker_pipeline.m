@@ -2,6 +2,11 @@ const
   NENTRIES: 3;
   NWRITES: 3;
   NSLICES: 2;
+  STASH_SLICES: 1;                      -- slices that C4 may choose
+  COMPLETION_CHECK: false;              -- liveness pass, too slow at three entries
+  GROUP_SIZE: 2;                        -- entries per unpark and redirect group
+  NGROUPS: (NENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  LATE_MARKS_PIPE: true;               -- late return to parking also marks C3 to C5
   MEM: 2;                               -- memory channel index
   NO_PICK: 3;
   NCOMMITS: 1;
@@ -15,6 +20,9 @@ const
 type
   entry_index: 0..NENTRIES-1;
   entry_count: 0..NENTRIES;
+  group_index: 0..NGROUPS-1;
+  group_count: 0..NGROUPS;
+  group_offset: 0..GROUP_SIZE-1;
   channel: 0..MEM;
   pick_choice: 0..NO_PICK;
   slice_index: 0..NSLICES-1;
@@ -43,8 +51,11 @@ type
     line_wait: boolean;
     id_tail: boolean;
     line_tail: boolean;
-    pred_left: boolean;                 -- a predecessor left this list after we joined
-    blocked: boolean;                   -- redirect to memory pending
+    held: boolean;                      -- go back to parking at the head
+    blocked: boolean;                   -- shrink redirect pending
+    returning: boolean;                 -- parked, but the links still see it placed
+    stale_id: boolean;                  -- C4 read saw the ID predecessor returning
+    stale_line: boolean;                -- C4 read saw the line predecessor returning
   end;
 
   c1_line: record
@@ -73,10 +84,11 @@ type
   end;
 
   slice_port: record
-    pick_c6: port_slot;
-    request_c7: port_slot;
+    pick_c7: port_slot;
+    request_c8: port_slot;
     need_restart: boolean;
-    response: port_response;            -- registered, applied next cycle
+    response: port_response;            -- registered, ACK applied next cycle
+    nack_event: port_response;          -- NACK applied a cycle after the ACK would be
   end;
 
   slice_request: record
@@ -91,8 +103,8 @@ type
   end;
 
   memory_port: record
-    pick_c6: port_slot;
-    request_c7: port_slot;
+    pick_c7: port_slot;
+    request_c8: port_slot;
     pending: issue_list;                -- sent, waiting for B
     response: port_response;
   end;
@@ -120,6 +132,13 @@ var
   commits: commit_count;
   shrink_old: boolean;
   in_flight: array [epoch] of flight_count;
+  unpark_group: group_count;            -- chosen a cycle before the search
+  unpark_copy: entry_flags;             -- registered candidates, kept for that group only
+  unpark_next: entry_count;             -- found by the search, applied next cycle
+  unpark_group_last: group_index;
+  unpark_entry_last: array [group_index] of group_offset;
+  redirect_group: group_count;
+  redirect_next: entry_count;
   chosen: boolean;                      -- downstream behaviour of this cycle is fixed
   downstream: downstream_choice;
   landed: entry_flags;                  -- checker only
@@ -142,9 +161,23 @@ begin
   return entries[e].epoch != active;
 end;
 
+-- The links see a head that went back to parking as placed for one more cycle.
+function placed(now: entry_table; p: entry_index; c: channel): boolean;
+begin
+  return (now[p].state = E_LISTED | now[p].state = E_ISSUED | now[p].state = E_PARKED & now[p].returning)
+       & now[p].dest = c;
+end;
+
 function on_channel(p: entry_index; c: channel): boolean;
 begin
-  return (entries[p].state = E_LISTED | entries[p].state = E_ISSUED) & entries[p].dest = c;
+  return placed(entries, p, c);
+end;
+
+function stopped(c: channel): boolean;
+begin
+  return exists e: entry_index do
+    entries[e].state = E_PARKED & entries[e].returning & entries[e].dest = c
+  endexists;
 end;
 
 function waits_allow(e: entry_index; c: channel): boolean;
@@ -153,23 +186,126 @@ begin
        & (!entries[e].line_wait | on_channel(entries[e].line_pred, c));
 end;
 
-function waits_allowed(now: entry_table; e: entry_index; c: channel): boolean;
+function bound_elsewhere(e: entry_index): boolean;
 begin
-  return (!now[e].id_wait
-          | (now[now[e].id_pred].state = E_LISTED | now[now[e].id_pred].state = E_ISSUED)
-            & now[now[e].id_pred].dest = c)
-       & (!now[e].line_wait
-          | (now[now[e].line_pred].state = E_LISTED | now[now[e].line_pred].state = E_ISSUED)
-            & now[now[e].line_pred].dest = c);
+  return entries[e].id_wait & entries[entries[e].id_pred].dest != entries[e].dest
+       | entries[e].line_wait & entries[entries[e].line_pred].dest != entries[e].dest;
 end;
 
--- Where a line leaving C5, a NACK or a re-park settles, on the state at the start of the cycle.
-function settle_dest(e: entry_index; d: channel): channel;
+function waits_allowed(now: entry_table; e: entry_index; c: channel): boolean;
 begin
-  if d != MEM & old_line(e) & (entries[e].blocked | (!waits_allow(e, d) & locked())) then
-    return MEM;
+  return (!now[e].id_wait | placed(now, now[e].id_pred, c))
+       & (!now[e].line_wait | placed(now, now[e].line_pred, c));
+end;
+
+-- The C5 line uses its C4 read. A predecessor seen returning there still counts as placed,
+-- because nothing can move it in the two cycles after it parks.
+function join_allowed(now: entry_table; e: entry_index; c: channel): boolean;
+begin
+  return (!now[e].id_wait | placed(now, now[e].id_pred, c)
+          | now[e].stale_id & now[now[e].id_pred].dest = c)
+       & (!now[e].line_wait | placed(now, now[e].line_pred, c)
+          | now[e].stale_line & now[now[e].line_pred].dest = c);
+end;
+
+-- UNPARK AND REDIRECT ENGINES
+
+function unpark_ok(e: entry_index): boolean;
+begin
+  return entries[e].state = E_PARKED & !entries[e].blocked & waits_allow(e, entries[e].dest);
+end;
+
+-- The drain takes only stashes that wait on another channel. One whose predecessors are
+-- all bound for its own slice stays parked, even behind a parked predecessor.
+function drains(e: entry_index): boolean;
+begin
+  return entries[e].state = E_PARKED & entries[e].dest != MEM & old_line(e) & locked()
+       & bound_elsewhere(e);
+end;
+
+function redirect_ok(e: entry_index): boolean;
+begin
+  if entries[e].state = E_PARKED then
+    return entries[e].blocked | drains(e);
   end;
-  return d;
+  if entries[e].state = E_LISTED & entries[e].blocked & !entries[e].held then
+    return lists[entries[e].dest].slot[0] = e;
+  end;
+  return false;
+end;
+
+function group_entry(g: group_index; o: group_offset): entry_count;
+begin
+  if g * GROUP_SIZE + o < NENTRIES then
+    return g * GROUP_SIZE + o;
+  end;
+  return NENTRIES;
+end;
+
+function group_has(candidates: entry_flags; g: group_index): boolean;
+begin
+  return exists o: group_offset do
+    group_entry(g, o) != NENTRIES & candidates[group_entry(g, o)]
+  endexists;
+end;
+
+-- Round robin over the groups, starting after the last one chosen
+function unpark_group_choice(candidates: entry_flags): group_count;
+var g: group_index;
+begin
+  for i := 1 to NGROUPS do
+    g := (unpark_group_last + i) % NGROUPS;
+    if group_has(candidates, g) then
+      return g;
+    end;
+  end;
+  return NGROUPS;
+end;
+
+-- Round robin inside the group, over the registered copy
+function unpark_search(): entry_count;
+var e: entry_count;
+begin
+  if unpark_group = NGROUPS then
+    return NENTRIES;
+  end;
+  for i := 1 to GROUP_SIZE do
+    e := group_entry(unpark_group, (unpark_entry_last[unpark_group] + i) % GROUP_SIZE);
+    if e != NENTRIES then
+      if unpark_copy[e] then
+        return e;
+      end;
+    end;
+  end;
+  error "unpark group chosen without a candidate";
+end;
+
+function redirect_group_choice(candidates: entry_flags): group_count;
+begin
+  for g: group_index do
+    if group_has(candidates, g) then
+      return g;
+    end;
+  end;
+  return NGROUPS;
+end;
+
+-- Lowest candidate of the chosen group, on the live state
+function redirect_search(): entry_count;
+var e: entry_count;
+begin
+  if redirect_group = NGROUPS then
+    return NENTRIES;
+  end;
+  for o: group_offset do
+    e := group_entry(redirect_group, o);
+    if e != NENTRIES then
+      if redirect_ok(e) then
+        return e;
+      end;
+    end;
+  end;
+  return NENTRIES;
 end;
 
 function c5_entry(): entry_count;
@@ -209,28 +345,20 @@ begin
   end;
   ready := (c = 0) ? ready0 : ready1;
   if ports[c].need_restart then
-    return !ports[c].pick_c6.valid & !ports[c].request_c7.valid
-         & slices[c].fill = 0 & !ports[c].response.valid;
+    return !ports[c].pick_c7.valid & !ports[c].request_c8.valid
+         & slices[c].fill = 0 & !ports[c].response.valid & !ports[c].nack_event.valid;
   end;
-  return !ports[c].pick_c6.valid | !ports[c].request_c7.valid | ready;
+  return !ports[c].pick_c7.valid | !ports[c].request_c8.valid | ready;
 end;
 
--- Entry the scheduler would take from channel c, or NENTRIES.
+-- Head the scheduler would take from channel c, or NENTRIES.
 function pick_candidate(c: channel): entry_count;
-var e: entry_count;
 var h: entry_index;
 begin
   if lists[c].fill > 0 then
     h := lists[c].slot[0];
-    if entries[h].pred_left | entries[h].blocked then
-      return NENTRIES;
-    end;
-    return h;
-  end;
-  e := c5_entry();
-  if e != NENTRIES then
-    if settle_dest(e, entries[e].dest) = c & waits_allow(e, c) then
-      return e;
+    if !entries[h].held & !entries[h].blocked then
+      return h;
     end;
   end;
   return NENTRIES;
@@ -238,7 +366,7 @@ end;
 
 function eligible(c: channel; ready0: boolean; ready1: boolean): boolean;
 begin
-  return pick_candidate(c) != NENTRIES & port_room(c, ready0, ready1);
+  return pick_candidate(c) != NENTRIES & !stopped(c) & port_room(c, ready0, ready1);
 end;
 
 function downstream_legal(answer0: answer_choice; answer1: answer_choice;
@@ -263,10 +391,10 @@ begin
   if memory_b & memory.pending.fill = 0 then
     return false;
   end;
-  if !ready0 & !ports[0].request_c7.valid then
+  if !ready0 & !ports[0].request_c8.valid then
     return false;
   end;
-  if !ready1 & !ports[1].request_c7.valid then
+  if !ready1 & !ports[1].request_c8.valid then
     return false;
   end;
   return true;
@@ -292,9 +420,13 @@ begin
     end;
   end;
   if target != 0 then
-    if !c4_present() then
+    if !c4_present() | target != MEM & target >= STASH_SLICES then
       return false;
     end;
+  end;
+  -- A slice grant in the commit cycle is dropped after the arbiter.
+  if commit != COMMIT_NONE then
+    return pick = NO_PICK | pick = MEM & eligible(MEM, downstream.ready0, downstream.ready1);
   end;
   if pick = NO_PICK then
     return forall c: channel do !eligible(c, downstream.ready0, downstream.ready1) endforall;
@@ -342,10 +474,18 @@ procedure clock(input: input_choice; target: channel;
 var now: entry_table;                  -- state at the start of the cycle
 var retire_event: entry_flags;
 var leave_event: entry_flags;
-var settle: entry_flags;               -- entry settles this cycle
+var settle: entry_flags;               -- entry moves to a list or parks this cycle
 var settle_to: array [entry_index] of channel;
 var landing: entry_flags;
+var unpark: entry_count;
 var redirect: entry_count;
+var unpark_candidates: entry_flags;
+var redirect_candidates: entry_flags;
+var unpark_found: entry_count;
+var redirect_found: entry_count;
+var unpark_chosen: group_count;
+var redirect_chosen: group_count;
+var late_event: entry_flags;
 var picked: entry_count;
 var c5: entry_count;
 var alloc: entry_count;
@@ -370,23 +510,66 @@ begin
   end;
   for e: entry_index do
     retire_event[e] := false;
+    late_event[e] := false;
     leave_event[e] := false;
     settle[e] := false;
     undefine settle_to[e];
     landing[e] := false;
   end;
 
+  -- Engines, all on the state at the start of the cycle
+  unpark := NENTRIES;
+  if unpark_next != NENTRIES then
+    if unpark_ok(unpark_next) & !stopped(entries[unpark_next].dest) then
+      unpark := unpark_next;
+    end;
+  end;
+  redirect := NENTRIES;
+  if redirect_next != NENTRIES then
+    if redirect_ok(redirect_next) then
+      redirect := redirect_next;
+    end;
+  end;
+  unpark_found := unpark_search();
+  redirect_found := redirect_search();
+  for e: entry_index do
+    unpark_candidates[e] := unpark_ok(e);
+    redirect_candidates[e] := redirect_ok(e);
+  end;
+  unpark_chosen := unpark_group_choice(unpark_candidates);
+  redirect_chosen := redirect_group_choice(redirect_candidates);
+
+  -- Links see last cycle's returns to parking
+  for e: entry_index do
+    if now[e].state = E_PARKED then
+      if now[e].returning then
+        late_event[e] := true;
+        leave_event[e] := true;
+        entries[e].returning := false;
+      end;
+    end;
+  end;
+
   -- Registered responses
   for s: slice_index do
+    if ports[s].nack_event.valid then
+      r := ports[s].nack_event.index;
+      if now[r].state != E_ISSUED | now[r].dest != s then
+        error "NACK for an entry not issued on that port";
+      end;
+      leave_event[r] := true;
+      settle[r] := true;
+      settle_to[r] := MEM;
+    end;
+    undefine ports[s].nack_event;
+    ports[s].nack_event.valid := false;
     if ports[s].response.valid then
       r := ports[s].response.index;
       if now[r].state != E_ISSUED | now[r].dest != s then
         error "slice response for an entry not issued on that port";
       end;
       if ports[s].response.nack then
-        leave_event[r] := true;
-        settle[r] := true;
-        settle_to[r] := MEM;
+        ports[s].nack_event := ports[s].response;
       else
         retire_event[r] := true;
       end;
@@ -400,61 +583,48 @@ begin
     retire_event[r] := true;
   end;
 
-  -- Heads that go back to parking
+  -- Held heads go back to parking
   for c: channel do
     if lists[c].fill > 0 then
       h := lists[c].slot[0];
-      if now[h].pred_left then
-        leave_event[h] := true;
-        settle[h] := true;
-        settle_to[h] := settle_dest(h, now[h].dest);
+      if now[h].held then
         list_pop(lists[c]);
+        entries[h].state := E_PARKED;
+        entries[h].held := false;
+        entries[h].returning := true;
       end;
     end;
   end;
 
-  -- Redirect engine, one entry a cycle
-  redirect := NENTRIES;
-  for e: entry_index do
-    if redirect = NENTRIES & now[e].state != E_FREE then
-      if now[e].blocked & !settle[e] then
-        if now[e].state = E_PARKED then
-          redirect := e;
-        elsif now[e].state = E_LISTED then
-          if lists[now[e].dest].fill > 0 then
-            if lists[now[e].dest].slot[0] = e then
-              redirect := e;
-            end;
-          end;
-        end;
-      end;
-    end;
-  end;
+  -- One redirect a cycle
   if redirect != NENTRIES then
     if now[redirect].state = E_LISTED then
-      leave_event[redirect] := true;
       list_pop(lists[now[redirect].dest]);
     end;
+    leave_event[redirect] := true;
     settle[redirect] := true;
     settle_to[redirect] := MEM;
   end;
 
-  -- C5 decision written, bypass pick
+  -- One unpark a cycle
+  if unpark != NENTRIES then
+    settle[unpark] := true;
+    settle_to[unpark] := now[unpark].dest;
+  end;
+
+  -- C5 decision written, list join without the predecessor check
   c5 := c5_entry();
   if c5 != NENTRIES then
     settle[c5] := true;
-    settle_to[c5] := settle_dest(c5, now[c5].dest);
+    settle_to[c5] := now[c5].dest;
   end;
 
+  -- Egress pick from the registered list heads
   if pick != NO_PICK then
     if pick != MEM then
       assert !(old_line(picked) & shrink_old) "old-epoch stash issued after a shrinking commit";
     end;
-    if lists[pick].fill > 0 then
-      list_pop(lists[pick]);
-    else
-      settle[picked] := false;
-    end;
+    list_pop(lists[pick]);
   end;
 
   -- Slices answer the oldest request
@@ -486,47 +656,47 @@ begin
     end;
   end;
 
-  -- Slice port stages C6 and C7
+  -- Slice port stages C7 and C8
   for s: slice_index do
     ready := (s = 0) ? downstream.ready0 : downstream.ready1;
-    sent := ports[s].request_c7.valid & ready;
+    sent := ports[s].request_c8.valid & ready;
     if sent then
-      slices[s].slot[slices[s].fill].index := ports[s].request_c7.index;
-      slices[s].slot[slices[s].fill].restart := ports[s].request_c7.restart;
+      slices[s].slot[slices[s].fill].index := ports[s].request_c8.index;
+      slices[s].slot[slices[s].fill].restart := ports[s].request_c8.restart;
       slices[s].fill := slices[s].fill + 1;
     end;
-    if !ports[s].request_c7.valid | sent then
-      ports[s].request_c7 := ports[s].pick_c6;
-      undefine ports[s].pick_c6;
-      ports[s].pick_c6.valid := false;
+    if !ports[s].request_c8.valid | sent then
+      ports[s].request_c8 := ports[s].pick_c7;
+      undefine ports[s].pick_c7;
+      ports[s].pick_c7.valid := false;
     end;
     if pick = s then
-      assert !ports[s].pick_c6.valid "pick into a full port stage";
-      ports[s].pick_c6.valid := true;
-      ports[s].pick_c6.index := picked;
-      ports[s].pick_c6.restart := restart[s];
+      assert !ports[s].pick_c7.valid "pick into a full port stage";
+      ports[s].pick_c7.valid := true;
+      ports[s].pick_c7.index := picked;
+      ports[s].pick_c7.restart := restart[s];
       if restart[s] then
         ports[s].need_restart := false;
       end;
     end;
-    if !ports[s].request_c7.valid then
-      undefine ports[s].request_c7;
-      ports[s].request_c7.valid := false;
+    if !ports[s].request_c8.valid then
+      undefine ports[s].request_c8;
+      ports[s].request_c8.valid := false;
     end;
   end;
 
   -- Memory port, always ready
-  if memory.request_c7.valid then
-    land(memory.request_c7.index, landing);
-    list_push(memory.pending, memory.request_c7.index);
+  if memory.request_c8.valid then
+    land(memory.request_c8.index, landing);
+    list_push(memory.pending, memory.request_c8.index);
   end;
-  memory.request_c7 := memory.pick_c6;
-  undefine memory.pick_c6;
-  memory.pick_c6.valid := false;
+  memory.request_c8 := memory.pick_c7;
+  undefine memory.pick_c7;
+  memory.pick_c7.valid := false;
   if pick = MEM then
-    memory.pick_c6.valid := true;
-    memory.pick_c6.index := picked;
-    memory.pick_c6.restart := false;
+    memory.pick_c7.valid := true;
+    memory.pick_c7.index := picked;
+    memory.pick_c7.restart := false;
   end;
   undefine memory.response;
   memory.response.valid := false;
@@ -544,30 +714,30 @@ begin
       undefine entries[e];
       entries[e].state := E_FREE;
     elsif e = picked then
-      if pick = MEM & now[e].dest != MEM then
-        entries[e].blocked := false;
-      end;
       entries[e].state := E_ISSUED;
-      entries[e].dest := pick;
-      entries[e].pred_left := false;
     elsif settle[e] then
-      if settle_to[e] = MEM & entries[e].dest != MEM then
+      assert !(now[e].state = E_PARKED & now[e].returning) "entry moved while the links see it placed";
+      if settle_to[e] = MEM & now[e].dest != MEM then
         entries[e].blocked := false;
       end;
       entries[e].dest := settle_to[e];
-      entries[e].pred_left := false;
-      if waits_allowed(now, e, settle_to[e]) then
+      entries[e].held := false;
+      if e = c5 then
+        entries[e].state := E_LISTED;
+        entries[e].held := now[e].held | !join_allowed(now, e, settle_to[e]);
+        undefine entries[e].stale_id;
+        undefine entries[e].stale_line;
+      elsif waits_allowed(now, e, settle_to[e]) then
         entries[e].state := E_LISTED;
       else
         entries[e].state := E_PARKED;
       end;
-    elsif now[e].state = E_PARKED & !now[e].id_wait & !now[e].line_wait & !now[e].blocked then
-      entries[e].state := E_LISTED;
-      settle[e] := true;
     elsif now[e].state = E_PIPE & now[e].stage < 5 then
       entries[e].stage := now[e].stage + 1;
       if now[e].stage = 4 then
         entries[e].dest := (target != MEM & old_line(e) & shrink_old) ? MEM : target;
+        entries[e].stale_id := now[e].id_wait & late_event[now[e].id_pred];
+        entries[e].stale_line := now[e].line_wait & late_event[now[e].line_pred];
       end;
     end;
   end;
@@ -584,7 +754,11 @@ begin
     if entries[e].state != E_FREE then
       if entries[e].id_wait then
         if entries[e].state = E_LISTED & leave_event[entries[e].id_pred] then
-          entries[e].pred_left := true;
+          entries[e].held := true;
+        end;
+        if LATE_MARKS_PIPE & entries[e].state = E_PIPE & entries[e].stage >= 4
+           & late_event[entries[e].id_pred] then
+          entries[e].held := true;
         end;
         if retire_event[entries[e].id_pred] then
           entries[e].id_wait := false;
@@ -593,7 +767,11 @@ begin
       end;
       if entries[e].line_wait then
         if entries[e].state = E_LISTED & leave_event[entries[e].line_pred] then
-          entries[e].pred_left := true;
+          entries[e].held := true;
+        end;
+        if LATE_MARKS_PIPE & entries[e].state = E_PIPE & entries[e].stage >= 4
+           & late_event[entries[e].line_pred] then
+          entries[e].held := true;
         end;
         if retire_event[entries[e].line_pred] then
           entries[e].line_wait := false;
@@ -632,8 +810,9 @@ begin
     entries[alloc].line_wait := false;
     entries[alloc].id_tail := true;
     entries[alloc].line_tail := true;
-    entries[alloc].pred_left := false;
+    entries[alloc].held := false;
     entries[alloc].blocked := false;
+    entries[alloc].returning := false;
     matches := 0;
     for v: entry_index do
       if now[v].state != E_FREE then
@@ -702,14 +881,23 @@ begin
     end;
   end;
 
-  -- Drain redirect marks every parked old-epoch stash
-  for e: entry_index do
-    if entries[e].state = E_PARKED then
-      if entries[e].dest != MEM & old_line(e) & locked() then
-        entries[e].blocked := true;
+  -- Engine registers
+  if unpark_found != NENTRIES then
+    unpark_entry_last[unpark_group] := unpark_found % GROUP_SIZE;
+  end;
+  unpark_next := unpark_found;
+  undefine unpark_copy;
+  unpark_group := unpark_chosen;
+  if unpark_chosen != NGROUPS then
+    unpark_group_last := unpark_chosen;
+    for o: group_offset do
+      if group_entry(unpark_chosen, o) != NENTRIES then
+        unpark_copy[group_entry(unpark_chosen, o)] := unpark_candidates[group_entry(unpark_chosen, o)];
       end;
     end;
   end;
+  redirect_next := redirect_found;
+  redirect_group := redirect_chosen;
 end;
 
 -- INITIAL STATE
@@ -732,17 +920,18 @@ begin
   end;
   for s: slice_index do
     undefine ports[s];
-    ports[s].pick_c6.valid := false;
-    ports[s].request_c7.valid := false;
+    ports[s].pick_c7.valid := false;
+    ports[s].request_c8.valid := false;
     ports[s].need_restart := false;
     ports[s].response.valid := false;
+    ports[s].nack_event.valid := false;
     undefine slices[s];
     slices[s].fill := 0;
     slices[s].window := false;
   end;
   undefine memory;
-  memory.pick_c6.valid := false;
-  memory.request_c7.valid := false;
+  memory.pick_c7.valid := false;
+  memory.request_c8.valid := false;
   memory.pending.fill := 0;
   memory.response.valid := false;
   written := 0;
@@ -751,6 +940,15 @@ begin
   shrink_old := false;
   in_flight[0] := 0;
   in_flight[1] := 0;
+  unpark_group := NGROUPS;
+  undefine unpark_copy;
+  unpark_next := NENTRIES;
+  unpark_group_last := NGROUPS - 1;
+  for g: group_index do
+    unpark_entry_last[g] := (g = NGROUPS - 1) ? NENTRIES - 1 - g * GROUP_SIZE : GROUP_SIZE - 1;
+  end;
+  redirect_group := NGROUPS;
+  redirect_next := NENTRIES;
   chosen := false;
   undefine downstream;
 end;
@@ -789,10 +987,19 @@ invariant "old bank unlocked only with no old-epoch line in flight"
     !(c1.valid & c1.epoch != active)
     & forall e: entry_index do entries[e].state = E_FREE | entries[e].epoch = active endforall;
 
-invariant "no old-epoch stash parked unmarked while the old bank is locked"
-  locked() -> forall e: entry_index do
-    entries[e].state = E_PARKED -> (entries[e].dest = MEM | entries[e].epoch = active | entries[e].blocked)
-  endforall;
+-- Both sides of the drain rule must be reachable, or the run proves nothing about it.
+cover "old-epoch stash parked behind its own slice while locked"
+  exists e: entry_index do
+    entries[e].state = E_PARKED & entries[e].dest != MEM & old_line(e) & locked()
+    & !entries[e].blocked & !bound_elsewhere(e)
+  endexists;
+
+cover "old-epoch stash parked behind another channel while locked"
+  exists e: entry_index do drains(e) endexists;
+
+-- These two need three live entries, so the two-entry run drops them.
+cover "list stopped with a successor of the returning head listed" exists h: entry_index do exists e: entry_index do entries[h].state = E_PARKED & entries[h].returning & entries[e].state = E_LISTED & (entries[e].id_wait & entries[e].id_pred = h | entries[e].line_wait & entries[e].line_pred = h) endexists endexists;
+cover "C4 read saw a predecessor returning to parking" exists e: entry_index do entries[e].state = E_PIPE & entries[e].stage = 5 & (entries[e].stale_id | entries[e].stale_line) endexists;
 
 -- Deadlock: work remains, yet no stage, port, queue or list can move even with every
 -- downstream agent ready and answering.
@@ -801,27 +1008,32 @@ begin
   if c1.valid | written < NWRITES & free_index() != NENTRIES then
     return true;
   end;
-  if memory.pick_c6.valid | memory.request_c7.valid | memory.pending.fill > 0 | memory.response.valid then
+  if memory.pick_c7.valid | memory.request_c8.valid | memory.pending.fill > 0 | memory.response.valid then
     return true;
   end;
   for s: slice_index do
-    if ports[s].pick_c6.valid | ports[s].request_c7.valid | ports[s].response.valid | slices[s].fill > 0 then
+    if ports[s].pick_c7.valid | ports[s].request_c8.valid | ports[s].response.valid
+       | ports[s].nack_event.valid | slices[s].fill > 0 then
       return true;
     end;
   end;
   for e: entry_index do
-    if entries[e].state = E_PIPE then
+    if entries[e].state = E_PIPE | unpark_ok(e) | redirect_ok(e) then
       return true;
     end;
     if entries[e].state = E_PARKED then
-      if entries[e].blocked | !entries[e].id_wait & !entries[e].line_wait then
+      if entries[e].returning then
         return true;
       end;
     end;
   end;
+  if unpark_group != NGROUPS | unpark_next != NENTRIES
+     | redirect_group != NGROUPS | redirect_next != NENTRIES then
+    return true;
+  end;
   for c: channel do
     if lists[c].fill > 0 then
-      if entries[lists[c].slot[0]].pred_left | entries[lists[c].slot[0]].blocked then
+      if entries[lists[c].slot[0]].held then
         return true;
       end;
     end;
@@ -835,3 +1047,8 @@ end;
 invariant "no deadlock"
   !chosen & (written < NWRITES | exists e: entry_index do entries[e].state != E_FREE endexists)
   -> can_move();
+
+-- The deadlock check misses a loop that keeps moving, so completion is checked where it fits.
+liveness "every write completes"
+  !COMPLETION_CHECK
+  | written = NWRITES & forall e: entry_index do entries[e].state = E_FREE endforall;
