@@ -6,8 +6,9 @@ module bss_write_tracker_harness
     parameter int SLICES = 2,
     parameter int SLICE_LIMIT = 4,
     parameter int MEM_LIMIT = 4,
-    parameter bit PROGRESS = 1'b0,  // ports always ready and answers within RESPONSE_BOUND
+    parameter bit PROGRESS = 1'b0,  // ready ports, bounded answers, no NACK and no commit
     parameter int RESPONSE_BOUND = 4,
+    parameter int TAKE_CYCLES = 0,  // cycles after reset in which lines are taken, 0 for no limit
     localparam int IndexW = $clog2(ENTRIES),
     localparam int ChannelW = $clog2(SLICES + 1)
 ) (
@@ -43,6 +44,31 @@ module bss_write_tracker_harness
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
+    end
+  end
+
+  // PROGRESS ENVIRONMENT
+  // Slices never NACK and no commit is requested, so nothing is redirected
+  // or reissued.
+  localparam int CycleW = $clog2(TAKE_CYCLES + 2);
+
+  logic [CycleW-1:0] cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else if (int'(cycle_q) <= TAKE_CYCLES) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (PROGRESS) begin
+      assume (nack_request == '0);
+      assume (!commit_request);
+    end
+    if (TAKE_CYCLES > 0 && int'(cycle_q) >= TAKE_CYCLES) begin
+      assume (!take_request);
     end
   end
 
@@ -280,6 +306,14 @@ module bss_write_tracker_harness
     mm_b_index = queue_q[MemChannel][0];
     mm_b_resp  = bresp;
     assume (bresp != RESP_EXOKAY);
+  end
+
+  // Every cycle is then one that the landing bound counts, so the bound is
+  // in plain cycles from the C1 line.
+  if (PROGRESS) begin : g_progress_environment
+    formal_progress_every_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.u_bss_write_tracker_formal_checker.g_progress.willing);
   end
 
   // PORT MODEL INVARIANTS
