@@ -111,6 +111,7 @@ module bss_write_tracker
   logic [ENTRIES-1:0] retired_vector;
   logic [ENTRIES-1:0] stash_vector;
   logic [ENTRIES-1:0] ready_vector;
+  logic [ENTRIES-1:0] follow_vector;
   logic [ENTRIES-1:0] elsewhere_vector;
   logic [ENTRIES-1:0] hold_vector;
   logic [ENTRIES-1:0] left_vector;
@@ -177,6 +178,7 @@ module bss_write_tracker
   logic [IndexW-1:0] unpark_index;
   logic [ChannelW-1:0] unpark_channel;
   logic redirect_valid;
+  logic redirect_listed;
   logic [IndexW-1:0] redirect_index;
   logic pick_valid;
   logic [IndexW-1:0] pick_index;
@@ -277,7 +279,7 @@ module bss_write_tracker
     end
   end
 
-  assign leave_vector = nack_vector | park_q | (redirect_vector & listed_vector);
+  assign leave_vector = nack_vector | park_q | (redirect_vector & {ENTRIES{redirect_listed}});
   assign memory_vector = nack_vector | redirect_vector;
 
   // HAZARD CAM
@@ -368,6 +370,7 @@ module bss_write_tracker
       .unpark_index      (unpark_index),
       .unpark_channel    (unpark_channel),
       .ready_vector      (ready_vector),
+      .follow_vector     (follow_vector),
       .elsewhere_vector  (elsewhere_vector),
       .hold_vector       (hold_vector),
       .left_vector       (left_vector),
@@ -390,6 +393,7 @@ module bss_write_tracker
       .head_vector     (head_vector),
       .channel_d       (channel_d),
       .ready_vector    (ready_vector),
+      .follow_vector   (follow_vector),
       .elsewhere_vector(elsewhere_vector),
       .hold_vector     (hold_vector),
       .left_vector     (left_vector),
@@ -401,6 +405,7 @@ module bss_write_tracker
       .unpark_channel  (unpark_channel),
       .unpark_vector   (unpark_vector),
       .redirect_valid  (redirect_valid),
+      .redirect_listed (redirect_listed),
       .redirect_index  (redirect_index),
       .redirect_vector (redirect_vector)
   );

@@ -229,6 +229,7 @@ module tb_write_tracker;
   int cover_shrink_redirect;
   int cover_drain_redirect;
   int cover_recheck_parked;
+  longint redirect_log[$];  // cycles of applied redirects
   int cover_recheck_listed;
   int reuse_index;
 
@@ -771,6 +772,12 @@ module tb_write_tracker;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && u_dut.redirect_valid) begin
+      redirect_log.push_back(cycle);
+    end
+  end
+
   // Redirects chosen a cycle ahead and then dropped, counted for coverage only
   always @(posedge clk) begin
     if (rst_n && u_dut.u_redirect.redirect_chosen_q && !u_dut.redirect_valid) begin
@@ -1103,6 +1110,99 @@ module tb_write_tracker;
       commit_request = 1'b1;
       mem_release_offset = offset;
       drain("recheck-parked");
+    end
+    set_defaults();
+
+    // Redirect rate: P(j) waits on slices 8 to 11 for X(j) on memory, and
+    // memory holds every B until the drain redirects are done, so all 24 are
+    // candidates at once. They must go one per cycle, with the first two
+    // cycles of the choice pipeline as the only gap.
+    nack_percent = 0;
+    mem_frozen   = 1'b1;
+    for (int pair = 0; pair < 24; pair++) begin
+      script.push_back(item(120 + pair, 'hf00 + pair, 1'b0, 0, 14));
+      script.push_back(item(120 + pair, 'hf80 + pair, 1'b1, 8 + pair % 4, 14));
+    end
+    wait_cycles(200);
+    redirect_log.delete();
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    begin
+      int commits_before;
+      commits_before = commits.size();
+      while (commits.size() == commits_before) wait_cycles(1);
+    end
+    wait_cycles(60);
+    check(redirect_log.size() == 24 && redirect_log[$] - redirect_log[0] <= 25, $sformatf(
+          "redirect rate: %0d redirects over %0d cycles",
+          redirect_log.size(),
+          redirect_log.size() > 0 ? redirect_log[$] - redirect_log[0] + 1 : 0
+          ));
+    mem_frozen = 1'b0;
+    drain("redirect-rate");
+    set_defaults();
+
+    // Late view of a parked head: Q goes to memory and H, of the same ID, to
+    // slice 2, so H joins held and goes back to parking at the head. N, of
+    // the same ID, follows H by one to seven cycles and must land after it.
+    nack_percent = 0;
+    for (int gap = 0; gap < 7; gap++) begin
+      int line_h;
+      int line_n;
+      mem_frozen = 1'b1;
+      script.push_back(item(150 + gap, 'h1100 + 16 * gap, 1'b0, 0, 15));
+      script.push_back(item(150 + gap, 'h1101 + 16 * gap, 1'b1, 2, 15));
+      wait_cycles(gap);
+      script.push_back(item(150 + gap, 'h1102 + 16 * gap, 1'b1, 2, 15));
+      wait_cycles(40);
+      mem_frozen = 1'b0;
+      drain("parked-head");
+      line_h = serial_of(150 + gap, 'h1101 + 16 * gap);
+      line_n = serial_of(150 + gap, 'h1102 + 16 * gap);
+      check(line_h >= 0 && line_n >= 0 && lines[line_h].land_cycle < lines[line_n].land_cycle,
+            $sformatf("parked-head: N landed before H with a gap of %0d", gap + 1));
+    end
+    set_defaults();
+
+    // Chain join rate: one ID alternates slices 12 and 13, and slice 12 holds
+    // the first line, so the other 23 park behind it. The drain redirects
+    // them all, and once the first line lands they must reach memory one a
+    // cycle, not one every three.
+    nack_percent = 0;
+    mem_ready_percent = 100;
+    mem_frozen = 1'b1;
+    frozen[12] = 1'b1;
+    for (int step = 0; step < 24; step++) begin
+      script.push_back(item(170, 'h1300 + step, 1'b1, 12 + step % 2, 13));
+    end
+    wait_cycles(200);
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    wait_cycles(60);
+    frozen[12] = 1'b0;
+    wait_cycles(100);
+    mem_frozen = 1'b0;
+    drain("chain-rate");
+    begin
+      longint first_pick;
+      longint last_pick;
+      int chained;
+      first_pick = -1;
+      last_pick = -1;
+      chained = 0;
+      for (int step = 1; step < 24; step++) begin
+        int line_p;
+        line_p = serial_of(170, 'h1300 + step);
+        if (line_p >= 0 && lines[line_p].redirected && lines[line_p].pick_channel == MEM_CHANNEL)
+        begin
+          chained++;
+          if (first_pick < 0) first_pick = lines[line_p].pick_cycle;
+          last_pick = lines[line_p].pick_cycle;
+        end
+      end
+      check(chained == 23 && last_pick - first_pick <= 25, $sformatf(
+            "chain-rate: %0d lines reached memory over %0d cycles", chained,
+            last_pick - first_pick + 1));
     end
     set_defaults();
 
