@@ -3,7 +3,9 @@ bind bss_write_tracker bss_write_tracker_formal_checker #(
     .ENTRIES       (ENTRIES),
     .SLICES        (SLICES),
     .RESPONSE_BOUND(128),
-    .LAND_BOUND    (2048)
+    // A line can wait for a chain of ENTRIES - 1 older lines, and each link
+    // costs one answer, the unpark choice and the pipeline back to delivery.
+    .LAND_BOUND    (ENTRIES * (128 + ENTRIES + 18))
 ) u_bss_write_tracker_formal_checker (
     .clk             (clk),
     .rst_n           (rst_n),
