@@ -300,7 +300,7 @@ module bss_tracker_redirect
 
   assign unpark_vector = unpark_onehot & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};
-  assign unpark_valid = unpark_chosen_q && !unpark_stop && |(unpark_onehot & unpark_candidates);
+  assign unpark_valid = |unpark_vector;
   assign unpark_index = unpark_index_q;
 
   // REDIRECT
