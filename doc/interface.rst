@@ -222,11 +222,15 @@ Every banked table and register has two banks. One is active and is used by new 
 
 If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
 
-The old bank stays locked while any old-epoch line is in flight, from its acceptance until it lands. While it is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line lands in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When no old-epoch line is in flight at the commit, that cycle is t+1. STATUS and IRQ_STATUS show the change from the next cycle, and ``irq`` a cycle after that.
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until its path is final. A stash is final when it lands, in the cycle of its ACK on the slice response port. A write to memory (a line decided to memory, a NACKed stash or a redirected one) is final when the block picks it for the memory port, because after that it can no longer be NACKed or redirected and reads no table. Its tracker entry still lives until its B, for ordering, the read gate and the burst's response. The pick is not seen at the ports. It comes at least two cycles before the write's AW is first valid on the memory port, and exactly two cycles before it when every earlier memory write has completed both its AW and W handshakes by the end of the cycle after the pick. The block holds at most four memory writes between their pick and the end of their AW and W handshakes. While the old bank is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line becomes final in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When no old-epoch line is in flight at the commit, that cycle is t+1. STATUS and IRQ_STATUS show the change from the next cycle, and ``irq`` a cycle after that. Once COMMIT_DONE is set, no old-epoch line is sent to a slice, but up to 64 old-epoch memory writes may still be outstanding on the memory port, and up to four of them may not yet have been offered there.
 
 Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
-Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel then holds the old bank for about one memory round trip while it sends no more than 64 lines to memory. A longer chain needs a second round trip, because at most 64 memory writes are outstanding.
+Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel then holds the old bank for about one memory round trip, because each of its memory writes is final at its pick.
+
+NACK drain. While the old bank is locked, a NACK on a slice port also redirects to memory every old-epoch stash that is bound for that port and not yet issued to it, including those that are decided for the port later while the bank is still locked. Requests already issued to the port go on as the go-back-N rule says. A port therefore spends at most one go-back-N pause on old-epoch stashes.
+
+Release bound. The old bank is released within 256 cycles of the last old-epoch acceptance while every slice port and the memory port are ready, slices answer within 29 cycles and memory within about 96 cycles, at any NACK rate. A slice that holds its ready low can hold the old bank for as long as it does so, so under ready backpressure the release time is measured and reported, not bounded.
 
 A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its partition, and is written to memory in its original order position.
 
@@ -247,7 +251,7 @@ address  name              access reset         fields
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C)
 0x0014   IRQ_ENABLE        RW     0             [1:0] enables for IRQ_STATUS bits
-0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines in flight while locked, else 0
+0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
 0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
@@ -335,7 +339,8 @@ acceptance                       W handshakes / cycles over 20,000 cycles of the
 one-ID acceptance                W handshakes / cycles over 20,000 cycles, one-ID stream      >= 95%
 latency                          AW handshake to the line's first slice request valid, idle   <= 8
 commit stall                     cycles with WVALID high and WREADY low caused by a commit    0
-old bank release                 last old-epoch acceptance to SHADOW_LOCKED clearing          <= 256
+old bank release                 last old-epoch acceptance to SHADOW_LOCKED clearing, bound   <= 256
+                                 conditions of the Reconfiguration section
 ================================ ============================================================ ========
 
 The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
@@ -411,7 +416,7 @@ Reconfiguration
 - ``rcf_all_shadow_locked``: set at the end of cycle t, cleared at the end of the first cycle after t in which ``trk_rcf_inflight_count`` of the old bank is zero. ``rcf_rgs_commit_done`` pulses in that cycle.
 - ``rcf_trk_commit``: pulse in cycle t+1.
 - ``rcf_all_shrink[p]``: registered at the end of cycle t, high while locked for every partition that lost a way, zero otherwise.
-- ``trk_rcf_inflight_count[b]``: registered count of lines of bank b in flight, counted from the handshake (visible the cycle after it) to landing.
+- ``trk_rcf_inflight_count[b]``: registered count of lines of bank b in flight, counted from the handshake (visible the cycle after it) until the path is final: a stash at its ACK event, a memory write at its pick. Each line leaves the count exactly once.
 
 Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
