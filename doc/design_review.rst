@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC, which is later work, and its rows join this table with that feature. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -110,3 +110,13 @@ Findings
      - low
      - The list was updated from the run after one B per cycle per ID landed.
      - ``perf_acceptance_one_id``
+   * - R11
+     - A one-ID chain over two slices drains through 124 memory writes. With the lock held until every old-epoch B, those writes need two memory round trips with 64 outstanding, and the old bank is released 292 cycles after the last old-epoch acceptance.
+     - high
+     - A memory write holds the old bank only until it is picked for the memory port, because after that it reads no table and can be neither NACKed nor redirected. Its tracker entry still lives until its B.
+     - ``perf_release_chain_126``; ``perf_release_full_memory`` (128 old-epoch memory lines in flight at the commit); ``tb_write_tracker`` in-flight count cases; write tracker proof (in-flight count)
+   * - R12
+     - 128 old-epoch stashes go to one slice that answers in 24 cycles, with no channel change and no lost way. Each of four NACKs costs a go-back-N pause of about 27 cycles, and the old bank is released about 263 cycles after the last acceptance.
+     - high
+     - While the old bank is locked, a NACK on a port also redirects to memory every old-epoch stash bound for that port and not yet issued. The release bound is stated for ready ports, slice answers within 29 cycles and memory within about 96 cycles, at any NACK rate. Under ready backpressure the release time is measured and printed, not bounded.
+     - ``perf_release_nack``; release times printed by ``random_commit``; ``tb_write_tracker`` NACK drain cases
