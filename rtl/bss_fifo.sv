@@ -35,8 +35,20 @@ module bss_fifo #(
   assign out_valid = (count_q != '0);
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
-  assign out_data = storage_q[read_pointer_q];
   assign count = count_q;
+
+  // READ ROWS
+  // The read mux has a row for every pointer value, and rows past the last
+  // slot repeat it. With a depth that is not a power of two, a read past the
+  // end would otherwise leave the netlist free to return any value there.
+  logic [2**PointerWidth-1:0][WIDTH-1:0] read_rows;
+
+  for (genvar row = 0; row < 2 ** PointerWidth; row++) begin : g_read_row
+    localparam int Slot = (row < DEPTH) ? row : DEPTH - 1;
+    assign read_rows[row] = storage_q[Slot];
+  end
+
+  assign out_data = read_rows[read_pointer_q];
 
   // STORAGE
   always_ff @(posedge clk) begin
