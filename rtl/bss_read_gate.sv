@@ -89,8 +89,8 @@ module bss_read_gate
   logic [ADDR_W-1:PageOffsetW] incoming_page;
   logic [PAGE_LINE_W-1:0] incoming_lowest;
   logic [PAGE_LINE_W-1:0] incoming_highest;
-  logic [LINE_SIZE_CODE:0][PAGE_LINE_W-1:0] size_highest;  // INCR, by beat size
-  logic [LINE_SIZE_CODE:0][PAGE_LINE_W-1:0] size_wrap_lines;
+  logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_highest;  // INCR, by beat size
+  logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_wrap_lines;
   logic [ADDR_W-1:PageOffsetW] capture_page_q;
   logic [PAGE_LINE_W-1:0] lowest_line_q;
   logic [PAGE_LINE_W-1:0] highest_line_q;
@@ -199,6 +199,13 @@ module bss_read_gate
       incoming_lowest  = offset_line;
       incoming_highest = size_highest[size];
     end
+  end
+
+  // The clamp above never picks the rows past the line size. They cover the
+  // whole page, so that the pick has a value for every ARSIZE code.
+  for (genvar s = LINE_SIZE_CODE + 1; s < 2 ** AXI_SIZE_W; s++) begin : g_size_past_line
+    assign size_highest[s] = '1;
+    assign size_wrap_lines[s] = '1;
   end
 
   always_ff @(posedge clk) begin
