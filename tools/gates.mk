@@ -8,11 +8,11 @@ equiv_ref = $(SYNTH) ref --top $(1) $$(for word in $(2); do printf -- '-G %s ' $
 
 # EQUIVALENCE, JOB
 # Registers are free, so moved and merged flops are matched by function, and
-# both designs start from two cycles of reset. GOLDEN_X is free, or dont_care
-# where the reference findings name x values (a FIFO read past its last entry,
-# for one). Paths are given from the run folder, which the checker needs to be
-# real, with its inputs one folder below.
-# $(call equiv_job,TOP,REFERENCE,NETLIST,GOLDEN_X)
+# both designs start from two cycles of reset. golden_x: free holds the
+# netlist to every value that an x of the reference could take, so the RTL
+# must leave no read undefined. Paths are given from the run folder, which the
+# checker needs to be real, with its inputs one folder below.
+# $(call equiv_job,TOP,REFERENCE,NETLIST)
 EQUIV_THREADS ?= 2
 EQUIV_WALL_SECONDS ?= 1800
 comma := ,
@@ -30,7 +30,7 @@ printf '%s\n' \
   'mode: replace' \
   'reset: {rst_n: 0}' \
   'reset_cycles: 2' \
-  "golden_x: $(4)" \
+  'golden_x: free' \
   'coarse_cells: true' \
   "clock: ['clk']" \
   'threads: $(EQUIV_THREADS)' \
@@ -41,9 +41,6 @@ endef
 
 # $(call equiv_hints,STAGES_DIR) adds the stages of the unit synthesis.
 equiv_hints = printf '%s\n' "hints: ['$(1)']"
-
-# Reference findings that ask for golden_x: dont_care
-EQUIV_X_FINDINGS := ^(x|undriven|full_case|parallel_case)[[:space:]]
 
 # EQUIVALENCE, RUN
 # Exit 0 is a proof. 1 is a difference, 2 is no answer within the budget, and
