@@ -367,14 +367,13 @@ $(PNR_DIR)/%/equiv.result: FORCE
 	parameters=$$(cat $$unit_dir/parameters.txt); \
 	if ! $(call equiv_ref,$*,$$parameters,$$run_dir/in/reference.v,$(RTL_FILES)) > $$run_dir/reference.log 2>&1; then \
 	  echo "FAIL $* reference (see $$run_dir/reference.log)" | tee $@; exit 0; fi; \
-	golden_x=free; grep -Eq '$(EQUIV_X_FINDINGS)' $$run_dir/in/reference.v.findings && golden_x=dont_care; \
-	$(call equiv_job,$*,in/reference.v,in/$*.v,$$golden_x) > $$run_dir/job.yaml; \
+	$(call equiv_job,$*,in/reference.v,in/$*.v) > $$run_dir/job.yaml; \
 	if [ -n "$$hints" ]; then $(call equiv_hints,$$hints) >> $$run_dir/job.yaml; fi; \
 	start=$$(date +%s); \
 	(cd $$run_dir && timeout $$(($(EQUIV_WALL_SECONDS) + 300)) $(equiv_run)) > $$run_dir/run.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status = 0 ]; then result=PASS; else result=FAIL; fi; \
-	echo "$$result $* exit $$status in $$seconds s, golden_x $$golden_x" | tee $@
+	echo "$$result $* exit $$status in $$seconds s" | tee $@
 
 # GATE-LEVEL SIMULATION
 # The synthesized full design (make synth) runs the smoke test in the C++
