@@ -69,26 +69,29 @@ elab: check-files
 	done
 
 # UNIT TESTBENCHES
-# Every dv/unit/<group>/tb_<name>.sv runs with dv/unit/<group>/files.f. A test
-# passes when the simulator exits 0 and its last summary shows no failure.
+# Every dv/unit/<group>/tb_<name>.sv runs with dv/unit/<group>/files.f, up to
+# JOBS at a time, with its log and result in $(UNIT_DIR)/<group>.tb_<name>. A
+# test passes when the simulator exits 0 and its last summary shows no failure.
 UNIT_TIMEOUT ?= 100000000
 UNIT_WALL_SECONDS ?= 600
 UNIT_TESTS := $(patsubst dv/unit/%.sv,%,$(wildcard dv/unit/*/tb_*.sv))
 UNIT_DIR := $(BUILD)/unit
+UNIT_RESULTS = $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(subst /,.,$(UNIT_TESTS))))
 
 unit-results:
 	@rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
-	@for test in $(UNIT_TESTS); do \
-	  group=$${test%%/*}; top=$${test##*/}; log=$(UNIT_DIR)/$$group.$$top.log; \
-	  if timeout $(UNIT_WALL_SECONDS) \
-	       $(call sim_sv,dv/unit/$$group/files.f,dv/unit/$$test.sv,$$top,$(SEED),$(UNIT_TIMEOUT)) \
-	       > $$log 2>&1 \
-	     && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
-	    echo "PASS $$test" | tee $(UNIT_DIR)/$$group.$$top.result; \
-	  else \
-	    echo "FAIL $$test (see $$log)" | tee $(UNIT_DIR)/$$group.$$top.result; \
-	  fi; \
-	done
+	@$(if $(strip $(UNIT_RESULTS)),$(MAKE) --no-print-directory -j $(JOBS) $(UNIT_RESULTS))
+
+$(UNIT_DIR)/%.result:
+	@group=$(firstword $(subst ., ,$*)); top=$(word 2,$(subst ., ,$*)); log=$(@:.result=.log); \
+	if timeout $(UNIT_WALL_SECONDS) \
+	     $(call sim_sv,dv/unit/$$group/files.f,dv/unit/$$group/$$top.sv,$$top,$(SEED),$(UNIT_TIMEOUT)) \
+	     > $$log 2>&1 < /dev/null \
+	   && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
+	  echo "PASS $$group/$$top" | tee $@; \
+	else \
+	  echo "FAIL $$group/$$top (see $$log)" | tee $@; \
+	fi
 
 # TEST=<group>/tb_<name> only compiles one testbench, so a mutant run can tell
 # a copy that does not build from a test that fails.
@@ -97,28 +100,18 @@ unit-build:
 	$(call sim_sv_build,dv/unit/$$group/files.f,dv/unit/$(TEST).sv,$$top)
 
 # TOP-LEVEL TESTS
-# Each line of dv/tests/list.txt is "<name> <seed> [known]". The harness runs
-# as "<binary> +test=<name> +seed=<seed>" and passes by exiting 0.
+# Each line of dv/tests/list.txt is "<name> <seed> [known]". The harness is
+# built once, then the tests run up to JOBS at a time as "<binary>
+# +test=<name> +seed=<seed>", each passing by exiting 0, with its log and
+# result in $(TOP_DIR)/results/<name>.<seed>.
 TOP_DIR := $(BUILD)/top
 TOP_BINARY := $(TOP_DIR)/obj/Vbss_top
 TEST_LIST := dv/tests/list.txt
 TOP_WALL_SECONDS ?= 1800
 HARNESS_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp)
 HARNESS_CFLAGS := -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
-
-# $(call run_list,BINARY,RESULT_DIR)
-define run_list
-while read -r name seed known rest; do \
-  case "$$name" in ''|'#'*) continue ;; esac; \
-  log=$(2)/$$name.$$seed.log; \
-  if timeout $(TOP_WALL_SECONDS) $(1) +test=$$name +seed=$$seed > $$log 2>&1 < /dev/null; then \
-    status=PASS; [ "$$known" = known ] && status=FIXED; \
-  else \
-    status=FAIL; [ "$$known" = known ] && status=KNOWN; \
-  fi; \
-  echo "$$status $$name seed $$seed" | tee $(2)/$$name.$$seed.result; \
-done < $(TEST_LIST)
-endef
+TOP_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 "." $$2 }' $(TEST_LIST) 2> /dev/null)
+TOP_RESULTS := $(addprefix $(TOP_DIR)/results/,$(addsuffix .result,$(TOP_RUNS)))
 
 top-results:
 	@rm -rf $(TOP_DIR)/results && mkdir -p $(TOP_DIR)/results
@@ -131,8 +124,18 @@ top-results:
 	       >> $(TOP_DIR)/build.log 2>&1; then \
 	  echo "FAIL harness build (see $(TOP_DIR)/build.log)" | tee $(TOP_DIR)/results/harness.result; \
 	else \
-	  $(call run_list,$(TOP_BINARY),$(TOP_DIR)/results); \
+	  $(if $(strip $(TOP_RESULTS)),$(MAKE) --no-print-directory -j $(JOBS) $(TOP_RESULTS),true); \
 	fi
+
+$(TOP_DIR)/results/%.result:
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); log=$(@:.result=.log); \
+	known=$$(awk -v name=$$name -v seed=$$seed '$$1 == name && $$2 == seed { print $$3 }' $(TEST_LIST)); \
+	if timeout $(TOP_WALL_SECONDS) $(TOP_BINARY) +test=$$name +seed=$$seed > $$log 2>&1 < /dev/null; then \
+	  status=PASS; [ "$$known" = known ] && status=FIXED; \
+	else \
+	  status=FAIL; [ "$$known" = known ] && status=KNOWN; \
+	fi; \
+	echo "$$status $$name seed $$seed" | tee $@
 
 # SUMMARY
 # $(call summary,RESULT_FILES): one line of counts, failing on any FAIL.
