@@ -232,6 +232,8 @@ module tb_write_tracker;
   longint redirect_log[$];  // cycles of applied redirects
   int cover_recheck_listed;
   int reuse_index;
+  int unpark_wait[NUM_ENTRIES];  // unpark choices of other entries while ready
+  int unpark_wait_peak;
 
   function automatic bit old_in_commit(input int serial, output int commit_slot);
     commit_slot = -1;
@@ -789,6 +791,20 @@ module tb_write_tracker;
     end
   end
 
+  // Unpark wait of every ready entry, in choices that are applied or dropped
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int index = 0; index < NUM_ENTRIES; index++) begin
+        if (!u_dut.u_redirect.unpark_candidates[index] || u_dut.unpark_vector[index]) begin
+          unpark_wait[index] <= 0;
+        end else if (u_dut.u_redirect.unpark_chosen_q && !u_dut.u_redirect.unpark_stop) begin
+          unpark_wait[index] <= unpark_wait[index] + 1;
+          if (unpark_wait[index] + 1 > unpark_wait_peak) unpark_wait_peak <= unpark_wait[index] + 1;
+        end
+      end
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -1257,6 +1273,74 @@ module tb_write_tracker;
     frozen[2]  = 1'b0;
     mem_frozen = 1'b0;
     drain("limits");
+    set_defaults();
+
+    // Unpark wait near its bound: P(j) waits on slice 15 for X(j) on slices
+    // 0 to 14, and the slices hold every answer until all 64 pairs are in,
+    // so 64 entries turn ready within a few cycles. Chains of 16 IDs that
+    // alternate memory and slice 14 then keep more entries turning ready
+    // while that backlog drains. Every ready entry must still be chosen
+    // within the checker's bound of ENTRIES + 2 choices of other entries.
+    nack_percent = 0;
+    ready_percent = 100;
+    mem_ready_percent = 100;
+    slice_latency_max = 4;
+    for (int slice = 0; slice < 15; slice++) frozen[slice] = 1'b1;
+    for (int pair = 0; pair < NUM_ENTRIES / 2; pair++) begin
+      script.push_back(item(pair, 'h4000 + 2 * pair, 1'b1, pair % 15, 16));
+      script.push_back(item(pair, 'h4001 + 2 * pair, 1'b1, 15, 16));
+    end
+    wait_cycles(NUM_ENTRIES + 100);
+    unpark_wait_peak = 0;
+    for (int step = 0; step < 16; step++) begin
+      for (int chain = 0; chain < 24; chain++) begin
+        script.push_back(item(64 + chain, 'h5000 + 16 * chain + step, step % 2 == 1, 14, 16));
+      end
+    end
+    for (int slice = 0; slice < 15; slice++) frozen[slice] = 1'b0;
+    drain("unpark-wait");
+    $display("unpark-wait: longest wait of a ready entry %0d choices", unpark_wait_peak);
+    check(unpark_wait_peak >= 56 && unpark_wait_peak <= NUM_ENTRIES + 2, $sformatf(
+          "unpark-wait: longest wait of a ready entry was %0d choices", unpark_wait_peak));
+    set_defaults();
+
+    // Redirect rate with one candidate per group: P(g) is the only entry of
+    // group g that waits behind memory, so every group choice must move on
+    // to the next group and the eight redirects go one per cycle.
+    nack_percent = 0;
+    mem_frozen = 1'b1;
+    frozen[0] = 1'b1;
+    for (int group = 0; group < 8; group++) begin
+      for (int fill = 0; fill < 14; fill++) begin
+        script.push_back(item(180 + group, 'h6000 + 16 * group + fill, 1'b1, 0, 17));
+      end
+      script.push_back(item(190 + group, 'h6800 + group, 1'b0, 0, 17));
+      script.push_back(item(190 + group, 'h6900 + group, 1'b1, 8 + group, 17));
+    end
+    wait_cycles(NUM_ENTRIES + 100);
+    for (int group = 0; group < 8; group++) begin
+      int line_p;
+      line_p = serial_of(190 + group, 'h6900 + group);
+      check(line_p >= 0 && lines[line_p].index / 16 == group, $sformatf(
+            "redirect-groups: P%0d was not given an entry of group %0d", group, group));
+    end
+    redirect_log.delete();
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    begin
+      int commits_before;
+      commits_before = commits.size();
+      while (commits.size() == commits_before) wait_cycles(1);
+    end
+    wait_cycles(40);
+    check(redirect_log.size() == 8 && redirect_log[$] - redirect_log[0] <= 8, $sformatf(
+          "redirect rate per group: %0d redirects over %0d cycles",
+          redirect_log.size(),
+          redirect_log.size() > 0 ? redirect_log[$] - redirect_log[0] + 1 : 0
+          ));
+    mem_frozen = 1'b0;
+    frozen[0]  = 1'b0;
+    drain("redirect-groups");
     set_defaults();
 
     // Every line landed and was reported exactly once
