@@ -37,14 +37,16 @@ Pipeline model
 - per-entry wait bits cleared by retire events, and a sticky held bit, set by that check or by a predecessor leaving the list, that sends the entry back to parking when it reaches the head
 - the late link view of a head going back to parking, which still counts as placed on its channel for one cycle and only then marks its listed successors and the lines in C3 to C5 that wait on it, and the stop of that list for the same cycle (no pick and no unpark into it)
 - three FIFO issue lists, one pick per cycle over the heads from C6 on, and C7 and C8 port stages (request valid two cycles after the pick)
-- the unpark and redirect engines in two levels, with the group chosen a cycle before it is searched and the chosen entry applied in the cycle after the search, only if it still qualifies and its list is not stopped
+- the unpark and redirect engines in two levels, with the group chosen a cycle before it is searched and the chosen entry applied in the cycle after the search, only if it still qualifies
 - a round robin at both levels for the unpark, whose search reads a registered copy of the candidates, and the lowest candidate of the lowest group for the redirect, whose search reads the live state
+- an unpark choice whose list is stopped, kept with its group and both round-robin pointers and tried again in the next cycle
+- both searches skipping the entry chosen in the cycle before, and the redirect group being searched staying open only while it holds a second candidate
 - in-order slice responses registered for one cycle, an ACK applied in that cycle and a NACK in the next, the go-back-N window and the port pause
 - NACK reissue, the shrink and drain redirects, retirement, the old-bank lock, and the slice grant dropped in the commit cycle
 
 The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving, so the two-entry run also checks completion as a liveness property, from every reachable state.
 
-It leaves out credits, donor mode, reads, B records and the outstanding limits, which three entries never reach. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
+It leaves out credits, donor mode, reads, B records and the outstanding limits, which three entries never reach. It also leaves out the unpark of the parked ID successor of the entry that joins in the same cycle, which the design takes when its search finds nothing. That successor is checked again when it is applied, as every unpark is, so it adds speed and no new order. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
 
 Groups hold two entries in the three-entry run (entries 0 and 1, and entry 2 alone) and one entry in the two-entry run. That is enough to show a group chosen a cycle ahead and a search inside it, but not the 16-entry groups themselves. No run checks how many cycles an unpark or a redirect takes. The round robin bound, the redirect rate and the number of times a stop can push back the same entry are left to simulation.
 
@@ -58,15 +60,17 @@ Three entries with both slices did not finish within the budget before the two-l
 Results
 -------
 
-These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine. Every cover property of a run that finished was hit, four in the three-entry run and two in the others.
+These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine with a formal proof running beside it. The whole target took 9 minutes 6 s, compile steps included. Every cover property of a run that finished was hit, four in the three-entry run and two in the others. The two-entry run spends most of its time on the liveness pass, and at 244 s it is the one closest to the budget.
 
 =========================== ======= ====== ====== ========= =========== ======== ===========================
 run                         entries writes slices states    rules fired time (s) result
 =========================== ======= ====== ====== ========= =========== ======== ===========================
-bss_nack_exchange           3       3      2      1,034,720 3,408,598   35       no error
-bss_tracker_pipeline        3       3      1      3,341,918 5,173,960   134      no error
-bss_tracker_pipeline_e2     2       3      2      832,132   1,263,256   142      no error
+bss_nack_exchange           3       3      2      1,034,720 3,408,598   47       no error
+bss_tracker_pipeline        3       3      1      3,211,446 4,996,560   198      no error
+bss_tracker_pipeline_e2     2       3      2      794,448   1,211,208   244      no error
 =========================== ======= ====== ====== ========= =========== ======== ===========================
+
+Until this run the pipeline model dropped a stopped unpark choice and let both searches find their last choice again. With the kept choice and the skip, which the design has, neither tracker run found an error, so the change gave no new test. The state count fell by about 4 % in both runs. To show that the runs pass through a kept choice, we ran a copy of the three-entry model that stops with an error when it keeps one. It stopped after 93,067 states and 6 s.
 
 Counterexamples found
 ---------------------
@@ -108,7 +112,7 @@ old-epoch count started at C1 instead of C0                e2          old bank 
 
 The held-head fault passes at two entries, because a chain that needs it takes three. Two weaker drains in the message model also pass, as they should: one that ignores predecessors parked on another channel, and one with no drain at all.
 
-The current pipeline model was checked the same way, with each fault planted in a copy of the three-entry run that marks lines in C3 to C5 (and the first also in the two-entry run):
+The pipeline model was then checked the same way, before the kept unpark choice and the skip of the last choice were added, with each fault planted in a copy of the three-entry run that marks lines in C3 to C5 (and the first also in the two-entry run). These faults were not planted again in the current model.
 
 ==================================================== ======================================================== ========
 planted fault                                        outcome                                                  time (s)
@@ -148,7 +152,8 @@ Building the models forced these decisions:
 - The C5 line's predecessor read is made in C4. The model reads at the start of C5, which stands for the C4 read with the NACKs, redirects, joins and retirements of that cycle forwarded into it. The late event of a head going back to parking must reach it too. Without that, a line in C4 in the late cycle sees the head as placed, the late event marks only listed entries and the line joining at C5, and the counterexample above follows. The model therefore lets the late event mark lines in C3 to C5 that wait on the head and keeps that mark into the C5 join. The design reaches the same result by reading the predecessor's state in C5.
 - A head that goes back to parking is seen as placed by the links for exactly one cycle, and nothing can move it in that cycle or the next (the model asserts the first). Its list is stopped in that cycle for picks and unparks. A NACK reissue, a redirect and the C5 line may still join the stopped list. They read the head as placed and are marked by its late event in the same cycle.
 - Both groups are chosen from the live candidates in the cycle before the search. The unpark searches a registered copy of that same cycle's candidates, and the redirect searches the live state of its group. The choice is applied in the cycle after the search if it still qualifies, two cycles after an entry first qualifies. With the group registered from the copy instead, the unpark would take three cycles, not the two the plan gives.
-- The unpark round robin pointers move when a group or an entry is chosen, not when the choice is applied, so a stopped or stale choice is simply dropped, and neither search skips its previous choice. The design differs in both points: its searches skip the entry chosen in the cycle before, and a stopped unpark keeps its choice and is tried again with both pointers held. Both change only how many cycles a choice takes, which no run counts, so the model keeps the simpler rule. A stale repeat of the redirect choice is dropped at the apply.
+- The unpark round-robin pointers move when a group or an entry is chosen, not when the choice is applied, so a choice that no longer qualifies is dropped. A choice whose list is stopped is kept instead and tried again in the next cycle, with the group and both pointers held and the search of that cycle dropped, so the stop does not cost the entry its turn. The registered copy is then taken again without the kept entry.
+- Both searches skip the entry chosen in the cycle before, because that entry still shows as a candidate until it is applied. A group whose last candidate that was can therefore be searched and come up empty. The redirect keeps the group being searched open for the next choice only while it holds a second candidate, so one redirect is applied every cycle while candidates wait, also when every group holds one.
 - A parked entry joins its list when each predecessor has landed or is listed or issued on the same channel. A predecessor parked for the same channel does not count, because it would join behind its successor.
 - Several entries can join the memory list in one cycle (NACK reissues, a redirect, an unparked entry and the C5 line). No two of them are ever ordered against each other, so the append order among them is free.
 - A write whose W handshake is in the commit cycle takes the old epoch, and it is counted in that epoch from C0.

@@ -133,8 +133,8 @@ var
   shrink_old: boolean;
   in_flight: array [epoch] of flight_count;
   unpark_group: group_count;            -- chosen a cycle before the search
-  unpark_copy: entry_flags;             -- registered candidates, kept for that group only
-  unpark_next: entry_count;             -- found by the search, applied next cycle
+  unpark_copy: entry_flags;             -- registered candidates of that group, less the last choice
+  unpark_next: entry_count;             -- found by the search, applied next cycle or kept
   unpark_group_last: group_index;
   unpark_entry_last: array [group_index] of group_offset;
   redirect_group: group_count;
@@ -262,7 +262,8 @@ begin
   return NGROUPS;
 end;
 
--- Round robin inside the group, over the registered copy
+-- Round robin inside the group, over the registered copy. The copy leaves out the entry
+-- chosen in the cycle before, so a group whose last candidate that was can come up empty.
 function unpark_search(): entry_count;
 var e: entry_count;
 begin
@@ -277,21 +278,40 @@ begin
       end;
     end;
   end;
-  error "unpark group chosen without a candidate";
+  return NENTRIES;
 end;
 
+function group_count_of(candidates: entry_flags; g: group_index): 0..GROUP_SIZE;
+var n: 0..GROUP_SIZE;
+begin
+  n := 0;
+  for o: group_offset do
+    if group_entry(g, o) != NENTRIES then
+      if candidates[group_entry(g, o)] then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- Lowest open group. The group searched now stays open only with a second candidate.
 function redirect_group_choice(candidates: entry_flags): group_count;
 begin
   for g: group_index do
-    if group_has(candidates, g) then
+    if g = redirect_group then
+      if group_count_of(candidates, g) >= 2 then
+        return g;
+      end;
+    elsif group_has(candidates, g) then
       return g;
     end;
   end;
   return NGROUPS;
 end;
 
--- Lowest candidate of the chosen group, on the live state
-function redirect_search(): entry_count;
+-- Lowest candidate of the chosen group, on the live state less the last choice
+function redirect_search(candidates: entry_flags): entry_count;
 var e: entry_count;
 begin
   if redirect_group = NGROUPS then
@@ -300,7 +320,7 @@ begin
   for o: group_offset do
     e := group_entry(redirect_group, o);
     if e != NENTRIES then
-      if redirect_ok(e) then
+      if candidates[e] then
         return e;
       end;
     end;
@@ -484,6 +504,7 @@ var redirect_candidates: entry_flags;
 var unpark_found: entry_count;
 var redirect_found: entry_count;
 var unpark_chosen: group_count;
+var unpark_hold: boolean;
 var redirect_chosen: group_count;
 var late_event: entry_flags;
 var picked: entry_count;
@@ -519,8 +540,13 @@ begin
 
   -- Engines, all on the state at the start of the cycle
   unpark := NENTRIES;
+  unpark_hold := false;
   if unpark_next != NENTRIES then
-    if unpark_ok(unpark_next) & !stopped(entries[unpark_next].dest) then
+    assert entries[unpark_next].state != E_FREE & entries[unpark_next].state != E_PIPE
+      "kept unpark choice no longer parked or placed";
+    if stopped(entries[unpark_next].dest) then
+      unpark_hold := true;
+    elsif unpark_ok(unpark_next) then
       unpark := unpark_next;
     end;
   end;
@@ -530,12 +556,12 @@ begin
       redirect := redirect_next;
     end;
   end;
-  unpark_found := unpark_search();
-  redirect_found := redirect_search();
   for e: entry_index do
-    unpark_candidates[e] := unpark_ok(e);
-    redirect_candidates[e] := redirect_ok(e);
+    unpark_candidates[e] := unpark_ok(e) & e != unpark;
+    redirect_candidates[e] := redirect_ok(e) & e != redirect_next;
   end;
+  unpark_found := unpark_search();
+  redirect_found := redirect_search(redirect_candidates);
   unpark_chosen := unpark_group_choice(unpark_candidates);
   redirect_chosen := redirect_group_choice(redirect_candidates);
 
@@ -882,17 +908,26 @@ begin
   end;
 
   -- Engine registers
-  if unpark_found != NENTRIES then
-    unpark_entry_last[unpark_group] := unpark_found % GROUP_SIZE;
-  end;
-  unpark_next := unpark_found;
+  -- A stopped choice is kept with both pointers and the group, and the search of this cycle
+  -- is dropped, so the stop does not cost the entry its turn. The copy is taken again.
   undefine unpark_copy;
-  unpark_group := unpark_chosen;
+  if unpark_hold then
+    unpark_chosen := unpark_group;
+  else
+    if unpark_found != NENTRIES then
+      unpark_entry_last[unpark_group] := unpark_found % GROUP_SIZE;
+    end;
+    unpark_next := unpark_found;
+    unpark_group := unpark_chosen;
+    if unpark_chosen != NGROUPS then
+      unpark_group_last := unpark_chosen;
+    end;
+  end;
   if unpark_chosen != NGROUPS then
-    unpark_group_last := unpark_chosen;
     for o: group_offset do
       if group_entry(unpark_chosen, o) != NENTRIES then
-        unpark_copy[group_entry(unpark_chosen, o)] := unpark_candidates[group_entry(unpark_chosen, o)];
+        unpark_copy[group_entry(unpark_chosen, o)] := unpark_candidates[group_entry(unpark_chosen, o)]
+                                                      & group_entry(unpark_chosen, o) != unpark_next;
       end;
     end;
   end;
