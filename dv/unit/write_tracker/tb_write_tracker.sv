@@ -1338,6 +1338,8 @@ module tb_write_tracker;
           redirect_log.size(),
           redirect_log.size() > 0 ? redirect_log[$] - redirect_log[0] + 1 : 0
           ));
+    $display("redirect-groups: %0d redirects over %0d cycles", redirect_log.size(),
+             redirect_log.size() > 0 ? redirect_log[$] - redirect_log[0] + 1 : 0);
     mem_frozen = 1'b0;
     frozen[0]  = 1'b0;
     drain("redirect-groups");
