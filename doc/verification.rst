@@ -159,6 +159,14 @@ Registers and events            3     ``bss_regs``, ``bss_event_log`` and their 
 
 ``make mutants`` builds each copy and runs the row's test, a unit testbench (``group/tb_name``) or a top-level test (``name:seed``). A failing test, which includes the testbench's cycle watchdog, an assertion and a scoreboard mismatch, kills the mutant. A copy that does not build, a line that is gone and a run stopped by the wall-clock limit (``MUTANT_WALL_SECONDS``, 600 by default) kill nothing. The target fails unless every mutant is killed or waived. A survivor gets a new test or is proved equivalent, and at most two rows may carry a waiver, each with its reason in the table.
 
+Planted faults in the tracker unit cases
+----------------------------------------
+
+Two faults in the tracker's unpark and redirect choice (``bss_tracker_redirect``) passed the tracker's unit testbench, so we added a case for each at the end of its case list. Like the mutants, they are deliberate test bugs, each applied to a copy of ``rtl/`` outside the repository, and they are not rows of the mutant table. Each copy was run with the unit testbench at seed 1.
+
+- Both round-robin pointers of the unpark frozen (copy ``/tmp/planted_unpark_frozen``). The group pointer update ``if (group_found) begin`` and the pointer update inside the group ``if (group_q[group] && unpark_found && !unpark_hold) begin`` were both changed to ``if (1'b0) begin``, so the search always takes the lowest candidate. Every earlier case passes on this copy. In the ``unpark-wait`` case, 64 parked entries turn ready within a few cycles and chains of 24 AXI IDs keep more turning ready while they drain. On the copy the checker's bounded-wait assertion fires 315 times and the case's own count reaches 288 choices against the limit of 130 (``ENTRIES + 2``). The RTL passes with a longest wait of 65 choices (63 at seed 2). That is about half the limit, because every waiting entry here holds a predecessor in another entry. The case also fails when no entry waits 56 choices, so it cannot pass without building the backlog.
+- The redirect group being searched stays open like any other group (copy ``/tmp/planted_redirect_one_group``). The line ``redirect_group_open[group] = redirect_group_q[group] ? twice : seen;`` was changed to ``redirect_group_open[group] = seen;``. The earlier redirect-rate case passes on this copy, because its groups hold several candidates each. In the ``redirect-groups`` case each of the eight groups holds one parked stash behind a memory write when a commit starts the drain. The copy takes 15 cycles for the eight redirects, against a limit of 9, and the RTL takes 8.
+
 Known issues
 ------------
 
