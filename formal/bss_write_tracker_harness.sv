@@ -7,6 +7,7 @@ module bss_write_tracker_harness
     parameter int SLICE_LIMIT = 4,
     parameter int MEM_LIMIT = 4,
     parameter bit PROGRESS = 1'b0,  // ready ports, bounded answers, no NACK and no commit
+    parameter bit PROGRESS_EVENTS = 1'b0,  // with PROGRESS, NACKs and one commit are allowed
     parameter int RESPONSE_BOUND = 4,
     parameter int TAKE_CYCLES = 0,  // cycles after reset in which lines are taken, 0 for no limit
     localparam int IndexW = $clog2(ENTRIES),
@@ -63,7 +64,7 @@ module bss_write_tracker_harness
   end
 
   always_comb begin
-    if (PROGRESS) begin
+    if (PROGRESS && !PROGRESS_EVENTS) begin
       assume (nack_request == '0);
       assume (!commit_request);
     end
@@ -192,6 +193,27 @@ module bss_write_tracker_harness
       .rcf_all_shrink        (shrink),
       .rcf_rgs_commit_done   (commit_done)
   );
+
+  // PROGRESS WITH NACKS AND A COMMIT
+  // Slices may NACK, and at most one commit is taken, with or without a shrink.
+  // Later commit requests are assumed away to keep the landing bound short.
+  if (PROGRESS_EVENTS) begin : g_progress_events
+    logic committed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        committed_q <= 1'b0;
+      end else if (commit_pulse) begin
+        committed_q <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (committed_q) begin
+        assume (!commit_request);
+      end
+    end
+  end
 
   // PORTS
   // Each channel answers its delivered picks in order, from the cycle after
