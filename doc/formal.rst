@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone. The write tracker rows come from a later ``make formal FORMAL_JOBS=2`` run, which took 240 s in all.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone. The write tracker rows come from a later ``make formal FORMAL_JOBS=2`` run, which took 240 s in all. The last row, the ``nack_commit`` task, comes from a full ``make formal FORMAL_JOBS=2`` run on a machine with a load average near 20, in which every proof passed but each took two to four times as long as above. The whole target took 17.5 minutes there, and the write tracker file 565 s, close to the 600 s limit per file, with its ``traffic`` task the last to finish. The ``nack_commit`` task took 48 s when run by itself.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -29,8 +29,9 @@ bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 
 bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
 bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  92 s
 bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           17 s
-bss_write_tracker   4 entries, 2 slices, 4 lines  bounded, 21 cycles, BMC    12 s
+bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    12 s
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    168 s
+bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    153 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -95,7 +96,7 @@ bss_write_tracker. The checker keeps its own record of every entry from the pins
 - Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
 - Epochs. No old-epoch stash of a shrunk partition reaches a slice port from the cycle after the commit pulse until the lock clears. The in-flight count of each bank equals the lines of that epoch taken and not yet landed, so the old bank is released only when its last line has landed.
 - Every decision comes exactly four cycles after its C1 line.
-- Progress. In the ``progress`` task, every line lands within 13 cycles of its C1 line (``formal_land_within_bound`` with ``LAND_BOUND`` 13). The checker counts the cycles after the C1 cycle, so the landing response comes at most 14 cycles after the C1 line. The ``traffic`` task, in which lines keep coming, checks a bound of 34 cycles for every line whose C1 comes by cycle 8. The harness asserts that its environment makes every cycle count (``formal_progress_every_cycle``), so the bound is in plain cycles.
+- Progress. In the ``progress`` task, every line lands within 13 cycles of its C1 line (``formal_land_within_bound`` with ``LAND_BOUND`` 13). The checker counts the cycles after the C1 cycle, so the landing response comes at most 14 cycles after the C1 line. The ``traffic`` task, in which lines keep coming, checks a bound of 34 cycles for every line whose C1 comes by cycle 8. The ``nack_commit`` task, with NACKs and a commit, checks a bound of 17 cycles for every line whose C1 comes by cycle 4. The harness asserts that its environment makes every cycle count (``formal_progress_every_cycle``), so the bound is in plain cycles.
 
 The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the head flags, outstanding counts, memory epoch queue, free index and decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
 
@@ -107,7 +108,8 @@ Assumptions
 - Event log: every raised error carries a cause.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 - Write tracker: ingress takes a line only on an offered free index, in the active bank of that cycle, with AXI ID 0 or 1 and line address 0 or 1. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
-- Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress takes lines only in the first four cycles after reset, so at most four lines are in flight and the tracker can be full. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that ingress takes lines at any time.
+- Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress takes lines only in the first four cycles after reset. No index is offered in the first of them, so at most three lines are in flight. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that ingress takes lines at any time.
+- Write tracker, ``nack_commit`` task: the same ports, except that a slice may NACK any answer, and one commit may be requested at any time, with any way masks, so a partition can shrink. Later commit requests are assumed away. Ingress takes lines only in the first three cycles after reset, so at most two lines are in flight. The harness logic for this task is a block of its own (``PROGRESS_EVENTS``).
 
 Limits
 ------
@@ -120,9 +122,11 @@ Limits
 - The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
-- The landing bound is checked only by BMC and only in the ``progress`` environment. Every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress takes lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
+- The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress takes lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
 - Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
-- NACK reissue, shrink, redirects and commits are left out of the landing bound. A NACKed line waits for its slice to drain and is then written to memory, and a redirected stash waits for the shrink and its unpark, so these paths need more cycles than BMC reaches in the time budget. An earlier bounded run with them took 5.5 minutes to reach 18 cycles, and it showed that 12 cycles is too small for a stash redirected after a shrink. PDR with a bound of 24 cycles had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions. These paths rest on simulation, where the checker's ``LAND_BOUND`` assertion runs in every test, counting cycles in which the ports are ready and answers come within 128 cycles.
+- The ``nack_commit`` task adds NACK reissue, a commit, and the shrink and drain redirects to the landing bound, but only for two lines. Every line whose C1 comes by cycle 4 (K) lands within 17 cycles (L), checked to 24 steps (D). A bound of 16 fails at step 22 on a line whose C1 came at cycle 4. Its slice pick waits out the commit cycle and the pick of the other line, and the slice then NACKs it, so it returns to parking and is written to memory.
+- With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the 600 s limit with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished.
+- More than three lines with NACKs or a commit, and such lines that keep coming, rest on simulation, where the checker's ``LAND_BOUND`` assertion runs in every test, counting cycles in which the ports are ready and answers come within 128 cycles. Earlier, PDR with a bound of 24 cycles and NACKs and commits allowed had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions.
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 
@@ -167,3 +171,5 @@ The burst-record steps are those of the bound task, where an invariant fails fir
 Every write tracker fault but the last was run with the same harness as a bounded run to 18 cycles, which gives the step. The first two were also run with the ``prove`` task, where the induction fails.
 
 (c) Run with the ``progress`` task. Step 20 is the last step of the run and the first at which a line with its C1 at cycle 5 can exceed the bound.
+
+Two faults in the tracker's unpark and redirect choice, planted for the tracker's unit testbench rather than for a proof, are described in the verification notes (Bingley-SSU verification, Planted faults in the tracker unit cases).
