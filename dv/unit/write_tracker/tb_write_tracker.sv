@@ -1275,9 +1275,9 @@ module tb_write_tracker;
     drain("limits");
     set_defaults();
 
-    // Unpark wait near its bound: P(j) waits on slice 15 for X(j) on slices
+    // Long unpark waits: P(j) waits on slice 15 for X(j) on slices
     // 0 to 14, and the slices hold every answer until all 64 pairs are in,
-    // so 64 entries turn ready within a few cycles. Chains of 16 IDs that
+    // so 64 entries turn ready within a few cycles. Chains of 24 IDs that
     // alternate memory and slice 14 then keep more entries turning ready
     // while that backlog drains. Every ready entry must still be chosen
     // within the checker's bound of ENTRIES + 2 choices of other entries.
