@@ -374,7 +374,6 @@ module bss_write_tracker_harness
   localparam int LinkW = IndexW + 4;
   localparam int SliceCountW = $clog2(SLICE_LIMIT + 1);
   localparam int MemCountW = $clog2(MEM_LIMIT + 1);
-  localparam int MemPointerW = $clog2(MEM_LIMIT);
 
   typedef struct packed {
     logic              valid;
@@ -562,7 +561,7 @@ module bss_write_tracker_harness
   formal_order_invariant :
   assert property (@(posedge clk) disable iff (!rst_n) !order_wrong);
 
-  // Outstanding counts and the epochs of memory writes follow the ports.
+  // Outstanding counts follow the ports.
   always_comb begin
     ports_wrong = 1'b0;
     for (int slice = 0; slice < SLICES; slice++) begin
@@ -573,20 +572,17 @@ module bss_write_tracker_harness
     ports_wrong |= u_dut.u_egress_sched.mem_count_q
         != MemCountW'(count_q[MemChannel] + CountW'(mm_pick_valid_c7));
     ports_wrong |= int'(count_q[MemChannel]) + int'(mm_pick_valid_c7) > MEM_LIMIT;
-    ports_wrong |= u_dut.mem_epoch_write_q
-        != MemPointerW'(u_dut.mem_epoch_read_q + MemPointerW'(count_q[MemChannel]));
-    for (int slot = 0; slot < ENTRIES; slot++) begin
-      if (slot < int'(count_q[MemChannel]) && slot < MEM_LIMIT) begin
-        ports_wrong |= u_dut.mem_epoch_q[MemPointerW'(u_dut.mem_epoch_read_q + MemPointerW'(slot))]
-            != epoch[queue_q[MemChannel][slot]];
-      end
-    end
   end
 
   formal_ports_invariant :
   assert property (@(posedge clk) disable iff (!rst_n) !ports_wrong);
 
-  // Free index, reservation, decision pipeline and head flags.
+  // Free index, reservation, decision pipeline, lock flags and head flags.
+  logic [(1<<ChannelW)-1:0] drained_channel;
+
+  assign drained_channel =
+      (1 << ChannelW)'(u_dut.u_bss_write_tracker_formal_checker.drained_seen_q);
+
   always_comb begin
     internals_wrong = 1'b0;
     internals_wrong |= u_dut.free_onehot_q != (free_valid ? ENTRIES'(1) << free_index : '0);
@@ -604,6 +600,10 @@ module bss_write_tracker_harness
     internals_wrong |= u_dut.index_c4_q != stage_index[4];
     internals_wrong |= u_dut.decision_index_q != stage_index[5];
     internals_wrong |= stage_valid[5] && u_dut.decision_onehot_q != ENTRIES'(1) << stage_index[5];
+    internals_wrong |= commit_pulse
+        != (shadow_locked && !u_dut.u_bss_write_tracker_formal_checker.locked_q);
+    internals_wrong |= u_dut.drained_q != u_dut.u_bss_write_tracker_formal_checker.drained_q;
+    internals_wrong |= mm_pick_valid_c7 && u_dut.mem_pick_epoch_q != epoch[pick_c7.tag[IndexW-1:0]];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic old;
       internals_wrong |= active[entry] && u_dut.info_q[entry].epoch != epoch[entry];
@@ -613,7 +613,8 @@ module bss_write_tracker_harness
         internals_wrong |= u_dut.old_q[entry] != old;
         internals_wrong |= u_dut.blocked_q[entry] != (old
             && u_dut.channel_q[entry] != ChannelW'(MemChannel)
-            && u_dut.u_bss_write_tracker_formal_checker.shrink_q[u_dut.info_q[entry].partition]);
+            && (u_dut.u_bss_write_tracker_formal_checker.shrink_q[u_dut.info_q[entry].partition]
+            || drained_channel[u_dut.channel_q[entry]]));
       end
     end
     for (int channel = 0; channel < Channels; channel++) begin
@@ -621,7 +622,8 @@ module bss_write_tracker_harness
       head = u_dut.u_egress_sched.head_q[channel];
       if (u_dut.u_egress_sched.nonempty_q[channel]) begin
         internals_wrong |= u_dut.u_egress_sched.head_flags[channel]
-            != {u_dut.hold_vector[head], u_dut.blocked_q[head], u_dut.old_q[head]};
+            != {u_dut.hold_vector[head] || u_dut.blocked_q[head], u_dut.blocked_q[head],
+            u_dut.old_q[head]};
         internals_wrong |= head != u_dut.u_egress_sched.tail_q[channel]
             && u_dut.u_egress_sched.second_q[channel] != u_dut.u_egress_sched.next_q[head];
       end

@@ -44,7 +44,6 @@ module bss_tracker_links
     output logic [ENTRIES-1:0] follow_vector,  // parked ID successor of the unpark choice
     output logic [ENTRIES-1:0] elsewhere_vector,  // a predecessor bound for another channel
     output logic [ENTRIES-1:0] hold_vector,  // listed behind a predecessor that left
-    output logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
     output logic [ENTRIES-1:0] pred_left_next,  // hold_vector of the next cycle, less two scalars
     output logic decision_hold,  // the decision is held from the next cycle
     output logic settle_hold,  // the settling entry is held from the next cycle
@@ -119,7 +118,6 @@ module bss_tracker_links
   // the port of a NACKed request is still paused, so the head check needs no
   // forwarding.
   assign hold_vector = pred_left_q | (settle_onehot_q & {ENTRIES{settle_valid_q && settle_hold_q}});
-  assign left_vector = pred_left_q;
 
   // The egress scheduler keeps the hold bit of every list head in its own
   // register, so it is given the value that hold_vector takes next. The

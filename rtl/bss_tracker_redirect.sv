@@ -12,17 +12,13 @@ module bss_tracker_redirect
 
     // ENTRY STATE
     input logic [ENTRIES-1:0] parked_vector,
-    input logic [ENTRIES-1:0] listed_vector,
     input logic [ENTRIES-1:0] stash_vector,
-    input logic [ENTRIES-1:0] head_vector,
     input logic [ENTRIES-1:0][ChannelW-1:0] channel_d,  // channel of the next cycle
     input logic [ENTRIES-1:0] ready_vector,
     input logic [ENTRIES-1:0] follow_vector,  // parked ID successor of the unpark choice
     input logic [ENTRIES-1:0] elsewhere_vector,
-    input logic [ENTRIES-1:0] hold_vector,
-    input logic [ENTRIES-1:0] left_vector,  // hold_vector less the settling entry
     input logic [ENTRIES-1:0] old_vector,  // old epoch while locked
-    input logic [ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition
+    input logic [ENTRIES-1:0] blocked_vector,  // old stash of a shrunk partition or drained port
     input logic [SLICES:0] parked_lists,  // head went back to parking in the last cycle
 
     // UNPARK
@@ -33,7 +29,6 @@ module bss_tracker_redirect
 
     // REDIRECT
     output logic               redirect_valid,
-    output logic               redirect_listed,  // the redirected entry is at its list head
     output logic [ IndexW-1:0] redirect_index,
     output logic [ENTRIES-1:0] redirect_vector
 );
@@ -93,14 +88,12 @@ module bss_tracker_redirect
   logic [Groups-1:0] redirect_group_open;
   logic [Groups-1:0] redirect_group_onehot;
   logic [GroupSize-1:0] redirect_local_search;
-  logic [GroupSize-1:0] redirect_local_listed;
   logic [LocalW-1:0] redirect_local_index;
   logic [GroupSize-1:0] redirect_local_onehot;
   logic redirect_found;
   logic [IndexW-1:0] redirect_found_index;
   logic [ENTRIES-1:0] redirect_found_onehot;
   logic redirect_chosen_q;
-  logic redirect_listed_q;  // chosen at its list head
   logic [IndexW-1:0] redirect_index_q;
   logic [ENTRIES-1:0] redirect_onehot_q;
 
@@ -304,14 +297,15 @@ module bss_tracker_redirect
   assign unpark_index = unpark_index_q;
 
   // REDIRECT
-  // While the old bank is locked, an old-epoch stash that waits for a
-  // predecessor bound for another channel, or belongs to a shrunk partition,
-  // goes to memory. Listed ones are taken at their list head, one per cycle.
-  // A parked stash whose predecessors are all bound for its own slice is left
-  // to unpark, even while one of them is still parked.
-  assign redirect_candidates = (parked_vector & stash_vector & old_vector
-      & (elsewhere_vector | blocked_vector))
-      | (head_vector & listed_vector & blocked_vector & ~hold_vector);
+  // While the old bank is locked, a parked old-epoch stash that waits for a
+  // predecessor bound for another channel, or is blocked by a shrink or a
+  // drain, goes to memory. A blocked stash that is listed goes back to
+  // parking at its list head first, as a held head does, so a long list
+  // drains at one entry a cycle. A parked stash whose predecessors are all
+  // bound for its own slice is left to unpark, even while one of them is
+  // still parked.
+  assign redirect_candidates = parked_vector & stash_vector & old_vector
+      & (elsewhere_vector | blocked_vector);
   assign redirect_search = redirect_candidates & ~(redirect_onehot_q &{ENTRIES{redirect_chosen_q}});
 
   // The lowest candidate is found in two levels, as for the unpark, with the
@@ -319,11 +313,9 @@ module bss_tracker_redirect
   // candidates, so a choice is still applied in the cycle after it is made.
   always_comb begin
     redirect_local_search = '0;
-    redirect_local_listed = '0;
     for (int group = 0; group < Groups; group++) begin
       if (redirect_group_q[group]) begin
         redirect_local_search |= redirect_search[group*GroupSize+:GroupSize];
-        redirect_local_listed |= listed_vector[group*GroupSize+:GroupSize];
       end
     end
   end
@@ -395,36 +387,28 @@ module bss_tracker_redirect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       redirect_chosen_q <= 1'b0;
-      redirect_listed_q <= 1'b0;
       redirect_index_q  <= '0;
       redirect_onehot_q <= '0;
     end else begin
       redirect_chosen_q <= redirect_found;
-      redirect_listed_q <= |(redirect_local_onehot & redirect_local_listed);
       redirect_index_q  <= redirect_found_index;
       redirect_onehot_q <= redirect_found_onehot;
     end
   end
 
   // The chosen entry keeps its state, channel and flags until it is applied,
-  // because no other search can take it. Only its hold bit, or its wait when
-  // parked, can change, so only that is read again. A parked wait ends only
-  // when the predecessor lands. Its state is therefore registered with the
-  // choice, which keeps the state decode off the hold bits of the next cycle.
-  // A listed entry was a head when it was chosen, so it is not the entry that
-  // settles now, and its hold bit is read without the settle.
-  // The check is made bit by bit under the one-hot choice rather than through
+  // because no other search can take it. Only its wait can change, and it
+  // ends only when the predecessor lands, so only that is read again. The
+  // check is made bit by bit under the one-hot choice rather than through
   // the index, because the redirect feeds the hold bits of the next cycle.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       redirect_vector[entry] = redirect_chosen_q && redirect_onehot_q[entry]
-          && (redirect_listed_q ? !left_vector[entry]
-          : (blocked_vector[entry] || elsewhere_vector[entry]));
+          && (blocked_vector[entry] || elsewhere_vector[entry]);
     end
   end
 
-  assign redirect_valid  = |redirect_vector;
-  assign redirect_listed = redirect_listed_q;
-  assign redirect_index  = redirect_index_q;
+  assign redirect_valid = |redirect_vector;
+  assign redirect_index = redirect_index_q;
 
 endmodule

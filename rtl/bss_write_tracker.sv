@@ -62,17 +62,13 @@ module bss_write_tracker
 );
 
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
-  localparam int MemPointerW = $clog2(MEM_LIMIT);
-  localparam int LandLevels = $clog2(SLICES);
-  localparam int LandW = $clog2(SLICES + 2);
+  localparam int FinalLevels = $clog2(SLICES);
+  localparam int FinalW = $clog2(SLICES + 2);
 
-  // The retire report mirrors indexes by inversion and the memory epoch
-  // queue wraps its pointers, so both sizes must be powers of two.
+  // The retire report mirrors indexes by inversion, so ENTRIES must be a
+  // power of two.
   if ((ENTRIES < 4) || (ENTRIES != (1 << IndexW))) begin : g_entries_check
     $error("bss_write_tracker needs ENTRIES to be a power of two, 4 or more");
-  end
-  if ((MEM_LIMIT < 2) || (MEM_LIMIT != (1 << MemPointerW))) begin : g_mem_limit_check
-    $error("bss_write_tracker needs MEM_LIMIT to be a power of two, 2 or more");
   end
   if (SLICES < 2) begin : g_slices_check
     $error("bss_write_tracker needs SLICES of at least 2");
@@ -97,7 +93,7 @@ module bss_write_tracker
   entry_info_t [ENTRIES-1:0] info_q;
   logic [ENTRIES-1:0] old_q;  // old epoch while the old bank is locked
   logic [ENTRIES-1:0] old_d;
-  logic [ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
+  logic [ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition or drained port
   logic [ENTRIES-1:0] blocked_d;
   logic [ENTRIES-1:0] reserved_q;
 
@@ -114,7 +110,8 @@ module bss_write_tracker
   logic [ENTRIES-1:0] follow_vector;
   logic [ENTRIES-1:0] elsewhere_vector;
   logic [ENTRIES-1:0] hold_vector;
-  logic [ENTRIES-1:0] left_vector;
+  logic [ENTRIES-1:0] park_hold;  // held, or blocked by a shrink or a drain
+  logic [ENTRIES-1:0] park_hold_next;
   logic [ENTRIES-1:0] pred_left_next;
   logic decision_hold;
   logic settle_hold;
@@ -127,13 +124,13 @@ module bss_write_tracker
   logic [ENTRIES-1:0] nack_next;
   logic [ENTRIES-1:0] b_vector;
   logic [ENTRIES-1:0] land_vector;
-  logic [NUM_BANKS-1:0][SLICES:0] land_bank;  // landings per bank, memory last
-  logic [NUM_BANKS-1:0][IndexW:0] land_count;
+  logic [NUM_BANKS-1:0][SLICES:0] final_bank;  // paths made final per bank, memory last
+  logic [NUM_BANKS-1:0][IndexW:0] final_count;
   logic [ENTRIES-1:0] epoch_vector;
-  logic [MEM_LIMIT-1:0] mem_epoch_q;  // epochs of memory writes in pick order
-  logic [MemPointerW-1:0] mem_epoch_write_q;
-  logic [MemPointerW-1:0] mem_epoch_read_q;
-  logic mem_epoch_head;
+  logic mem_head_epoch;
+  logic mem_pick_epoch_q;  // epoch of the memory write delivered in this cycle
+  logic [SLICES-1:0] drained_q;  // port NACKed while the old bank is locked
+  logic [(1<<ChannelW)-1:0] drained_channel;
   logic [ENTRIES-1:0] leave_vector;
   logic [Channels-1:0] parked_lists;  // head went back to parking in the last cycle
   logic [ENTRIES-1:0] park_q;
@@ -178,7 +175,6 @@ module bss_write_tracker
   logic [IndexW-1:0] unpark_index;
   logic [ChannelW-1:0] unpark_channel;
   logic redirect_valid;
-  logic redirect_listed;
   logic [IndexW-1:0] redirect_index;
   logic pick_valid;
   logic [IndexW-1:0] pick_index;
@@ -266,8 +262,8 @@ module bss_write_tracker
 
   assign land_vector = ack_vector | b_vector;
 
-  // A head that goes back to parking or is redirected leaves its channel as a
-  // NACKed entry does, and its listed successors must not issue ahead of it.
+  // A head that goes back to parking leaves its channel as a NACKed entry
+  // does, and its listed successors must not issue ahead of it.
   // Parking is seen a cycle late, which keeps the head decode off the links.
   // Its successors still look placed in that cycle, so the scheduler skips
   // the next pick of that list and no parked entry joins it then.
@@ -279,7 +275,7 @@ module bss_write_tracker
     end
   end
 
-  assign leave_vector = nack_vector | park_q | (redirect_vector & {ENTRIES{redirect_listed}});
+  assign leave_vector = nack_vector | park_q;
   assign memory_vector = nack_vector | redirect_vector;
 
   // HAZARD CAM
@@ -373,7 +369,6 @@ module bss_write_tracker
       .follow_vector     (follow_vector),
       .elsewhere_vector  (elsewhere_vector),
       .hold_vector       (hold_vector),
-      .left_vector       (left_vector),
       .pred_left_next    (pred_left_next),
       .decision_hold     (decision_hold),
       .settle_hold       (settle_hold),
@@ -388,15 +383,11 @@ module bss_write_tracker
       .clk             (clk),
       .rst_n           (rst_n),
       .parked_vector   (parked_vector),
-      .listed_vector   (listed_vector),
       .stash_vector    (stash_vector),
-      .head_vector     (head_vector),
       .channel_d       (channel_d),
       .ready_vector    (ready_vector),
       .follow_vector   (follow_vector),
       .elsewhere_vector(elsewhere_vector),
-      .hold_vector     (hold_vector),
-      .left_vector     (left_vector),
       .old_vector      (old_q),
       .blocked_vector  (blocked_q),
       .parked_lists    (parked_lists),
@@ -405,7 +396,6 @@ module bss_write_tracker
       .unpark_channel  (unpark_channel),
       .unpark_vector   (unpark_vector),
       .redirect_valid  (redirect_valid),
-      .redirect_listed (redirect_listed),
       .redirect_index  (redirect_index),
       .redirect_vector (redirect_vector)
   );
@@ -413,6 +403,11 @@ module bss_write_tracker
   // The shrink flags are registered, so they are first seen the cycle after
   // the commit pulse. Slices get no pick in the pulse cycle itself. The
   // scheduler registers the flags of its list heads from their next values.
+  // A blocked head is sent back to parking as a held one is, and is
+  // redirected from there.
+  assign park_hold = hold_vector | blocked_q;
+  assign park_hold_next = pred_left_next | blocked_d;
+
   bss_egress_sched #(
       .ENTRIES    (ENTRIES),
       .SLICES     (SLICES),
@@ -421,8 +416,8 @@ module bss_write_tracker
   ) u_egress_sched (
       .clk               (clk),
       .rst_n             (rst_n),
-      .entry_hold        (hold_vector),
-      .entry_hold_next   (pred_left_next),
+      .entry_hold        (park_hold),
+      .entry_hold_next   (park_hold_next),
       .join_hold_next    (decision_hold),
       .settle_hold_next  (settle_hold),
       .settle_index      (settle_index),
@@ -523,7 +518,8 @@ module bss_write_tracker
       old_d[entry] = rcf_trk_shadow_locked
           && ((is_decision ? decision.epoch : info_q[entry].epoch) != rcf_trk_active_bank);
       blocked_d[entry] = old_d[entry] && (channel_d[entry] != MemChannel)
-          && (is_decision ? decision_shrunk : rcf_trk_shrink[info_q[entry].partition]);
+          && (is_decision ? (decision_shrunk || drained_channel[decision_channel])
+          : (rcf_trk_shrink[info_q[entry].partition] || drained_channel[channel_q[entry]]));
     end
   end
 
@@ -741,61 +737,69 @@ module bss_write_tracker
     end
   end
 
-  // MEMORY EPOCHS
-  // Memory answers in issue order, so the epochs of outstanding memory
-  // writes are queued in pick order. The B index arrives late in the cycle
-  // and is kept off the in-flight count.
+  // DRAINED PORTS
+  // A NACK event in the commit pulse cycle answers a request made before the
+  // lock, so it drains nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_epoch_q <= '0;
-      mem_epoch_write_q <= '0;
-    end else if (trk_mm_pick_valid_c7) begin
-      mem_epoch_q[mem_epoch_write_q] <= info_q[pick_index_q].epoch;
-      mem_epoch_write_q <= mem_epoch_write_q + 1'b1;
+      drained_q <= '0;
+    end else begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        drained_q[slice] <= rcf_trk_shadow_locked
+            && (drained_q[slice] || (sp_trk_nack[slice].valid && !rcf_trk_commit));
+      end
     end
   end
 
+  assign drained_channel = (1 << ChannelW)'(drained_q);
+
+  // MEMORY PICK EPOCH
+  // The memory list head is the one placed memory entry among the heads. Its
+  // epoch is registered every cycle, which keeps the grant and the pick index
+  // off the count.
+  assign mem_head_epoch  = |(head_vector & placed_mem_vector & epoch_vector);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_epoch_read_q <= '0;
-    end else if (mm_trk_b_valid) begin
-      mem_epoch_read_q <= mem_epoch_read_q + 1'b1;
+      mem_pick_epoch_q <= 1'b0;
+    end else begin
+      mem_pick_epoch_q <= mem_head_epoch;
     end
   end
-
-  assign mem_epoch_head = mem_epoch_q[mem_epoch_read_q];
 
   // IN-FLIGHT COUNTS
+  // A line counts from its W handshake until its path is final: a stash at
+  // its ACK event, a memory write when it is delivered to the memory port.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       epoch_vector[entry] = info_q[entry].epoch;
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int slice = 0; slice < SLICES; slice++) begin
-        land_bank[bank][slice] = sp_trk_ack[slice].valid
+        final_bank[bank][slice] = sp_trk_ack[slice].valid
             && (epoch_vector[ack_index[slice]] == bank[0]);
       end
-      land_bank[bank][SLICES] = mm_trk_b_valid && (mem_epoch_head == bank[0]);
+      final_bank[bank][SLICES] = trk_mm_pick_valid_c7 && (mem_pick_epoch_q == bank[0]);
     end
   end
 
-  // Landings are summed as a tree of pairs, with the memory landing in the
+  // The terms are summed as a tree of pairs, with the memory term in the
   // first pair, because a running sum of 17 terms becomes one long adder
   // chain behind the epoch lookup.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      logic [LandLevels:0][(1<<LandLevels)-1:0][LandW-1:0] sums;
+      logic [FinalLevels:0][(1<<FinalLevels)-1:0][FinalW-1:0] sums;
       sums = '0;
       for (int slice = 0; slice < SLICES; slice++) begin
-        sums[0][slice] = LandW'(land_bank[bank][slice]);
+        sums[0][slice] = FinalW'(final_bank[bank][slice]);
       end
-      sums[0][0] += LandW'(land_bank[bank][SLICES]);
-      for (int level = 0; level < LandLevels; level++) begin
-        for (int node = 0; node < ((1 << LandLevels) >> (level + 1)); node++) begin
+      sums[0][0] += FinalW'(final_bank[bank][SLICES]);
+      for (int level = 0; level < FinalLevels; level++) begin
+        for (int node = 0; node < ((1 << FinalLevels) >> (level + 1)); node++) begin
           sums[level+1][node] = sums[level][2*node] + sums[level][2*node+1];
         end
       end
-      land_count[bank] = (IndexW + 1)'(sums[LandLevels][0]);
+      final_count[bank] = (IndexW + 1)'(sums[FinalLevels][0]);
     end
   end
 
@@ -804,7 +808,7 @@ module bss_write_tracker
       trk_rcf_inflight_count <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - land_count[bank]
+        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - final_count[bank]
             + (IndexW + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
       end
     end

@@ -32,8 +32,8 @@ module bss_write_tracker_checker
     input index_event_t [SLICES-1:0] sp_trk_nack,
     input logic                      mm_trk_b_valid,
     input logic         [IndexW-1:0] mm_trk_b_index,
-    input logic                      mem_epoch_head,
-    input logic                      mem_epoch_expected,
+    input logic                      mem_pick_epoch,
+    input logic                      mem_pick_expected,
 
     // ENTRY STATE
     input entry_state_e [        ENTRIES-1:0]               state_q,
@@ -67,7 +67,7 @@ module bss_write_tracker_checker
     input logic [Channels-1:0][IndexW-1:0] list_head,
     input logic [Channels-1:0][IndexW-1:0] list_tail,
     input logic [Channels-1:0][IndexW-1:0] list_second,
-    input logic [Channels-1:0][       2:0] list_head_flags,  // hold, blocked, old
+    input logic [Channels-1:0][       2:0] list_head_flags,  // hold or blocked, blocked, old
     input logic [ ENTRIES-1:0][IndexW-1:0] entry_next
 );
 
@@ -167,7 +167,7 @@ module bss_write_tracker_checker
   pick_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && (pick_channel != MemChannel) |-> !blocked_vector[pick_index] && !commit_pulse)
-  else $error("entry %0d picked for a slice while it may belong to a shrunk partition", pick_index);
+  else $error("entry %0d picked for a slice while blocked by a shrink or a drain", pick_index);
 
   // A redirect chosen a cycle ahead applies exactly when its entry is still a
   // candidate.
@@ -253,12 +253,12 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) !redirect_unneeded)
   else $error("parked stash redirected with every predecessor bound for its own slice");
 
-  // The epoch queue of memory writes gives the epoch of the entry that the
-  // B names.
-  mem_epoch_in_order :
+  // The epoch registered from the memory list head is the epoch of the entry
+  // delivered to memory.
+  mem_pick_epoch_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mm_trk_b_valid |-> mem_epoch_head == mem_epoch_expected)
-  else $error("memory B for entry %0d does not match the queued epoch", mm_trk_b_index);
+      trk_mm_pick_valid_c7 |-> mem_pick_epoch == mem_pick_expected)
+  else $error("memory pick of entry %0d carries the wrong epoch", pick_tag_c7);
 
   // OUTSTANDING LIMITS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -505,8 +505,10 @@ module bss_write_tracker_checker
   always_comb begin
     head_flags_wrong = 1'b0;
     for (int channel = 0; channel < Channels; channel++) begin
-      if (list_nonempty[channel] && list_head_flags[channel] != {hold_vector[list_head[channel]],
-          blocked_vector[list_head[channel]], old_vector[list_head[channel]]}) begin
+      logic [IndexW-1:0] head;
+      head = list_head[channel];
+      if (list_nonempty[channel] && list_head_flags[channel] != {hold_vector[head]
+          || blocked_vector[head], blocked_vector[head], old_vector[head]}) begin
         head_flags_wrong = 1'b1;
       end
     end

@@ -72,6 +72,7 @@ module bss_write_tracker_formal_checker
   logic [ENTRIES-1:0] deliver_now;
   logic [ENTRIES-1:0] land_now;
   logic [ENTRIES-1:0] nack_now;
+  logic [ENTRIES-1:0] final_now;  // ACK event, or delivery to memory
   logic [ENTRIES-1:0][ChannelW-1:0] land_channel;
 
   always_comb begin
@@ -88,6 +89,7 @@ module bss_write_tracker_formal_checker
     deliver_now = '0;
     land_now = '0;
     nack_now = '0;
+    final_now = '0;
     land_channel = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       alloc_now[entry]   = line_c1.valid && line_c1.index[IndexW-1:0] == IndexW'(entry);
@@ -100,12 +102,14 @@ module bss_write_tracker_formal_checker
       for (int slice = 0; slice < SLICES; slice++) begin
         if (sp_ack[slice].valid && sp_ack[slice].index[IndexW-1:0] == IndexW'(entry)) begin
           land_now[entry] = 1'b1;
+          final_now[entry] = 1'b1;
           land_channel[entry] = ChannelW'(slice);
         end
         if (sp_nack[slice].valid && sp_nack[slice].index[IndexW-1:0] == IndexW'(entry)) begin
           nack_now[entry] = 1'b1;
         end
       end
+      final_now[entry] |= deliver_now[entry] && pick_channel == MemChannel;
     end
   end
 
@@ -286,7 +290,8 @@ module bss_write_tracker_formal_checker
       logic [IndexW:0] count;
       count = (IndexW + 1)'(line_c1.valid && line_c1.epoch == bank[0]);
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        count += (IndexW + 1)'(active_q[entry] && !landed_q[entry] && epoch_q[entry] == bank[0]);
+        count += (IndexW + 1)'(active_q[entry] && !landed_q[entry] && epoch_q[entry] == bank[0]
+            && !(outstanding_q[entry] && outstanding_channel_q[entry] == MemChannel));
       end
       inflight_wrong |= inflight_q[bank] != count;
     end
@@ -304,7 +309,9 @@ module bss_write_tracker_formal_checker
   assert property (@(posedge clk) disable iff (!rst_n) !inflight_wrong)
   else
     $error(
-        "lines in flight %0d, %0d differ from the unlanded entries", inflight_q[0], inflight_q[1]
+        "lines in flight %0d, %0d differ from the entries not yet final",
+        inflight_q[0],
+        inflight_q[1]
     );
 
   // The acceptance order of unlanded entries costs a cube of the entry count
@@ -483,8 +490,45 @@ module bss_write_tracker_formal_checker
   assert property (@(posedge clk) disable iff (!rst_n) !shrunk_stash)
   else $error("old-epoch stash %0d of a shrunk partition sent to a slice", pick_c7.tag);
 
+  // DRAINED PORTS
+  // While the old bank is locked, a NACK event on a port stops every
+  // old-epoch stash bound for it. The head flags see the drain two cycles
+  // after the event, and the port is paused until then.
+  logic [SLICES-1:0] drained_q;
+  logic [SLICES-1:0] drained_seen_q;  // drained in the last cycle, which was locked
+  logic [SLICES-1:0] drained_seen_delayed_q;
+  logic drained_stash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= '0;
+      drained_seen_q <= '0;
+      drained_seen_delayed_q <= '0;
+    end else begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        drained_q[slice] <= shadow_locked
+            && (drained_q[slice] || (sp_nack[slice].valid && locked_q));
+      end
+      drained_seen_q <= shadow_locked ? drained_q : '0;
+      drained_seen_delayed_q <= drained_seen_q;
+    end
+  end
+
+  always_comb begin
+    drained_stash = 1'b0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      drained_stash |= sp_pick_valid_c7[slice] && drained_seen_delayed_q[slice] && locked_q
+          && epoch_q[pick_c7.tag[IndexW-1:0]] != active_bank_q;
+    end
+  end
+
+  formal_no_drained_stash :
+  assert property (@(posedge clk) disable iff (!rst_n) !drained_stash)
+  else $error("old-epoch stash %0d sent to a slice after its port drained", pick_c7.tag);
+
   // IN-FLIGHT COUNT
-  // Lines count from the W handshake to landing, in the epoch of the line.
+  // Lines count from the W handshake until the path is final, in the epoch
+  // of the line.
   logic [NUM_BANKS-1:0][IndexW:0] inflight_d;
 
   always_comb begin
@@ -492,7 +536,7 @@ module bss_write_tracker_formal_checker
       inflight_d[bank] = inflight_q[bank]
           + (IndexW + 1)'(take_valid_c0 && take_epoch_c0 == bank[0]);
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        inflight_d[bank] -= (IndexW + 1)'(land_now[entry] && epoch_q[entry] == bank[0]);
+        inflight_d[bank] -= (IndexW + 1)'(final_now[entry] && epoch_q[entry] == bank[0]);
       end
     end
   end

@@ -170,6 +170,7 @@ module tb_write_tracker;
   bit pause[NUM_SLICES];
   bit restart_owed[NUM_SLICES];
   longint last_nack[NUM_SLICES];
+  longint nack_log[NUM_SLICES][$];  // cycles of NACK events
   logic [NUM_SLICES-1:0] frozen;
   bit force_not_ready[NUM_SLICES];
   bit force_nack[NUM_SLICES];
@@ -229,8 +230,9 @@ module tb_write_tracker;
   int cover_shrink_redirect;
   int cover_drain_redirect;
   int cover_recheck_parked;
+  int cover_pick_release;
+  int cover_nack_drain;
   longint redirect_log[$];  // cycles of applied redirects
-  int cover_recheck_listed;
   int reuse_index;
 
   function automatic bit old_in_commit(input int serial, output int commit_slot);
@@ -249,9 +251,27 @@ module tb_write_tracker;
         && (commits[commit_slot].unlock < 0 || at < commits[commit_slot].unlock);
   endfunction
 
-  // A stash may be redirected in cycle at - 1 when its partition shrank, or
-  // when an ordered predecessor that had not landed by then was bound for
-  // another channel.
+  // An old-epoch stash is drained from cycle at on when its slice had a NACK
+  // event at least three cycles earlier in the same lock, after the commit
+  // pulse cycle.
+  function automatic bit drained_at(input int serial, input longint at);
+    int slot;
+    if (!old_in_commit(serial, slot) || !locked_in(slot, at - 1)) begin
+      return 1'b0;
+    end
+    foreach (nack_log[lines[serial].slice][k]) begin
+      longint nacked;
+      nacked = nack_log[lines[serial].slice][k];
+      if (nacked >= commits[slot].at + 2 && locked_in(slot, nacked) && nacked + 3 <= at) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A stash may be redirected in cycle at - 1 when its partition shrank, when
+  // its slice drained, or when an ordered predecessor that had not landed by
+  // then was bound for another channel.
   function automatic bit redirect_legal(input int serial, input longint at);
     int slot;
     if (old_in_commit(
@@ -259,6 +279,9 @@ module tb_write_tracker;
         ) && locked_in(
             slot, at - 1
         ) && commits[slot].shrink[lines[serial].partition]) begin
+      return 1'b1;
+    end
+    if (drained_at(serial, at + 1)) begin
       return 1'b1;
     end
     for (int kind = 0; kind < 2; kind++) begin
@@ -320,7 +343,9 @@ module tb_write_tracker;
     lines[serial].land_cycle = cycle;
     lines[serial].land_channel = channel;
     lines[serial].resp = resp;
-    expected_count[lines[serial].epoch]--;
+    if (channel != MEM_CHANNEL) begin
+      expected_count[lines[serial].epoch]--;
+    end
     in_flight--;
     last_progress = cycle;
   endfunction
@@ -449,6 +474,8 @@ module tb_write_tracker;
               ) && commits[slot].shrink[lines[serial].partition]) begin
             check(1'b0, $sformatf("line %0d of a shrunk partition picked for a slice", serial));
           end
+          check(!drained_at(serial, cycle), $sformatf(
+                "old-epoch line %0d picked for slice %0d after its NACK drain", serial, channel));
           slice_outstanding[channel]++;
           if (restart_owed[channel] && !pause[channel]) begin
             restart_owed[channel] = 1'b0;
@@ -486,6 +513,7 @@ module tb_write_tracker;
           mem_outstanding++;
           mem_queue.push_back('{serial, cycle + $urandom_range(mem_latency_min, mem_latency_max),
                               1'b0});
+          expected_count[lines[serial].epoch]--;
         end
         lines[serial].outstanding  = 1'b1;
         lines[serial].pick_channel = channel;
@@ -544,6 +572,7 @@ module tb_write_tracker;
           pause[slice] = 1'b1;
           restart_owed[slice] = 1'b1;
           last_nack[slice] = cycle;
+          nack_log[slice].push_back(cycle);
           cover_nack++;
         end else begin
           sp_trk_ack[slice]   = '{1'b1, INDEX_W'(lines[serial].index)};
@@ -781,11 +810,7 @@ module tb_write_tracker;
   // Redirects chosen a cycle ahead and then dropped, counted for coverage only
   always @(posedge clk) begin
     if (rst_n && u_dut.u_redirect.redirect_chosen_q && !u_dut.redirect_valid) begin
-      if (u_dut.listed_vector[u_dut.u_redirect.redirect_index_q]) begin
-        cover_recheck_listed++;
-      end else begin
-        cover_recheck_parked++;
-      end
+      cover_recheck_parked++;
     end
   end
 
@@ -1206,9 +1231,9 @@ module tb_write_tracker;
     end
     set_defaults();
 
-    // Listed re-check: H of a shrinking partition heads the slice 7 list
-    // behind P, which is outstanding there. P is NACKed in the cycle after
-    // the commit, so H turns held just after it is chosen for the redirect.
+    // Held and blocked head: H of a shrinking partition heads the slice 7
+    // list behind P, which is outstanding there. P is NACKed in the cycle
+    // after the commit, so H turns held just as it goes back to parking.
     nack_percent = 0;
     frozen[7] = 1'b1;
     script.push_back(item(50, 'hc00, 1'b1, 7, 11));
@@ -1223,7 +1248,7 @@ module tb_write_tracker;
     wait_cycles(20);
     frozen[7] = 1'b0;
     force_not_ready[7] = 1'b0;
-    drain("recheck-listed");
+    drain("held-blocked-head");
     begin
       int line_p;
       int line_h;
@@ -1232,7 +1257,122 @@ module tb_write_tracker;
       check(
           lines[line_p].nacked && lines[line_h].redirected
               && lines[line_h].land_cycle > lines[line_p].land_cycle,
-          "recheck-listed: H did not follow its NACKed predecessor to memory");
+          "held-blocked-head: H did not follow its NACKed predecessor to memory");
+    end
+    set_defaults();
+
+    // Release at the memory pick: 48 old-epoch memory writes wait for a ready
+    // memory port when the commit comes. Memory then takes them all but holds
+    // every B, and the old bank must be freed within four cycles of the last
+    // pick without any B.
+    nack_percent = 0;
+    mem_ready_percent = 0;
+    mem_frozen = 1'b1;
+    for (int fill = 0; fill < 48; fill++) begin
+      script.push_back(item(180 + fill % 8, 'h1400 + fill, 1'b0, 0, 16));
+    end
+    wait_cycles(120);
+    commit_shrink_request = '0;
+    commit_request = 1'b1;
+    begin
+      int commits_before;
+      commits_before = commits.size();
+      while (commits.size() == commits_before) wait_cycles(1);
+    end
+    wait_cycles(5);
+    check(rcf_trk_shadow_locked && trk_rcf_inflight_count[!rcf_trk_active_bank] == 48, $sformatf(
+          "memory-pick release: %0d old-epoch lines counted before the picks",
+          trk_rcf_inflight_count[!rcf_trk_active_bank]
+          ));
+    mem_ready_percent = 100;
+    wait_cycles(120);
+    begin
+      longint last_pick;
+      int waiting;
+      last_pick = -1;
+      waiting   = 0;
+      for (int fill = 0; fill < 48; fill++) begin
+        int line_m;
+        line_m = serial_of(180 + fill % 8, 'h1400 + fill);
+        if (line_m >= 0 && lines[line_m].pick_cycle > last_pick)
+          last_pick = lines[line_m].pick_cycle;
+        if (line_m >= 0 && !lines[line_m].landed) waiting++;
+      end
+      check(waiting == 48 && commits[$].unlock >= 0 && commits[$].unlock <= last_pick + 4,
+            $sformatf(
+            "memory-pick release: first unlocked cycle %0d, last pick delivered in %0d, %0d B held",
+            commits[$].unlock,
+            last_pick,
+            waiting
+            ));
+      if (commits[$].unlock >= 0) cover_pick_release++;
+    end
+    mem_frozen = 1'b0;
+    drain("memory-pick-release");
+    set_defaults();
+
+    // NACK drain: old-epoch stashes for slice 4 fill the port and its list,
+    // and more are still in classify when the slice NACKs in the second
+    // cycle of the lock. Every old-epoch stash not yet sent, those decided
+    // after the NACK included, must go to memory.
+    nack_percent = 0;
+    frozen[4] = 1'b1;
+    for (int fill = 0; fill < 100; fill++) begin
+      script.push_back(item(300 + fill, 'h1500 + fill, 1'b1, 4, 17));
+    end
+    wait_cycles(96);
+    commit_shrink_request = '0;
+    nack_at_commit[4] = 1;
+    commit_request = 1'b1;
+    begin
+      int commits_before;
+      commits_before = commits.size();
+      while (commits.size() == commits_before) wait_cycles(1);
+    end
+    wait_cycles(3);
+    frozen[4] = 1'b0;
+    drain("nack-drain");
+    begin
+      longint nacked;
+      longint last_old_take;
+      int late_decided;
+      int late_redirected;
+      int old_on_slice;
+      nacked = nack_log[4].size() > 0 ? nack_log[4][$] : -1;
+      foreach (nack_log[4][k]) begin
+        if (nack_log[4][k] > commits[$].at && nack_log[4][k] < nacked) nacked = nack_log[4][k];
+      end
+      last_old_take = -1;
+      late_decided = 0;
+      late_redirected = 0;
+      old_on_slice = 0;
+      for (int fill = 0; fill < 100; fill++) begin
+        int line_d;
+        line_d = serial_of(300 + fill, 'h1500 + fill);
+        if (line_d >= 0 && lines[line_d].take_cycle <= commits[$].at) begin
+          if (lines[line_d].take_cycle > last_old_take) last_old_take = lines[line_d].take_cycle;
+          if (lines[line_d].decide_cycle > nacked) begin
+            late_decided++;
+            if (lines[line_d].redirected) late_redirected++;
+          end
+          if (lines[line_d].land_channel == 4 && lines[line_d].pick_cycle > nacked) old_on_slice++;
+        end
+      end
+      check(
+          nacked == commits[$].at + 2 && late_decided > 0 && late_redirected == late_decided
+                && old_on_slice == 0 && commits[$].unlock >= 0
+                && commits[$].unlock - last_old_take <= 256,
+          $sformatf(
+          "nack-drain: NACK %0d after the commit, %0d of %0d later decisions redirected, %0d old sent after it, freed in %0d cycles",
+          nacked - commits[$].at,
+          late_redirected,
+          late_decided,
+          old_on_slice,
+          commits[$].unlock - last_old_take
+          ));
+      $display("nack-drain: old bank freed %0d cycles after the last old-epoch acceptance",
+               commits[$].unlock - last_old_take);
+      if (late_redirected > 0) cover_nack_drain++;
     end
     set_defaults();
 
@@ -1267,7 +1407,8 @@ module tb_write_tracker;
     check(
         cover_cross_channel > 0 && cover_same_channel > 0 && cover_nack > 0
           && cover_redirect > 0 && cover_full > 0 && cover_reuse > 0 && cover_commit > 0
-          && cover_recheck_parked > 0 && cover_recheck_listed > 0
+          && cover_recheck_parked > 0
+          && cover_pick_release > 0 && cover_nack_drain > 0
           && slice_peak[2] == SLICE_OUTSTANDING && mem_peak == MEM_OUTSTANDING,
         "a planned case was never reached");
     $display("lines %0d, chains across channels %0d, on one channel %0d, NACKs %0d", lines.size(),
@@ -1275,8 +1416,7 @@ module tb_write_tracker;
     $display("redirects %0d (drain %0d, shrink %0d), commits %0d, full %0d, index reuse %0d",
              cover_redirect, cover_drain_redirect, cover_shrink_redirect, cover_commit, cover_full,
              cover_reuse);
-    $display("redirect re-checks that dropped the choice: parked %0d, listed %0d",
-             cover_recheck_parked, cover_recheck_listed);
+    $display("redirect re-checks that dropped the choice: %0d", cover_recheck_parked);
     $display("peak outstanding: slice 2 %0d, memory %0d", slice_peak[2], mem_peak);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
