@@ -71,7 +71,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 - The links see a head that goes back to parking a cycle late, which keeps the head decode off the hold bits. Its successors still look placed in that cycle, so the scheduler does not pick that list then and no parked entry joins it. A stopped unpark is kept and tried again in the next cycle, with both round-robin pointers held, so it keeps its turn.
 - Each list keeps the entry behind its head in a register, so a pop needs no pointer lookup after the grant.
 - A slice grant in the commit pulse cycle is dropped after the arbiter rather than masked before it, which costs at most one pick per commit.
-- Memory answers in issue order, so the epochs of outstanding memory writes are queued in pick order and a B is counted in flight without a lookup through its index.
+- The in-flight count takes the epoch of a memory write from the head of the memory list, registered in every pick cycle beside the pick, so neither the grant nor the pick index reaches the count.
 
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
@@ -85,13 +85,18 @@ A slice that NACKs a request NACKs every later one until it sees a request with 
 Reconfiguration
 ---------------
 
-Both banks hold every steering input: rules, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines, kept from the W handshake to landing, reaches zero. While the bank is locked:
+Both banks hold every steering input: rules, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines reaches zero.
+
+A line counts from its W handshake until its path is final. A stash is final at its ACK event. A memory write, whether decided, NACKed or redirected, is final when it is delivered to the memory port, because it can no longer be NACKed or redirected and reads no table. Its entry still lives until the B, for ordering, the read gate and the burst's response. The count drops in the cycle after the ACK event or the delivery, so the lock clears at the end of the second cycle after the last old-epoch line became final (the slice response or the memory pick). While the bank is locked:
 
 - APB cannot reach the shadow bank, so a tag-table macro never sees an APB access and a lookup in one cycle.
 - Old-epoch stashes for partitions that lost a way are redirected to memory.
-- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs at most one memory round trip. A stash whose predecessors are all bound for its own slice waits for them to join the list, even while they are parked, and a redirect further up its chain reaches it a few cycles later.
+- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs about one memory round trip. A stash whose predecessors are all bound for its own slice waits for them to join the list, even while they are parked, and a redirect further up its chain reaches it a few cycles later.
+- A NACK event on a slice port drains that port. Every old-epoch stash bound for it and not yet issued, including those decided for it later, is redirected to memory, so a port spends at most one go-back-N pause on old-epoch stashes. A NACK event in the commit pulse cycle answers a request made before the lock and drains nothing.
 
-The tracker keeps the old-epoch and shrunk-partition flags of every entry in registers. The egress scheduler keeps its own copy of the hold, old-epoch and shrunk-partition flags of every list head, loaded from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself.
+The tracker keeps an old-epoch flag and a blocked flag of every entry in registers. An entry is blocked while it is an old-epoch stash for a partition that lost a way or for a drained port. Each port has a registered drained flag, set by a NACK event while the bank is locked and cleared with the lock. A blocked stash is never picked for a slice. A listed one goes back to parking when it reaches its list head, as a held head does, and the redirect then takes it from parking. A list of blocked stashes therefore empties at one entry a cycle. Redirecting a listed head in place would cost about three cycles per entry, because the next head is seen only after the pop, and a drained port with a long list would then miss the release target.
+
+The egress scheduler keeps its own copy of the hold, old-epoch and blocked flags of every list head, loaded from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. Its hold flag also covers a blocked head. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself. A drain shows in the head flags two cycles after the NACK event, and the port is still paused then.
 
 RAMs
 ----
