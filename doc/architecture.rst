@@ -71,7 +71,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 - The links see a head that goes back to parking a cycle late, which keeps the head decode off the hold bits. Its successors still look placed in that cycle, so the scheduler does not pick that list then and no parked entry joins it. A stopped unpark is kept and tried again in the next cycle, with both round-robin pointers held, so it keeps its turn.
 - Each list keeps the entry behind its head in a register, so a pop needs no pointer lookup after the grant.
 - A slice grant in the commit pulse cycle is dropped after the arbiter rather than masked before it, which costs at most one pick per commit.
-- The in-flight count takes the epoch of a memory write from the head of the memory list, registered in every pick cycle beside the pick, so neither the grant nor the pick index reaches the count.
+- The in-flight count takes the epoch of a memory write from the head of the memory list, registered in every pick cycle, so neither the grant nor the pick index reaches the count.
 
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
@@ -87,7 +87,7 @@ Reconfiguration
 
 Both banks hold every steering input: rules, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines reaches zero.
 
-A line counts from its W handshake until its path is final. A stash is final at its ACK event. A memory write, whether decided, NACKed or redirected, is final when it is delivered to the memory port, because it can no longer be NACKed or redirected and reads no table. Its entry still lives until the B, for ordering, the read gate and the burst's response. The count drops in the cycle after the ACK event or the delivery, so the lock clears at the end of the second cycle after the last old-epoch line became final (the slice response or the memory pick). While the bank is locked:
+A line counts from its W handshake until its path is final. A stash is final at its ACK event. A memory write, whether decided, NACKed or redirected, is final when it is delivered to the memory port, because it can no longer be NACKed or redirected and reads no table. Its entry still lives until the B, for ordering, the read gate and the burst's response. The final paths of each cycle are summed and registered, and the sum is taken off the count in the next cycle, because the ACK index lookup and the sum of 17 terms leave no room for the count update in the same cycle. The lock therefore clears at the end of the third cycle after the last old-epoch line became final (its slice response or its memory pick). While the bank is locked:
 
 - APB cannot reach the shadow bank, so a tag-table macro never sees an APB access and a lookup in one cycle.
 - Old-epoch stashes for partitions that lost a way are redirected to memory.

@@ -604,6 +604,8 @@ module bss_write_tracker_harness
         != (shadow_locked && !u_dut.u_bss_write_tracker_formal_checker.locked_q);
     internals_wrong |= u_dut.drained_q != u_dut.u_bss_write_tracker_formal_checker.drained_q;
     internals_wrong |= mm_pick_valid_c7 && u_dut.mem_pick_epoch_q != epoch[pick_c7.tag[IndexW-1:0]];
+    internals_wrong |= u_dut.final_count_q
+        != u_dut.u_bss_write_tracker_formal_checker.final_count_q;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic old;
       internals_wrong |= active[entry] && u_dut.info_q[entry].epoch != epoch[entry];

@@ -126,11 +126,13 @@ module bss_write_tracker
   logic [ENTRIES-1:0] land_vector;
   logic [NUM_BANKS-1:0][SLICES:0] final_bank;  // paths made final per bank, memory last
   logic [NUM_BANKS-1:0][IndexW:0] final_count;
+  logic [NUM_BANKS-1:0][IndexW:0] final_count_q;
   logic [ENTRIES-1:0] epoch_vector;
   logic mem_head_epoch;
   logic mem_pick_epoch_q;  // epoch of the memory write delivered in this cycle
   logic [SLICES-1:0] drained_q;  // port NACKed while the old bank is locked
   logic [(1<<ChannelW)-1:0] drained_channel;
+  logic decision_drained;
   logic [ENTRIES-1:0] leave_vector;
   logic [Channels-1:0] parked_lists;  // head went back to parking in the last cycle
   logic [ENTRIES-1:0] park_q;
@@ -518,7 +520,7 @@ module bss_write_tracker
       old_d[entry] = rcf_trk_shadow_locked
           && ((is_decision ? decision.epoch : info_q[entry].epoch) != rcf_trk_active_bank);
       blocked_d[entry] = old_d[entry] && (channel_d[entry] != MemChannel)
-          && (is_decision ? (decision_shrunk || drained_channel[decision_channel])
+          && (is_decision ? (decision_shrunk || decision_drained)
           : (rcf_trk_shrink[info_q[entry].partition] || drained_channel[channel_q[entry]]));
     end
   end
@@ -751,13 +753,17 @@ module bss_write_tracker
     end
   end
 
-  assign drained_channel = (1 << ChannelW)'(drained_q);
+  assign drained_channel  = (1 << ChannelW)'(drained_q);
+
+  // The flag is taken from the slice alone, which keeps the stash bit off
+  // it. A memory decision is never blocked, so its slice does not matter.
+  assign decision_drained = drained_channel[ChannelW'(decision.slice)];
 
   // MEMORY PICK EPOCH
   // The memory list head is the one placed memory entry among the heads. Its
   // epoch is registered every cycle, which keeps the grant and the pick index
   // off the count.
-  assign mem_head_epoch  = |(head_vector & placed_mem_vector & epoch_vector);
+  assign mem_head_epoch   = |(head_vector & placed_mem_vector & epoch_vector);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -770,6 +776,10 @@ module bss_write_tracker
   // IN-FLIGHT COUNTS
   // A line counts from its W handshake until its path is final: a stash at
   // its ACK event, a memory write when it is delivered to the memory port.
+  // The sum of the final paths is registered before it is taken off the
+  // count, because the ACK index lookup and the sum take most of a cycle.
+  // The lock then clears at the end of the third cycle after the last path
+  // became final.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       epoch_vector[entry] = info_q[entry].epoch;
@@ -805,10 +815,12 @@ module bss_write_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      final_count_q <= '0;
       trk_rcf_inflight_count <= '0;
     end else begin
+      final_count_q <= final_count;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - final_count[bank]
+        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - final_count_q[bank]
             + (IndexW + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
       end
     end

@@ -132,6 +132,7 @@ module bss_write_tracker_formal_checker
   logic [ENTRIES-1:0][ENTRIES-1:0] pred_q;
   logic [1:0][ENTRIES-1:0] ordered_new;
   logic [NUM_BANKS-1:0][IndexW:0] inflight_q;
+  logic [NUM_BANKS-1:0][IndexW:0] final_count_q;  // paths made final in the last cycle
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -288,7 +289,7 @@ module bss_write_tracker_formal_checker
     inflight_wrong = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       logic [IndexW:0] count;
-      count = (IndexW + 1)'(line_c1.valid && line_c1.epoch == bank[0]);
+      count = (IndexW + 1)'(line_c1.valid && line_c1.epoch == bank[0]) + final_count_q[bank];
       for (int entry = 0; entry < ENTRIES; entry++) begin
         count += (IndexW + 1)'(active_q[entry] && !landed_q[entry] && epoch_q[entry] == bank[0]
             && !(outstanding_q[entry] && outstanding_channel_q[entry] == MemChannel));
@@ -528,24 +529,28 @@ module bss_write_tracker_formal_checker
 
   // IN-FLIGHT COUNT
   // Lines count from the W handshake until the path is final, in the epoch
-  // of the line.
-  logic [NUM_BANKS-1:0][IndexW:0] inflight_d;
+  // of the line. A final path leaves the count a cycle after its event.
+  logic [NUM_BANKS-1:0][IndexW:0] final_count_d;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      inflight_d[bank] = inflight_q[bank]
-          + (IndexW + 1)'(take_valid_c0 && take_epoch_c0 == bank[0]);
+      final_count_d[bank] = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        inflight_d[bank] -= (IndexW + 1)'(final_now[entry] && epoch_q[entry] == bank[0]);
+        final_count_d[bank] += (IndexW + 1)'(final_now[entry] && epoch_q[entry] == bank[0]);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      final_count_q <= '0;
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_d;
+      final_count_q <= final_count_d;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        inflight_q[bank] <= inflight_q[bank] - final_count_q[bank]
+            + (IndexW + 1)'(take_valid_c0 && take_epoch_c0 == bank[0]);
+      end
     end
   end
 

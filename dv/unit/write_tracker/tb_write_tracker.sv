@@ -182,6 +182,8 @@ module tb_write_tracker;
   bit unlock_pending;
   bit [NUM_PARTITIONS-1:0] commit_shrink_request;
   int expected_count[NUM_BANKS];
+  int final_now[NUM_BANKS];  // paths made final in this cycle
+  int final_last[NUM_BANKS];  // and in the last one, still counted
   part_event_t [NUM_SLICES-1:0] expect_stash;
   part_event_t [NUM_SLICES-1:0] expect_nack;
   err_event_t expect_mem_error;
@@ -344,7 +346,7 @@ module tb_write_tracker;
     lines[serial].land_channel = channel;
     lines[serial].resp = resp;
     if (channel != MEM_CHANNEL) begin
-      expected_count[lines[serial].epoch]--;
+      final_now[lines[serial].epoch]++;
     end
     in_flight--;
     last_progress = cycle;
@@ -356,8 +358,11 @@ module tb_write_tracker;
 
   // OBSERVE REGISTERED OUTPUTS
   task automatic observe();
-    // In-flight counts
+    // In-flight counts, which drop two cycles after a path is final
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      expected_count[bank] -= final_last[bank];
+      final_last[bank] = final_now[bank];
+      final_now[bank] = 0;
       check(int'(trk_rcf_inflight_count[bank]) == expected_count[bank], $sformatf(
             "bank %0d in-flight count %0d, expected %0d",
             bank,
@@ -513,7 +518,7 @@ module tb_write_tracker;
           mem_outstanding++;
           mem_queue.push_back('{serial, cycle + $urandom_range(mem_latency_min, mem_latency_max),
                               1'b0});
-          expected_count[lines[serial].epoch]--;
+          final_now[lines[serial].epoch]++;
         end
         lines[serial].outstanding  = 1'b1;
         lines[serial].pick_channel = channel;
