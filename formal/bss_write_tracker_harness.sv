@@ -579,6 +579,15 @@ module bss_write_tracker_harness
 
   // Free index, reservation, decision pipeline, lock flags and head flags.
   logic [(1<<ChannelW)-1:0] drained_channel;
+  logic [ENTRIES-1:0] blocked_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_last_q <= '0;
+    end else begin
+      blocked_last_q <= u_dut.blocked_q;
+    end
+  end
 
   assign drained_channel =
       (1 << ChannelW)'(u_dut.u_bss_write_tracker_formal_checker.drained_seen_q);
@@ -603,6 +612,7 @@ module bss_write_tracker_harness
     internals_wrong |= commit_pulse
         != (shadow_locked && !u_dut.u_bss_write_tracker_formal_checker.locked_q);
     internals_wrong |= u_dut.drained_q != u_dut.u_bss_write_tracker_formal_checker.drained_q;
+    internals_wrong |= u_dut.blocked_seen_q != blocked_last_q;
     internals_wrong |= mm_pick_valid_c7 && u_dut.mem_pick_epoch_q != epoch[pick_c7.tag[IndexW-1:0]];
     internals_wrong |= u_dut.final_count_q
         != u_dut.u_bss_write_tracker_formal_checker.final_count_q;
@@ -624,7 +634,7 @@ module bss_write_tracker_harness
       head = u_dut.u_egress_sched.head_q[channel];
       if (u_dut.u_egress_sched.nonempty_q[channel]) begin
         internals_wrong |= u_dut.u_egress_sched.head_flags[channel]
-            != {u_dut.hold_vector[head] || u_dut.blocked_q[head], u_dut.blocked_q[head],
+            != {u_dut.hold_vector[head] || u_dut.blocked_seen_q[head], u_dut.blocked_q[head],
             u_dut.old_q[head]};
         internals_wrong |= head != u_dut.u_egress_sched.tail_q[channel]
             && u_dut.u_egress_sched.second_q[channel] != u_dut.u_egress_sched.next_q[head];

@@ -95,6 +95,7 @@ module bss_write_tracker
   logic [ENTRIES-1:0] old_d;
   logic [ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition or drained port
   logic [ENTRIES-1:0] blocked_d;
+  logic [ENTRIES-1:0] blocked_seen_q;  // blocked_q of the last cycle
   logic [ENTRIES-1:0] reserved_q;
 
   // ENTRY VECTORS
@@ -406,9 +407,11 @@ module bss_write_tracker
   // the commit pulse. Slices get no pick in the pulse cycle itself. The
   // scheduler registers the flags of its list heads from their next values.
   // A blocked head is sent back to parking as a held one is, and is
-  // redirected from there.
-  assign park_hold = hold_vector | blocked_q;
-  assign park_hold_next = pred_left_next | blocked_d;
+  // redirected from there. The blocked part of its hold is taken a cycle
+  // late, which keeps the late blocked_d off the head flags, and the blocked
+  // flag itself stops the pick in the meantime.
+  assign park_hold = hold_vector | blocked_seen_q;
+  assign park_hold_next = pred_left_next | blocked_q;
 
   bss_egress_sched #(
       .ENTRIES    (ENTRIES),
@@ -516,10 +519,13 @@ module bss_write_tracker
         channel_d[entry] = MemChannel;
       end
 
-      // Lock flags for the next cycle
+      // Lock flags for the next cycle. An entry in classify keeps the channel
+      // and partition of the line before it, so it is never blocked, and its
+      // decision then joins its list without a blocked hold.
       old_d[entry] = rcf_trk_shadow_locked
           && ((is_decision ? decision.epoch : info_q[entry].epoch) != rcf_trk_active_bank);
       blocked_d[entry] = old_d[entry] && (channel_d[entry] != MemChannel)
+          && (is_decision || (state_q[entry] != ENTRY_CLASSIFY))
           && (is_decision ? (decision_shrunk || decision_drained)
           : (rcf_trk_shrink[info_q[entry].partition] || drained_channel[channel_q[entry]]));
     end
@@ -533,11 +539,13 @@ module bss_write_tracker
       channel_q <= '0;
       old_q <= '0;
       blocked_q <= '0;
+      blocked_seen_q <= '0;
     end else begin
       state_q <= state_d;
       channel_q <= channel_d;
       old_q <= old_d;
       blocked_q <= blocked_d;
+      blocked_seen_q <= blocked_q;
     end
   end
 

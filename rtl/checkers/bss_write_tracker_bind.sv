@@ -31,6 +31,7 @@ bind bss_write_tracker bss_write_tracker_checker #(
     .link_bits            ((ENTRIES * 2 * (IndexW + 4))'(u_links.link_q)),
     .hold_vector          (hold_vector),
     .blocked_vector       (blocked_q),
+    .blocked_seen_vector  (blocked_seen_q),
     .old_vector           (old_q),
     .pick_valid           (pick_valid),
     .pick_index           (pick_index),

@@ -41,6 +41,7 @@ module bss_write_tracker_checker
     input logic         [ENTRIES*2*LinkW-1:0]               link_bits,
     input logic         [        ENTRIES-1:0]               hold_vector,
     input logic         [        ENTRIES-1:0]               blocked_vector,
+    input logic         [        ENTRIES-1:0]               blocked_seen_vector,
     input logic         [        ENTRIES-1:0]               old_vector,
 
     // PICK
@@ -67,7 +68,7 @@ module bss_write_tracker_checker
     input logic [Channels-1:0][IndexW-1:0] list_head,
     input logic [Channels-1:0][IndexW-1:0] list_tail,
     input logic [Channels-1:0][IndexW-1:0] list_second,
-    input logic [Channels-1:0][       2:0] list_head_flags,  // hold or blocked, blocked, old
+    input logic [Channels-1:0][       2:0] list_head_flags,  // hold, blocked, old
     input logic [ ENTRIES-1:0][IndexW-1:0] entry_next
 );
 
@@ -508,7 +509,7 @@ module bss_write_tracker_checker
       logic [IndexW-1:0] head;
       head = list_head[channel];
       if (list_nonempty[channel] && list_head_flags[channel] != {hold_vector[head]
-          || blocked_vector[head], blocked_vector[head], old_vector[head]}) begin
+          || blocked_seen_vector[head], blocked_vector[head], old_vector[head]}) begin
         head_flags_wrong = 1'b1;
       end
     end
