@@ -60,11 +60,16 @@ void ReferenceModel::reset(uint64_t cycle) {
   banks_[1].reset();
   active_bank_ = 0;
   lock_ = Lock();
-  commit_done_ = false;
-  commit_done_uncertain_ = false;
+  commit_done_ = Tri::kNo;
   commit_done_from_ = 0;
   commit_done_maybe_ = 0;
   irq_enable_ = 0;
+  irq_enable_cycle_ = 0;
+  irq_last_ = false;
+  memory_writes_.clear();
+  memory_held_ = 0;
+  memory_last_done_ = 0;
+  memory_any_done_ = false;
   reset_cycle_ = cycle;
   reset_release_cycle_ = UINT64_MAX / 2;
   init_seen_done_ = UINT64_MAX;
@@ -96,22 +101,74 @@ bool ReferenceModel::tag_access_may_wait(uint64_t cycle) const { return init_don
 
 // RECONFIGURATION
 
+uint64_t ReferenceModel::release_min() const {
+  uint64_t first = lock_.commit_cycle + 2;
+  return lock_.old_lines == 0 ? first : std::max(first, lock_.final_low + 2);
+}
+
+uint64_t ReferenceModel::release_max() const {
+  uint64_t first = lock_.commit_cycle + 2;
+  return lock_.old_lines == 0 ? first : std::max(first, lock_.final_high + 5);
+}
+
+// Whether a line not yet seen on the memory port may already have been picked for it, and from which cycle
+bool ReferenceModel::memory_candidate(const ModelLine& line, uint64_t* earliest) const {
+  if (line.landed || line.on_memory) return false;
+  if (line.on_slice && !line.nacked) return false;
+  *earliest = line.accept_cycle + kDecisionLag;
+  if (line.nacked) {
+    *earliest = std::max(*earliest, line.nack_cycle);
+    return true;
+  }
+  if (!line.decided) return true;
+  return line.decision.memory_allowed || line.redirect_allowed;
+}
+
+// Whether every old-epoch line can have become final by cycle x, from what the ports showed until last_cycle_.
+// Lines picked for memory and not yet offered are held between pick and handshake, at most four with the
+// offered ones, and the first of them comes exactly two cycles before its AWVALID unless an earlier write
+// was still in its handshakes.
+bool ReferenceModel::may_be_final_by(uint64_t x) const {
+  if (lock_.final_low > x) return false;
+  int unseen = 0;
+  for (const auto& [serial, line] : lines_) {
+    if (!line.lock_counted) continue;
+    uint64_t earliest = 0;
+    if (!memory_candidate(line, &earliest) || earliest > x) return false;
+    unseen++;
+  }
+  if (unseen == 0) return true;
+  if (unseen + memory_held_ > 4) return false;
+  if (x + 1 >= last_cycle_ || memory_held_ > 0) return true;
+  uint64_t first = UINT64_MAX;
+  for (const auto& [serial, line] : lines_) {
+    uint64_t earliest = 0;
+    if (memory_candidate(line, &earliest)) first = std::min(first, earliest);
+  }
+  return memory_any_done_ && first + 2 <= memory_last_done_;
+}
+
 Tri ReferenceModel::locked_at(uint64_t cycle) const {
   if (!lock_.engaged || cycle <= lock_.commit_cycle) return Tri::kNo;
-  if (lock_.inflight > 0 || cycle < lock_.release_min) return Tri::kYes;
-  if (cycle >= lock_.release_max) return Tri::kNo;
-  return Tri::kMaybe;
+  if (cycle < release_min()) return Tri::kYes;
+  if (lock_.pending == 0) return cycle >= release_max() ? Tri::kNo : Tri::kMaybe;
+  return may_be_final_by(cycle - 2) ? Tri::kMaybe : Tri::kYes;
 }
 
 Tri ReferenceModel::commit_done_at(uint64_t cycle) const {
-  if (lock_.engaged) {
-    if (lock_.inflight > 0 || cycle < lock_.release_min) return commit_done_ ? Tri::kYes : Tri::kNo;
-    return commit_done_ ? Tri::kYes : Tri::kMaybe;
+  Tri earlier = commit_done_;
+  if (!lock_.engaged) {
+    if (earlier == Tri::kNo || cycle < commit_done_maybe_) return Tri::kNo;
+    if (earlier == Tri::kMaybe || cycle < commit_done_from_) return Tri::kMaybe;
+    return Tri::kYes;
   }
-  if (!commit_done_) return Tri::kNo;
-  if (cycle < commit_done_maybe_) return Tri::kNo;
-  if (cycle < commit_done_from_ || commit_done_uncertain_) return Tri::kMaybe;
-  return Tri::kYes;
+  if (earlier == Tri::kYes) return Tri::kYes;
+  Tri locked = locked_at(cycle);
+  Tri own = locked == Tri::kYes ? Tri::kNo : locked == Tri::kNo ? Tri::kYes : Tri::kMaybe;
+  if (lock_.done_kept == Tri::kNo) own = Tri::kNo;
+  if (lock_.done_kept == Tri::kMaybe && own == Tri::kYes) own = Tri::kMaybe;
+  if (earlier == Tri::kMaybe && own == Tri::kNo) return Tri::kMaybe;
+  return own;
 }
 
 bool ReferenceModel::may_redirect(const ModelLine& line) const {
@@ -122,15 +179,17 @@ void ReferenceModel::commit(uint64_t cycle) {
   int old = active_bank_;
   active_bank_ ^= 1;
   last_commit_cycle_ = cycle;
+  if (commit_done_ != Tri::kNo) commit_done_maybe_ = commit_done_from_ = 0;
+  lock_ = Lock();
   lock_.engaged = true;
   lock_.old_bank = old;
   lock_.commit_cycle = cycle;
   for (int p = 0; p < kPartitions; p++)
     lock_.shrunk[p] = (banks_[old].ways(p) & ~banks_[active_bank_].ways(p)) != 0;
-  lock_.inflight = 0;
   for (auto& [serial, line] : lines_) {
-    if (line.landed || line.epoch != old) continue;
-    lock_.inflight++;
+    if (line.landed || line.epoch != old || line.on_memory || line.final_by != UINT64_MAX) continue;
+    line.lock_counted = true;
+    lock_.pending++;
 
     // An old-epoch stash that has not been sent may now be redirected, so its credit becomes uncertain.
     if (line.decided && line.token == Token::kCertain && !line.on_slice) {
@@ -141,27 +200,171 @@ void ReferenceModel::commit(uint64_t cycle) {
       line.redirect_candidate = true;
     }
   }
-  if (lock_.inflight == 0) {
-    lock_.release_min = cycle + 2;
-    lock_.release_max = cycle + 2;
-  }
+  lock_.old_lines = lock_.pending;
   for (auto& [serial, line] : lines_)
     if (line.redirect_candidate && !line.landed) add_pending_partition(line, line.pairs[0].second, cycle + 1);
-  report().debug("model: commit, bank %d active, %d old lines in flight", active_bank_, lock_.inflight);
+  report().debug("model: commit, bank %d active, %d old lines in flight", active_bank_, lock_.pending);
 }
 
-// The lock clears at the end of a cycle from L+1 to L+4 and reads clear from the next cycle
-void ReferenceModel::old_line_landed(uint64_t cycle) {
-  lock_.release_min = std::max(lock_.commit_cycle + 2, cycle + 2);
-  lock_.release_max = std::max(lock_.commit_cycle + 2, cycle + 5);
+void ReferenceModel::bound_final(ModelLine& line, uint64_t low, uint64_t high) {
+  if (!line.lock_counted) return;
+  line.lock_counted = false;
+  lock_.pending--;
+  lock_.final_low = std::max(lock_.final_low, low);
+  lock_.final_high = std::max(lock_.final_high, high);
+  lock_.finals.push_back(FinalWindow{low, high});
+}
+
+void ReferenceModel::disengage(uint64_t maybe_from, uint64_t certain_from) {
+  lock_.engaged = false;
+  if (lock_.done_kept == Tri::kNo) return;
+  Tri own = lock_.done_kept;
+  if (commit_done_ == Tri::kNo) {
+    commit_done_ = own;
+    commit_done_maybe_ = maybe_from;
+    commit_done_from_ = certain_from;
+  } else {
+    commit_done_ = own == Tri::kYes ? Tri::kYes : Tri::kMaybe;
+    commit_done_maybe_ = 0;
+    commit_done_from_ = certain_from;
+  }
+}
+
+// A read or an accepted access showed the lock clear in cycle r, so it cleared by the end of r - 1 and every
+// old-epoch line was final by r - 2
+void ReferenceModel::seen_clear(uint64_t cycle) {
+  if (!lock_.engaged || cycle <= lock_.commit_cycle) return;
+  for (auto& [serial, line] : lines_) {
+    if (!line.lock_counted) continue;
+    line.lock_counted = false;
+    line.final_by = cycle - 2;
+  }
+  lock_.pending = 0;
+  disengage(std::min(release_min(), cycle), cycle);
+  report().debug("model: lock seen clear in cycle %llu", (unsigned long long)cycle);
 }
 
 void ReferenceModel::update_lock(uint64_t cycle) {
-  if (!lock_.engaged || lock_.inflight > 0 || cycle < lock_.release_max) return;
-  lock_.engaged = false;
-  commit_done_ = true;
-  commit_done_maybe_ = lock_.release_min;
-  commit_done_from_ = lock_.release_max;
+  if (!lock_.engaged || lock_.pending > 0 || cycle < release_max()) return;
+  disengage(release_min(), release_max());
+}
+
+// Lines counted in OLD_INFLIGHT in a cycle: those certainly not final, and those that may not be
+void ReferenceModel::inflight_range(uint64_t cycle, int* low, int* high) const {
+  *low = *high = 0;
+  if (!lock_.engaged || cycle <= lock_.commit_cycle) return;
+  for (const FinalWindow& window : lock_.finals) {
+    *low += window.low > cycle;
+    *high += window.high > cycle;
+  }
+  for (const auto& [serial, line] : lines_) {
+    if (!line.lock_counted) continue;
+    uint64_t earliest = 0;
+    (*high)++;
+    if (!memory_candidate(line, &earliest) || earliest > cycle) (*low)++;
+  }
+}
+
+void ReferenceModel::allow_redirect(uint64_t serial) {
+  auto found = lines_.find(serial);
+  if (found != lines_.end()) found->second.redirect_allowed = true;
+}
+
+void ReferenceModel::irq_sample(uint64_t cycle, bool irq) {
+  bool rise = irq && !irq_last_;
+  irq_last_ = irq;
+  if (!rise || irq_enable_ != reg::kIrqCommitDone || cycle < irq_enable_cycle_ + 3) return;
+  if (!lock_.engaged || commit_done_ != Tri::kNo || lock_.done_kept == Tri::kNo) return;
+
+  // irq is a flop of IRQ_STATUS, which shows COMMIT_DONE from the cycle after it is set
+  if (locked_at(cycle - 1) == Tri::kYes)
+    report().error("COMMIT_DONE interrupt in cycle %llu while the old bank must still be locked (commit in cycle "
+                   "%llu, %d old lines not yet final)",
+                   (unsigned long long)cycle, (unsigned long long)lock_.commit_cycle, lock_.pending);
+  seen_clear(cycle - 1);
+}
+
+// MEMORY WRITES
+
+void ReferenceModel::memory_offered(uint64_t number, uint64_t cycle) {
+  MemoryWrite& write = memory_writes_[number];
+  write.aw_cycle = cycle;
+  memory_held_++;
+
+  // A pick is at least two cycles before AWVALID, and no more than four writes are held between pick and
+  // handshake, so the write four places earlier had completed by the pick
+  if (number >= 4) {
+    auto four = memory_writes_.find(number - 4);
+    uint64_t done = four == memory_writes_.end() ? 0 : four->second.done_cycle;
+    if (done == UINT64_MAX || done + 2 > cycle)
+      report().error("memory write %llu first valid in cycle %llu, while write %llu %s: more than four writes held "
+                     "between pick and handshake",
+                     (unsigned long long)number, (unsigned long long)cycle, (unsigned long long)(number - 4),
+                     done == UINT64_MAX ? "has not completed its handshakes" : "completed them less than two cycles before");
+    else
+      write.port_low = done;
+  }
+
+  // Exactly two cycles before AWVALID when every earlier write had completed by the end of the cycle after the
+  // pick, so a pick after early_limit is AWVALID minus two
+  int64_t last = int64_t(cycle) - 2;
+  if (number == 0) {
+    write.early_limit = INT64_MIN / 2;
+  } else {
+    auto previous = memory_writes_.find(number - 1);
+    uint64_t done = previous == memory_writes_.end() ? 0 : previous->second.done_cycle;
+    write.early_limit = done == UINT64_MAX || done >= cycle ? last : int64_t(done) - 2;
+    if (previous != memory_writes_.end()) write.port_low = std::max(write.port_low, previous->second.pick_low);
+  }
+  write.pick_low = write.port_low;
+
+  while (!memory_writes_.empty() && memory_writes_.begin()->first + 8 < number &&
+         memory_writes_.begin()->second.done_cycle != UINT64_MAX)
+    memory_writes_.erase(memory_writes_.begin());
+}
+
+void ReferenceModel::memory_completed(uint64_t number, uint64_t cycle) {
+  auto found = memory_writes_.find(number);
+  if (found == memory_writes_.end() || found->second.done_cycle != UINT64_MAX) return;
+  found->second.done_cycle = cycle;
+  memory_held_--;
+  memory_last_done_ = std::max(memory_last_done_, cycle);
+  memory_any_done_ = true;
+}
+
+FinalWindow ReferenceModel::memory_write_line(uint64_t serial, uint64_t number) {
+  FinalWindow window;
+  auto write = memory_writes_.find(number);
+  if (write == memory_writes_.end()) return window;
+  MemoryWrite& entry = write->second;
+  auto found = lines_.find(serial);
+  uint64_t low = entry.port_low;
+  uint64_t high = entry.aw_cycle >= 2 ? entry.aw_cycle - 2 : 0;
+  if (found != lines_.end()) {
+    const ModelLine& line = found->second;
+    low = std::max(low, line.accept_cycle + kDecisionLag);
+    if (line.nacked) low = std::max(low, line.nack_cycle);
+  }
+  if (low > high) {
+    report().error("memory write %llu of line %llu first valid in cycle %llu, but it cannot be picked before cycle "
+                   "%llu",
+                   (unsigned long long)number, (unsigned long long)serial, (unsigned long long)entry.aw_cycle,
+                   (unsigned long long)low);
+    low = high;
+  }
+  window.low = int64_t(low) <= std::min(int64_t(high), entry.early_limit) ? low : high;
+  window.high = high;
+  entry.pick_low = window.low;
+  if (found == lines_.end()) return window;
+
+  ModelLine& line = found->second;
+  line.on_memory = true;
+  if (line.final_by != UINT64_MAX && window.low > line.final_by)
+    report().error("line %llu: old-epoch memory write picked no earlier than cycle %llu, but the lock was seen clear, "
+                   "so it was final by cycle %llu",
+                   (unsigned long long)serial, (unsigned long long)window.low, (unsigned long long)line.final_by);
+  bound_final(line, window.low, window.high);
+  return window;
 }
 
 // CREDITS
@@ -324,8 +527,9 @@ void ReferenceModel::advance(uint64_t cycle) {
                      lines_[undecided_.front()].accept_cycle > cycle - 3))
     apply_events(cycle - 3);
 
-  int inflight = lock_.engaged ? lock_.inflight : 0;
-  old_inflight_history_.emplace_back(cycle, inflight);
+  InflightRange range{cycle, 0, 0};
+  inflight_range(cycle, &range.low, &range.high);
+  old_inflight_history_.push_back(range);
   while (old_inflight_history_.size() > 4) old_inflight_history_.pop_front();
 }
 
@@ -349,11 +553,14 @@ const ModelLine* ReferenceModel::line(uint64_t serial) const {
 // OBSERVATIONS
 
 void ReferenceModel::slice_request(uint64_t serial, int slice, int partition, uint64_t cycle) {
-  (void)cycle;
   auto found = lines_.find(serial);
   if (found == lines_.end()) return;
   ModelLine& line = found->second;
   if (line.on_slice) return;
+  if (line.final_by != UINT64_MAX)
+    report().error("line %llu of an old epoch first valid on slice %d in cycle %llu, after its commit's lock was "
+                   "seen clear (COMMIT_DONE set), so its path was final by cycle %llu",
+                   (unsigned long long)serial, slice, (unsigned long long)cycle, (unsigned long long)line.final_by);
   line.on_slice = true;
   line.slice = slice;
   line.partition = partition;
@@ -406,6 +613,7 @@ void ReferenceModel::nack(uint64_t serial, uint64_t cycle) {
   if (found == lines_.end()) return;
   ModelLine& line = found->second;
   line.nacked = true;
+  line.nack_cycle = cycle;
   if (line.decision.stash_action && line.partition >= 0) fallback_certain_[line.partition].push_back(cycle);
   if (line.token != Token::kCertain) return;
   auto [slice, partition] = line.pairs[0];
@@ -429,10 +637,11 @@ void ReferenceModel::landed(uint64_t serial, uint64_t cycle, bool in_memory, int
   // STASH_COUNT at the ACK
   if (line.decision.stash_action && !in_memory) stash_cycles_[ack_partition].push_back(cycle);
 
-  // Lock release
-  if (lock_.engaged && line.epoch == lock_.old_bank && line.accept_cycle <= lock_.commit_cycle) {
-    if (--lock_.inflight == 0) old_line_landed(cycle);
-  }
+  // A stash is final at its ACK; a memory write was bounded when it was offered
+  if (in_memory)
+    bound_final(line, line.accept_cycle + kDecisionLag, cycle);
+  else
+    bound_final(line, cycle, cycle);
   lines_.erase(found);
 }
 
@@ -523,6 +732,7 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
     // Shadow register or table, with the lock sampled in the setup phase
     expect_error = locked_at(setup_cycle);
     if (!tri_allows(expect_error, pslverr)) report_error_mismatch();
+    if (!pslverr) seen_clear(setup_cycle);
     if (pslverr) {
       expected = 0;
     } else if (write) {
@@ -545,11 +755,12 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
         init_seen_not_done_ = cycle;
       }
       if (!tri_allows(locked, prdata & reg::kStatusShadowLocked))
-        report().error("STATUS.SHADOW_LOCKED %d, expected %s (commit in cycle %llu, %d old lines in flight, "
-                       "release from cycle %llu to %llu)",
+        report().error("STATUS.SHADOW_LOCKED %d, expected %s (commit in cycle %llu, %d old lines not yet bounded, "
+                       "last final from cycle %llu to %llu)",
                        bool(prdata & reg::kStatusShadowLocked), tri_name(locked),
-                       (unsigned long long)lock_.commit_cycle, lock_.inflight,
-                       (unsigned long long)lock_.release_min, (unsigned long long)lock_.release_max);
+                       (unsigned long long)lock_.commit_cycle, lock_.pending,
+                       (unsigned long long)lock_.final_low, (unsigned long long)lock_.final_high);
+      if (!(prdata & reg::kStatusShadowLocked)) seen_clear(cycle);
       expected = active_bank_ ? reg::kStatusActiveBank : 0;
       known_bits = ~(reg::kStatusInitDone | reg::kStatusShadowLocked);
     }
@@ -562,37 +773,42 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       else if (init == Tri::kMaybe || locked == Tri::kMaybe)
         expect_error = Tri::kMaybe;
       if (!tri_allows(expect_error, pslverr)) report_error_mismatch();
+      if (!pslverr) seen_clear(setup_cycle);
       if (!pslverr && (wdata & 1)) commit(cycle);
     }
   } else if (addr == reg::kIrqStatus) {
     if (write) {
+      // COMMIT_DONE set in the cycle of the W1C stays set
       if (wdata & reg::kIrqCommitDone) {
-        bool setting = lock_.engaged && lock_.inflight == 0 && cycle >= lock_.release_min;
-        bool recent = !lock_.engaged && commit_done_ && cycle < commit_done_from_;
-        if (setting || recent) {
-          // COMMIT_DONE set in the cycle of the W1C stays set
-          commit_done_uncertain_ = true;
-        } else {
-          commit_done_ = false;
-          commit_done_uncertain_ = false;
-          commit_done_maybe_ = commit_done_from_ = 0;
+        if (lock_.engaged) {
+          commit_done_ = Tri::kNo;
+          if (locked_at(cycle) == Tri::kNo)
+            lock_.done_kept = Tri::kNo;
+          else if (locked_at(cycle + 1) != Tri::kYes && lock_.done_kept == Tri::kYes)
+            lock_.done_kept = Tri::kMaybe;
+        } else if (commit_done_ != Tri::kNo) {
+          commit_done_ = cycle >= commit_done_from_ ? Tri::kNo : Tri::kMaybe;
         }
       }
     } else {
       Tri done = either_cycle(commit_done_at(cycle - 1), commit_done_at(cycle));
       if (!tri_allows(done, prdata & reg::kIrqCommitDone))
         report().error("IRQ_STATUS.COMMIT_DONE %d, expected %s", bool(prdata & reg::kIrqCommitDone), tri_name(done));
+      if ((prdata & reg::kIrqCommitDone) && lock_.engaged && commit_done_ == Tri::kNo) seen_clear(cycle);
       known_bits = ~(reg::kIrqErrlogNotEmpty | reg::kIrqCommitDone);
     }
   } else if (addr == reg::kIrqEnable) {
-    if (write) irq_enable_ = wdata & 3;
+    if (write) {
+      irq_enable_ = wdata & 3;
+      irq_enable_cycle_ = cycle;
+    }
     expected = irq_enable_;
   } else if (addr == reg::kOldInflight) {
     if (!write) {
       int low = 255, high = 0;
-      for (auto [history_cycle, count] : old_inflight_history_) {
-        low = std::min(low, count);
-        high = std::max(high, count);
+      for (const InflightRange& range : old_inflight_history_) {
+        low = std::min(low, range.low);
+        high = std::max(high, range.high);
       }
       if (old_inflight_history_.empty()) low = high = 0;
       int value = int(prdata & 0xFF);

@@ -54,12 +54,25 @@ struct ModelLine {
   int slice = -1;
   int partition = -1;
   bool nacked = false;
+  uint64_t nack_cycle = 0;
+  bool on_memory = false;
+  bool redirect_allowed = false;  // the scoreboard lets this stash go to memory without a NACK
   bool landed = false;
+
+  // Old bank lock
+  bool lock_counted = false;       // old-epoch line whose final cycle is not yet bounded
+  uint64_t final_by = UINT64_MAX;  // the lock was seen clear, so the path was final by this cycle
 
   // FALLBACK_COUNT not yet known: the line may be counted from count_from in one of these partitions
   bool count_pending = false;
   uint64_t count_from = 0;
   std::vector<int> count_partitions;
+};
+
+// Cycles within which a line's path became final
+struct FinalWindow {
+  uint64_t low = 0;
+  uint64_t high = 0;
 };
 
 struct ExpectedError {
@@ -97,6 +110,11 @@ class ReferenceModel {
   // OBSERVATIONS
   void slice_request(uint64_t serial, int slice, int partition, uint64_t cycle);
   void memory_request(uint64_t serial, uint64_t cycle);
+  void memory_offered(uint64_t number, uint64_t cycle);    // first AWVALID of memory write number
+  void memory_completed(uint64_t number, uint64_t cycle);  // its AW and W handshakes both done
+  FinalWindow memory_write_line(uint64_t serial, uint64_t number);
+  void allow_redirect(uint64_t serial);
+  void irq_sample(uint64_t cycle, bool irq);
   void nack(uint64_t serial, uint64_t cycle);
   void credit_return(int slice, int partition, uint64_t cycle);
   void landed(uint64_t serial, uint64_t cycle, bool in_memory, int ack_partition);
@@ -111,8 +129,8 @@ class ReferenceModel {
   uint64_t commit_cycle() const { return lock_.commit_cycle; }
   bool shrunk(int partition) const { return lock_.engaged && lock_.shrunk[partition]; }
   uint64_t last_commit_cycle() const { return last_commit_cycle_; }
-  uint64_t release_min() const { return lock_.release_min; }
-  uint64_t release_max() const { return lock_.release_max; }
+  uint64_t release_min() const;  // first cycle a read may show the lock clear, once every line is bounded
+  uint64_t release_max() const;  // first cycle a read must show it clear
   bool may_redirect(const ModelLine& line) const;
   const Bank& bank(int index) const { return banks_[index]; }
 
@@ -145,7 +163,12 @@ class ReferenceModel {
   void drop_maybe(ModelLine& line, uint64_t visible_from);
   void commit(uint64_t cycle);
   void update_lock(uint64_t cycle);
-  void old_line_landed(uint64_t cycle);
+  void bound_final(ModelLine& line, uint64_t low, uint64_t high);
+  void seen_clear(uint64_t cycle);
+  void disengage(uint64_t maybe_from, uint64_t certain_from);
+  bool memory_candidate(const ModelLine& line, uint64_t* earliest) const;
+  bool may_be_final_by(uint64_t cycle) const;
+  void inflight_range(uint64_t cycle, int* low, int* high) const;
   void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain);
   void add_pending_partition(ModelLine& line, int partition, uint64_t from);
 
@@ -153,20 +176,41 @@ class ReferenceModel {
   int active_bank_ = 0;
   uint64_t last_commit_cycle_ = 0;
 
+  // The lock clears at the end of a cycle from L + 1 to L + 4, where L is the cycle in which the last
+  // old-epoch line became final. A memory write is final at its pick, which the ports bound only to a window.
   struct Lock {
     bool engaged = false;
     int old_bank = 0;
     uint64_t commit_cycle = 0;
-    int inflight = 0;
-    uint64_t release_min = 0;
-    uint64_t release_max = 0;
+    int old_lines = 0;
+    int pending = 0;          // lines whose final cycle is not yet bounded
+    uint64_t final_low = 0;   // L is at least this
+    uint64_t final_high = 0;  // and at most this, once nothing is pending
+    std::vector<FinalWindow> finals;
+    Tri done_kept = Tri::kYes;  // whether this lock's COMMIT_DONE outlives the W1C writes so far
     std::array<bool, kPartitions> shrunk{};
   } lock_;
 
-  bool commit_done_ = false;
-  uint64_t commit_done_from_ = 0;  // cycle from which COMMIT_DONE is certain
-  uint64_t commit_done_maybe_ = 0;  // first cycle it may read 1
+  // COMMIT_DONE apart from the engaged lock, and the cycles from which its last set may and must show
+  Tri commit_done_ = Tri::kNo;
+  uint64_t commit_done_maybe_ = 0;
+  uint64_t commit_done_from_ = 0;
   uint32_t irq_enable_ = 0;
+  uint64_t irq_enable_cycle_ = 0;
+  bool irq_last_ = false;
+
+  // Memory writes by number since reset: first AWVALID, handshakes done, and the earliest pick
+  struct MemoryWrite {
+    uint64_t aw_cycle = 0;
+    uint64_t done_cycle = UINT64_MAX;
+    uint64_t port_low = 0;    // four-write bound and pick order
+    int64_t early_limit = 0;  // a pick after this is exactly two cycles before AWVALID
+    uint64_t pick_low = 0;
+  };
+  std::map<uint64_t, MemoryWrite> memory_writes_;
+  int memory_held_ = 0;          // offered and not done
+  uint64_t memory_last_done_ = 0;
+  bool memory_any_done_ = false;
 
   uint64_t reset_cycle_ = 0;
   uint64_t reset_release_cycle_ = 0;
@@ -185,8 +229,12 @@ class ReferenceModel {
   std::vector<uint64_t> stash_cycles_[kPartitions];
   std::vector<uint64_t> fallback_certain_[kPartitions];
   std::vector<uint64_t> fallback_maybe_[kPartitions];
-  bool commit_done_uncertain_ = false;  // a W1C met the cycle in which COMMIT_DONE may be set
-  std::deque<std::pair<uint64_t, int>> old_inflight_history_;
+  struct InflightRange {
+    uint64_t cycle;
+    int low;
+    int high;
+  };
+  std::deque<InflightRange> old_inflight_history_;
 
   std::vector<ExpectedError> errors_;
 };

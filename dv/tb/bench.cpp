@@ -120,6 +120,7 @@ void Bench::step_once() {
     scoreboard.sample(top_, cycle_, settled());
     slices.sample(top_, cycle_, scoreboard, model, rng);
     memory.sample(top_, cycle_, scoreboard, rng);
+    model.irq_sample(cycle_, top_->irq);
   }
   scoreboard.end_cycle(cycle_);
   coverpoints().sample(*this);

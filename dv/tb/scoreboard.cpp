@@ -35,6 +35,7 @@ void Scoreboard::reset(uint64_t cycle) {
   by_line_.clear();
   unlanded_count_ = 0;
   for (SliceTrack& track : slices_) track = SliceTrack();
+  last_nack_cycle_.fill(0);
   memory_writes_.clear();
   memory_base_ = memory_aw_next_ = memory_w_next_ = 0;
   memory_aw_offered_ = memory_w_offered_ = false;
@@ -285,6 +286,7 @@ void Scoreboard::land(Line& line, int channel, uint64_t cycle, uint64_t first_va
     LineRecord& record = history_[line.serial];
     record.channel = channel;
     record.land_cycle = cycle;
+    if (channel != kMemoryChannel) record.final_low = record.final_high = cycle;
   }
   report().debug("land line %llu channel %d resp %d", ull(line.serial), channel, resp);
 }
@@ -418,6 +420,7 @@ void Scoreboard::on_slice_response(int slice, bool nack, uint64_t cycle) {
   Line* line = find_line(request.serial);
   if (nack) {
     nack_count_++;
+    last_nack_cycle_[size_t(slice)] = cycle;
     if (!track.pause) {
       track.pause = true;
       track.pause_cycle = cycle;
@@ -451,6 +454,12 @@ void Scoreboard::memory_write_seen(MemoryWrite& write, uint64_t cycle) {
   if (line->memory) {
     report().error("line %llu written to memory twice", ull(line->serial));
     return;
+  }
+  FinalWindow final_window = model_.memory_write_line(line->serial, write.number);
+  if (keep_history_) {
+    LineRecord& record = history_[line->serial];
+    record.final_low = final_window.low;
+    record.final_high = final_window.high;
   }
   if (line->slice >= 0 && !line->nacked) {
     report().error("line %llu written to memory while its request on slice %d was not NACKed", ull(line->serial),
@@ -487,8 +496,15 @@ void Scoreboard::memory_write_seen(MemoryWrite& write, uint64_t cycle) {
 
 void Scoreboard::sample_memory(Vbss_top* top, uint64_t cycle) {
   auto write_at = [this](uint64_t number) -> MemoryWrite& {
-    while (memory_base_ + memory_writes_.size() <= number) memory_writes_.emplace_back();
+    while (memory_base_ + memory_writes_.size() <= number) {
+      memory_writes_.emplace_back();
+      memory_writes_.back().number = memory_base_ + memory_writes_.size() - 1;
+    }
     return memory_writes_[size_t(number - memory_base_)];
+  };
+  auto handshake = [this, &write_at, cycle](uint64_t number) {
+    MemoryWrite& write = write_at(number);
+    if (write.aw_done && write.w_done) model_.memory_completed(number, cycle);
   };
 
   // AW
@@ -506,6 +522,7 @@ void Scoreboard::sample_memory(Vbss_top* top, uint64_t cycle) {
       write.addr = top->m_axi_awaddr;
       write.cache = top->m_axi_awcache;
       write.prot = top->m_axi_awprot;
+      model_.memory_offered(write.number, cycle);
       if (top->m_axi_awid != 0 || top->m_axi_awlen != 0 || top->m_axi_awsize != 6 ||
           top->m_axi_awburst != kBurstIncr || (top->m_axi_awaddr & 63) != 0)
         report().error("memory AW id %d len %d size %d burst %d addr 0x%llx is not one aligned 64-byte beat",
@@ -517,6 +534,7 @@ void Scoreboard::sample_memory(Vbss_top* top, uint64_t cycle) {
     }
     if (top->m_axi_awready) {
       write_at(memory_aw_next_ - 1).aw_done = true;
+      handshake(memory_aw_next_ - 1);
       memory_aw_offered_ = false;
       memory_aw_handshakes_++;
       if (memory_aw_handshakes_ - memory_b_count_ > uint64_t(kMemoryOutstanding))
@@ -549,6 +567,7 @@ void Scoreboard::sample_memory(Vbss_top* top, uint64_t cycle) {
     }
     if (top->m_axi_wready) {
       write_at(memory_w_next_ - 1).w_done = true;
+      handshake(memory_w_next_ - 1);
       memory_w_offered_ = false;
       progress_cycle_ = cycle;
     }
@@ -686,6 +705,13 @@ bool Scoreboard::waits_on_other_channel(const Line& line, const KeyState& key, i
          key.last_channel != slice;
 }
 
+// A NACK on the port while the old bank is locked sends every old-epoch stash not yet issued to it to memory.
+// The block applies a NACK a cycle or two after the port shows it, so one just before the commit counts too.
+bool Scoreboard::nack_drains(int slice) const {
+  uint64_t nack = last_nack_cycle_[size_t(slice)];
+  return nack > 0 && nack + 2 >= model_.commit_cycle();
+}
+
 void Scoreboard::update_redirects() {
   if (!model_.lock_engaged()) return;
   int old = model_.old_bank();
@@ -704,10 +730,18 @@ void Scoreboard::update_redirects() {
     bool waiting = waits_on_other_channel(line, by_id_[line.awid], slice) ||
                    waits_on_other_channel(line, by_line_[line.line_addr], slice);
     bool shrunk = false;
+    bool nack_drain = false;
     const ModelLine* model_line = model_.line(serial);
-    if (model_line && model_line->decided)
-      for (const StashOption& option : model_line->decision.options) shrunk |= model_.shrunk(option.partition);
-    if (waiting || shrunk) line.redirect_allowed = true;
+    if (model_line && model_line->decided) {
+      for (const StashOption& option : model_line->decision.options) {
+        shrunk |= model_.shrunk(option.partition);
+        nack_drain |= nack_drains(option.slice);
+      }
+    }
+    if (waiting || shrunk || nack_drain) {
+      line.redirect_allowed = true;
+      model_.allow_redirect(serial);
+    }
   }
 }
 

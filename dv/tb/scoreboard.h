@@ -26,6 +26,8 @@ struct LineRecord {
   int channel = -1;                  // channel it landed on
   uint64_t land_cycle = 0;
   int epoch = 0;
+  uint64_t final_low = 0;  // the path became final in a cycle from final_low to final_high
+  uint64_t final_high = 0;
 };
 
 class Scoreboard {
@@ -147,6 +149,7 @@ class Scoreboard {
   };
 
   struct MemoryWrite {
+    uint64_t number = 0;
     uint64_t serial = 0;
     bool aw_seen = false;
     uint64_t aw_first_valid = 0;
@@ -182,6 +185,7 @@ class Scoreboard {
   void update_redirects();
   int certain_slice(const Line& line);
   bool waits_on_other_channel(const Line& line, const KeyState& key, int slice);
+  bool nack_drains(int slice) const;
   void retire_burst(uint64_t ordinal);
   std::string describe_other_epoch(const Line& line);
 
@@ -231,6 +235,7 @@ class Scoreboard {
   uint64_t b_error_count_ = 0;
   uint64_t last_accept_by_epoch_[2] = {0, 0};
   std::array<uint64_t, kChannels> landings_by_channel_{};
+  std::array<uint64_t, kSlices> last_nack_cycle_{};
 
   bool keep_history_ = false;
   std::unordered_map<uint64_t, LineRecord> history_;
