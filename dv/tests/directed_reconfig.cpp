@@ -17,12 +17,24 @@ struct Route {
   int channel;
 };
 
-// The lock clears and COMMIT_DONE is set at the end of a cycle from L + 1 to L + 4, where L is the last
-// old-epoch landing. IRQ_STATUS shows it a cycle later and irq, a flop of it, one more cycle later.
-void check_release_window(uint64_t irq_rise, uint64_t last_old_land, int k) {
-  check(irq_rise >= last_old_land + 3 && irq_rise <= last_old_land + 6,
-        "k %d: irq rose in cycle %llu, the last old-epoch line landed in cycle %llu (expected %llu to %llu)", k,
-        ull(irq_rise), ull(last_old_land), ull(last_old_land + 3), ull(last_old_land + 6));
+// The lock clears and COMMIT_DONE is set at the end of a cycle from L + 1 to L + 4, where L is the cycle in
+// which the last old-epoch line became final (a stash at its ACK, a memory write at its pick, which the model
+// bounds from the memory port). IRQ_STATUS shows it a cycle later and irq, a flop of it, one more cycle later.
+void check_release_window(uint64_t irq_rise, uint64_t final_low, uint64_t final_high, int k) {
+  check(irq_rise >= final_low + 3 && irq_rise <= final_high + 6,
+        "k %d: irq rose in cycle %llu, the last old-epoch line became final in cycle %llu to %llu (expected %llu to "
+        "%llu)",
+        k, ull(irq_rise), ull(final_low), ull(final_high), ull(final_low + 3), ull(final_high + 6));
+}
+
+// No old-epoch line is sent to a slice once COMMIT_DONE is set, at the end of the cycle two before irq rises
+void check_no_slice_after_done(Watch& watch, const std::set<uint64_t>& old_lines, uint64_t irq_rise,
+                               const char* what) {
+  for (int s = 0; s < kSlices; s++)
+    for (const Watch::SliceRequest& request : watch.requests[s])
+      check(!old_lines.count(request.line_addr) || request.first_valid + 1 < irq_rise,
+            "%s: old-epoch line 0x%llx first valid on slice %d in cycle %llu, COMMIT_DONE set by the end of %llu",
+            what, ull(request.line_addr), s, ull(request.first_valid), ull(irq_rise - 2));
 }
 
 // COMMIT RACE
@@ -79,6 +91,8 @@ void commit_race(Bench& bench, Watch& watch, const Route routes[2], const BurstR
 
     // Epoch of every beat by its acceptance cycle
     uint64_t last_old_land = 0;
+    uint64_t final_low = 0;
+    uint64_t final_high = 0;
     for (int beat = 0; beat < 4; beat++) {
       const LineRecord& line = history(bench, first_serial + uint64_t(beat));
       bool old_epoch = line.accept_cycle <= t;
@@ -86,21 +100,25 @@ void commit_race(Bench& bench, Watch& watch, const Route routes[2], const BurstR
       check(line.channel == route.channel,
             "k %d: beat %d accepted in cycle %llu (commit in %llu) landed on channel %d, the %s bank gives %d", k,
             beat, ull(line.accept_cycle), ull(t), line.channel, old_epoch ? "old" : "new", route.channel);
-      if (old_epoch) last_old_land = std::max(last_old_land, line.land_cycle);
+      if (!old_epoch) continue;
+      last_old_land = std::max(last_old_land, line.land_cycle);
+      final_low = std::max(final_low, line.final_low);
+      final_high = std::max(final_high, line.final_high);
     }
     check(watch.irq_rises.size() > rises, "k %d: no COMMIT_DONE interrupt", k);
     if (watch.irq_rises.size() > rises) {
       uint64_t rise = watch.irq_rises[rises];
       if (last_old_land)
-        check_release_window(rise, last_old_land, k);
+        check_release_window(rise, final_low, final_high, k);
       else
         check(rise == t + 3, "k %d: no old-epoch line, irq rose in cycle %llu, expected %llu (lock clear at the end "
               "of cycle %llu)", k, ull(rise), ull(t + 3), ull(t + 1));
     }
-    report().info("k %+d: commit in %llu, beats accepted %llu..%llu, last old-epoch landing %llu, irq rose %llu", k,
-                  ull(t), ull(history(bench, first_serial).accept_cycle),
-                  ull(history(bench, first_serial + 3).accept_cycle), ull(last_old_land),
-                  watch.irq_rises.size() > rises ? ull(watch.irq_rises[rises]) : 0ull);
+    report().info("k %+d: commit in %llu, beats accepted %llu..%llu, last old-epoch landing %llu, final %llu..%llu, "
+                  "irq rose %llu",
+                  k, ull(t), ull(history(bench, first_serial).accept_cycle),
+                  ull(history(bench, first_serial + 3).accept_cycle), ull(last_old_land), ull(final_low),
+                  ull(final_high), watch.irq_rises.size() > rises ? ull(watch.irq_rises[rises]) : 0ull);
 
     bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
     active ^= 1;
@@ -123,6 +141,60 @@ uint64_t release_time(Bench& bench, Watch& watch, size_t rises_before, uint64_t 
   return cycles;
 }
 
+// A memory write is final only at its pick, so while an old-epoch line bound for memory is in the lookup stages
+// shadow accesses and a COMMIT are refused. Once it is picked the lock clears, long before its B.
+void lookup_stage_accesses(Bench& bench, Watch& watch) {
+  Bank memory_bank = steering_bank();
+  memory_bank.tag[kOldTag] = TagEntry{kActionMemory, false, 0, 0, 2, 0xFFFF}.encode();
+  Bank stash_bank = steering_bank();
+  stash_bank.tag[kOldTag] = stash_entry(9, 3);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+  for (int round = 0; round < 4; round++) {
+    bench.configure(memory_bank);
+    bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+    bench.load_shadow(stash_bank);
+    uint64_t h = bench.cycle() + 6;
+    uint64_t serial = bench.axi.next_serial();
+    BurstRequest burst = line_burst(8, page_line(40 + round, round), kOldTag);
+    watch.at(h, [&bench, burst] { bench.send(burst); });
+    size_t rises = watch.irq_rises.size();
+    ApbResult commit = access_at(bench, h, true, reg::kCommit, 1);
+    check(!commit.slverr, "lookup round %d: COMMIT refused", round);
+    uint64_t t = commit.cycle;
+    const LineRecord* line = bench.scoreboard.record(serial);
+    check(line && line->accept_cycle == t, "lookup round %d: the line was not accepted in the commit cycle %llu",
+          round, ull(t));
+
+    // Set up while the line is in C1, C3 and C5
+    ApbResult write = access_at(bench, t + 2, true, reg::tag_entry(kOldTag + 1 + round), 0x12345678u);
+    ApbResult read = access_at(bench, t + 4, false, reg::part_ways(2), 0);
+    ApbResult again = access_at(bench, t + 6, true, reg::kCommit, 1);
+    check(write.slverr, "lookup round %d: shadow write set up in cycle %llu, the line in C1, got no PSLVERR", round,
+          ull(t + 1));
+    check(read.slverr && read.data == 0, "lookup round %d: shadow read set up in cycle %llu, the line in C3, got "
+          "PSLVERR %d data 0x%08x", round, ull(t + 3), read.slverr, read.data);
+    check(again.slverr, "lookup round %d: COMMIT set up in cycle %llu, the line in C5, got no PSLVERR", round,
+          ull(t + 5));
+
+    bench.wait_until([&] { return watch.irq_rises.size() > rises; }, 400, "COMMIT_DONE interrupt");
+    settle(bench);
+    const LineRecord& landed = history(bench, serial);
+    check(landed.channel == kMemoryChannel, "lookup round %d: old-epoch line landed on channel %d, not memory",
+          round, landed.channel);
+    if (watch.irq_rises.size() > rises) {
+      uint64_t rise = watch.irq_rises[rises];
+      check_release_window(rise, landed.final_low, landed.final_high, round);
+      check(rise < landed.land_cycle, "lookup round %d: COMMIT_DONE interrupt in cycle %llu, not before the memory "
+            "B in cycle %llu", round, ull(rise), ull(landed.land_cycle));
+      report().info("lookup round %d: commit in %llu, memory write picked in %llu..%llu, irq rose %llu, B in %llu",
+                    round, ull(t), ull(landed.final_low), ull(landed.final_high), ull(rise), ull(landed.land_cycle));
+    }
+    check(bench.read(reg::tag_entry(kOldTag + 1 + round)) == memory_bank.tag[kOldTag + 1 + round],
+          "lookup round %d: a shadow write while locked took effect", round);
+  }
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+}
+
 }  // namespace
 
 // DR3: COMMIT access phase in the cycle of a W handshake, then a shadow write at once
@@ -135,6 +207,7 @@ BSS_TEST(dr3_commit_in_w_cycle) {
   routes[1].bank.tag[kOldTag] = stash_entry(9, 3);
   BurstRequest pattern = line_burst(5, 0, kOldTag);
   commit_race(bench, watch, routes, pattern, 10, true);
+  lookup_stage_accesses(bench, watch);
   verdict("dr3_commit_in_w_cycle");
 }
 
@@ -539,3 +612,152 @@ void release_after_chain(Bench& bench, const char* name, int target) {
 BSS_TEST(perf_release_chain_80) { release_after_chain(bench, "perf_release_chain_80", 80); }
 
 BSS_TEST(perf_release_chain_126) { release_after_chain(bench, "perf_release_chain_126", 126); }
+
+// Old bank release with the tracker full of old-epoch lines bound for memory: 64 writes are outstanding at
+// the commit and the rest are picked one per B
+BSS_TEST(perf_release_full_memory) {
+  const char* name = "perf_release_full_memory";
+  begin(bench, name, 200000);
+  bench.start();
+  bench.configure(steering_bank());
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.write_jitter = 2;
+  Watch watch(bench);
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+
+  uint64_t worst = 0;
+  for (int round = 0; round < 3; round++) {
+    int sent = 0;
+    bool feeding = true;
+    bool started = false;
+    uint64_t fill_from = bench.cycle() + 400;
+    watch.each_cycle = [&](uint64_t cycle) {
+      if (!feeding) return;
+      if (!started && cycle >= fill_from && bench.scoreboard.unlanded() >= size_t(kTrackerEntries)) {
+        bench.apb.start(true, reg::kCommit, 1);
+        started = true;
+      }
+      while (bench.axi.queued_bursts() < 2) {
+        bench.send(line_burst(uint8_t(sent % 200), page_line(3000 + 100 * round + sent / 64, sent % 64),
+                              kMemoryTag));
+        sent++;
+      }
+    };
+    size_t rises = watch.irq_rises.size();
+    bench.wait_until([&] { return started && bench.apb.done(); }, 4000, "COMMIT");
+    check(!bench.apb.result().slverr, "%s: COMMIT refused", name);
+    uint64_t t = bench.apb.result().cycle;
+    uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());
+    size_t old_in_flight = bench.scoreboard.unlanded();
+
+    char what[64];
+    std::snprintf(what, sizeof(what), "%s round %d", name, round);
+    uint64_t cycles = release_time(bench, watch, rises, last_old, what);
+    if (cycles != kNever) worst = std::max(worst, cycles);
+    feeding = false;
+    watch.each_cycle = nullptr;
+    check(old_in_flight >= size_t(kTrackerEntries) - 2, "%s: only %zu old-epoch lines in flight at the commit", what,
+          old_in_flight);
+    report().info("%s: commit in %llu, %zu old-epoch lines in flight, last old-epoch acceptance %llu", what, ull(t),
+                  old_in_flight, ull(last_old));
+    settle(bench);
+    bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  }
+  report().info("measured old bank release, full tracker of memory lines: %llu cycles (target at most %d)",
+                ull(worst), kReleaseLimit);
+  verdict(name);
+}
+
+// Old bank release with the tracker full of old-epoch stashes to one slice that answers in 24 cycles, with
+// four NACKs spread over the drain. The backlog is built with the slice ready low before the commit, or with
+// all ports ready and random NACKs. From the commit every port is ready.
+BSS_TEST(perf_release_nack) {
+  const char* name = "perf_release_nack";
+  begin(bench, name, 300000);
+  bench.start();
+  const int slice = 6;
+  bench.configure(steering_bank());
+  SliceConfig config;
+  config.latency_min = 24;
+  config.latency_max = 24;
+  config.credit_delay_min = 1;
+  config.credit_delay_max = 16;
+  bench.slices.configure(config);
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.write_jitter = 2;
+  Watch watch(bench);
+  bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
+
+  uint64_t worst = 0;
+  for (int round = 0; round < 4; round++) {
+    bool held = round % 2 == 0;
+    int sent = 0;
+    bool feeding = true;
+    bool started = false;
+    std::vector<std::pair<uint64_t, uint64_t>> sent_lines;  // serial and line address
+    uint64_t fill_from = bench.cycle() + 150;
+    if (held)
+      watch.ready_low[slice] = true;
+    else
+      watch.nack_base[slice] = 0.08;
+    watch.each_cycle = [&](uint64_t cycle) {
+      if (!feeding) return;
+      if (!started && cycle >= fill_from && bench.scoreboard.unlanded() >= size_t(kTrackerEntries) - 1) {
+        bench.apb.start(true, reg::kCommit, 1);
+        started = true;
+        feeding = false;
+        return;
+      }
+      while (bench.axi.queued_bursts() < 2) {
+        uint64_t line = page_line(3400 + 100 * round + sent / 64, sent % 64);
+        sent_lines.emplace_back(bench.axi.next_serial(), line);
+        bench.send(line_burst(uint8_t(sent % 200), line, slice_tag(slice)));
+        sent++;
+      }
+    };
+    size_t rises = watch.irq_rises.size();
+    bench.wait_until([&] { return started && bench.apb.done(); }, 6000, "COMMIT");
+    check(!bench.apb.result().slverr, "%s: COMMIT refused", name);
+    uint64_t t = bench.apb.result().cycle;
+    watch.each_cycle = nullptr;
+    watch.ready_low[slice] = false;
+    watch.nack_base[slice] = 0;
+    uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());
+    size_t old_in_flight = bench.scoreboard.unlanded();
+
+    // Four NACKs on old-epoch stashes not yet sent, spread over the drain
+    std::set<uint64_t> on_slice;
+    for (const Watch::SliceRequest& request : watch.requests[slice]) on_slice.insert(request.line_addr);
+    std::set<uint64_t> old_lines;
+    std::vector<uint64_t> waiting;
+    for (auto [serial, line] : sent_lines) {
+      const LineRecord* record = bench.scoreboard.record(serial);
+      if (!record || record->accept_cycle > t) continue;
+      old_lines.insert(line);
+      if (!on_slice.count(line)) waiting.push_back(line);
+    }
+    for (int i = 0; i < 4 && !waiting.empty(); i++)
+      watch.nack_lines[slice].insert(waiting[waiting.size() * size_t(2 * i + 1) / 8]);
+    uint64_t nacks_before = bench.scoreboard.nacks();
+
+    char what[64];
+    std::snprintf(what, sizeof(what), "%s round %d (%s)", name, round, held ? "ready held" : "random NACKs");
+    uint64_t cycles = release_time(bench, watch, rises, last_old, what);
+    if (cycles != kNever) worst = std::max(worst, cycles);
+    if (watch.irq_rises.size() > rises) check_no_slice_after_done(watch, old_lines, watch.irq_rises[rises], what);
+    settle(bench);
+    watch.nack_lines[slice].clear();
+    check(old_in_flight >= size_t(kTrackerEntries) - 4, "%s: only %zu old-epoch lines in flight at the commit", what,
+          old_in_flight);
+    report().info("%s: commit in %llu, %zu old-epoch lines in flight (%zu not yet sent), %llu NACKs after it, %llu "
+                  "redirects so far",
+                  what, ull(t), old_in_flight, waiting.size(), ull(bench.scoreboard.nacks() - nacks_before),
+                  ull(bench.scoreboard.redirects()));
+    bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
+  }
+  report().info("measured old bank release, stashes to one slice with four NACKs: %llu cycles (target at most %d)",
+                ull(worst), kReleaseLimit);
+  verdict(name);
+}

@@ -75,6 +75,8 @@ void run_stream(Bench& bench, StreamOptions options) {
   uint64_t end = bench.cycle() + options.cycles;
   int commits = 0;
   size_t deepest = 0;
+  uint64_t release_worst = 0;
+  uint64_t release_total = 0;
   auto feed = bench.on_cycle;
   bench.on_cycle = [&, feed] {
     feed();
@@ -90,12 +92,25 @@ void run_stream(Bench& bench, StreamOptions options) {
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
     mutate_bank(next, bench.rng, options.changes, options.bank, pool);
     bench.load_shadow(next);
-    bench.commit();
+    uint64_t commit = bench.commit();
     commits++;
+
+    // Release under backpressure is measured and reported, not bounded
+    uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());
+    uint64_t release = bench.wait_unlocked() - last_old;
+    release_worst = std::max(release_worst, release);
+    release_total += release;
+    report().info("commit %d in cycle %llu: old bank release %llu cycles after the last old-epoch acceptance "
+                  "(target %d with every port ready, not bounded under backpressure)",
+                  commits, (unsigned long long)commit, (unsigned long long)release, kReleaseLimit);
   }
   feeding = false;
   bench.on_cycle = nullptr;
   report().info("%d commits, at most %zu lines in flight", commits, deepest);
+  if (commits > 0)
+    report().info("measured old bank release under backpressure: worst %llu, mean %.1f cycles over %d commits "
+                  "(target %d with every port ready, not bounded here)",
+                  (unsigned long long)release_worst, double(release_total) / commits, commits, kReleaseLimit);
 }
 
 }  // namespace
