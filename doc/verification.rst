@@ -31,7 +31,15 @@ Credits are kept per (slice, partition) pair as a lower and an upper bound, beca
 - a NACK in cycle t counts for lines accepted in cycle t or later and may count for lines accepted in cycles t-4 to t-1,
 - a stash that may be redirected holds its credit as uncertain from the commit until eight cycles after its memory write.
 
-Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock and its release window (L+2 to L+5 for reads, when the last old-epoch line lands in cycle L), PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle. Counters are checked as a range: an event counts from its cycle (the ACK, the decision, the NACK, or a redirect no later than the memory write) and must show within 8 cycles, and a line whose fallback partition is not yet known widens the upper bound.
+Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock, PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle.
+
+The lock holds until the cycle L in which the last old-epoch line becomes final, and reads show it clear from some cycle between L+2 and L+5. A stash is final at its ACK, which the ports show exactly. A memory write is final at its pick, which the ports do not show, so the model bounds each pick from the memory port:
+
+- at most AWVALID minus two, where AWVALID is the first cycle the write's AW is valid,
+- at least the line's decision (four cycles after acceptance), its NACK, the pick of the write before it, and the cycle in which the write four places earlier completed its AW and W handshakes, because the block holds at most four writes between pick and handshake,
+- exactly AWVALID minus two when that lower bound is later than two cycles before the previous write completed its handshakes.
+
+While some old-epoch line has not yet shown its final path, the lock is certainly held if any such line must still reach a slice or is still in the lookup stages, if more than four writes would have to be held unseen, or if no write can have been picked unseen since the memory port last went quiet. Otherwise a read may show either. A read or an accepted shadow access, COMMIT or COMMIT_DONE interrupt that shows the lock clear ends the window, and every old-epoch line that had not shown its path must then be a memory write. ``OLD_INFLIGHT`` is checked against the lines that are certainly not final and those that may not be final in the last four cycles. Counters are checked as a range: an event counts from its cycle (the ACK, the decision, the NACK, or a redirect no later than the memory write) and must show within 8 cycles, and a line whose fallback partition is not yet known widens the upper bound.
 
 Scoreboard
 ----------
@@ -40,7 +48,8 @@ The scoreboard checks every run as follows.
 
 - Exactly once. Every accepted line must land once, by a slice ACK or a memory B. A second slice request, a memory write of a line that was not NACKed, a request that matches no line in flight, and a request for a line dropped by reset are errors. At the end every line must have landed.
 - Order. Lines with the same AWID or the same line address must land in acceptance order. When two such lines land on one channel, the earlier line's final request must be sent first. Otherwise the later line's final request must not be valid until the cycle after the earlier line landed. Checking each line against its immediate predecessor in both orders is enough, because the rule is transitive.
-- One epoch. A slice request must match one of the model's stash options (slice, partition and effective mask) for the line's epoch. A memory write of a line that the model stashes is accepted only where the model allows a credit fallback, or where a redirect is allowed: the line is an unsent old-epoch stash while the bank is locked, and its partition shrank or it waits for an ordered predecessor that may be on another channel. A predecessor that landed up to four cycles earlier still counts, because the block sees a landing a few cycles late. An old-epoch stash for a shrunk partition that first becomes valid after cycle t+2 must be one of the first six requests that its port makes valid after the commit.
+- One epoch. A slice request must match one of the model's stash options (slice, partition and effective mask) for the line's epoch. A memory write of a line that the model stashes is accepted only where the model allows a credit fallback, or where a redirect is allowed: the line is an unsent old-epoch stash while the bank is locked, and its partition shrank, it waits for an ordered predecessor that may be on another channel, or its port has NACKed since two cycles before the commit. A predecessor that landed up to four cycles earlier still counts, because the block sees a landing a few cycles late. An old-epoch stash for a shrunk partition that first becomes valid after cycle t+2 must be one of the first six requests that its port makes valid after the commit.
+- Release. No old-epoch line becomes valid on a slice port once the lock of its commit was seen clear. A memory write is never first valid sooner than two cycles after the write four places earlier completed its handshakes, or sooner than two cycles after its line's decision or NACK.
 - B responses. Every burst gets one B, after all its lines have landed, in AW order per AWID, with the worst response of its lines. A B is matched to the oldest burst of its BID that has had no B, so a B that overtakes an earlier burst of the same ID shows as an early B or as a wrong BRESP.
 - Reads. An AR must not reach the memory port before every line that it waits for has landed, and the AR fields and the R channel must pass through unchanged.
 - Protocol. Payloads stay stable while valid and not ready, slice tags are unique among outstanding requests, at most 32 requests are outstanding per slice and 64 writes at memory, memory writes are single aligned 64-byte beats, and the go-back-N rule is kept. After a NACK at most six new requests without restart may follow, because a port holds at most six issued requests. The next one must carry restart, and it must wait until every earlier request is answered. Every valid and ready output is low during reset.
@@ -48,38 +57,41 @@ The scoreboard checks every run as follows.
 Test plan
 ---------
 
-====================== ======================================================================== =======================================
-test                   what it covers                                                           specification section
-====================== ======================================================================== =======================================
-smoke                  reset, sweep, identity registers, a few writes in every steering mode    Clock and reset, Steering decision
-random_stream          random tables, every burst kind, reads, backpressure, NACKs, commits     Ordering, Reconfiguration
-random_nack            frequent NACKs, few credits, eight IDs on a small set of lines           Slice ports, Credits and fallback
-random_commit          a commit every 60 to 200 cycles with partitions that shrink              Reconfiguration
-random_rule            rule mode with AWID, RID, page and tag rules                             Tag index
-random_window          window mode with reads to the written pages                              Tag index, Read path
-random_deep            slow slices, many IDs, the tracker near 128 lines                        Write path, Ordering
-random_bready_few_ids  2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs          B responses, Ordering
-fallback_full          full partitions, zero effective mask, zero limit, returns by credit port Credits and fallback, Counters
-donor_fallback         donor stash, donor exhaustion, NACKed donor stashes, donor without ways  Credits and fallback, Counters
-burst_types            narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads             Write path, Read path
-read_range_every_size  reads of every ARSIZE and burst type, a write at each end of the range     Read path
-order_parked_head      one ID across a parked head, memory and slice both ways, gaps 1 to 6     Ordering
-b_pick_successor_setup a held B taken around the first beat of the next burst of its ID         B responses
-sideband               malformed sideband and reserved action in every mode, error log drained  Tag index, Error log
-memory_errors          SLVERR and DECERR, an error on the first line with late later beats      B responses, Memory port
-errlog_counters        each error cause in order, LOST, irq, counters read under traffic        Error log, Counters, Control and status
-reset_traffic          reset in mid-traffic with both banks half-written, then traffic again    Clock and reset
-first_access           APB access in the first cycle after reset, AXI offered through the sweep Clock and reset
-apb_across_reset       TCAM, tag-table, register and unmapped APB transfers set up in reset     Clock and reset
-perf_latency           AW handshake to slice request valid on an idle block                     Performance targets
-perf_acceptance        acceptance over 20,000 cycles of the 95% stream                          Performance targets
-perf_acceptance_16id   the 16-ID stream, reported without a target                              Performance targets
-perf_acceptance_one_id acceptance over 20,000 cycles of the one-ID stream                       Performance targets
-perf_commit_stall      stalled W cycles in the 256 cycles after a commit                        Performance targets
-perf_release           last old-epoch acceptance to the lock clearing after a drain chain       Performance targets
-perf_release_chain_80  release after a one-ID chain over two slices, 80 lines in flight         Performance targets
-perf_release_chain_126 the same chain with 126 lines in flight                                  Performance targets
-====================== ======================================================================== =======================================
+======================== ================================================================================ =======================================
+test                     what it covers                                                                   specification section
+======================== ================================================================================ =======================================
+smoke                    reset, sweep, identity registers, a few writes in every steering mode            Clock and reset, Steering decision
+random_stream            random tables, every burst kind, reads, backpressure, NACKs, commits             Ordering, Reconfiguration
+random_nack              frequent NACKs, few credits, eight IDs on a small set of lines                   Slice ports, Credits and fallback
+random_commit            a commit every 60 to 200 cycles with shrinking partitions, each release printed  Reconfiguration
+random_rule              rule mode with AWID, RID, page and tag rules                                     Tag index
+random_window            window mode with reads to the written pages                                      Tag index, Read path
+random_deep              slow slices, many IDs, the tracker near 128 lines                                Write path, Ordering
+random_bready_few_ids    2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs                 B responses, Ordering
+fallback_full            full partitions, zero effective mask, zero limit, returns by credit port         Credits and fallback, Counters
+donor_fallback           donor stash, donor exhaustion, NACKed donor stashes, donor without ways          Credits and fallback, Counters
+burst_types              narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads                     Write path, Read path
+read_range_every_size    reads of every ARSIZE and burst type, a write at each end of the range           Read path
+order_parked_head        one ID across a parked head, memory and slice both ways, gaps 1 to 6             Ordering
+b_pick_successor_setup   a held B taken around the first beat of the next burst of its ID                 B responses
+sideband                 malformed sideband and reserved action in every mode, error log drained          Tag index, Error log
+memory_errors            SLVERR and DECERR, an error on the first line with late later beats              B responses, Memory port
+errlog_counters          each error cause in order, LOST, irq, counters read under traffic                Error log, Counters, Control and status
+reset_traffic            reset in mid-traffic with both banks half-written, then traffic again            Clock and reset
+first_access             APB access in the first cycle after reset, AXI offered through the sweep         Clock and reset
+apb_across_reset         TCAM, tag-table, register and unmapped APB transfers set up in reset             Clock and reset
+perf_latency             AW handshake to slice request valid on an idle block                             Performance targets
+perf_acceptance          acceptance over 20,000 cycles of the 95% stream                                  Performance targets
+perf_acceptance_16id     the 16-ID stream, reported without a target                                      Performance targets
+perf_acceptance_one_id   acceptance over 20,000 cycles of the one-ID stream                               Performance targets
+perf_commit_stall        stalled W cycles in the 256 cycles after a commit                                Performance targets
+perf_release             last old-epoch acceptance to the lock clearing after a drain chain               Performance targets
+perf_release_chain_80    release after a one-ID chain over two slices, 80 lines in flight                 Performance targets
+perf_release_chain_126   the same chain with 126 lines in flight                                          Performance targets
+perf_release_full_memory 128 old-epoch memory lines in flight at the commit, memory B near 96             Reconfiguration, Performance targets
+perf_release_nack        128 old-epoch stashes to one slice answering in 24 cycles, four NACKs            Reconfiguration, Performance targets
+dr3_commit_in_w_cycle    commit in a W cycle, shadow accesses and COMMIT while a memory line is looked up Reconfiguration
+======================== ================================================================================ =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
