@@ -106,9 +106,11 @@ uint64_t ReferenceModel::release_min() const {
   return lock_.old_lines == 0 ? first : std::max(first, lock_.final_low + 2);
 }
 
+// Lines that were final before the commit cycle were not in flight at the commit
 uint64_t ReferenceModel::release_max() const {
   uint64_t first = lock_.commit_cycle + 2;
-  return lock_.old_lines == 0 ? first : std::max(first, lock_.final_high + 5);
+  if (lock_.old_lines == 0 || lock_.final_high < lock_.commit_cycle) return first;
+  return std::max(first, lock_.final_high + 5);
 }
 
 // Whether a line not yet seen on the memory port may already have been picked for it, and from which cycle
