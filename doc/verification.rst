@@ -176,4 +176,4 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-- ``perf_release_chain_126`` measures 292 cycles against the 256-cycle old bank release limit (``make test``). 124 of its lines are redirected to memory, which takes at most 64 writes outstanding with a B about 96 cycles after each write, so the last B comes at least 2 x 96 + 59 = 251 cycles after the first memory write. With the cycles from the commit to the first write and from the last B to the lock release, about 288 cycles is the least this interface allows. A chain of about 90 memory lines is the longest that fits the limit by the same sum. ``perf_release_chain_80`` passes at 242 cycles.
+No test is marked known. ``perf_release_chain_126`` was, at 292 cycles, while the old bank stayed locked until the B of every old-epoch memory write. Now that a memory write is final at its pick, it measures 190 cycles.
