@@ -302,7 +302,8 @@ void ReferenceModel::memory_offered(uint64_t number, uint64_t cycle) {
       report().error("memory write %llu first valid in cycle %llu, while write %llu %s: more than four writes held "
                      "between pick and handshake",
                      (unsigned long long)number, (unsigned long long)cycle, (unsigned long long)(number - 4),
-                     done == UINT64_MAX ? "has not completed its handshakes" : "completed them less than two cycles before");
+                     done == UINT64_MAX ? "has not completed its handshakes"
+                                        : "completed them less than two cycles before");
     else
       write.port_low = done;
   }
@@ -639,7 +640,7 @@ void ReferenceModel::landed(uint64_t serial, uint64_t cycle, bool in_memory, int
   // STASH_COUNT at the ACK
   if (line.decision.stash_action && !in_memory) stash_cycles_[ack_partition].push_back(cycle);
 
-  // A stash is final at its ACK; a memory write was bounded when it was offered
+  // Lock bound of a stash at its ACK, and of a memory write never offered
   if (in_memory)
     bound_final(line, line.accept_cycle + kDecisionLag, cycle);
   else
