@@ -52,7 +52,7 @@ The classify pipeline runs from C1 to C4 and never stalls:
 - C3 decodes the tag entry, chooses the slice and forms the effective way mask.
 - C4 reads the (slice, partition) used count, compares it with the bank's limit, falls back to the donor or to memory and consumes a credit.
 
-The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
+The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The line address, AWPROT, AWCACHE, partition and way mask that go with the pick are read from two payload RAMs in the same cycle, with the same index. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
 
 Ordering
 --------
@@ -96,12 +96,16 @@ The tracker keeps the old-epoch and shrunk-partition flags of every entry in reg
 RAMs
 ----
 
-=============== ============================= ==========================================================
-array           size                          implementation
-=============== ============================= ==========================================================
-data buffer     128 x 576 (data and strobe)   nine ``fakeregfile_128x64`` macros behind ``bss_ram_1r1w``
-tag table       2 banks x 1,024 x 32          four ``fakeram7_256x32`` macros per bank behind ``bss_ram_1rw``
-TCAM            2 banks x 64 rules            flops
-=============== ============================= ==========================================================
+================= ================================== ==========================================================
+array             size                               implementation
+================= ================================== ==========================================================
+data buffer       128 x 576 (data and strobe)        nine ``fakeregfile_128x64`` macros behind ``bss_ram_1r1w``
+line payload      128 x 49 (line address, AWPROT,    one ``fakeregfile_128x64`` macro behind ``bss_ram_1r1w``
+                  AWCACHE), written in C1
+decision payload  128 x 21 (partition, way mask),    one ``fakeregfile_128x64`` macro behind ``bss_ram_1r1w``
+                  written in C5
+tag table         2 banks x 1,024 x 32               four ``fakeram7_256x32`` macros per bank behind ``bss_ram_1rw``
+TCAM              2 banks x 64 rules                 flops
+================= ================================== ==========================================================
 
-The tag-table macros come out of reset with unknown contents, so a sweep writes every entry of both banks to zero (action MEMORY) in 256 cycles before the AXI ports open. The RAM wrappers carry our own simulation models of the macros.
+The tag-table macros come out of reset with unknown contents, so a sweep writes every entry of both banks to zero (action MEMORY) in 256 cycles before the AXI ports open. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.

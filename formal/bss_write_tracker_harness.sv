@@ -631,6 +631,27 @@ module bss_write_tracker_harness
   formal_internals_invariant :
   assert property (@(posedge clk) disable iff (!rst_n) !internals_wrong);
 
+  // PICK PAYLOAD
+  // The decision RAM holds the partition of every decided entry, and a pick
+  // delivers the partition of its own entry. The partition is the upper
+  // field of the RAM row, above the way mask.
+  logic payload_wrong;
+
+  always_comb begin
+    payload_wrong = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (u_dut.u_bss_write_tracker_formal_checker.decided_q[entry]) begin
+        payload_wrong |= u_dut.u_decision_payload.g_flops.memory_q[entry][WAY_W+:PARTITION_W]
+            != u_dut.info_q[entry].partition;
+      end
+    end
+    payload_wrong |= (|sp_pick_valid_c7 || mm_pick_valid_c7)
+        && pick_c7.partition != u_dut.info_q[pick_c7.tag[IndexW-1:0]].partition;
+  end
+
+  formal_payload_invariant :
+  assert property (@(posedge clk) disable iff (!rst_n) !payload_wrong);
+
   // REACHED SCENARIOS
   // Covered in their own task, to show that the proof reaches NACK reissue,
   // redirects and the restart request.

@@ -82,12 +82,20 @@ module bss_write_tracker
     logic [RECORD_W-1:0]    record;
     logic                   epoch;
     logic [RID_W-1:0]       rid;
-    logic [AXI_PROT_W-1:0]  awprot;
-    logic [AXI_CACHE_W-1:0] awcache;
     logic [PARTITION_W-1:0] partition;
-    logic [WAY_W-1:0]       way_mask;
     axi_resp_e              resp;
   } entry_info_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [AXI_PROT_W-1:0]  awprot;
+    logic [AXI_CACHE_W-1:0] awcache;
+  } line_payload_t;
+
+  typedef struct packed {
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;
+  } decision_payload_t;
 
   // ENTRY STATE
   entry_state_e [ENTRIES-1:0] state_q;
@@ -185,6 +193,12 @@ module bss_write_tracker
   logic [Channels-1:0] pick_grant;
   logic [IndexW-1:0] pick_index_q;
   logic [SLICES-1:0] slice_done;
+
+  // PICK PAYLOAD
+  line_payload_t line_payload_c1;
+  line_payload_t line_payload_c7;
+  decision_payload_t decision_payload_c5;
+  decision_payload_t decision_payload_c7;
 
   // FREE INDEX AND RETIRE REPORT
   logic free_valid_q;
@@ -550,13 +564,10 @@ module bss_write_tracker
         info_q[entry].record <= ing_trk_line_c1.record;
         info_q[entry].epoch <= ing_trk_line_c1.epoch;
         info_q[entry].rid <= ing_trk_line_c1.user.rid;
-        info_q[entry].awprot <= ing_trk_line_c1.awprot;
-        info_q[entry].awcache <= ing_trk_line_c1.awcache;
         info_q[entry].resp <= RESP_OKAY;
       end
       if (decision.valid && decision_onehot_q[entry]) begin
         info_q[entry].partition <= decision.partition;
-        info_q[entry].way_mask  <= decision.way_mask;
       end
       if (b_vector[entry]) begin
         info_q[entry].resp <= mm_trk_b_resp;
@@ -659,10 +670,47 @@ module bss_write_tracker
   end
 
   // PICK OUTPUTS
-  // The data buffer is read in the pick cycle. The payload is read from the
-  // entry in the delivery cycle and registered by the port.
+  // The data buffer and both payload RAMs are read in the pick cycle, so the
+  // picked line arrives from the macro outputs in the delivery cycle and is
+  // registered by the port. An entry is written at allocation and at its
+  // decision, and is picked only from the cycle after it joins a list, so a
+  // payload row is never read and written in one cycle.
   assign trk_dbuf_read_valid_c6 = pick_valid;
   assign trk_dbuf_read_index_c6 = pick_index;
+
+  always_comb begin
+    line_payload_c1.line_addr = ing_trk_line_c1.line_addr;
+    line_payload_c1.awprot = ing_trk_line_c1.awprot;
+    line_payload_c1.awcache = ing_trk_line_c1.awcache;
+    decision_payload_c5.partition = decision.partition;
+    decision_payload_c5.way_mask = decision.way_mask;
+  end
+
+  bss_ram_1r1w #(
+      .ADDR_WIDTH(IndexW),
+      .DATA_WIDTH($bits(line_payload_t))
+  ) u_line_payload (
+      .clk          (clk),
+      .write_enable (ing_trk_line_c1.valid),
+      .write_address(line_index_c1),
+      .write_data   (line_payload_c1),
+      .read_enable  (pick_valid),
+      .read_address (pick_index),
+      .read_data    (line_payload_c7)
+  );
+
+  bss_ram_1r1w #(
+      .ADDR_WIDTH(IndexW),
+      .DATA_WIDTH($bits(decision_payload_t))
+  ) u_decision_payload (
+      .clk          (clk),
+      .write_enable (decision.valid),
+      .write_address(decision_index_q),
+      .write_data   (decision_payload_c5),
+      .read_enable  (pick_valid),
+      .read_address (pick_index),
+      .read_data    (decision_payload_c7)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -689,11 +737,11 @@ module bss_write_tracker
   always_comb begin
     trk_all_pick_c7.tag = '0;
     trk_all_pick_c7.tag[IndexW-1:0] = pick_index_q;
-    trk_all_pick_c7.line_addr = line_addr[pick_index_q];
-    trk_all_pick_c7.partition = info_q[pick_index_q].partition;
-    trk_all_pick_c7.way_mask = info_q[pick_index_q].way_mask;
-    trk_all_pick_c7.awprot = info_q[pick_index_q].awprot;
-    trk_all_pick_c7.awcache = info_q[pick_index_q].awcache;
+    trk_all_pick_c7.line_addr = line_payload_c7.line_addr;
+    trk_all_pick_c7.partition = decision_payload_c7.partition;
+    trk_all_pick_c7.way_mask = decision_payload_c7.way_mask;
+    trk_all_pick_c7.awprot = line_payload_c7.awprot;
+    trk_all_pick_c7.awcache = line_payload_c7.awcache;
   end
 
   // RESPONSE OUTPUTS

@@ -13,8 +13,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The tag-table and data-buffer RAMs have no layout of their own in the
-# platform, so their GDS cells are left empty.
+# The tag-table, data-buffer and tracker payload RAMs have no layout of their
+# own in the platform, so their GDS cells are left empty.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
