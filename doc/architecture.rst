@@ -32,7 +32,7 @@ unit                            modules
 =============================== ==================================================================
 Ingress                         ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
 Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``
-Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_hazard_cam``, ``bss_egress_sched``
+Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
 Reconfiguration manager         ``bss_reconfig``

@@ -21,10 +21,10 @@ traffic: vcd off
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-cover: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-progress: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=13 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 -G TAKE_CYCLES=4 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-traffic: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=34 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+prove: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+cover: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+progress: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=13 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 -G TAKE_CYCLES=4 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+traffic: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=34 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
 prep -top bss_write_tracker_harness
 progress: select -set kept */*formal_land_within_bound */*formal_progress_every_cycle
 progress: chformal -assert -remove t:$check @kept %d
@@ -39,6 +39,7 @@ traffic: chformal -assert -remove t:$check @kept %d
 ../rtl/bss_hazard_cam.sv
 ../rtl/bss_tracker_links.sv
 ../rtl/bss_tracker_redirect.sv
+../rtl/bss_tracker_retire.sv
 ../rtl/bss_egress_sched.sv
 ../rtl/bss_write_tracker.sv
 ../rtl/bss_reconfig.sv

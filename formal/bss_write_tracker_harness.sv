@@ -589,8 +589,8 @@ module bss_write_tracker_harness
   // Free index, reservation, decision pipeline and head flags.
   always_comb begin
     internals_wrong = 1'b0;
-    internals_wrong |= u_dut.free_onehot_q != (free_valid ? ENTRIES'(1) << free_index : '0);
-    internals_wrong |= u_dut.reserved_q
+    internals_wrong |= u_dut.u_retire.free_onehot_q != (free_valid ? ENTRIES'(1) << free_index : '0);
+    internals_wrong |= u_dut.u_retire.reserved_q
         != (line_c1.valid ? ENTRIES'(1) << line_c1.index[IndexW-1:0] : '0);
     internals_wrong |= free_valid && line_c1.valid && free_index == line_c1.index[IndexW-1:0];
     internals_wrong |= stage_valid_q != stage_valid;

@@ -19,6 +19,7 @@ rtl/bss_classify.sv
 rtl/bss_hazard_cam.sv
 rtl/bss_tracker_links.sv
 rtl/bss_tracker_redirect.sv
+rtl/bss_tracker_retire.sv
 rtl/bss_write_tracker.sv
 rtl/bss_egress_sched.sv
 rtl/bss_slice_port.sv

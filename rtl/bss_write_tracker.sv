@@ -79,11 +79,8 @@ module bss_write_tracker
   end
 
   typedef struct packed {
-    logic [RECORD_W-1:0]    record;
     logic                   epoch;
-    logic [RID_W-1:0]       rid;
     logic [PARTITION_W-1:0] partition;
-    axi_resp_e              resp;
   } entry_info_t;
 
   typedef struct packed {
@@ -107,7 +104,6 @@ module bss_write_tracker
   logic [ENTRIES-1:0] old_d;
   logic [ENTRIES-1:0] blocked_q;  // old-epoch stash of a shrunk partition
   logic [ENTRIES-1:0] blocked_d;
-  logic [ENTRIES-1:0] reserved_q;
 
   // ENTRY VECTORS
   logic [ENTRIES-1:0] free_vector;
@@ -147,7 +143,6 @@ module bss_write_tracker
   logic [ENTRIES-1:0] park_q;
   logic [ENTRIES-1:0] memory_vector;
   logic [ENTRIES-1:0] alloc_vector;
-  logic [ENTRIES-1:0] take_vector;
   logic [ENTRIES-1:0] report_vector;
   logic [ENTRIES-1:0] unpark_vector;
   logic [ENTRIES-1:0] redirect_vector;
@@ -200,26 +195,8 @@ module bss_write_tracker
   decision_payload_t decision_payload_c5;
   decision_payload_t decision_payload_c7;
 
-  // FREE INDEX AND RETIRE REPORT
-  logic free_valid_q;
-  logic [IndexW-1:0] free_index_q;
-  logic [ENTRIES-1:0] free_onehot_q;
-  logic [ENTRIES-1:0] free_available;
-  logic [ENTRIES-1:0] free_available_taken;
-  logic free_found;
-  logic [IndexW-1:0] free_next;
-  logic [ENTRIES-1:0] free_next_onehot;
-  logic free_found_taken;
-  logic [IndexW-1:0] free_next_taken;
-  logic [ENTRIES-1:0] free_next_onehot_taken;
-  logic [ENTRIES-1:0] retire_low_onehot;
-  logic [ENTRIES-1:0] retire_high_onehot;
-  logic retire_low_found;
-  logic [IndexW-1:0] retire_low_index;
-  logic retire_high_found;
-  logic [IndexW-1:0] retire_high_reversed;
-  logic [IndexW-1:0] retire_high_index;
-  logic [ENTRIES-1:0] retired_reversed;
+  // ENTRY FIELDS
+  logic [ENTRIES-1:0][PARTITION_W-1:0] entry_partition;
 
   // ENTRY VECTORS
   always_comb begin
@@ -471,14 +448,10 @@ module bss_write_tracker
     issue_vector[pick_index_q] = |trk_sp_pick_valid_c7 || trk_mm_pick_valid_c7;
   end
 
-  // ALLOCATION AND REPORT VECTORS
+  // ALLOCATION VECTOR
   always_comb begin
     alloc_vector = '0;
     alloc_vector[line_index_c1] = ing_trk_line_c1.valid;
-    take_vector = ing_trk_take_valid_c0 ? free_onehot_q : '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      report_vector[entry] = retire_low_onehot[entry] || retire_high_onehot[ENTRIES-1-entry];
-    end
   end
 
   // STATE UPDATE
@@ -561,113 +534,55 @@ module bss_write_tracker
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (alloc_vector[entry]) begin
-        info_q[entry].record <= ing_trk_line_c1.record;
         info_q[entry].epoch <= ing_trk_line_c1.epoch;
-        info_q[entry].rid <= ing_trk_line_c1.user.rid;
-        info_q[entry].resp <= RESP_OKAY;
       end
       if (decision.valid && decision_onehot_q[entry]) begin
         info_q[entry].partition <= decision.partition;
       end
-      if (b_vector[entry]) begin
-        info_q[entry].resp <= mm_trk_b_resp;
-      end
     end
   end
 
-  // FREE INDEX
-  // The index taken in this cycle stays reserved until its line is written,
-  // so the next cycle always shows a different one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_q <= '0;
-    end else if (ing_trk_take_valid_c0 || ing_trk_line_c1.valid) begin
-      reserved_q <= (reserved_q | take_vector) & ~alloc_vector;
-    end
-  end
-
-  // The take arrives late from the AXI handshake, so both outcomes are
-  // searched and it only selects between them.
-  assign free_available = free_vector & ~reserved_q;
-  assign free_available_taken = free_available & ~free_onehot_q;
-
-  bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_free_select (
-      .in_vector(free_available),
-      .found    (free_found),
-      .index    (free_next),
-      .one_hot  (free_next_onehot)
-  );
-
-  bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_free_select_taken (
-      .in_vector(free_available_taken),
-      .found    (free_found_taken),
-      .index    (free_next_taken),
-      .one_hot  (free_next_onehot_taken)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_valid_q  <= 1'b0;
-      free_index_q  <= '0;
-      free_onehot_q <= '0;
-    end else if (ing_trk_take_valid_c0) begin
-      free_valid_q  <= free_found_taken;
-      free_index_q  <= free_next_taken;
-      free_onehot_q <= free_next_onehot_taken;
-    end else begin
-      free_valid_q  <= free_found;
-      free_index_q  <= free_next;
-      free_onehot_q <= free_next_onehot;
-    end
-  end
-
-  assign trk_ing_free_valid = free_valid_q;
-  assign trk_ing_free_index = free_index_q;
-
-  // RETIRE REPORT
-  // The lowest and the highest retired entry are reported in one cycle.
+  // FREE INDEX, RETIRE REPORT AND RESPONSE EVENTS
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      retired_reversed[entry] = retired_vector[ENTRIES-1-entry];
+      entry_partition[entry] = info_q[entry].partition;
     end
   end
 
-  bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_retire_low (
-      .in_vector(retired_vector),
-      .found    (retire_low_found),
-      .index    (retire_low_index),
-      .one_hot  (retire_low_onehot)
+  bss_tracker_retire #(
+      .ENTRIES(ENTRIES),
+      .SLICES (SLICES)
+  ) u_retire (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .take_valid_c0    (ing_trk_take_valid_c0),
+      .line_valid_c1    (ing_trk_line_c1.valid),
+      .line_record_c1   (ing_trk_line_c1.record),
+      .line_rid_c1      (ing_trk_line_c1.user.rid),
+      .alloc_vector     (alloc_vector),
+      .free_vector      (free_vector),
+      .free_valid       (trk_ing_free_valid),
+      .free_index       (trk_ing_free_index),
+      .retired_vector   (retired_vector),
+      .report_vector    (report_vector),
+      .retire           (trk_ing_retire),
+      .entry_channel    (channel_q),
+      .entry_partition  (entry_partition),
+      .entry_line_addr  (line_addr),
+      .sp_ack           (sp_trk_ack),
+      .sp_nack          (sp_trk_nack),
+      .mm_b_valid       (mm_trk_b_valid),
+      .mm_b_index       (mm_trk_b_index),
+      .mm_b_resp        (mm_trk_b_resp),
+      .redirect_valid   (redirect_valid),
+      .redirect_index   (redirect_index),
+      .nack_credit      (trk_cls_nack_credit),
+      .redirect_credit  (trk_cls_redirect_credit),
+      .stash            (trk_rgs_stash),
+      .nack_fallback    (trk_rgs_nack_fallback),
+      .redirect_fallback(trk_rgs_redirect_fallback),
+      .mem_error        (trk_evt_mem)
   );
-
-  bss_find_first #(
-      .WIDTH(ENTRIES)
-  ) u_retire_high (
-      .in_vector(retired_reversed),
-      .found    (retire_high_found),
-      .index    (retire_high_reversed),
-      .one_hot  (retire_high_onehot)
-  );
-
-  assign retire_high_index = ~retire_high_reversed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_ing_retire <= '0;
-    end else begin
-      trk_ing_retire[0].valid  <= retire_low_found;
-      trk_ing_retire[0].record <= info_q[retire_low_index].record;
-      trk_ing_retire[0].resp   <= info_q[retire_low_index].resp;
-      trk_ing_retire[1].valid  <= retire_high_found && (retire_high_index != retire_low_index);
-      trk_ing_retire[1].record <= info_q[retire_high_index].record;
-      trk_ing_retire[1].resp   <= info_q[retire_high_index].resp;
-    end
-  end
 
   // PICK OUTPUTS
   // The data buffer and both payload RAMs are read in the pick cycle, so the
@@ -742,51 +657,6 @@ module bss_write_tracker
     trk_all_pick_c7.way_mask = decision_payload_c7.way_mask;
     trk_all_pick_c7.awprot = line_payload_c7.awprot;
     trk_all_pick_c7.awcache = line_payload_c7.awcache;
-  end
-
-  // RESPONSE OUTPUTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_rgs_stash <= '0;
-      trk_cls_nack_credit <= '0;
-      trk_rgs_nack_fallback <= '0;
-    end else begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        logic [IndexW-1:0] answered;
-        answered = sp_trk_ack[slice].valid ? ack_index[slice] : nack_index[slice];
-        trk_rgs_stash[slice].valid <= sp_trk_ack[slice].valid;
-        trk_rgs_stash[slice].partition <= info_q[answered].partition;
-        trk_cls_nack_credit[slice].valid <= sp_trk_nack[slice].valid;
-        trk_cls_nack_credit[slice].partition <= info_q[answered].partition;
-        trk_rgs_nack_fallback[slice].valid <= sp_trk_nack[slice].valid;
-        trk_rgs_nack_fallback[slice].partition <= info_q[answered].partition;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_cls_redirect_credit   <= '0;
-      trk_rgs_redirect_fallback <= '0;
-    end else begin
-      trk_cls_redirect_credit.valid <= redirect_valid;
-      trk_cls_redirect_credit.slice <= SLICE_W'(channel_q[redirect_index]);
-      trk_cls_redirect_credit.partition <= info_q[redirect_index].partition;
-      trk_rgs_redirect_fallback.valid <= redirect_valid;
-      trk_rgs_redirect_fallback.partition <= info_q[redirect_index].partition;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_evt_mem <= '0;
-    end else begin
-      trk_evt_mem.valid <= mm_trk_b_valid
-          && ((mm_trk_b_resp == RESP_SLVERR) || (mm_trk_b_resp == RESP_DECERR));
-      trk_evt_mem.cause <= ERR_MEM_WRITE;
-      trk_evt_mem.source <= info_q[mm_trk_b_index].rid;
-      trk_evt_mem.line_addr <= line_addr[mm_trk_b_index];
-    end
   end
 
   // MEMORY EPOCHS

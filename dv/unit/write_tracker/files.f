@@ -7,6 +7,7 @@ rtl/bss_hazard_cam.sv
 rtl/bss_egress_sched.sv
 rtl/bss_tracker_links.sv
 rtl/bss_tracker_redirect.sv
+rtl/bss_tracker_retire.sv
 rtl/bss_write_tracker.sv
 rtl/checkers/bss_rr_arbiter_checker.sv
 rtl/checkers/bss_rr_arbiter_bind.sv
