@@ -125,6 +125,7 @@ Limits
 - NACK reissue, shrink, redirects and commits are left out of the landing bound. A NACKed line waits for its slice to drain and is then written to memory, and a redirected stash waits for the shrink and its unpark, so these paths need more cycles than BMC reaches in the time budget. An earlier bounded run with them took 5.5 minutes to reach 18 cycles, and it showed that 12 cycles is too small for a stash redirected after a shrink. PDR with a bound of 24 cycles had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions. These paths rest on simulation, where the checker's ``LAND_BOUND`` assertion runs in every test, counting cycles in which the ports are ready and answers come within 128 cycles.
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
+- At four entries the tracker's payload RAMs are flops inside the RAM wrapper, which read like the macro model. The harness proves that the partition in the decision payload RAM equals the entry's for every decided entry, and so does the partition delivered with a pick. The line payload RAM and the way mask are not checked by the proof, because no property reads them. The unit testbench compares the line address, AWPROT and AWCACHE of every pick, and the partition and way mask of every slice pick, with its own record of each line.
 
 Planted faults
 --------------
