@@ -298,7 +298,7 @@ mutants:
 # - pins on every second track for the classify path, which has room for
 #   them, because pins on every track left two shorts on M7 at its edge
 # - no port buffers for the write tracker, whose worst path runs from port to
-#   port
+#   port, and its egress pins on the edge of its payload RAMs
 PNR_DIR := $(BUILD)/pnr
 LAYOUT_DIR := syn/layout
 PNR_JOBS ?= 2
@@ -309,7 +309,8 @@ PNR_PARAMETERS_bss_slice_port ?= SLICE=0
 PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=3
 PNR_FLOW_bss_data_buffer ?= CORE_UTILIZATION=20
 PNR_FLOW_bss_classify ?= PLACE_PINS_ARGS=
-PNR_FLOW_bss_write_tracker ?= DONT_BUFFER_PORTS=1
+PNR_FLOW_bss_write_tracker ?= DONT_BUFFER_PORTS=1 \
+	PRE_IO_PLACEMENT_TCL=$(abspath $(LAYOUT_DIR)/tracker_pins.tcl)
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/layout.result)
 
 pnr:
