@@ -123,6 +123,7 @@ module bss_mem_master
   logic queue_valid;
   logic [QueueCountWidth-1:0] queue_count;
   logic [2:0] occupancy;
+  logic [2:0] occupancy_next;
 
   assign pick_write_c7.pick = trk_mm_pick_c7;
   assign pick_write_c7.word = dbuf_mm_word_c7;
@@ -154,7 +155,7 @@ module bss_mem_master
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign occupancy = 3'(queue_count) + 3'(write_valid_q);
-  assign mm_trk_ready = occupancy <= ReadyLimit;
+  assign occupancy_next = occupancy + 3'(trk_mm_pick_valid_c7) - 3'(write_done);
 
   // HEAD WRITE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,6 +203,18 @@ module bss_mem_master
   assign m_axi_wdata = write_q.word.data;
   assign m_axi_wstrb = write_q.word.strobe;
   assign m_axi_wlast = 1'b1;
+
+  // READY TO THE TRACKER
+  // The ready is registered from the next occupancy, so the tracker's pick
+  // starts from a flop and still sees the value of the current state. Every
+  // pick is taken, so only the pick and the completed write move the count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_trk_ready <= 1'b1;
+    end else begin
+      mm_trk_ready <= (occupancy_next <= ReadyLimit);
+    end
+  end
 
   // OUTSTANDING WRITES
   logic b_taken;

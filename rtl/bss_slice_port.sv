@@ -77,6 +77,7 @@ module bss_slice_port
   slice_req_t queue_request;
   logic [QueueCountWidth-1:0] queue_count;
   logic [2:0] occupancy;
+  logic [2:0] occupancy_next;
 
   assign request_send = request_valid_q && slice_req_ready;
   assign request_load = !request_valid_q || slice_req_ready;
@@ -143,7 +144,7 @@ module bss_slice_port
 
   // READY TO THE TRACKER
   assign occupancy = 3'(queue_count) + 3'(request_valid_q);
-  assign sp_trk_ready = !pause_q && (occupancy <= ReadyLimit);
+  assign occupancy_next = occupancy + 3'(trk_sp_pick_valid_c7) - 3'(request_send);
 
   // OUTSTANDING REQUESTS
   sent_t sent_request;
@@ -268,6 +269,19 @@ module bss_slice_port
       restart_owed_q <= 1'b0;
     end else if (response_nack || (trk_sp_pick_valid_c7 && !pause_q)) begin
       restart_owed_q <= response_nack;
+    end
+  end
+
+  // REGISTERED READY
+  // The ready is registered from the next pause and occupancy, so the
+  // tracker's pick starts from a flop and still sees the value of the current
+  // state. Every pick is taken, so only the pick and the send move the count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_trk_ready <= 1'b1;
+    end else begin
+      sp_trk_ready <= !response_nack && (pause_clear || !pause_q)
+          && (occupancy_next <= ReadyLimit);
     end
   end
 
