@@ -586,7 +586,7 @@ module bss_write_tracker_harness
   formal_ports_invariant :
   assert property (@(posedge clk) disable iff (!rst_n) !ports_wrong);
 
-  // Free index, reservation, decision pipeline and head flags.
+  // Free index, reservation, decision pipeline, pick pointers and head bits.
   always_comb begin
     internals_wrong = 1'b0;
     internals_wrong |= u_dut.free_onehot_q != (free_valid ? ENTRIES'(1) << free_index : '0);
@@ -616,15 +616,29 @@ module bss_write_tracker_harness
             && u_dut.u_bss_write_tracker_formal_checker.shrink_q[u_dut.info_q[entry].partition]);
       end
     end
+    internals_wrong |= u_dut.u_egress_sched.pick_above_q
+        != u_dut.u_egress_sched.u_channel_arbiter.above_winner_q;
     for (int channel = 0; channel < Channels; channel++) begin
       logic [IndexW-1:0] head;
+      logic nonempty;
+      logic under_limit;
+      logic pickable;
       head = u_dut.u_egress_sched.head_q[channel];
-      if (u_dut.u_egress_sched.nonempty_q[channel]) begin
-        internals_wrong |= u_dut.u_egress_sched.head_flags[channel]
-            != {u_dut.hold_vector[head], u_dut.blocked_q[head], u_dut.old_q[head]};
-        internals_wrong |= head != u_dut.u_egress_sched.tail_q[channel]
-            && u_dut.u_egress_sched.second_q[channel] != u_dut.u_egress_sched.next_q[head];
+      nonempty = u_dut.u_egress_sched.nonempty_q[channel];
+      if (channel == MemChannel) begin
+        under_limit = int'(u_dut.u_egress_sched.mem_count_q) < MEM_LIMIT;
+      end else begin
+        under_limit = int'(u_dut.u_egress_sched.slice_count_q[channel%SLICES]) < SLICE_LIMIT;
       end
+      pickable = nonempty && !u_dut.blocked_q[head] && !u_dut.u_egress_sched.parked_q[channel]
+          && under_limit;
+      internals_wrong |= u_dut.u_egress_sched.held_q[channel]
+          != (nonempty && u_dut.hold_vector[head]);
+      internals_wrong |= u_dut.u_egress_sched.pickable_q[channel] != pickable;
+      internals_wrong |= u_dut.u_egress_sched.pickable_old_q[channel]
+          != (pickable && u_dut.old_q[head]);
+      internals_wrong |= nonempty && head != u_dut.u_egress_sched.tail_q[channel]
+          && u_dut.u_egress_sched.second_q[channel] != u_dut.u_egress_sched.next_q[head];
     end
   end
 

@@ -57,6 +57,9 @@ module bss_egress_sched
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
   localparam logic [SliceCountW-1:0] SliceLimit = SliceCountW'(SLICE_LIMIT);
   localparam logic [MemCountW-1:0] MemLimit = MemCountW'(MEM_LIMIT);
+  localparam int PickLevels = $clog2(Channels);
+  localparam int PickLeaves = 1 << PickLevels;
+  localparam int Classes = 4;  // old after the pointer, old, after the pointer, all
 
   typedef struct packed {
     logic hold;
@@ -69,45 +72,53 @@ module bss_egress_sched
   logic [Channels-1:0][IndexW-1:0] tail_q;
   logic [Channels-1:0][IndexW-1:0] second_q;  // entry behind the head
   logic [ENTRIES-1:0][IndexW-1:0] next_q;
-  head_flags_t [Channels-1:0] kept_flags_q;  // flags of the head if not popped
-  head_flags_t [Channels-1:0] popped_flags_q;  // flags of the head after a pop
-  logic [Channels-1:0] popped_q;
+  logic [Channels-1:0] held_q;  // head is held and goes back to parking
   logic [Channels-1:0] parked_q;  // head went back to parking in the last cycle
-  head_flags_t [Channels-1:0] head_flags;  // flags of the entry at head_q
+  logic [Channels-1:0] pickable_q;  // head can go unless held or its port is not ready
+  logic [Channels-1:0] pickable_old_q;  // the same, for an old-epoch head
   logic [SLICES-1:0][SliceCountW-1:0] slice_count_q;
   logic [MemCountW-1:0] mem_count_q;
+  logic [Channels-1:0] pick_above_q;  // channels after the last grant
 
-  logic [Channels-1:0] room;
-  logic [Channels-1:0] head_hold;
-  logic [Channels-1:0] candidate;
-  logic [Channels-1:0] candidate_old;
-  logic [Channels-1:0][IndexW-1:0] third;
+  logic [Channels-1:0] port_ready;
   logic [Channels-1:0] eligible;
+  logic [Channels-1:0] eligible_old;
   logic [Channels-1:0] request;
   logic [Channels-1:0] arbiter_grant;
   logic arbiter_valid;
-  logic grant_stopped;
   logic [Channels-1:0] grant;
   // The grant index is read only by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *) logic [ChannelW-1:0] grant_index;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [Classes-1:0][Channels-1:0] class_request;
+  logic [Classes-1:0] class_found;
+  logic [Classes-1:0][IndexW-1:0] class_index;
+  logic [Classes-1:0] class_slice;
+  logic [IndexW-1:0] old_pick_index;
+  logic [IndexW-1:0] any_pick_index;
+  logic pick_slice;
 
   logic [Channels-1:0] pop;
+  logic [Channels-1:0] limit_room_kept;  // under the limit if not granted
+  logic [Channels-1:0] limit_room_picked;  // under the limit if granted
   logic [Channels-1:0] append_unpark;
   logic [Channels-1:0] append_join;
   logic [Channels-1:0] nonempty_d;
   logic [Channels-1:0][IndexW-1:0] head_d;
   logic [Channels-1:0][IndexW-1:0] tail_d;
   logic [Channels-1:0][IndexW-1:0] second_d;
+  logic [Channels-1:0] held_d;
+  logic [Channels-1:0] pickable_d;
+  logic [Channels-1:0] pickable_old_d;
+  logic [Channels-1:0][IndexW-1:0] third;
   head_flags_t [ENTRIES-1:0] entry_flags_next;
   head_flags_t unpark_flags_next;
   head_flags_t join_flags_next;
   head_flags_t join_hold_flags;
   head_flags_t settle_hold_flags;
-  head_flags_t [Channels-1:0] kept_flags_d;
-  head_flags_t [Channels-1:0] popped_flags_d;
-  logic [ENTRIES-1:0] next_write;
+  logic [ENTRIES-1:0][IndexW-1:0] next_unparked;  // next pointers if the unpark goes ahead
+  logic [ENTRIES-1:0][IndexW-1:0] next_joined;  // next pointers without the unpark
   logic [ENTRIES-1:0][IndexW-1:0] next_d;
   logic unpark_link_valid;
   logic [IndexW-1:0] unpark_link_entry;
@@ -115,39 +126,23 @@ module bss_egress_sched
   logic join_tail_valid;
   logic [IndexW-1:0] join_tail_entry;
 
-  // PORT ROOM
-  always_comb begin
-    for (int slice = 0; slice < SLICES; slice++) begin
-      room[slice] = sp_ready[slice] && (slice_count_q[slice] < SliceLimit);
-    end
-    room[MemChannel] = mm_ready && (mem_count_q < MemLimit);
-  end
+  // ELIGIBLE HEADS
+  // Every bit that the pick reads is a flop, here or in the port, so a
+  // decision that joins its list in C5 can be picked from C6 on. The hold bit
+  // has a flop of its own, because it comes late through two entry lookups.
+  assign port_ready = {mm_ready, sp_ready};
+  assign eligible = pickable_q & ~held_q & port_ready;
+  assign eligible_old = pickable_old_q & ~held_q & port_ready;
 
-  // CANDIDATES
-  // Only list heads are offered and every bit read here is registered, so a
-  // decision joins its list in C5 and can be picked from C6 on. The flags of
-  // each head are kept per channel, which keeps the entry lookup through the
-  // head index out of the pick cycle.
-  // The hold bits see a parked head a cycle late, so the head after it may
-  // still show no hold in the next cycle. That list is not picked then.
-  always_comb begin
-    for (int channel = 0; channel < Channels; channel++) begin
-      head_flags[channel] = popped_q[channel] ? popped_flags_q[channel] : kept_flags_q[channel];
-      head_hold[channel] = nonempty_q[channel] && head_flags[channel].hold;
-      candidate[channel] = nonempty_q[channel] && !head_flags[channel].hold
-          && !head_flags[channel].blocked && !parked_q[channel];
-      candidate_old[channel] = head_flags[channel].old;
-      third[channel] = next_q[second_q[channel]];
-    end
-  end
-
-  // PICK
-  // Old-epoch heads go first while the old bank is locked. A slice grant in
-  // the commit pulse cycle is dropped after the arbiter, which keeps the late
-  // pulse off the search and costs one pick per commit. The round robin moves
-  // on even then, which keeps the pulse off its enable.
-  assign eligible = candidate & room;
-  assign request  = (|(eligible & candidate_old)) ? (eligible & candidate_old) : eligible;
+  // GRANT
+  // Old-epoch heads go first while the old bank is locked. This grant drives
+  // the list update, the counts and the port valids, and the pick index
+  // below is found again beside it, so the grant's fanout stays off the data
+  // buffer address. A slice grant in the commit pulse cycle is dropped after
+  // the arbiter, which keeps the late pulse off the search and costs one pick
+  // per commit. The round robin moves on even then, which keeps the pulse
+  // off its enable.
+  assign request = (|eligible_old) ? eligible_old : eligible;
 
   bss_rr_arbiter #(
       .NUM(Channels)
@@ -161,16 +156,53 @@ module bss_egress_sched
       .grant_index(grant_index)
   );
 
-  // The grant is one-hot, so the stop is applied bit by bit.
-  assign grant_stopped = slice_stop && !arbiter_grant[MemChannel];
   assign grant = arbiter_grant & ~(Channels'({SLICES{slice_stop}}));
-  assign pick_valid = arbiter_valid && !grant_stopped;
   assign pick_grant = grant;
 
+  // PICK INDEX
+  // The arbiter's choice, made again as the lowest request of the first
+  // class that has one. Each class runs a tree of muxes over the head
+  // indexes, so the index is found without a one-hot grant. The pointer is
+  // a copy of the arbiter's own, loaded from the same grant.
   always_comb begin
-    pick_index = '0;
-    for (int channel = 0; channel < Channels; channel++) begin
-      pick_index |= arbiter_grant[channel] ? head_q[channel] : '0;
+    class_request[0] = eligible_old & pick_above_q;
+    class_request[1] = eligible_old;
+    class_request[2] = eligible & pick_above_q;
+    class_request[3] = eligible;
+    for (int group = 0; group < Classes; group++) begin
+      logic [PickLevels:0][PickLeaves-1:0] found;
+      logic [PickLevels:0][PickLeaves-1:0][IndexW-1:0] index;
+      found = '0;
+      index = '0;
+      for (int channel = 0; channel < Channels; channel++) begin
+        found[0][channel] = class_request[group][channel];
+        index[0][channel] = head_q[channel];
+      end
+      for (int level = 0; level < PickLevels; level++) begin
+        for (int node = 0; node < (PickLeaves >> (level + 1)); node++) begin
+          found[level+1][node] = found[level][2*node] || found[level][2*node+1];
+          index[level+1][node] = found[level][2*node] ? index[level][2*node]
+              : index[level][2*node+1];
+        end
+      end
+      class_found[group] = found[PickLevels][0];
+      class_index[group] = index[PickLevels][0];
+      class_slice[group] = |class_request[group][SLICES-1:0];
+    end
+  end
+
+  assign old_pick_index = class_found[0] ? class_index[0] : class_index[1];
+  assign any_pick_index = class_found[2] ? class_index[2] : class_index[3];
+  assign pick_index = class_found[1] ? old_pick_index : any_pick_index;
+  assign pick_slice = class_found[1] ? (class_found[0] ? class_slice[0] : class_slice[1])
+      : (class_found[2] ? class_slice[2] : class_slice[3]);
+  assign pick_valid = class_found[3] && !(slice_stop && pick_slice);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_above_q <= '1;
+    end else if (arbiter_valid) begin
+      pick_above_q <= ~(arbiter_grant | (arbiter_grant - 1'b1));
     end
   end
 
@@ -202,6 +234,19 @@ module bss_egress_sched
     join_flags_next = entry_flags_next[join_index] | join_hold_flags;
   end
 
+  // OUTSTANDING LIMITS
+  // Both outcomes of the grant are compared ahead of it.
+  always_comb begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      logic [SliceCountW-1:0] left;
+      left = slice_count_q[slice] - SliceCountW'(slice_done[slice]);
+      limit_room_kept[slice] = left < SliceLimit;
+      limit_room_picked[slice] = left < SliceLimit - 1'b1;
+    end
+    limit_room_kept[MemChannel] = (mem_count_q - MemCountW'(mem_done)) < MemLimit;
+    limit_room_picked[MemChannel] = (mem_count_q - MemCountW'(mem_done)) < MemLimit - 1'b1;
+  end
+
   // LIST UPDATE
   // A list takes at most two appends per cycle, the parked entry first and
   // then the C5 decision, beside one pop of its head. Each list also keeps
@@ -219,9 +264,20 @@ module bss_egress_sched
       logic [IndexW-1:0] kept_second;
       logic [IndexW-1:0] popped_second;
       head_flags_t first_flags;
+      head_flags_t kept_flags;
+      head_flags_t popped_flags;
+      logic kept_nonempty;
+      logic popped_nonempty;
+      logic kept_open;  // nonempty and not blocked, if not popped
+      logic popped_open;  // the same, if popped
+      logic pop_other;
+      logic pickable_kept;  // pickable in the next cycle if not granted now
+      logic pickable_popped;  // pickable in the next cycle if granted now
 
-      pop[channel] = nonempty_q[channel] && (grant[channel] || head_hold[channel]
+      third[channel] = next_q[second_q[channel]];
+      pop_other = nonempty_q[channel] && (held_q[channel]
           || (redirect_valid && (redirect_index == head_q[channel])));
+      pop[channel] = pop_other || (nonempty_q[channel] && grant[channel]);
       append_unpark[channel] = unpark_valid && (unpark_channel == ChannelW'(unsigned'(channel)));
       append_join[channel] = join_valid && (join_channel == ChannelW'(unsigned'(channel)));
       appended = append_unpark[channel] || append_join[channel];
@@ -238,19 +294,35 @@ module bss_egress_sched
       head_d[channel] = pop[channel] ? popped_head : kept_head;
       second_d[channel] = pop[channel] ? popped_second : kept_second;
       tail_d[channel] = appended ? last : tail_q[channel];
-      nonempty_d[channel] = appended || (nonempty_q[channel] && !(pop[channel] && single));
+      kept_nonempty = appended || nonempty_q[channel];
+      popped_nonempty = appended || !single;
+      nonempty_d[channel] = pop[channel] ? popped_nonempty : kept_nonempty;
 
-      // Both outcomes of the flags are registered and the pop selects between
-      // them in the next cycle. Synthesis otherwise moves the late pop in
-      // front of the entry lookup. An entry settles the cycle after it joined
-      // its list, so it is never the parked entry or the decision that joins.
+      // The flags of both possible heads are looked up ahead of the pop, and
+      // the pop only selects the registered bits. An entry settles the cycle
+      // after it joined its list, so it is never the parked entry or the
+      // decision that joins.
       first_flags = append_unpark[channel] ? unpark_flags_next : join_flags_next;
-      kept_flags_d[channel] = nonempty_q[channel] ? (entry_flags_next[head_q[channel]]
+      kept_flags = nonempty_q[channel] ? (entry_flags_next[head_q[channel]]
           | ((head_q[channel] == join_index) ? join_hold_flags : '0)
           | ((head_q[channel] == settle_index) ? settle_hold_flags : '0)) : first_flags;
-      popped_flags_d[channel] = single ? first_flags : (entry_flags_next[second_q[channel]]
+      popped_flags = single ? first_flags : (entry_flags_next[second_q[channel]]
           | ((second_q[channel] == join_index) ? join_hold_flags : '0)
           | ((second_q[channel] == settle_index) ? settle_hold_flags : '0));
+      kept_open = kept_nonempty && !kept_flags.blocked;
+      popped_open = popped_nonempty && !popped_flags.blocked;
+
+      // A head that goes back to parking holds its list for one more cycle,
+      // because the hold bits of the head behind it are a cycle late. The
+      // grant comes last, so it only selects between finished values.
+      held_d[channel] = pop[channel] ? (popped_nonempty && popped_flags.hold)
+          : (kept_nonempty && kept_flags.hold);
+      pickable_kept = (pop_other ? popped_open : kept_open) && !held_q[channel]
+          && limit_room_kept[channel];
+      pickable_popped = popped_open && limit_room_picked[channel];
+      pickable_d[channel] = grant[channel] ? pickable_popped : pickable_kept;
+      pickable_old_d[channel] = grant[channel] ? (pickable_popped && popped_flags.old)
+          : (pickable_kept && (pop_other ? popped_flags.old : kept_flags.old));
     end
   end
 
@@ -259,23 +331,27 @@ module bss_egress_sched
   // that the parked entry joins, and the predecessor of the C5 decision in
   // its list. The old tail is written even when the pop empties its list,
   // because the pointer of a tail is never read.
-  // The decision follows either the parked entry or the old tail. Both
-  // compares are made first and the unpark valid only selects between them,
-  // because it arrives late from the live check of the parked entry.
+  // The unpark valid arrives late from the live check of the parked entry,
+  // so every pointer's next value is formed both with and without the
+  // unpark, and the valid only selects between the two. The hold is part of
+  // each value rather than a flop enable, which keeps the valid on one mux.
   always_comb begin
-    unpark_link_valid = unpark_valid && nonempty_q[unpark_channel];
+    unpark_link_valid = nonempty_q[unpark_channel];
     unpark_link_entry = tail_q[unpark_channel];
-    join_after_unpark = unpark_valid && (unpark_channel == join_channel);
-    join_tail_valid   = nonempty_q[join_channel];
+    join_after_unpark = unpark_channel == join_channel;
+    join_tail_valid   = join_valid && nonempty_q[join_channel];
     join_tail_entry   = tail_q[join_channel];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic unpark_hit;
+      logic join_tail_hit;
       logic join_hit;
       unpark_hit = unpark_link_valid && (unpark_link_entry == IndexW'(unsigned'(entry)));
-      join_hit = join_valid && (join_after_unpark ? (unpark_index == IndexW'(unsigned'(entry)))
-          : (join_tail_valid && (join_tail_entry == IndexW'(unsigned'(entry)))));
-      next_write[entry] = unpark_hit || join_hit;
-      next_d[entry] = join_hit ? join_index : unpark_index;
+      join_tail_hit = join_tail_valid && (join_tail_entry == IndexW'(unsigned'(entry)));
+      join_hit = join_after_unpark ? (join_valid && (unpark_index == IndexW'(unsigned'(entry))))
+          : join_tail_hit;
+      next_unparked[entry] = join_hit ? join_index : (unpark_hit ? unpark_index : next_q[entry]);
+      next_joined[entry] = join_tail_hit ? join_index : next_q[entry];
+      next_d[entry] = unpark_valid ? next_unparked[entry] : next_joined[entry];
     end
   end
 
@@ -285,19 +361,19 @@ module bss_egress_sched
       head_q <= '0;
       tail_q <= '0;
       second_q <= '0;
-      kept_flags_q <= '0;
-      popped_flags_q <= '0;
-      popped_q <= '0;
+      held_q <= '0;
       parked_q <= '0;
+      pickable_q <= '0;
+      pickable_old_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
       tail_q <= tail_d;
       second_q <= second_d;
-      kept_flags_q <= kept_flags_d;
-      popped_flags_q <= popped_flags_d;
-      popped_q <= pop;
-      parked_q <= head_hold;
+      held_q <= held_d;
+      parked_q <= held_q;
+      pickable_q <= pickable_d;
+      pickable_old_q <= pickable_old_d;
     end
   end
 
@@ -305,11 +381,7 @@ module bss_egress_sched
     if (!rst_n) begin
       next_q <= '0;
     end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (next_write[entry]) begin
-          next_q[entry] <= next_d[entry];
-        end
-      end
+      next_q <= next_d;
     end
   end
 

@@ -53,6 +53,10 @@ bind bss_write_tracker bss_write_tracker_checker #(
     .list_head            (u_egress_sched.head_q),
     .list_tail            (u_egress_sched.tail_q),
     .list_second          (u_egress_sched.second_q),
-    .list_head_flags      (u_egress_sched.head_flags),
+    .list_held            (u_egress_sched.held_q),
+    .list_parked          (u_egress_sched.parked_q),
+    .list_pickable        (u_egress_sched.pickable_q),
+    .list_pickable_old    (u_egress_sched.pickable_old_q),
+    .pick_grant           (pick_grant),
     .entry_next           (u_egress_sched.next_q)
 );

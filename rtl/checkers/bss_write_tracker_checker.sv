@@ -67,7 +67,11 @@ module bss_write_tracker_checker
     input logic [Channels-1:0][IndexW-1:0] list_head,
     input logic [Channels-1:0][IndexW-1:0] list_tail,
     input logic [Channels-1:0][IndexW-1:0] list_second,
-    input logic [Channels-1:0][       2:0] list_head_flags,  // hold, blocked, old
+    input logic [Channels-1:0]             list_held,
+    input logic [Channels-1:0]             list_parked,
+    input logic [Channels-1:0]             list_pickable,
+    input logic [Channels-1:0]             list_pickable_old,
+    input logic [Channels-1:0]             pick_grant,
     input logic [ ENTRIES-1:0][IndexW-1:0] entry_next
 );
 
@@ -99,7 +103,7 @@ module bss_write_tracker_checker
   logic b_wrong;
   logic link_wrong;
   logic lists_wrong;
-  logic head_flags_wrong;
+  logic head_bits_wrong;
   logic delivered;
   logic pick_pred_away;
   logic twice_landed;
@@ -501,19 +505,40 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) !lists_wrong)
   else $error("channel lists and listed entries disagree");
 
-  // HEAD FLAGS
+  // HEAD BITS
+  // The pick reads only registered bits of each list head, which must match
+  // the head entry, the parking of the last cycle and the outstanding count.
   always_comb begin
-    head_flags_wrong = 1'b0;
+    head_bits_wrong = 1'b0;
     for (int channel = 0; channel < Channels; channel++) begin
-      if (list_nonempty[channel] && list_head_flags[channel] != {hold_vector[list_head[channel]],
-          blocked_vector[list_head[channel]], old_vector[list_head[channel]]}) begin
-        head_flags_wrong = 1'b1;
+      logic [IndexW-1:0] head;
+      logic under_limit;
+      logic pickable;
+      head = list_head[channel];
+      if (channel == int'(MemChannel)) begin
+        under_limit = int'(mem_outstanding_q) + int'(trk_mm_pick_valid_c7) < MEM_LIMIT;
+      end else begin
+        under_limit = int'(slice_outstanding_q[channel]) + int'(trk_sp_pick_valid_c7[channel])
+            < SLICE_LIMIT;
       end
+      pickable = list_nonempty[channel] && !blocked_vector[head] && !list_parked[channel]
+          && under_limit;
+      head_bits_wrong |= list_held[channel] != (list_nonempty[channel] && hold_vector[head]);
+      head_bits_wrong |= list_pickable[channel] != pickable;
+      head_bits_wrong |= list_pickable_old[channel] != (pickable && old_vector[head]);
     end
   end
 
-  head_flags_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !head_flags_wrong)
-  else $error("registered head flags differ from the flags of the head entry");
+  head_bits_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_bits_wrong)
+  else $error("registered head bits differ from the head entries and counts");
+
+  // The pick index is found apart from the arbiter's grant, and both must
+  // name the same head.
+  pick_matches_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid == (pick_grant != '0)
+      && (!pick_valid || (list_nonempty[pick_channel] && pick_index == list_head[pick_channel])))
+  else $error("pick of entry %0d differs from the grant of channel %0d", pick_index, pick_channel);
 
 endmodule
