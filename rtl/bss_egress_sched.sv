@@ -312,14 +312,11 @@ module bss_egress_sched
       kept_open = kept_nonempty && !kept_flags.blocked;
       popped_open = popped_nonempty && !popped_flags.blocked;
 
-      // The hold bits come late through two entry lookups, so the held bit is
-      // written as a sum of products that they meet last. A head that goes
-      // back to parking holds its list for one more cycle, because the hold
-      // bits of the head behind it are a cycle late. The grant only selects
-      // between finished values of the pickable bits.
-      held_d[channel] = (!pop[channel] && nonempty_q[channel] && kept_flags.hold)
-          || (pop[channel] && !single && popped_flags.hold)
-          || (appended && (pop[channel] ? single : !nonempty_q[channel]) && first_flags.hold);
+      // A head that goes back to parking holds its list for one more cycle,
+      // because the hold bits of the head behind it are a cycle late. The
+      // grant comes last, so it only selects between finished values.
+      held_d[channel] = pop[channel] ? (popped_nonempty && popped_flags.hold)
+          : (kept_nonempty && kept_flags.hold);
       pickable_kept = (pop_other ? popped_open : kept_open) && !held_q[channel]
           && limit_room_kept[channel];
       pickable_popped = popped_open && limit_room_picked[channel];
