@@ -243,7 +243,7 @@ module bss_egress_sched
       limit_room_kept[slice] = left < SliceLimit;
       limit_room_picked[slice] = left < SliceLimit - 1'b1;
     end
-    limit_room_kept[MemChannel] = (mem_count_q - MemCountW'(mem_done)) < MemLimit;
+    limit_room_kept[MemChannel]   = (mem_count_q - MemCountW'(mem_done)) < MemLimit;
     limit_room_picked[MemChannel] = (mem_count_q - MemCountW'(mem_done)) < MemLimit - 1'b1;
   end
 

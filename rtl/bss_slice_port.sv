@@ -280,8 +280,7 @@ module bss_slice_port
     if (!rst_n) begin
       sp_trk_ready <= 1'b1;
     end else begin
-      sp_trk_ready <= !response_nack && (pause_clear || !pause_q)
-          && (occupancy_next <= ReadyLimit);
+      sp_trk_ready <= !response_nack && (pause_clear || !pause_q) && (occupancy_next <= ReadyLimit);
     end
   end
 
