@@ -30,10 +30,6 @@ module bss_egress_sched
     input logic [  IndexW-1:0] join_index,
     input logic [ChannelW-1:0] join_channel,
 
-    // REDIRECT OF A BLOCKED HEAD
-    input logic              redirect_valid,
-    input logic [IndexW-1:0] redirect_index,
-
     // PORTS
     input logic [SLICES-1:0] sp_ready,
     input logic              mm_ready,
@@ -120,6 +116,8 @@ module bss_egress_sched
   logic [ENTRIES-1:0][IndexW-1:0] next_unparked;  // next pointers if the unpark goes ahead
   logic [ENTRIES-1:0][IndexW-1:0] next_joined;  // next pointers without the unpark
   logic [ENTRIES-1:0][IndexW-1:0] next_d;
+  logic [(1<<ChannelW)-1:0] nonempty_rows;
+  logic [(1<<ChannelW)-1:0][IndexW-1:0] tail_rows;
   logic unpark_link_valid;
   logic [IndexW-1:0] unpark_link_entry;
   logic join_after_unpark;  // the decision joins the list that the parked entry joins
@@ -275,8 +273,7 @@ module bss_egress_sched
       logic pickable_popped;  // pickable in the next cycle if granted now
 
       third[channel] = next_q[second_q[channel]];
-      pop_other = nonempty_q[channel] && (held_q[channel]
-          || (redirect_valid && (redirect_index == head_q[channel])));
+      pop_other = nonempty_q[channel] && held_q[channel];
       pop[channel] = pop_other || (nonempty_q[channel] && grant[channel]);
       append_unpark[channel] = unpark_valid && (unpark_channel == ChannelW'(unsigned'(channel)));
       append_join[channel] = join_valid && (join_channel == ChannelW'(unsigned'(channel)));
@@ -326,6 +323,16 @@ module bss_egress_sched
     end
   end
 
+  // CHANNEL ROWS
+  // The channel index has rows past the memory channel. They read as an
+  // empty list, so every index value has a defined row.
+  always_comb begin
+    nonempty_rows = '0;
+    tail_rows = '0;
+    nonempty_rows[Channels-1:0] = nonempty_q;
+    tail_rows[Channels-1:0] = tail_q;
+  end
+
   // NEXT POINTERS
   // At most two pointers are written per cycle: the old tail of the list
   // that the parked entry joins, and the predecessor of the C5 decision in
@@ -336,11 +343,11 @@ module bss_egress_sched
   // unpark, and the valid only selects between the two. The hold is part of
   // each value rather than a flop enable, which keeps the valid on one mux.
   always_comb begin
-    unpark_link_valid = nonempty_q[unpark_channel];
-    unpark_link_entry = tail_q[unpark_channel];
+    unpark_link_valid = nonempty_rows[unpark_channel];
+    unpark_link_entry = tail_rows[unpark_channel];
     join_after_unpark = unpark_channel == join_channel;
-    join_tail_valid   = join_valid && nonempty_q[join_channel];
-    join_tail_entry   = tail_q[join_channel];
+    join_tail_valid   = join_valid && nonempty_rows[join_channel];
+    join_tail_entry   = tail_rows[join_channel];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic unpark_hit;
       logic join_tail_hit;

@@ -425,8 +425,6 @@ module bss_write_tracker
       .join_valid        (decision.valid),
       .join_index        (decision_index_q),
       .join_channel      (decision_channel),
-      .redirect_valid    (redirect_valid),
-      .redirect_index    (redirect_index),
       .sp_ready          (sp_trk_ready),
       .mm_ready          (mm_trk_ready),
       .slice_stop        (rcf_trk_commit),
