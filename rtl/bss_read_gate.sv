@@ -55,7 +55,6 @@ module bss_read_gate
   localparam int SpanW = PageOffsetW + 3;  // page offset plus up to 255 beats of 64 bytes
   localparam logic [CountW-1:0] FullCount = CountW'(AR_QUEUE_DEPTH);
   localparam logic [SlotW-1:0] LastSlot = SlotW'(AR_QUEUE_DEPTH - 1);
-  localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
@@ -177,14 +176,12 @@ module bss_read_gate
   end
 
   always_comb begin
-    logic [AXI_SIZE_W-1:0] size;
     logic [PAGE_LINE_W-1:0] offset_line;
     logic [PAGE_LINE_W-1:0] wrap_lines;
     logic wraps;
 
-    size = (incoming.size > LineSize) ? LineSize : incoming.size;
     offset_line = incoming.addr[PageOffsetW-1:LINE_OFFSET_W];
-    wrap_lines = size_wrap_lines[size];
+    wrap_lines = size_wrap_lines[incoming.size];
     wraps = (incoming.burst == BURST_WRAP) && (incoming.len == AXI_LEN_W'(1'b1)
         || incoming.len == AXI_LEN_W'(2'd3) || incoming.len == AXI_LEN_W'(3'd7)
         || incoming.len == AXI_LEN_W'(4'd15));
@@ -197,15 +194,15 @@ module bss_read_gate
       incoming_highest = offset_line | wrap_lines;
     end else begin
       incoming_lowest  = offset_line;
-      incoming_highest = size_highest[size];
+      incoming_highest = size_highest[incoming.size];
     end
   end
 
-  // The clamp above never picks the rows past the line size. They cover the
-  // whole page, so that the pick has a value for every ARSIZE code.
+  // A beat size past the line size counts as the line size, so its rows
+  // repeat that row and ARSIZE picks a row without a clamp in front.
   for (genvar s = LINE_SIZE_CODE + 1; s < 2 ** AXI_SIZE_W; s++) begin : g_size_past_line
-    assign size_highest[s] = '1;
-    assign size_wrap_lines[s] = '1;
+    assign size_highest[s] = size_highest[LINE_SIZE_CODE];
+    assign size_wrap_lines[s] = size_wrap_lines[LINE_SIZE_CODE];
   end
 
   always_ff @(posedge clk) begin
