@@ -99,7 +99,7 @@ A line counts from its W handshake until its path is final. A stash is final at 
 
 The tracker keeps an old-epoch flag and a blocked flag of every entry in registers. An entry is blocked while it is an old-epoch stash for a partition that lost a way or for a drained port. Each port has a registered drained flag, set by a NACK event while the bank is locked and cleared with the lock. A blocked stash is never picked for a slice. A listed one goes back to parking when it reaches its list head, as a held head does, and the redirect then takes it from parking. A list of blocked stashes therefore empties at one entry a cycle. Redirecting a listed head in place would cost about three cycles per entry, because the next head is seen only after the pop, and a drained port with a long list would then miss the release target.
 
-The egress scheduler keeps its own copy of the hold, old-epoch and blocked flags of every list head, loaded from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. Its hold flag also covers a blocked head, from the cycle after the head is blocked, which keeps the late blocked flag of the next cycle off the hold. The blocked flag alone keeps the head from being picked in between. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself. A drain shows in the head flags two cycles after the NACK event, and the port is still paused then.
+The egress scheduler keeps registered held, pickable and old-epoch pickable bits of every list head, formed from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. Its held bit also covers a blocked head, from the cycle after the head is blocked, which keeps the late blocked flag of the next cycle off the hold. The blocked flag alone keeps the head from being picked in between. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself. A drain shows in the head bits two cycles after the NACK event, and the port is still paused then.
 
 RAMs
 ----

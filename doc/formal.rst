@@ -94,11 +94,11 @@ bss_write_tracker. The checker keeps its own record of every entry from the pins
 - Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line is accepted, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
 - Order. When a pick is delivered on a channel, every unlanded older entry of its ID or its line is already outstanding on that same channel. When an entry lands, no older entry of its ID or line is unlanded. Both hold through NACK reissue, redirects and shrink, because the memory channel is checked like the slices.
 - Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
-- Epochs. No old-epoch stash of a shrunk partition reaches a slice port from the cycle after the commit pulse until the lock clears. The in-flight count of each bank equals the lines of that epoch taken and not yet landed, so the old bank is released only when its last line has landed.
+- Epochs. No old-epoch stash of a shrunk partition, or of a port that NACKed while the bank is locked, reaches a slice port from the cycle after the commit pulse until the lock clears (``formal_no_drained_stash`` covers the port). The in-flight count of each bank equals the lines of that epoch taken and not yet final, a stash until its ACK and a memory write until it is delivered to the memory port, so the old bank is released only when no old-epoch line can still reach a slice or read a table.
 - Every decision comes exactly four cycles after its C1 line.
 - Progress. In the ``progress`` task, every line lands within 13 cycles of its C1 line (``formal_land_within_bound`` with ``LAND_BOUND`` 13). The checker counts the cycles after the C1 cycle, so the landing response comes at most 14 cycles after the C1 line. The ``traffic`` task, in which lines keep coming, checks a bound of 34 cycles for every line whose C1 comes by cycle 8. The ``nack_commit`` task, with NACKs and a commit, checks a bound of 17 cycles for every line whose C1 comes by cycle 4. The harness asserts that its environment makes every cycle count (``formal_progress_every_cycle``), so the bound is in plain cycles.
 
-The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the head flags, outstanding counts, memory epoch queue, free index and decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
+The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
 
 Assumptions
 -----------
@@ -159,7 +159,7 @@ bss_burst_record    ``MAX_WAIT`` of 2 instead of 7, on the unchanged RTL        
 bss_write_tracker   egress pick ignores the hold flag of a list head                       induction fails, BMC fails at step 11
 bss_write_tracker   a NACK does not move the entry to the memory channel                   induction fails, BMC fails at step 13
 bss_write_tracker   hazard CAM matches line predecessors against the ID tails              link check fails at step 7 (a)
-bss_write_tracker   memory landings counted in the wrong bank                              in-flight check fails at step 12
+bss_write_tracker   memory B counted in the wrong bank (earlier count, at the B)           in-flight check fails at step 12
 bss_write_tracker   ``unpark_valid`` held low, so no parked entry joins a list             landing bound fails at step 20 (c)
 =================== ====================================================================== =======================================
 
