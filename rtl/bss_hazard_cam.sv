@@ -16,7 +16,9 @@ module bss_hazard_cam
     input logic [    ENTRIES-1:0] entry_pending,     // allocated and not landed
     input logic [    ENTRIES-1:0] entry_land,        // landing in this cycle
     input logic [    ENTRIES-1:0] entry_placed_mem,  // listed or issued on memory
-    input logic [    ENTRIES-1:0] entry_join_mem,    // joining memory in this cycle
+    input logic [    ENTRIES-1:0] entry_join_mem,    // decided for memory in this cycle
+    input logic                   unpark_join_mem,   // the parked entry joins memory
+    input logic [     IndexW-1:0] unpark_index,
 
     // STORED KEYS
     output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line_addr,
@@ -101,10 +103,13 @@ module bss_hazard_cam
   end
 
   // C2 LINK
+  // The unpark valid comes late from the live check of the parked entry, so
+  // it meets its match bit after the wide OR rather than in front of it.
   always_comb begin
     for (int kind = 0; kind < 2; kind++) begin
       link_pred_valid_c2[kind] = |(match_q[kind] & ~entry_land);
-      link_pred_mem_c2[kind]   = |(match_q[kind] & (entry_placed_mem | entry_join_mem));
+      link_pred_mem_c2[kind] = |(match_q[kind] & (entry_placed_mem | entry_join_mem))
+          || (unpark_join_mem && match_q[kind][unpark_index]);
       link_pred_index_c2[kind] = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         link_pred_index_c2[kind] |= match_q[kind][entry] ? IndexW'(unsigned'(entry)) : '0;

@@ -148,6 +148,7 @@ module bss_write_tracker
   logic [ENTRIES-1:0] redirect_vector;
   logic [ENTRIES-1:0] issue_vector;
   logic [ENTRIES-1:0] join_mem_vector;
+  logic unpark_join_mem;
   logic [ENTRIES-1:0] head_vector;
   logic [ENTRIES-1:0] park_vector;
   logic [IndexW-1:0] line_index_c1;
@@ -276,15 +277,9 @@ module bss_write_tracker
   assign decision = cls_trk_decision_c5;
   assign decision_channel = decision.stash ? ChannelW'(decision.slice) : MemChannel;
 
-  always_comb begin
-    join_mem_vector = '0;
-    if (unpark_valid && (unpark_channel == MemChannel)) begin
-      join_mem_vector[unpark_index] = 1'b1;
-    end
-    if (decision.valid && (decision_channel == MemChannel)) begin
-      join_mem_vector |= decision_onehot_q;
-    end
-  end
+  assign join_mem_vector = (decision.valid && (decision_channel == MemChannel))
+      ? decision_onehot_q : '0;
+  assign unpark_join_mem = unpark_valid && (unpark_channel == MemChannel);
 
   assign line_index_c1 = ing_trk_line_c1.index[IndexW-1:0];
 
@@ -301,6 +296,8 @@ module bss_write_tracker
       .entry_land        (land_vector),
       .entry_placed_mem  (placed_mem_vector),
       .entry_join_mem    (join_mem_vector),
+      .unpark_join_mem   (unpark_join_mem),
+      .unpark_index      (unpark_index),
       .entry_line_addr   (line_addr),
       .link_valid_c2     (link_valid_c2),
       .link_index_c2     (link_index_c2),
