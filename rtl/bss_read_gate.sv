@@ -90,6 +90,8 @@ module bss_read_gate
   logic [PAGE_LINE_W-1:0] incoming_highest;
   logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_highest;  // INCR, by beat size
   logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_wrap_lines;
+  logic [2**AXI_SIZE_W-1:0] size_onehot;
+  logic [PAGE_LINE_W-1:0] size_highest_pick;
   logic [ADDR_W-1:PageOffsetW] capture_page_q;
   logic [PAGE_LINE_W-1:0] lowest_line_q;
   logic [PAGE_LINE_W-1:0] highest_line_q;
@@ -175,6 +177,17 @@ module bss_read_gate
     assign size_wrap_lines[s] = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << s) >> LINE_OFFSET_W);
   end
 
+  // The size is decoded and each row is gated by its own bit, so the sums
+  // stay apart and are not merged into one adder behind the size.
+  always_comb begin
+    size_onehot = '0;
+    size_onehot[incoming.size] = 1'b1;
+    size_highest_pick = '0;
+    for (int s = 0; s < 2 ** AXI_SIZE_W; s++) begin
+      size_highest_pick |= size_onehot[s] ? size_highest[s] : '0;
+    end
+  end
+
   always_comb begin
     logic [PAGE_LINE_W-1:0] offset_line;
     logic [PAGE_LINE_W-1:0] wrap_lines;
@@ -194,7 +207,7 @@ module bss_read_gate
       incoming_highest = offset_line | wrap_lines;
     end else begin
       incoming_lowest  = offset_line;
-      incoming_highest = size_highest[incoming.size];
+      incoming_highest = size_highest_pick;
     end
   end
 
