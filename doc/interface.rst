@@ -401,7 +401,7 @@ Classify and tracker
 Egress and ports
 ~~~~~~~~~~~~~~~~
 
-- ``sp_trk_ready[s]``, ``mm_trk_ready``: when high in cycle t, the port can take a pick delivered in cycle t+1 as well as one already delivered in cycle t. A slice port keeps it low during a NACK pause.
+- ``sp_trk_ready[s]``, ``mm_trk_ready``: registered. When high in cycle t, the port can take a pick delivered in cycle t+1 as well as one already delivered in cycle t. A slice port keeps it low during a NACK pause.
 - ``trk_dbuf_read_valid_c6``, ``trk_dbuf_read_index_c6``: data buffer read for the pick made in C6. ``dbuf_all_read_word_c7`` is the data a cycle later.
 - ``trk_sp_pick_valid_c7[s]``, ``trk_mm_pick_valid_c7``, ``trk_all_pick_c7`` (``pick_t``): at most one pick per cycle, delivered with the data. The valid bits are registered. ``trk_all_pick_c7`` is read from the tracker entry in the delivery cycle, as the data is read from the buffer, so the port registers both. A pick to port s in cycle t+1 is made only if ``sp_trk_ready[s]`` was high in cycle t. The tracker keeps the outstanding limits (32 per slice port, 64 for memory) from pick to response.
 - ``sp_trk_ack[s]``, ``sp_trk_nack[s]`` (``index_event_t``): the port's resolved response, registered, one cycle after the slice response, naming the tracker index of the oldest outstanding request. The tracker applies an ACK by the end of that cycle and a NACK by the end of the next cycle. The port ends a NACK pause no earlier than two cycles after its last NACK event, so the egress pick sees the NACK applied.

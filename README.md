@@ -1,5 +1,7 @@
 # Bingley-SSU
 
+Release 1.0.
+
 Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from a PCIe root port's AXI4 bridge, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
 
 ```
@@ -30,7 +32,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
-- Double-banked tables with a commit at one cycle boundary, a lock until the old epoch drains, and shrink and drain redirects.
+- Double-banked tables with a commit at one cycle boundary. The old bank stays locked until no old-epoch line can still reach a slice or read a table (a stash until its ACK, a memory write until it is picked for the memory port), with shrink, drain and NACK drain redirects to memory.
 - APB4 registers with per-partition stash and fallback counters, a 16-entry error log and an interrupt.
 
 What is seen at the ports and registers is specified in the [Bingley-SSU interface specification](doc/interface.rst). Software uses the C register header in `include/`.
@@ -47,7 +49,7 @@ This is the test command. CI runs it through `.ci/run`, followed by `make covera
 |---|---|
 | `lint` | Verilator `-Wall` and slang, with slang's unused port, variable and net checks, on the shipped RTL and on the simulation set with checkers |
 | `elab` | synthesis read-in of the whole design, refusing latches, loops, undriven and multiply driven nets |
-| `test` | unit testbenches, then every top-level test in `dv/tests/list.txt` |
+| `test` | unit testbenches, then every top-level test in `dv/tests/list.txt`, up to `JOBS` at a time (one per core unless `JOBS` is given) |
 | `coverage` | unit testbenches and top-level tests under Verilator, with line and branch coverage of `rtl/bss_*.sv` and the test plan's cover points |
 | `formal` | SymbiYosys proofs, described in the [formal verification notes](doc/formal.rst) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
