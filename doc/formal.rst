@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone. The write tracker rows come from a later ``make formal FORMAL_JOBS=2`` run, which took 240 s in all. The last row, the ``nack_commit`` task, comes from a full ``make formal FORMAL_JOBS=2`` run on a machine with a load average near 20, in which every proof passed but each took two to four times as long as above. The whole target took 17.5 minutes there, and the write tracker file 565 s, close to the 600 s limit per file, with its ``traffic`` task the last to finish. The ``nack_commit`` task took 48 s when run by itself.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone. The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -27,11 +27,11 @@ bss_slice_port      full size                     bounded, 15 cycles, BMC    21 
 bss_slice_port      full size                     cover, 15 cycles           3 s
 bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
 bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
-bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  92 s
-bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           17 s
-bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    12 s
-bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    168 s
-bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    153 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)228 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles         91 s
+bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC  64 s
+bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC  434 s
+bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC  104 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -125,7 +125,7 @@ Limits
 - The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress takes lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
 - Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
 - The ``nack_commit`` task adds NACK reissue, a commit, and the shrink and drain redirects to the landing bound, but only for two lines. Every line whose C1 comes by cycle 4 (K) lands within 17 cycles (L), checked to 24 steps (D). A bound of 16 fails at step 22 on a line whose C1 came at cycle 4. Its slice pick waits out the commit cycle and the pick of the other line, and the slice then NACKs it, so it returns to parking and is written to memory.
-- With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the 600 s limit with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished.
+- With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the limit of 600 s per file then in force, with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished.
 - More than three lines with NACKs or a commit, and such lines that keep coming, rest on simulation, where the checker's ``LAND_BOUND`` assertion runs in every test, counting cycles in which the ports are ready and answers come within 128 cycles. Earlier, PDR with a bound of 24 cycles and NACKs and commits allowed had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions.
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
