@@ -27,11 +27,11 @@ bss_slice_port      full size                     bounded, 15 cycles, BMC    21 
 bss_slice_port      full size                     cover, 15 cycles           3 s
 bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
 bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
-bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)228 s
-bss_write_tracker   4 entries, 2 slices           cover, 22 cycles         91 s
-bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC  64 s
-bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC  434 s
-bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC  104 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  228 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           91 s
+bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    64 s
+bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    434 s
+bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    104 s
 =================== ============================= ========================== ===============
 
 Properties
