@@ -300,8 +300,8 @@ mutants:
 #   up along the die (reconfiguration, data buffer)
 # - pins on every second track for the classify path, which has room for
 #   them, because pins on every track left two shorts on M7 at its edge
-# - no port buffers for the write tracker, whose worst path runs from port to
-#   port, and its egress pins on the edge of its payload RAMs
+# - no port buffers for the write tracker, and its egress pins on the edge
+#   beside its payload RAMs, which the pick index addresses
 PNR_DIR := $(BUILD)/pnr
 LAYOUT_DIR := syn/layout
 PNR_JOBS ?= 2

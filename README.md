@@ -43,7 +43,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. Other targets:
+This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. On an 8-core machine the three targets of the test command took 3.6 minutes. Other targets:
 
 | target | what it does |
 |---|---|
@@ -85,58 +85,62 @@ All figures below were measured on the design as committed. Targets are the requ
 | acceptance of the one-ID stream (one-line bursts, one slice) | at least 95% | 100.00% | `make test` (`perf_acceptance_one_id`) |
 | acceptance of the 16-ID stream | none | 54.37% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
-| last old-epoch acceptance to old bank release | at most 256 cycles | 122 cycles | `make test` (`perf_release`) |
-| the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 242 cycles | `make test` (`perf_release_chain_80`) |
-| the same, 126 lines | at most 256 cycles | 292 cycles (missed, see known issues) | `make test` (`perf_release_chain_126`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,752 of 1,752) of line points, 99.8% (5,692 of 5,703) of branch points | `make coverage` |
+| last old-epoch acceptance to old bank release | at most 256 cycles | 22 cycles | `make test` (`perf_release`) |
+| the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 142 cycles | `make test` (`perf_release_chain_80`) |
+| the same, 126 lines | at most 256 cycles | 191 cycles | `make test` (`perf_release_chain_126`) |
+| the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 100 cycles | `make test` (`perf_release_full_memory`) |
+| the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
+| the same under ready backpressure, each commit of the random commit tests | measured only | worst 275 cycles, means 121 to 228 cycles per test | `make test` (`random_*`) |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,828 of 1,828) of line points, 99.8% (5,987 of 5,998) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | 0 ps or more | +34.5 ps | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 9 of 10 (the write tracker misses setup at WC by 3.0 ps) | `make pnr-layout` |
-| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr-equiv` |
-| smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +126.2 ps | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 9 of 10 (the write tracker misses setup at WC by 19.1 ps) | `make pnr` |
+| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr` |
+| smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr` |
 
-Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table and data-buffer macros):
+Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| write tracker | 207,803 | 27,857.9 | +34.5 | 0 |
-| data buffer (macros) | 10 | 2,476.8 | +88.6 | 0 |
-| classify path | 199,038 | 32,510.4 | +171.5 | 0 |
-| ingress | 27,388 | 4,111.0 | +178.9 | 0 |
-| read gate | 11,919 | 1,562.7 | +197.8 | 0 |
-| registers | 23,787 | 4,740.7 | +328.7 | 0 |
-| slice ports (16) | 149,925 | 23,668.7 | +391.3 | 0 |
-| memory master | 10,914 | 1,705.3 | +406.0 | 0 |
-| reconfiguration | 747 | 104.5 | +456.0 | 0 |
-| event log | 2,854 | 539.4 | +582.1 | 0 |
-| top level and reset synchronizer | 46,059 | 4,281.8 | | 0 |
-| total | 680,444 | 103,559.3 | +34.5 | 0 |
+| write tracker (with its 2 payload macros) | 196,432 | 27,106.3 | +126.2 | 0 |
+| read gate | 12,260 | 1,574.6 | +168.1 | 0 |
+| ingress | 27,492 | 4,155.8 | +212.0 | 0 |
+| classify path | 199,853 | 32,618.7 | +260.5 | 0 |
+| registers | 23,613 | 4,735.3 | +345.7 | 0 |
+| slice ports (16) | 151,428 | 23,681.8 | +528.2 | 0 |
+| event log | 3,720 | 554.7 | +537.1 | 0 |
+| data buffer (macros) | 9 | 2,476.7 | +545.4 | 0 |
+| reconfiguration | 731 | 104.4 | +584.3 | 0 |
+| memory master | 10,375 | 1,634.8 | +694.1 | 0 |
+| top level and reset synchronizer | 41,305 | 3,657.7 | | 0 |
+| total | 667,218 | 102,300.9 | +126.2 | 0 |
 
-The worst paths run in the write tracker's egress pick, from the list-head flags through the 17-channel round robin into the pick index (+34.5 to +79.2 ps), and from the pick into the data buffer's read address (+88.6 ps). Runs on designs that differ only in small ways have moved the tracker's worst slack by 25 ps and more.
+The worst paths run inside the write tracker, from the unpark choice's group and channel registers into the unpark channel and into the egress scheduler's pickable bits (+126.2 to +136.3 ps), and from the entry state into the retire report (+139.2 ps). The egress pick starts from registered head bits and port readies, and the picked line's payload comes from two register-file macros read with the pick index in the same cycle as the data buffer, so the delivery path to the ports has over +1,100 ps. Synthesis runs of this design that differed only in small ways gave between +7.5 ps and +147.7 ps during the work that reached this figure (see known issues).
 
-Layout (`make pnr-layout`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 680,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker each have one flow setting of their own (utilization, pin spacing or port buffering), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The figures below come from one call of `make pnr` on the design as committed.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
 | event log | full | 7,481 | 929.8 | +695.7 | +22.8 | 0 | 0 | yes |
 | reconfiguration | full | 2,479 | 210.5 | +524.6 | +26.8 | 0 | 0 | yes |
-| memory master | full | 18,180 | 2,220.3 | +609.8 | +23.1 | 0 | 0 | yes |
-| slice port | full, `SLICE=0` | 13,753 | 1,829.6 | +947.1 | +20.4 | 0 | 0 | yes |
-| read gate | full | 19,271 | 2,199.6 | +617.1 | +28.4 | 0 | 0 | yes |
+| memory master | full | 17,332 | 2,166.9 | +638.2 | +23.6 | 0 | 0 | yes |
+| slice port | full, `SLICE=0` | 13,423 | 1,820.9 | +953.3 | +22.9 | 0 | 0 | yes |
+| read gate | full | 19,340 | 2,205.4 | +673.6 | +22.5 | 0 | 0 | yes |
 | registers | full | 46,570 | 6,607.5 | +66.5 | +20.4 | 0 | 0 | yes |
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
 | classify path (TCAM, windows, tag table with 8 macros, slice select, credits) | full | 246,942 | 37,510.2 | +162.1 | +31.5 | 0 | 0 | yes |
 | ingress with burst records | full | 35,571 | 4,777.3 | +478.8 | +18.6 | 0 | 0 | yes |
-| write tracker | full | 302,975 | 36,828.2 | -3.0 | +11.2 | 0 | 0 | yes |
+| write tracker (2 payload macros) | full | 295,495 | 35,959.8 | -19.1 | +29.9 | 0 | 0 | yes |
 
-Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. The memory master, slice port and read gate contain a FIFO whose depth is not a power of two, whose RTL reads past its last entry, so for these units an unknown value in the RTL may take any value (a weaker claim than for the others). The synthesized netlist of the whole design (about 680,000 cells) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL in that run, the write tracker in 293 s and the classify path in 167 s. The synthesized netlist of the whole design (about 667,000 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
-- `perf_release_chain_126` misses the 256-cycle old bank release limit at 292 cycles. Its 124 memory lines need two memory round trips with 64 writes outstanding, which alone takes about 251 cycles. By the same sum a one-ID chain of more than about 90 memory lines cannot meet the limit on these interfaces.
-- Synthesis closes 480 MHz with +34.5 ps of worst setup slack, about 1.7% of the period, short of the few percent wanted as a layout margin. The write tracker's egress pick took two rounds of restructuring from -64.6 ps and varies by tens of picoseconds between near-identical runs. Paths between units are timed by synthesis only, because the units are laid out one by one.
-- The write tracker's unit layout misses setup at WC by 3.0 ps (`make pnr-layout`), with every net routed, no DRC violation and hold met. The path runs from the pick index register through the 128-entry read of the picked entry to the `trk_all_pick_c7` output, which must arrive within the 70% of the period that the unit's output budget leaves. In the whole design that output goes straight into the slice ports' and memory master's registers. Earlier tracker layouts gave -54.5 ps and -8.7 ps on older RTL, and +2.6 ps on the RTL before the unpark of a parked ID successor was added.
-- The write tracker's landing bound is proved only bounded, for four entries without NACKs or commits. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. The tracker's other proofs are at four entries, and eight entries did not finish in 20 minutes.
+- Synthesis closes 480 MHz with +126.2 ps of worst setup slack (`make synth`), but the figure moves with small changes of the design. Runs during the work that reached it gave +7.5 ps (read gate, ARSIZE into the line range, before the size was decoded), +42.4 ps (write tracker, unpark choice into the link table) and +85.3 ps on designs that differed only in a few lines. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model drops a stopped or stale unpark choice and does not skip its last choice, where the design keeps the stopped choice and skips. No model run counts cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions.
-- The unpark wait bound is asserted in every simulation, but no test drives a ready entry close to that bound.
+- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine.
+- The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
+- A one-line fault in the egress pick's class select (`class_found[1]` read as `class_found[0]`), tried on a copy during the egress rework and not a row of the mutant table, survived the tracker unit testbench, because no case has an old-epoch head waiting below the round-robin pointer while a new-epoch head is eligible.
+- The old bank release under ready backpressure is not bounded by the specification. The random commit tests measure up to 275 cycles.
+- The write tracker's unit layout misses setup at WC by 19.1 ps (`make pnr`), with every net routed, no DRC violation and hold met. The path runs from an entry's blocked flag (`blocked_q`) to the egress scheduler's registered pickable bit of an old-epoch list head (`pickable_old_q`), through about 25 cells. In synthesis, paths into the same scheduler bits have +132.0 ps and more. Layouts of earlier tracker designs gave -54.5, -8.7, +2.6 and -3.0 ps, the last on the path through the 128-way payload read that the payload RAMs now replace. The first layout with the payload RAMs, before the in-flight count was registered, gave -104.1 ps after global routing. The nine other units pass.
