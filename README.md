@@ -1,6 +1,6 @@
 # Bingley-SSU
 
-Release 1.0.
+This is release 1.0 of the block. Its known issues are listed at the end of this file.
 
 Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from a PCIe root port's AXI4 bridge, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
 
