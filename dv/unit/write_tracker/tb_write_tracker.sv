@@ -860,6 +860,14 @@ module tb_write_tracker;
     repeat (count) @(negedge clk);
   endtask
 
+  // COMMIT AND WAIT
+  task automatic commit_and_wait();
+    int commits_before;
+    commit_request = 1'b1;
+    commits_before = commits.size();
+    while (commits.size() == commits_before) wait_cycles(1);
+  endtask
+
   task automatic drain(input string phase);
     longint start;
     bit busy;
@@ -1081,12 +1089,7 @@ module tb_write_tracker;
     wait_cycles(20);
     commit_shrink_request = '0;
     commit_shrink_request[6] = 1'b1;
-    commit_request = 1'b1;
-    begin
-      int commits_before;
-      commits_before = commits.size();
-      while (commits.size() == commits_before) wait_cycles(1);
-    end
+    commit_and_wait();
     wait_cycles(1);
     force_not_ready[3] = 1'b0;
     ready_percent = 100;
@@ -1172,12 +1175,7 @@ module tb_write_tracker;
     wait_cycles(200);
     redirect_log.delete();
     commit_shrink_request = '0;
-    commit_request = 1'b1;
-    begin
-      int commits_before;
-      commits_before = commits.size();
-      while (commits.size() == commits_before) wait_cycles(1);
-    end
+    commit_and_wait();
     wait_cycles(60);
     check(redirect_log.size() == 24 && redirect_log[$] - redirect_log[0] <= 25, $sformatf(
           "redirect rate: %0d redirects over %0d cycles",
@@ -1294,12 +1292,7 @@ module tb_write_tracker;
     end
     wait_cycles(120);
     commit_shrink_request = '0;
-    commit_request = 1'b1;
-    begin
-      int commits_before;
-      commits_before = commits.size();
-      while (commits.size() == commits_before) wait_cycles(1);
-    end
+    commit_and_wait();
     wait_cycles(5);
     check(rcf_trk_shadow_locked && trk_rcf_inflight_count[!rcf_trk_active_bank] == 48, $sformatf(
           "memory-pick release: %0d old-epoch lines counted before the picks",
@@ -1344,12 +1337,7 @@ module tb_write_tracker;
     wait_cycles(96);
     commit_shrink_request = '0;
     nack_at_commit[4] = 1;
-    commit_request = 1'b1;
-    begin
-      int commits_before;
-      commits_before = commits.size();
-      while (commits.size() == commits_before) wait_cycles(1);
-    end
+    commit_and_wait();
     wait_cycles(3);
     frozen[4] = 1'b0;
     drain("nack-drain");
@@ -1471,12 +1459,7 @@ module tb_write_tracker;
     end
     redirect_log.delete();
     commit_shrink_request = '0;
-    commit_request = 1'b1;
-    begin
-      int commits_before;
-      commits_before = commits.size();
-      while (commits.size() == commits_before) wait_cycles(1);
-    end
+    commit_and_wait();
     wait_cycles(40);
     check(redirect_log.size() == 8 && redirect_log[$] - redirect_log[0] <= 8, $sformatf(
           "redirect rate per group: %0d redirects over %0d cycles",
