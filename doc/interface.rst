@@ -10,7 +10,7 @@ There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``
 
 While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset. It completes, with ``apb_pready`` high, in the second cycle out of reset (the first being the cycle that starts with the synchronizer's release edge). A tag-table access waits longer, until the sweep below is done. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
 
-After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY), which takes 256 cycles. Until the sweep is done:
+After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY, a valid codeword with zero check bits), which takes 128 cycles. Until the sweep is done:
 
 - ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low.
 - ``STATUS.INIT_DONE`` reads 0, and an APB access to the tag table waits with ``apb_pready`` low until the sweep is done. Every other register answers with zero wait states.
@@ -124,6 +124,8 @@ bits     field         meaning
 - FORCED_VALID = 1 overrides the slice of both stash actions with FORCED_SLICE.
 - The reserved action is treated as MEMORY and logged (RESERVED_ACTION).
 
+Every tag-table word also holds seven check bits, which are checked when a line uses the entry (see Tag-table ECC).
+
 Credits and fallback
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -211,6 +213,7 @@ several errors in one cycle                   the lowest source is logged, the o
 an error within two cycles of ERRLOG_POP      free: the error may find the log full or not
 an error within two cycles of a LOST clear    free: the error may count in LOST before or after the clear
 commit done in the cycle of a COMMIT_DONE W1C COMMIT_DONE stays set
+tag ECC error near an ECC register access     free within 8 cycles of the line's W handshake, see Tag-table ECC
 ============================================= ====================================================================
 
 Downstream coherence. The LLC slices and the memory controller form one coherent memory behind the block. A line that landed on a slice or in memory is what every later read through the memory port returns and what every later write to the line, on any path, overwrites. The block relies on this and does not move or clean copies itself. The testbench models the downstream as one memory image.
@@ -234,6 +237,60 @@ Release bound. The old bank is released within 256 cycles of the last old-epoch 
 
 A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its partition, and is written to memory in its original order position.
 
+Tag-table ECC
+-------------
+
+Every tag-table word is a 39-bit codeword of a (39,32) SECDED code: bits [31:0] hold the tag entry and bits [38:32] its check bits C0 to C6. A write through APB stores the entry with the check bits below, XORed with the injection mask when one is pending. The reset sweep stores the all-zero word, which is a valid codeword.
+
+Check bit Ck is the XOR of the entry bits whose bit is set in its data mask:
+
+===== ============
+check data mask
+===== ============
+C0    0x00001FFF
+C1    0x007FE00F
+C2    0x1F81E0F0
+C3    0x638E2311
+C4    0xACB24D22
+C5    0xD5549644
+C6    0xFA691888
+===== ============
+
+Every column of the code has odd weight (three for an entry bit, one for a check bit), and no two columns are equal. The syndrome of a word is its stored check bits XOR the check bits recomputed from its stored entry, with Ck in syndrome bit k. A word is decoded as follows:
+
+- syndrome zero: clean, the stored entry is used.
+- syndrome equal to the column of exactly one bit (the seven-bit pattern of the masks' bit j for entry bit j, or the single bit k for check bit Ck): that bit is flipped and the word is corrected. A flipped check bit leaves the entry as stored.
+- any other syndrome: uncorrectable.
+
+A single flipped bit is therefore always corrected and two flipped bits are always uncorrectable. Three or more flipped bits give whatever the rule above gives.
+
+Lookups
+~~~~~~~
+
+A line uses a tag entry when its decision reads one: TPH mode with TPH = 1 and no malformed sideband, a rule hit in RULE mode, or a window hit in WINDOW mode. The word of its epoch's bank at its tag index is decoded. Lines that use no entry raise no ECC event, whatever is stored in any word.
+
+- Clean: the line is decided as before.
+- Corrected: the line is decided with the corrected entry. ``ECC_CORRECTED`` counts it, and ``ECC_STATUS`` sets CORRECTED with the line's bank and tag index.
+- Uncorrectable: the line goes to memory as a reserved action does, takes no credit and counts in no partition counter. ``ECC_UNCORRECTABLE`` counts it. The error is logged (TAG_ECC_UNCORRECTABLE, with the line's RID and address and the bank and tag index in ``ERRLOG_TAG``) unless ``ECC_STATUS`` already holds UNCORRECTABLE = 1 with the same bank and index. ``ECC_STATUS`` then sets UNCORRECTABLE with the line's bank and tag index. The log entry is raised in the decision cycle and takes the log priority of a reserved action, which the same line cannot raise.
+
+Lines are checked in acceptance order. For the log check, a line sees the ``ECC_STATUS`` left by every earlier line, and by every APB access whose access phase is more than 8 cycles before its W handshake. An APB access more than 8 cycles after the handshake is never seen, and one in between may or may not be.
+
+The check and correction add no cycle: the latency target and one line per cycle stand.
+
+APB reads and error injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of ``TAG_ENTRY[i]`` decodes word i of the shadow bank. A clean word returns its entry. A corrected word returns the corrected entry and sets CORRECTED in ``ECC_STATUS`` with the shadow bank and i. An uncorrectable word gets PSLVERR with PRDATA 0 and sets UNCORRECTABLE in ``ECC_STATUS`` with the shadow bank and i. Errors found by APB reads are neither counted nor logged.
+
+``ECC_INJECT_LO`` and ``ECC_INJECT_HI`` hold a 39-bit flip mask (codeword bits [31:0] and [38:32]). The next ``TAG_ENTRY`` write that takes effect stores its codeword XOR the mask, and both registers read 0 from the next transfer on. A write refused by the lock leaves the mask pending. The sweep after reset ignores the mask, which resets to 0.
+
+Repair and a bad hot entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A corrected word is not written back, because the active bank belongs to lookups. Software repairs entry i of the active bank in three steps: it writes entry i in the shadow bank, commits, and after ``COMMIT_DONE`` writes entry i again in the new shadow bank, which is the bank that held the bad word. Without the third step the bad word becomes active again at the next commit.
+
+A bad entry that every line hits is counted once per line, and the counter stops at 0xFFFFFFFF. ``ECC_STATUS`` keeps its flag with that bank and index. An uncorrectable hot entry puts one entry in the error log, and puts in another only after software clears UNCORRECTABLE or another entry's uncorrectable error replaces the bank and index held, so the log keeps room for slice and memory errors.
+
 Registers
 ---------
 
@@ -249,17 +306,25 @@ address  name              access reset         fields
 0x0004   VERSION           RO     0x00010000    version
 0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
-0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C)
-0x0014   IRQ_ENABLE        RW     0             [1:0] enables for IRQ_STATUS bits
+0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
+0x0014   IRQ_ENABLE        RW     0             [3:0] enables for IRQ_STATUS bits
 0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
 0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
 0x002C   ERRLOG_ADDR_HI    RO     0             head entry line address [41:32] in [9:0]
 0x0030   ERRLOG_POP        WO     0             any write removes the head entry, no effect when empty
+0x0034   ERRLOG_TAG        RO     0             head entry of cause TAG_ECC_UNCORRECTABLE: [9:0] INDEX, [16] BANK, else 0
+0x0060   ECC_STATUS        RW1C   0             [0] CORRECTED (W1C), [1] UNCORRECTABLE (W1C), [13:4] CORR_INDEX, [15] CORR_BANK, [29:20] UNC_INDEX, [31] UNC_BANK
+0x0064   ECC_CORRECTED     RW     0             corrected words found by lookups, stops at 0xFFFFFFFF, any write clears
+0x0068   ECC_UNCORRECTABLE RW     0             uncorrectable words found by lookups, stops at 0xFFFFFFFF, any write clears
+0x0070   ECC_INJECT_LO     RW     0             flip mask for codeword bits [31:0] of the next TAG_ENTRY write
+0x0074   ECC_INJECT_HI     RW     0             [6:0] flip mask for codeword bits [38:32]
 ======== ================= ====== ============= =====================================================
 
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
+
+The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's W handshake, and an APB read's error from the next transfer on.
 
 Shadow and active registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -323,9 +388,10 @@ cause name                   raised when                            SOURCE      
 6     SLICE_ACK_IN_WINDOW    ACK inside a go-back-N window          [3:0] slice, [14:8] tag       0
 7     CREDIT_UNDERFLOW       credit return to a zero count          [3:0] slice, [12:8] partition 0
 8     MEM_WRITE              memory B with SLVERR or DECERR         RID                           the line's
+9     TAG_ECC_UNCORRECTABLE  uncorrectable tag word, see Lookups    RID                           the line's
 ===== ====================== ====================================== ============================= ============
 
-Sources in priority order: sideband errors, reserved action, memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response.
+Sources in priority order: sideband errors, the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
 
 Performance targets
 -------------------
@@ -365,7 +431,7 @@ cycle work
 C0    AW and W handshake, beat address, pre-selected tracker index taken, epoch sampled
 C1    line register valid, TCAM and window compare, hazard compare, tracker allocate, data buffer write
 C2    TCAM priority encode, tag index select, tag-table read address, chain links set
-C3    tag entry, slice select, effective mask
+C3    tag word check and correction, slice select, effective mask
 C4    credit check and consume, fallback, decision
 C5    decision written to the tracker, list join
 C6    egress pick from the list heads, data buffer read address
@@ -392,7 +458,9 @@ Classify and tracker
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its handshake. ``partition`` is the partition charged (the donor for a donor stash).
-- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_reserved``: registered, in the cycle of the line's decision.
+- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held uncorrectable bank and index.
+- ``cls_rgs_ecc`` (``ecc_event_t``): registered, in the cycle of the line's decision, one bit for a corrected and one for an uncorrectable word of a line that uses an entry. It feeds the two ECC counters.
+- ``cls_rgs_ecc_status`` (``ecc_status_t``): registered, the fields of ``ECC_STATUS``. Classify holds them, because the log check of a line needs the status left by the line just before it. Lookups update them at the end of C4, APB reads at the end of the read's access cycle. ``rgs_cls_ecc_clear[1:0]`` (CORRECTED, UNCORRECTABLE) are the W1C pulses, in the access cycle of the ``ECC_STATUS`` write, and a set in the same cycle wins.
 - ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition. It must come no later than the cycle after ``sp_trk_nack``.
 - ``trk_cls_redirect_credit``: a redirected stash returns the credit of its slice and partition. At most one per cycle.
 - The credit tracker registers every return, so a return offered in cycle c is seen by lines whose C4 is in cycle c+2 or later. ``cls_evt_credit[s]`` comes in cycle c+2 for a credit-port return in cycle c.
@@ -422,7 +490,7 @@ Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows).
-- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
+- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``cls_rgs_tag_rdata`` is the corrected entry, and ``cls_rgs_tag_uncorrectable`` is valid with it. The ``flip`` field of a tag-table write carries the pending injection mask, and ``bss_regs`` clears its mask when it issues that write. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
 - A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory. Each is a one-cycle pulse and all may arrive in one cycle.
-- Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order.
+- Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order. The ``tag`` field (bank and index) is nonzero only for TAG_ECC_UNCORRECTABLE, and the log keeps it with the entry for ``ERRLOG_TAG``.

@@ -12,6 +12,8 @@ rtl/bss_burst_record.sv
 rtl/bss_read_gate.sv
 rtl/bss_rule_tcam.sv
 rtl/bss_window_match.sv
+rtl/bss_ecc_encode.sv
+rtl/bss_ecc_decode.sv
 rtl/bss_tag_table.sv
 rtl/bss_slice_select.sv
 rtl/bss_credit_tracker.sv

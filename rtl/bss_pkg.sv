@@ -31,14 +31,17 @@ package bss_pkg;
   localparam int WINDOW_W = 4;
   localparam int NUM_TAGS = 1024;
   localparam int TAG_INDEX_W = 10;
-  localparam int TAG_MACROS_PER_BANK = 4;
-  localparam int TAG_MACRO_ADDR_W = 8;
+  localparam int TAG_MACROS_PER_BANK = 8;
+  localparam int TAG_MACRO_ADDR_W = 7;
+  localparam int ECC_CHECK_W = 7;
+  localparam int TAG_ENTRY_W = 32;
+  localparam int TAG_WORD_W = TAG_ENTRY_W + ECC_CHECK_W;  // entry in [31:0], check bits above
   localparam int NUM_BANKS = 2;
 
   localparam int AW_QUEUE_DEPTH = 4;
   localparam int AR_QUEUE_DEPTH = 4;
   localparam int ERRLOG_DEPTH = 16;
-  localparam int INIT_SWEEP_CYCLES = 256;
+  localparam int INIT_SWEEP_CYCLES = 128;
 
   // AXI AND APB
   localparam int ADDR_W = 48;
@@ -112,7 +115,8 @@ package bss_pkg;
     ERR_SLICE_RSP_TAG = 4'd5,
     ERR_SLICE_ACK_IN_WINDOW = 4'd6,
     ERR_SLICE_CREDIT_UNDERFLOW = 4'd7,
-    ERR_MEM_WRITE = 4'd8
+    ERR_MEM_WRITE = 4'd8,
+    ERR_TAG_ECC_UNCORRECTABLE = 4'd9
   } err_cause_e;
 
   typedef enum logic [2:0] {
@@ -260,12 +264,31 @@ package bss_pkg;
     axi_resp_e             resp;
   } retire_event_t;
 
+  // Bank and index of one tag-table word
+  typedef struct packed {
+    logic                   bank;
+    logic [TAG_INDEX_W-1:0] index;
+  } tag_ref_t;
+
   typedef struct packed {
     logic                   valid;
     err_cause_e             cause;
     logic [15:0]            source;
     logic [LINE_ADDR_W-1:0] line_addr;
+    tag_ref_t               tag;        // TAG_ECC_UNCORRECTABLE only, else zero
   } err_event_t;
+
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic     corrected;
+    tag_ref_t corrected_tag;
+    logic     uncorrectable;
+    tag_ref_t uncorrectable_tag;
+  } ecc_status_t;
 
   // Error sources in log priority order, lowest index logged first
   localparam int ERR_SRC_SIDEBAND = 0;
@@ -289,7 +312,21 @@ package bss_pkg;
     logic                   write;
     logic [TAG_INDEX_W-1:0] index;
     logic [APB_DATA_W-1:0]  wdata;
+    logic [TAG_WORD_W-1:0]  flip;   // injection mask, writes only
   } tag_access_t;
+
+  // TAG-TABLE ECC
+  // Hsiao (39,32) code: check bit k is the parity of the entry bits set in
+  // row k. Each entry bit sits in three rows, so every column has odd weight.
+  localparam logic [ECC_CHECK_W-1:0][TAG_ENTRY_W-1:0] ECC_DATA_MASK = '{
+      32'hFA691888,
+      32'hD5549644,
+      32'hACB24D22,
+      32'h638E2311,
+      32'h1F81E0F0,
+      32'h007FE00F,
+      32'h00001FFF
+  };
 
   // HELPERS
   function automatic logic [SLICE_W-1:0] home_slice(input logic [LINE_ADDR_W-1:0] line_addr);
