@@ -213,7 +213,7 @@ several errors in one cycle                   the lowest source is logged, the o
 an error within two cycles of ERRLOG_POP      free: the error may find the log full or not
 an error within two cycles of a LOST clear    free: the error may count in LOST before or after the clear
 commit done in the cycle of a COMMIT_DONE W1C COMMIT_DONE stays set
-tag ECC error near an ECC register access     free within 8 cycles of the line's W handshake, see Tag-table ECC
+ECC register read or write near a tag error   free within 12 cycles after the line's W handshake, see below
 ============================================= ====================================================================
 
 Downstream coherence. The LLC slices and the memory controller form one coherent memory behind the block. A line that landed on a slice or in memory is what every later read through the memory port returns and what every later write to the line, on any path, overwrites. The block relies on this and does not move or clean copies itself. The testbench models the downstream as one memory image.
@@ -267,13 +267,13 @@ A single flipped bit is therefore always corrected and two flipped bits are alwa
 Lookups
 ~~~~~~~
 
-A line uses a tag entry when its decision reads one: TPH mode with TPH = 1 and no malformed sideband, a rule hit in RULE mode, or a window hit in WINDOW mode. The word of its epoch's bank at its tag index is decoded. Lines that use no entry raise no ECC event, whatever is stored in any word.
+A line uses a tag entry when it has no malformed sideband and its decision reads one: TPH mode with TPH = 1, a rule hit in RULE mode, or a window hit in WINDOW mode. The word of its epoch's bank at its tag index is decoded. Lines that use no entry raise no ECC event, whatever is stored in any word.
 
 - Clean: the line is decided as before.
 - Corrected: the line is decided with the corrected entry. ``ECC_CORRECTED`` counts it, and ``ECC_STATUS`` sets CORRECTED with the line's bank and tag index.
 - Uncorrectable: the line goes to memory as a reserved action does, takes no credit and counts in no partition counter. ``ECC_UNCORRECTABLE`` counts it. The error is logged (TAG_ECC_UNCORRECTABLE, with the line's RID and address and the bank and tag index in ``ERRLOG_TAG``) unless ``ECC_STATUS`` already holds UNCORRECTABLE = 1 with the same bank and index. ``ECC_STATUS`` then sets UNCORRECTABLE with the line's bank and tag index. The log entry is raised in the decision cycle and takes the log priority of a reserved action, which the same line cannot raise.
 
-Lines are checked in acceptance order. For the log check, a line sees the ``ECC_STATUS`` left by every earlier line, and by every APB access whose access phase is more than 8 cycles before its W handshake. An APB access more than 8 cycles after the handshake is never seen, and one in between may or may not be.
+Lines are checked in acceptance order. A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and its log check in that cycle sees the status left by the end of cycle h+3. An APB read that finds an error updates ``ECC_STATUS`` at the end of its access cycle, and so does a clearing write. When updates meet in one cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
 
 The check and correction add no cycle: the latency target and one line per cycle stand.
 
@@ -324,7 +324,7 @@ address  name              access reset         fields
 
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
 
-The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's W handshake, and an APB read's error from the next transfer on.
+The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's W handshake, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
 
 Shadow and active registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
