@@ -249,7 +249,7 @@ ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
-MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_256x32.lib fakeregfile_128x64.lib)
+MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_128x64.lib fakeregfile_128x64.lib)
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR := $(BUILD)/synth
 

@@ -1,5 +1,5 @@
 -f rtl/bss.f
-rtl/sim_models/fakeram7_256x32.sv
+rtl/sim_models/fakeram7_128x64.sv
 rtl/sim_models/fakeregfile_128x64.sv
 rtl/checkers/bss_fifo_checker.sv
 rtl/checkers/bss_fifo_bind.sv

@@ -1,14 +1,14 @@
-// Simulation model of the ASAP7 256 x 32 single-port RAM macro.
-module fakeram7_256x32 (
+// Simulation model of the ASAP7 128 x 64 single-port RAM macro.
+module fakeram7_128x64 (
     input  logic        clk,
     input  logic        ce_in,
     input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [31:0] wd_in,
-    output logic [31:0] rd_out
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
 );
 
-  logic [31:0] memory[256];
+  logic [63:0] memory[128];
 
   // WRITE
   always_ff @(posedge clk) begin
