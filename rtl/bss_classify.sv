@@ -19,6 +19,7 @@ module bss_classify
     output logic         [APB_DATA_W-1:0] cls_rgs_tcam_rdata,
     input  tag_access_t                   rgs_cls_tag_access,
     output logic         [APB_DATA_W-1:0] cls_rgs_tag_rdata,
+    output logic                          cls_rgs_tag_uncorrectable,
 
     // CREDIT RETURNS
     input logic          [NUM_SLICES-1:0]                  slice_credit_valid,
@@ -30,8 +31,13 @@ module bss_classify
     output decision_t                    cls_trk_decision_c5,
     output part_event_t                  cls_rgs_fallback,
     output err_event_t                   cls_evt_sideband,
-    output err_event_t                   cls_evt_reserved,
-    output err_event_t  [NUM_SLICES-1:0] cls_evt_credit
+    output err_event_t                   cls_evt_entry,
+    output err_event_t  [NUM_SLICES-1:0] cls_evt_credit,
+
+    // TAG-TABLE ECC
+    output ecc_event_t        cls_rgs_ecc,
+    output ecc_status_t       cls_rgs_ecc_status,
+    input  logic        [1:0] rgs_cls_ecc_clear    // [0] CORRECTED, [1] UNCORRECTABLE
 );
 
   typedef struct packed {
@@ -50,6 +56,7 @@ module bss_classify
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
     logic                   lookup;     // tag entry read for this line
+    logic [TAG_INDEX_W-1:0] tag_index;
     err_cause_e             sideband;
   } stage_c3_t;
 
@@ -60,6 +67,9 @@ module bss_classify
     logic [RID_W-1:0]       rid;
     err_cause_e             sideband;
     logic                   reserved;
+    logic                   corrected;       // ECC events of a line that uses an entry
+    logic                   uncorrectable;
+    tag_ref_t               tag;
     logic                   stash;           // STASH_NEAR or STASH_HOME
     logic [SLICE_W-1:0]     slice;
     logic [PARTITION_W-1:0] partition;
@@ -93,6 +103,10 @@ module bss_classify
   logic [PARTITION_W-1:0] donor_c3;
   partition_cfg_t [NUM_PARTITIONS-1:0] partitions_c3;
   tag_entry_t entry_c3;
+  logic tag_corrected_c3;
+  logic tag_uncorrectable_c3;
+  logic corrected_c3;
+  logic uncorrectable_c3;
   tag_entry_t used_entry_c3;
   tag_action_e action_c3;
   logic [SLICE_W-1:0] slice_c3;
@@ -111,7 +125,15 @@ module bss_classify
   decision_t decision_c4;
   part_event_t fallback_c4;
   err_event_t sideband_event_c4;
-  err_event_t reserved_event_c4;
+  err_event_t entry_event_c4;
+  ecc_event_t ecc_c4;
+  logic held_uncorrectable_c4;
+
+  logic read_corrected;
+  tag_ref_t read_tag;
+  ecc_status_t ecc_status_q;
+  ecc_status_t ecc_status_next;
+  logic ecc_status_update;
 
   // C1 KEY AND SIDEBAND
   assign user_c1 = ing_cls_line_c1.user;
@@ -213,16 +235,21 @@ module bss_classify
   end
 
   bss_tag_table u_tag_table (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .active_bank       (rcf_cls_active_bank),
-      .lookup_valid_c2   (lookup_c2),
-      .lookup_epoch_c2   (stage_c2_q.epoch),
-      .lookup_index_c2   (tag_index_c2),
-      .entry_c3          (entry_c3),
-      .rgs_cls_tag_access(rgs_cls_tag_access),
-      .cls_rgs_tag_rdata (cls_rgs_tag_rdata),
-      .cls_all_init_done (cls_all_init_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .active_bank              (rcf_cls_active_bank),
+      .lookup_valid_c2          (lookup_c2),
+      .lookup_epoch_c2          (stage_c2_q.epoch),
+      .lookup_index_c2          (tag_index_c2),
+      .entry_c3                 (entry_c3),
+      .corrected_c3             (tag_corrected_c3),
+      .uncorrectable_c3         (tag_uncorrectable_c3),
+      .rgs_cls_tag_access       (rgs_cls_tag_access),
+      .cls_rgs_tag_rdata        (cls_rgs_tag_rdata),
+      .cls_rgs_tag_uncorrectable(cls_rgs_tag_uncorrectable),
+      .read_corrected           (read_corrected),
+      .read_tag                 (read_tag),
+      .cls_all_init_done        (cls_all_init_done)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,6 +270,7 @@ module bss_classify
           line_addr: stage_c2_q.line_addr,
           rid: stage_c2_q.rid,
           lookup: lookup_c2,
+          tag_index: tag_index_c2,
           sideband: stage_c2_q.sideband
       };
     end
@@ -254,6 +282,12 @@ module bss_classify
   assign partitions_c3 = rgs_cls_bank_cfg[stage_c3_q.epoch].partitions;
   assign used_entry_c3 = stage_c3_q.lookup ? entry_c3 : '0;
   assign action_c3 = used_entry_c3.action;
+
+  // Only a line that uses an entry sees its word's ECC flags. An
+  // uncorrectable word clears just the stash and reserved bits, which keeps
+  // the late flag out of the slice and mask logic.
+  assign corrected_c3 = stage_c3_q.lookup && tag_corrected_c3;
+  assign uncorrectable_c3 = stage_c3_q.lookup && tag_uncorrectable_c3;
 
   bss_slice_select u_slice_select (
       .entry      (used_entry_c3),
@@ -271,8 +305,15 @@ module bss_classify
         line_addr: stage_c3_q.line_addr,
         rid: stage_c3_q.rid,
         sideband: stage_c3_q.sideband,
-        reserved: (action_c3 == ACTION_RESERVED),
-        stash: (action_c3 == ACTION_STASH_NEAR || action_c3 == ACTION_STASH_HOME),
+        reserved: (action_c3 == ACTION_RESERVED) && !uncorrectable_c3,
+        corrected: corrected_c3,
+        uncorrectable: uncorrectable_c3,
+        tag: '{bank: stage_c3_q.epoch, index: stage_c3_q.tag_index},
+        stash:
+        (
+        action_c3 == ACTION_STASH_NEAR || action_c3 == ACTION_STASH_HOME
+        ) && !
+        uncorrectable_c3,
         slice: slice_c3,
         partition: used_entry_c3.partition,
         way_mask: way_mask_c3,
@@ -367,12 +408,23 @@ module bss_classify
     end
   end
 
+  // C4 ECC EVENTS
+  // The status register is updated at the end of C4, so the C4 line compares
+  // with the status that the line before it left, with no bypass.
+  assign ecc_c4 = '{
+          corrected: valid_c4_q && stage_c4_q.corrected,
+          uncorrectable: valid_c4_q && stage_c4_q.uncorrectable
+      };
+  assign held_uncorrectable_c4 = ecc_status_q.uncorrectable
+      && (ecc_status_q.uncorrectable_tag == stage_c4_q.tag);
+
   // C4 ERROR EVENTS
-  // A line with bad sideband never reads the tag table, so at most one of
-  // the two events is raised per cycle.
+  // A line with bad sideband never reads the tag table, and an uncorrectable
+  // word is never taken as a reserved action, so each line raises one event
+  // at most.
   always_comb begin
     sideband_event_c4 = '0;
-    reserved_event_c4 = '0;
+    entry_event_c4 = '0;
     if (valid_c4_q && stage_c4_q.sideband != ERR_NONE) begin
       sideband_event_c4.valid = 1'b1;
       sideband_event_c4.cause = stage_c4_q.sideband;
@@ -380,12 +432,61 @@ module bss_classify
       sideband_event_c4.line_addr = stage_c4_q.line_addr;
     end
     if (valid_c4_q && stage_c4_q.reserved) begin
-      reserved_event_c4.valid = 1'b1;
-      reserved_event_c4.cause = ERR_RESERVED_ACTION;
-      reserved_event_c4.source = stage_c4_q.rid;
-      reserved_event_c4.line_addr = stage_c4_q.line_addr;
+      entry_event_c4.valid = 1'b1;
+      entry_event_c4.cause = ERR_RESERVED_ACTION;
+      entry_event_c4.source = stage_c4_q.rid;
+      entry_event_c4.line_addr = stage_c4_q.line_addr;
+    end
+    if (ecc_c4.uncorrectable && !held_uncorrectable_c4) begin
+      entry_event_c4.valid = 1'b1;
+      entry_event_c4.cause = ERR_TAG_ECC_UNCORRECTABLE;
+      entry_event_c4.source = stage_c4_q.rid;
+      entry_event_c4.line_addr = stage_c4_q.line_addr;
+      entry_event_c4.tag = stage_c4_q.tag;
     end
   end
+
+  // ECC STATUS
+  // A lookup's error goes in after an APB read's error of the same cycle, and
+  // any new error beats a clear.
+  always_comb begin
+    ecc_status_next = ecc_status_q;
+    if (rgs_cls_ecc_clear[0]) begin
+      ecc_status_next.corrected = 1'b0;
+    end
+    if (rgs_cls_ecc_clear[1]) begin
+      ecc_status_next.uncorrectable = 1'b0;
+    end
+    if (read_corrected) begin
+      ecc_status_next.corrected = 1'b1;
+      ecc_status_next.corrected_tag = read_tag;
+    end
+    if (cls_rgs_tag_uncorrectable) begin
+      ecc_status_next.uncorrectable = 1'b1;
+      ecc_status_next.uncorrectable_tag = read_tag;
+    end
+    if (ecc_c4.corrected) begin
+      ecc_status_next.corrected = 1'b1;
+      ecc_status_next.corrected_tag = stage_c4_q.tag;
+    end
+    if (ecc_c4.uncorrectable) begin
+      ecc_status_next.uncorrectable = 1'b1;
+      ecc_status_next.uncorrectable_tag = stage_c4_q.tag;
+    end
+  end
+
+  assign ecc_status_update = (rgs_cls_ecc_clear != '0) || read_corrected
+      || cls_rgs_tag_uncorrectable || ecc_c4.corrected || ecc_c4.uncorrectable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_status_q <= '0;
+    end else if (ecc_status_update) begin
+      ecc_status_q <= ecc_status_next;
+    end
+  end
+
+  assign cls_rgs_ecc_status = ecc_status_q;
 
   // C5 OUTPUTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -393,12 +494,14 @@ module bss_classify
       cls_trk_decision_c5 <= '0;
       cls_rgs_fallback <= '0;
       cls_evt_sideband <= '0;
-      cls_evt_reserved <= '0;
+      cls_evt_entry <= '0;
+      cls_rgs_ecc <= '0;
     end else begin
       cls_trk_decision_c5 <= decision_c4;
       cls_rgs_fallback <= fallback_c4;
       cls_evt_sideband <= sideband_event_c4;
-      cls_evt_reserved <= reserved_event_c4;
+      cls_evt_entry <= entry_event_c4;
+      cls_rgs_ecc <= ecc_c4;
     end
   end
 

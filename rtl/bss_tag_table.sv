@@ -1,4 +1,4 @@
-// Double-banked steering-tag table in eight single-port macros.
+// Double-banked steering-tag table with SECDED words in sixteen single-port macros.
 module bss_tag_table
   import bss_pkg::*;
 (
@@ -11,28 +11,42 @@ module bss_tag_table
     input  logic                         lookup_epoch_c2,
     input  logic       [TAG_INDEX_W-1:0] lookup_index_c2,
     output tag_entry_t                   entry_c3,
+    output logic                         corrected_c3,
+    output logic                         uncorrectable_c3,
 
     // APB ACCESS TO THE SHADOW BANK
     input  tag_access_t                  rgs_cls_tag_access,
     output logic        [APB_DATA_W-1:0] cls_rgs_tag_rdata,
+    output logic                         cls_rgs_tag_uncorrectable,
+    output logic                         read_corrected,
+    output tag_ref_t                     read_tag,
 
     output logic cls_all_init_done
 );
 
   localparam int NumMacros = NUM_BANKS * TAG_MACROS_PER_BANK;
   localparam int MacroW = $clog2(NumMacros);
-  localparam int EntryW = $bits(tag_entry_t);
 
   logic [TAG_MACRO_ADDR_W-1:0] sweep_address_q;
   logic init_done_q;
 
+  logic [TAG_WORD_W-1:0] encoded_word;
+  logic [TAG_WORD_W-1:0] access_word;
   logic [MacroW-1:0] lookup_macro;
   logic [MacroW-1:0] access_macro;
   logic [NumMacros-1:0] lookup_hit;
   logic [NumMacros-1:0] access_hit;
-  logic [NumMacros-1:0][EntryW-1:0] read_data;
+  logic [NumMacros-1:0] macro_enable;
+  logic [NumMacros-1:0] macro_write;
+  logic [NumMacros-1:0][TAG_MACRO_ADDR_W-1:0] macro_address;
+  logic [TAG_WORD_W-1:0] macro_write_data;
+  logic [NumMacros-1:0][TAG_ENTRY_W-1:0] decoded_entry;
+  logic [NumMacros-1:0] decoded_corrected;
+  logic [NumMacros-1:0] decoded_uncorrectable;
   logic [MacroW-1:0] lookup_macro_c3_q;
+  logic read_valid_q;
   logic [MacroW-1:0] access_macro_q;
+  tag_ref_t read_tag_q;
 
   // RESET SWEEP
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,49 +61,62 @@ module bss_tag_table
 
   assign cls_all_init_done = init_done_q;
 
+  // APB WRITE WORD
+  bss_ecc_encode u_encode (
+      .entry(rgs_cls_tag_access.wdata),
+      .word (encoded_word)
+  );
+
+  assign access_word = encoded_word ^ rgs_cls_tag_access.flip;
+  assign macro_write_data = init_done_q ? access_word : '0;
+
   // MACRO SELECT
-  // A macro holds a quarter of one bank, picked by the top two index bits.
+  // A macro holds one eighth of one bank, picked by the top three index bits.
   assign lookup_macro = {lookup_epoch_c2, lookup_index_c2[TAG_INDEX_W-1-:MacroW-1]};
   assign access_macro = {!active_bank, rgs_cls_tag_access.index[TAG_INDEX_W-1-:MacroW-1]};
 
   for (genvar macro = 0; macro < NumMacros; macro++) begin : g_macro
-    logic enable;
-    logic write;
-    logic [TAG_MACRO_ADDR_W-1:0] address;
-    logic [EntryW-1:0] write_data;
+    logic [TAG_WORD_W-1:0] read_data;
 
     assign lookup_hit[macro] = lookup_valid_c2 && (lookup_macro == MacroW'(macro));
     assign access_hit[macro] = rgs_cls_tag_access.valid && (access_macro == MacroW'(macro));
 
     // The sweep owns every macro until it ends, then lookups go ahead of APB.
     always_comb begin
-      enable = 1'b1;
-      write = 1'b1;
-      address = sweep_address_q;
-      write_data = '0;
+      macro_enable[macro]  = 1'b1;
+      macro_write[macro]   = 1'b1;
+      macro_address[macro] = sweep_address_q;
       if (init_done_q) begin
-        enable = lookup_hit[macro] || access_hit[macro];
-        write = !lookup_hit[macro] && rgs_cls_tag_access.write;
-        address = lookup_hit[macro] ? lookup_index_c2[TAG_MACRO_ADDR_W-1:0]
+        macro_enable[macro] = lookup_hit[macro] || access_hit[macro];
+        macro_write[macro] = !lookup_hit[macro] && rgs_cls_tag_access.write;
+        macro_address[macro] = lookup_hit[macro] ? lookup_index_c2[TAG_MACRO_ADDR_W-1:0]
             : rgs_cls_tag_access.index[TAG_MACRO_ADDR_W-1:0];
-        write_data = rgs_cls_tag_access.wdata;
       end
     end
 
     bss_ram_1rw #(
         .ADDR_WIDTH(TAG_MACRO_ADDR_W),
-        .DATA_WIDTH(EntryW)
+        .DATA_WIDTH(TAG_WORD_W)
     ) u_ram (
         .clk       (clk),
-        .enable    (enable),
-        .write     (write),
-        .address   (address),
-        .write_data(write_data),
-        .read_data (read_data[macro])
+        .enable    (macro_enable[macro]),
+        .write     (macro_write[macro]),
+        .address   (macro_address[macro]),
+        .write_data(macro_write_data),
+        .read_data (read_data)
+    );
+
+    // Each macro has its own decoder ahead of the read mux, so the syndrome
+    // runs beside the select fan-out instead of after it.
+    bss_ecc_decode u_decode (
+        .word         (read_data),
+        .entry        (decoded_entry[macro]),
+        .corrected    (decoded_corrected[macro]),
+        .uncorrectable(decoded_uncorrectable[macro])
     );
   end
 
-  // READ DATA
+  // LOOKUP READ
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_macro_c3_q <= '0;
@@ -98,15 +125,32 @@ module bss_tag_table
     end
   end
 
+  assign entry_c3 = tag_entry_t'(decoded_entry[lookup_macro_c3_q]);
+  assign corrected_c3 = decoded_corrected[lookup_macro_c3_q];
+  assign uncorrectable_c3 = decoded_uncorrectable[lookup_macro_c3_q];
+
+  // APB READ
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      access_macro_q <= '0;
-    end else if (rgs_cls_tag_access.valid && !rgs_cls_tag_access.write) begin
-      access_macro_q <= access_macro;
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= rgs_cls_tag_access.valid && !rgs_cls_tag_access.write;
     end
   end
 
-  assign entry_c3 = tag_entry_t'(read_data[lookup_macro_c3_q]);
-  assign cls_rgs_tag_rdata = read_data[access_macro_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_macro_q <= '0;
+      read_tag_q <= '0;
+    end else if (rgs_cls_tag_access.valid && !rgs_cls_tag_access.write) begin
+      access_macro_q <= access_macro;
+      read_tag_q <= '{bank: !active_bank, index: rgs_cls_tag_access.index};
+    end
+  end
+
+  assign cls_rgs_tag_rdata = decoded_entry[access_macro_q];
+  assign cls_rgs_tag_uncorrectable = read_valid_q && decoded_uncorrectable[access_macro_q];
+  assign read_corrected = read_valid_q && decoded_corrected[access_macro_q];
+  assign read_tag = read_tag_q;
 
 endmodule

@@ -146,12 +146,16 @@ module bss_top
   decision_t cls_trk_decision_c5;
   part_event_t cls_rgs_fallback;
   err_event_t cls_evt_sideband;
-  err_event_t cls_evt_reserved;
+  err_event_t cls_evt_entry;
   err_event_t [NUM_SLICES-1:0] cls_evt_credit;
   tcam_access_t rgs_cls_tcam_access;
   logic [APB_DATA_W-1:0] cls_rgs_tcam_rdata;
   tag_access_t rgs_cls_tag_access;
   logic [APB_DATA_W-1:0] cls_rgs_tag_rdata;
+  logic cls_rgs_tag_uncorrectable;
+  ecc_event_t cls_rgs_ecc;
+  ecc_status_t cls_rgs_ecc_status;
+  logic [1:0] rgs_cls_ecc_clear;
 
   part_event_t [NUM_SLICES-1:0] trk_cls_nack_credit;
   credit_event_t trk_cls_redirect_credit;
@@ -270,28 +274,34 @@ module bss_top
   );
 
   // CLASSIFY PATH
+  assign rgs_cls_ecc_clear = '0;
+
   bss_classify u_classify (
-      .clk                    (clk),
-      .rst_n                  (rst_sync_n),
-      .ing_cls_line_c1        (ing_all_line_c1),
-      .rgs_cls_bank_cfg       (rgs_all_bank_cfg),
-      .rcf_cls_active_bank    (rcf_all_active_bank),
-      .rcf_cls_shadow_locked  (rcf_all_shadow_locked),
-      .rcf_cls_shrink         (rcf_all_shrink),
-      .rgs_cls_tcam_access    (rgs_cls_tcam_access),
-      .cls_rgs_tcam_rdata     (cls_rgs_tcam_rdata),
-      .rgs_cls_tag_access     (rgs_cls_tag_access),
-      .cls_rgs_tag_rdata      (cls_rgs_tag_rdata),
-      .slice_credit_valid     (slice_credit_valid),
-      .slice_credit_partition (slice_credit_partition),
-      .trk_cls_nack_credit    (trk_cls_nack_credit),
-      .trk_cls_redirect_credit(trk_cls_redirect_credit),
-      .cls_all_init_done      (init_done),
-      .cls_trk_decision_c5    (cls_trk_decision_c5),
-      .cls_rgs_fallback       (cls_rgs_fallback),
-      .cls_evt_sideband       (cls_evt_sideband),
-      .cls_evt_reserved       (cls_evt_reserved),
-      .cls_evt_credit         (cls_evt_credit)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .ing_cls_line_c1          (ing_all_line_c1),
+      .rgs_cls_bank_cfg         (rgs_all_bank_cfg),
+      .rcf_cls_active_bank      (rcf_all_active_bank),
+      .rcf_cls_shadow_locked    (rcf_all_shadow_locked),
+      .rcf_cls_shrink           (rcf_all_shrink),
+      .rgs_cls_tcam_access      (rgs_cls_tcam_access),
+      .cls_rgs_tcam_rdata       (cls_rgs_tcam_rdata),
+      .rgs_cls_tag_access       (rgs_cls_tag_access),
+      .cls_rgs_tag_rdata        (cls_rgs_tag_rdata),
+      .cls_rgs_tag_uncorrectable(cls_rgs_tag_uncorrectable),
+      .slice_credit_valid       (slice_credit_valid),
+      .slice_credit_partition   (slice_credit_partition),
+      .trk_cls_nack_credit      (trk_cls_nack_credit),
+      .trk_cls_redirect_credit  (trk_cls_redirect_credit),
+      .cls_all_init_done        (init_done),
+      .cls_trk_decision_c5      (cls_trk_decision_c5),
+      .cls_rgs_fallback         (cls_rgs_fallback),
+      .cls_evt_sideband         (cls_evt_sideband),
+      .cls_evt_entry            (cls_evt_entry),
+      .cls_evt_credit           (cls_evt_credit),
+      .cls_rgs_ecc              (cls_rgs_ecc),
+      .cls_rgs_ecc_status       (cls_rgs_ecc_status),
+      .rgs_cls_ecc_clear        (rgs_cls_ecc_clear)
   );
 
   // WRITE TRACKER
@@ -456,7 +466,7 @@ module bss_top
   always_comb begin
     all_evt_error = '0;
     all_evt_error[ERR_SRC_SIDEBAND] = cls_evt_sideband;
-    all_evt_error[ERR_SRC_RESERVED] = cls_evt_reserved;
+    all_evt_error[ERR_SRC_RESERVED] = cls_evt_entry;
     all_evt_error[ERR_SRC_MEM] = trk_evt_mem;
     for (int s = 0; s < NUM_SLICES; s++) begin
       all_evt_error[ERR_SRC_SLICE_RSP+s] = sp_evt_error[s];

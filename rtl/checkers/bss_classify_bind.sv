@@ -15,6 +15,16 @@ bind bss_classify bss_classify_checker u_bss_classify_checker (
     .fallback_valid       (cls_rgs_fallback.valid),
     .sideband_valid       (cls_evt_sideband.valid),
     .sideband_cause       (cls_evt_sideband.cause),
-    .reserved_valid       (cls_evt_reserved.valid),
-    .reserved_cause       (cls_evt_reserved.cause)
+    .entry_valid          (cls_evt_entry.valid),
+    .entry_cause          (cls_evt_entry.cause),
+    .entry_tag            (cls_evt_entry.tag),
+    .lookup_c2            (lookup_c2),
+    .tag_c4               (stage_c4_q.tag),
+    .ecc_c4               (ecc_c4),
+    .read_corrected       (read_corrected),
+    .read_uncorrectable   (cls_rgs_tag_uncorrectable),
+    .read_tag             (read_tag),
+    .ecc_clear            (rgs_cls_ecc_clear),
+    .cls_rgs_ecc          (cls_rgs_ecc),
+    .cls_rgs_ecc_status   (cls_rgs_ecc_status)
 );

@@ -2,23 +2,33 @@
 module bss_classify_checker
   import bss_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            line_valid_c1,
-    input logic       [       INDEX_W-1:0] line_index_c1,
-    input logic                            line_epoch_c1,
-    input logic                            rcf_cls_shadow_locked,
-    input logic                            rcf_cls_active_bank,
-    input logic       [NUM_PARTITIONS-1:0] rcf_cls_shrink,
-    input logic                            stash_c4,
-    input logic                            epoch_c4,
-    input logic       [   PARTITION_W-1:0] partition_c4,
-    input decision_t                       cls_trk_decision_c5,
-    input logic                            fallback_valid,
-    input logic                            sideband_valid,
-    input err_cause_e                      sideband_cause,
-    input logic                            reserved_valid,
-    input err_cause_e                      reserved_cause
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             line_valid_c1,
+    input logic        [       INDEX_W-1:0] line_index_c1,
+    input logic                             line_epoch_c1,
+    input logic                             rcf_cls_shadow_locked,
+    input logic                             rcf_cls_active_bank,
+    input logic        [NUM_PARTITIONS-1:0] rcf_cls_shrink,
+    input logic                             stash_c4,
+    input logic                             epoch_c4,
+    input logic        [   PARTITION_W-1:0] partition_c4,
+    input decision_t                        cls_trk_decision_c5,
+    input logic                             fallback_valid,
+    input logic                             sideband_valid,
+    input err_cause_e                       sideband_cause,
+    input logic                             entry_valid,
+    input err_cause_e                       entry_cause,
+    input tag_ref_t                         entry_tag,
+    input logic                             lookup_c2,
+    input tag_ref_t                         tag_c4,
+    input ecc_event_t                       ecc_c4,
+    input logic                             read_corrected,
+    input logic                             read_uncorrectable,
+    input tag_ref_t                         read_tag,
+    input logic        [               1:0] ecc_clear,
+    input ecc_event_t                       cls_rgs_ecc,
+    input ecc_status_t                      cls_rgs_ecc_status
 );
 
   localparam int Depth = 4;  // C1 to C5
@@ -26,6 +36,18 @@ module bss_classify_checker
   logic [Depth-1:0] valid_q;
   logic [Depth-1:0][INDEX_W-1:0] index_q;
   logic [Depth-1:0] epoch_q;
+  logic [2:0] lookup_q;  // C3 to C5
+  logic lookup_corrected_q;
+  logic lookup_uncorrectable_q;
+  logic read_corrected_q;  // without a lookup error of the same kind
+  logic read_uncorrectable_q;
+  logic corrected_set_q;
+  logic uncorrectable_set_q;
+  logic [1:0] clear_q;
+  tag_ref_t tag_c5_q;
+  tag_ref_t read_tag_q;
+  ecc_status_t status_q;
+  logic held_c5_q;  // held UNCORRECTABLE names the line's word
 
   // LINE HISTORY
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,6 +61,44 @@ module bss_classify_checker
   always_ff @(posedge clk) begin
     index_q <= {index_q[Depth-2:0], line_index_c1};
     epoch_q <= {epoch_q[Depth-2:0], line_epoch_c1};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_q <= '0;
+    end else begin
+      lookup_q <= {lookup_q[1:0], lookup_c2};
+    end
+  end
+
+  // ECC HISTORY
+  // Each flop holds a C4 value for the checks in the next cycle, where the
+  // outputs of that line appear.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_corrected_q <= 1'b0;
+      lookup_uncorrectable_q <= 1'b0;
+      read_corrected_q <= 1'b0;
+      read_uncorrectable_q <= 1'b0;
+      corrected_set_q <= 1'b0;
+      uncorrectable_set_q <= 1'b0;
+      clear_q <= '0;
+    end else begin
+      lookup_corrected_q <= ecc_c4.corrected;
+      lookup_uncorrectable_q <= ecc_c4.uncorrectable;
+      read_corrected_q <= read_corrected && !ecc_c4.corrected;
+      read_uncorrectable_q <= read_uncorrectable && !ecc_c4.uncorrectable;
+      corrected_set_q <= ecc_c4.corrected || read_corrected;
+      uncorrectable_set_q <= ecc_c4.uncorrectable || read_uncorrectable;
+      clear_q <= ecc_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_c5_q <= tag_c4;
+    read_tag_q <= read_tag;
+    status_q <= cls_rgs_ecc_status;
+    held_c5_q <= cls_rgs_ecc_status.uncorrectable && cls_rgs_ecc_status.uncorrectable_tag == tag_c4;
   end
 
   // DECISION TIMING
@@ -78,13 +138,13 @@ module bss_classify_checker
 
   errors_go_to_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sideband_valid || reserved_valid
+      sideband_valid || entry_valid
       |-> cls_trk_decision_c5.valid && !cls_trk_decision_c5.stash && !fallback_valid)
   else $error("error event on a line that was stashed or counted");
 
   one_error_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sideband_valid && reserved_valid))
-  else $error("sideband and reserved-action events in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) !(sideband_valid && entry_valid))
+  else $error("sideband and tag-entry events in one cycle");
 
   sideband_cause_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,15 +152,116 @@ module bss_classify_checker
       sideband_cause inside {ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH})
   else $error("sideband event with cause %0d", sideband_cause);
 
-  reserved_cause_kind :
+  entry_cause_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserved_valid |-> reserved_cause == ERR_RESERVED_ACTION)
-  else $error("reserved-action event with cause %0d", reserved_cause);
+      entry_valid |-> entry_cause inside {ERR_RESERVED_ACTION, ERR_TAG_ECC_UNCORRECTABLE})
+  else $error("tag-entry event with cause %0d", entry_cause);
+
+  reserved_has_no_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid && entry_cause == ERR_RESERVED_ACTION |-> entry_tag == '0)
+  else $error("reserved-action event carries a tag");
+
+  // ECC EVENTS
+  ecc_needs_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_ecc.corrected || cls_rgs_ecc.uncorrectable |-> lookup_q[2])
+  else $error("ECC event for a line that used no tag entry");
+
+  ecc_with_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_ecc.corrected || cls_rgs_ecc.uncorrectable |-> cls_trk_decision_c5.valid)
+  else $error("ECC event without a decision");
+
+  ecc_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cls_rgs_ecc.corrected && cls_rgs_ecc.uncorrectable))
+  else $error("line both corrected and uncorrectable");
+
+  uncorrectable_goes_to_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_ecc.uncorrectable
+      |-> !cls_trk_decision_c5.stash && !fallback_valid
+      && !(entry_valid && entry_cause == ERR_RESERVED_ACTION))
+  else $error("uncorrectable line stashed, counted or logged as a reserved action");
+
+  uncorrectable_event_is_own_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid && entry_cause == ERR_TAG_ECC_UNCORRECTABLE
+      |-> cls_rgs_ecc.uncorrectable && entry_tag == tag_c5_q)
+  else $error("uncorrectable event without an uncorrectable line or with another tag");
+
+  // The log check compares with the status in the line's decision cycle,
+  // which the line before it has already updated.
+  uncorrectable_logged_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_ecc.uncorrectable |-> entry_valid == !held_c5_q)
+  else
+    $error(
+        "uncorrectable line on bank %0d index %0d logged %0b with held status %0b",
+        tag_c5_q.bank,
+        tag_c5_q.index,
+        entry_valid,
+        held_c5_q
+    );
+
+  // ECC STATUS
+  lookup_sets_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_corrected_q
+      |-> cls_rgs_ecc_status.corrected && cls_rgs_ecc_status.corrected_tag == tag_c5_q)
+  else $error("corrected lookup not shown in the status");
+
+  lookup_sets_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_uncorrectable_q
+      |-> cls_rgs_ecc_status.uncorrectable && cls_rgs_ecc_status.uncorrectable_tag == tag_c5_q)
+  else $error("uncorrectable lookup not shown in the status");
+
+  read_sets_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_corrected_q
+      |-> cls_rgs_ecc_status.corrected && cls_rgs_ecc_status.corrected_tag == read_tag_q)
+  else $error("corrected APB read not shown in the status");
+
+  read_sets_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_uncorrectable_q
+      |-> cls_rgs_ecc_status.uncorrectable && cls_rgs_ecc_status.uncorrectable_tag == read_tag_q)
+  else $error("uncorrectable APB read not shown in the status");
+
+  corrected_follows_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !corrected_set_q |-> cls_rgs_ecc_status.corrected == (status_q.corrected && !clear_q[0]))
+  else $error("CORRECTED changed without an error or a clear");
+
+  uncorrectable_follows_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !uncorrectable_set_q
+      |-> cls_rgs_ecc_status.uncorrectable == (status_q.uncorrectable && !clear_q[1]))
+  else $error("UNCORRECTABLE changed without an error or a clear");
+
+  corrected_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !corrected_set_q |-> cls_rgs_ecc_status.corrected_tag == status_q.corrected_tag)
+  else $error("CORR bank and index changed without an error");
+
+  uncorrectable_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !uncorrectable_set_q |-> cls_rgs_ecc_status.uncorrectable_tag == status_q.uncorrectable_tag)
+  else $error("UNC bank and index changed without an error");
 
   // KNOWN CONTROLS
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {cls_trk_decision_c5.valid, fallback_valid, sideband_valid, reserved_valid}
+      {
+        cls_trk_decision_c5.valid,
+        fallback_valid,
+        sideband_valid,
+        entry_valid,
+        cls_rgs_ecc,
+        cls_rgs_ecc_status
+      }
   ))
   else $error("classify output valid is unknown");
 
