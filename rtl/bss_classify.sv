@@ -107,6 +107,8 @@ module bss_classify
   logic tag_uncorrectable_c3;
   logic corrected_c3;
   logic uncorrectable_c3;
+  logic reserved_c3;
+  logic stash_c3;
   tag_entry_t used_entry_c3;
   tag_action_e action_c3;
   logic [SLICE_W-1:0] slice_c3;
@@ -288,6 +290,9 @@ module bss_classify
   // the late flag out of the slice and mask logic.
   assign corrected_c3 = stage_c3_q.lookup && tag_corrected_c3;
   assign uncorrectable_c3 = stage_c3_q.lookup && tag_uncorrectable_c3;
+  assign reserved_c3 = (action_c3 == ACTION_RESERVED) && !uncorrectable_c3;
+  assign stash_c3 = (action_c3 == ACTION_STASH_NEAR || action_c3 == ACTION_STASH_HOME)
+      && !uncorrectable_c3;
 
   bss_slice_select u_slice_select (
       .entry      (used_entry_c3),
@@ -305,15 +310,11 @@ module bss_classify
         line_addr: stage_c3_q.line_addr,
         rid: stage_c3_q.rid,
         sideband: stage_c3_q.sideband,
-        reserved: (action_c3 == ACTION_RESERVED) && !uncorrectable_c3,
+        reserved: reserved_c3,
         corrected: corrected_c3,
         uncorrectable: uncorrectable_c3,
         tag: '{bank: stage_c3_q.epoch, index: stage_c3_q.tag_index},
-        stash:
-        (
-        action_c3 == ACTION_STASH_NEAR || action_c3 == ACTION_STASH_HOME
-        ) && !
-        uncorrectable_c3,
+        stash: stash_c3,
         slice: slice_c3,
         partition: used_entry_c3.partition,
         way_mask: way_mask_c3,
