@@ -49,7 +49,7 @@ The classify pipeline runs from C1 to C4 and never stalls:
 
 - C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. Each group of eight rules keeps its lowest hit and that rule's tag index. The hazard CAM compares the line's AXI ID and line address against every unretired entry.
 - C2 picks the lowest group with a hit, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
-- C3 decodes the tag entry, chooses the slice and forms the effective way mask.
+- C3 checks and corrects the tag word, chooses the slice and forms the effective way mask.
 - C4 reads the (slice, partition) used count, compares it with the bank's limit, falls back to the donor or to memory and consumes a credit.
 
 The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The line address, AWPROT, AWCACHE, partition and way mask that go with the pick are read from two payload RAMs in the same cycle, with the same index. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
@@ -79,6 +79,21 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 
 A burst record is allocated at the burst's first beat and set up in the next cycle from registered copies of its AWID and AWLEN, so the AW pins and the W handshake reach only the free-record offer and a few setup flops. The setup links the record to the youngest pending record of its AWID that has not yet been picked for its B, and a predecessor picked in the setup cycle itself leaves the new record unblocked. The B pick is a round robin over the records that are done and not blocked by such a link, made a cycle ahead of a two-entry skid buffer on the B channel. Picking a record unblocks its successor on the same edge, so the successor can be picked in the next cycle, and one AWID gets one B per cycle while its lines keep landing.
+
+Tag table and ECC
+-----------------
+
+Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The APB write encodes the entry and XORs the pending injection mask into the codeword. The reset sweep writes the all-zero word, a valid codeword, to one row of all sixteen macros per cycle.
+
+Every macro has its own decoder on its read data, ahead of the read mux. The mux after the macros and its select fan-out take a large part of the C3 path, and decoding before the mux lets the syndrome run beside them instead of after them. Because a macro serves one access per cycle, the same decoders serve lookups and APB reads. The lookup mux gives the corrected entry with its corrected and uncorrectable flags in C3, and an APB read gives the corrected entry and its uncorrectable flag in the next cycle.
+
+Classify takes the flags only for a line that uses an entry (a valid TPH tag, a rule hit or a window hit):
+
+- A corrected word is decided with the corrected entry, as a clean one would be.
+- An uncorrectable word clears the line's stash and reserved bits at the end of C3, so the line goes to memory with no credit, no fallback count and no reserved-action event. The slice and mask logic never see this late flag.
+- The line's bank and tag index travel with it to C4, where its ECC event is formed and registered with the decision.
+
+``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line compares its bank and index with the status register in its own C4, which already holds the update of the line before it. Back-to-back lines on one bad word therefore need no bypass, and only the first of them is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
 
 NACK and restart
 ----------------
@@ -112,8 +127,9 @@ line payload      128 x 49 (line address, AWPROT,    one ``fakeregfile_128x64`` 
                   AWCACHE), written in C1
 decision payload  128 x 21 (partition, way mask),    one ``fakeregfile_128x64`` macro behind ``bss_ram_1r1w``
                   written in C5
-tag table         2 banks x 1,024 x 32               four ``fakeram7_256x32`` macros per bank behind ``bss_ram_1rw``
+tag table         2 banks x 1,024 x 39 (entry and    eight ``fakeram7_128x64`` macros per bank behind ``bss_ram_1rw``
+                  check bits)
 TCAM              2 banks x 64 rules                 flops
 ================= ================================== ==========================================================
 
-The tag-table macros come out of reset with unknown contents, so a sweep writes every entry of both banks to zero (action MEMORY) in 256 cycles before the AXI ports open. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.
+The tag-table macros come out of reset with unknown contents, so a sweep writes every word of both banks to zero (action MEMORY, with zero check bits) in 128 cycles before the AXI ports open. We use 128-word macros because the platform's only 39-bit RAM is 2,048 deep. One of those per bank would need a 1,024-cycle sweep, past the specification's limit of 300 cycles to INIT_DONE. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.
