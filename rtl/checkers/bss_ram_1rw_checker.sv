@@ -1,7 +1,7 @@
 // Control assertions for bss_ram_1rw.
 module bss_ram_1rw_checker #(
-    parameter int ADDR_WIDTH = 8,
-    parameter int DATA_WIDTH = 32
+    parameter int ADDR_WIDTH = 7,
+    parameter int DATA_WIDTH = 39
 ) (
     input logic                  clk,
     input logic                  enable,
