@@ -27,6 +27,7 @@ rtl/bss_egress_sched.sv
 rtl/bss_slice_port.sv
 rtl/bss_mem_master.sv
 rtl/bss_reconfig.sv
+rtl/bss_sat_counter.sv
 rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
 rtl/bss_regs.sv

@@ -31,6 +31,8 @@ rtl/checkers/bss_write_tracker_checker.sv
 rtl/checkers/bss_write_tracker_bind.sv
 rtl/checkers/bss_reconfig_checker.sv
 rtl/checkers/bss_reconfig_bind.sv
+rtl/checkers/bss_sat_counter_checker.sv
+rtl/checkers/bss_sat_counter_bind.sv
 rtl/checkers/bss_regs_checker.sv
 rtl/checkers/bss_regs_bind.sv
 rtl/checkers/bss_event_log_checker.sv

@@ -1,5 +1,6 @@
 rtl/bss_pkg.sv
 rtl/bss_fifo.sv
+rtl/bss_sat_counter.sv
 rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
 rtl/bss_regs.sv
@@ -8,6 +9,8 @@ rtl/bss_event_log.sv
 rtl/bss_reconfig.sv
 rtl/checkers/bss_fifo_checker.sv
 rtl/checkers/bss_fifo_bind.sv
+rtl/checkers/bss_sat_counter_checker.sv
+rtl/checkers/bss_sat_counter_bind.sv
 rtl/checkers/bss_regs_checker.sv
 rtl/checkers/bss_regs_bind.sv
 rtl/checkers/bss_rule_tcam_checker.sv
