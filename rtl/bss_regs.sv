@@ -33,6 +33,12 @@ module bss_regs
     input  logic         [APB_DATA_W-1:0] cls_rgs_tcam_rdata,
     output tag_access_t                   rgs_cls_tag_access,
     input  logic         [APB_DATA_W-1:0] cls_rgs_tag_rdata,
+    input  logic                          cls_rgs_tag_uncorrectable,
+
+    // TAG-TABLE ECC
+    input ecc_event_t cls_rgs_ecc,
+    input ecc_status_t cls_rgs_ecc_status,
+    output logic [1:0] rgs_cls_ecc_clear,  // [0] CORRECTED, [1] UNCORRECTABLE
 
     // COUNTER EVENTS
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_stash,
@@ -51,19 +57,26 @@ module bss_regs
     output logic irq
 );
 
-  // CONTROL REGISTER WORDS (address bits [5:2] of page 0)
-  localparam logic [3:0] WordId = 4'h0;
-  localparam logic [3:0] WordVersion = 4'h1;
-  localparam logic [3:0] WordStatus = 4'h2;
-  localparam logic [3:0] WordCommit = 4'h3;
-  localparam logic [3:0] WordIrqStatus = 4'h4;
-  localparam logic [3:0] WordIrqEnable = 4'h5;
-  localparam logic [3:0] WordOldInflight = 4'h6;
-  localparam logic [3:0] WordErrlogStatus = 4'h8;
-  localparam logic [3:0] WordErrlogInfo = 4'h9;
-  localparam logic [3:0] WordErrlogAddrLo = 4'hA;
-  localparam logic [3:0] WordErrlogAddrHi = 4'hB;
-  localparam logic [3:0] WordErrlogPop = 4'hC;
+  // CONTROL REGISTER WORDS (address bits [6:2] below 0x80)
+  localparam int WordW = 5;
+  localparam logic [WordW-1:0] WordId = 5'h00;
+  localparam logic [WordW-1:0] WordVersion = 5'h01;
+  localparam logic [WordW-1:0] WordStatus = 5'h02;
+  localparam logic [WordW-1:0] WordCommit = 5'h03;
+  localparam logic [WordW-1:0] WordIrqStatus = 5'h04;
+  localparam logic [WordW-1:0] WordIrqEnable = 5'h05;
+  localparam logic [WordW-1:0] WordOldInflight = 5'h06;
+  localparam logic [WordW-1:0] WordErrlogStatus = 5'h08;
+  localparam logic [WordW-1:0] WordErrlogInfo = 5'h09;
+  localparam logic [WordW-1:0] WordErrlogAddrLo = 5'h0A;
+  localparam logic [WordW-1:0] WordErrlogAddrHi = 5'h0B;
+  localparam logic [WordW-1:0] WordErrlogPop = 5'h0C;
+  localparam logic [WordW-1:0] WordErrlogTag = 5'h0D;
+  localparam logic [WordW-1:0] WordEccStatus = 5'h18;
+  localparam logic [WordW-1:0] WordEccCorrected = 5'h19;
+  localparam logic [WordW-1:0] WordEccUncorrectable = 5'h1A;
+  localparam logic [WordW-1:0] WordEccInjectLo = 5'h1C;
+  localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
   localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0000;
@@ -71,12 +84,20 @@ module bss_regs
   // FIELDS
   localparam int IrqErrlogBit = 0;
   localparam int IrqCommitDoneBit = 1;
-  localparam int NumIrqs = 2;
+  localparam int IrqEccCorrectedBit = 2;
+  localparam int IrqEccUncorrectableBit = 3;
+  localparam int NumIrqs = 4;
   localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
   localparam int LostLsb = 16;
   localparam int InfoValidBit = 31;
   localparam int InfoCauseLsb = 24;
   localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
+  localparam int TagBankBit = 16;
+  localparam int EccCorrIndexLsb = 4;
+  localparam int EccCorrBankBit = 15;
+  localparam int EccUncIndexLsb = 20;
+  localparam int EccUncBankBit = 31;
+  localparam int InjectHighW = TAG_WORD_W - APB_DATA_W;
   localparam logic [3:0] TcamLastWord = 4'd8;
   localparam logic [2:0] WindowLastWord = 3'd4;
 
@@ -94,14 +115,19 @@ module bss_regs
     REGION_TAG
   } region_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     TARGET_NONE,
     TARGET_COMMIT,
     TARGET_IRQ_STATUS,
     TARGET_IRQ_ENABLE,
     TARGET_ERRLOG_STATUS,
     TARGET_ERRLOG_POP,
-    TARGET_BANK
+    TARGET_BANK,
+    TARGET_ECC_STATUS,
+    TARGET_ECC_CORRECTED,
+    TARGET_ECC_UNCORRECTABLE,
+    TARGET_ECC_INJECT_LO,
+    TARGET_ECC_INJECT_HI
   } target_e;
 
   // Where the access phase takes PRDATA from
@@ -118,7 +144,7 @@ module bss_regs
   logic capture;
   logic complete;
   region_e region;
-  logic [3:0] control_word;
+  logic [WordW-1:0] control_word;
   logic control_mapped;
   logic locked_error;
   logic commit_error;
@@ -150,6 +176,14 @@ module bss_regs
   logic tag_wait_q;
   tag_access_t tag_pending_q;
   logic tag_issue_late;
+  logic tag_read_q;
+
+  // Tag-table ECC
+  logic [TAG_WORD_W-1:0] inject_q;
+  logic [APB_DATA_W-1:0] ecc_corrected_count;
+  logic [APB_DATA_W-1:0] ecc_uncorrectable_count;
+  logic ecc_corrected_clear;
+  logic ecc_uncorrectable_clear;
 
   // Interrupts
   logic commit_done_q;
@@ -166,29 +200,31 @@ module bss_regs
   assign shadow_bank = !rcf_rgs_active_bank;
 
   // ADDRESS DECODE
-  assign control_word = apb_paddr[5:2];
+  assign control_word = apb_paddr[6:2];
 
   always_comb begin
     control_mapped = 1'b0;
     case (control_word)
       WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
       WordOldInflight, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
-      WordErrlogAddrHi, WordErrlogPop:
+      WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordEccStatus, WordEccCorrected,
+      WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
       control_mapped = 1'b1;
       default: control_mapped = 1'b0;
     endcase
   end
 
+  // Control registers sit at 0x00 to 0x3F and 0x60 to 0x7F, around the
+  // mode and cluster map registers at 0x40 to 0x5F.
   always_comb begin
     region = REGION_NONE;
     if (apb_paddr[1:0] == 2'b00) begin
-      if (apb_paddr[15:6] == '0) begin
+      if (apb_paddr[15:6] == '0 || (apb_paddr[15:6] == 10'h001 && apb_paddr[5])) begin
         region = control_mapped ? REGION_CONTROL : REGION_NONE;
       end else if (apb_paddr[15:6] == 10'h001) begin
         // 0x40 to 0x48 shadow, 0x50 to 0x58 active
         if (apb_paddr[3:2] != 2'b11) begin
-          region = apb_paddr[5:4] == 2'b00 ? REGION_SHADOW
-                 : apb_paddr[5:4] == 2'b01 ? REGION_ACTIVE : REGION_NONE;
+          region = apb_paddr[4] ? REGION_ACTIVE : REGION_SHADOW;
         end
       end else if (apb_paddr[15:8] == 8'h01) begin
         region = REGION_SHADOW;
@@ -227,6 +263,11 @@ module bss_regs
           WordIrqEnable: setup_target = TARGET_IRQ_ENABLE;
           WordErrlogStatus: setup_target = TARGET_ERRLOG_STATUS;
           WordErrlogPop: setup_target = TARGET_ERRLOG_POP;
+          WordEccStatus: setup_target = TARGET_ECC_STATUS;
+          WordEccCorrected: setup_target = TARGET_ECC_CORRECTED;
+          WordEccUncorrectable: setup_target = TARGET_ECC_UNCORRECTABLE;
+          WordEccInjectLo: setup_target = TARGET_ECC_INJECT_LO;
+          WordEccInjectHi: setup_target = TARGET_ECC_INJECT_HI;
           default: setup_target = TARGET_NONE;
         endcase
       end
@@ -259,6 +300,8 @@ module bss_regs
 
   // Only valid and write are gated. Index and data go to the macro pins
   // ungated, to keep the decode of the late APB address off the data pins.
+  // The flip mask follows PWRITE alone for the same reason, so a read
+  // carries none.
   always_comb begin
     tag_access_t source;
 
@@ -266,6 +309,7 @@ module bss_regs
     rgs_cls_tag_access = source;
     rgs_cls_tag_access.valid = tag_issue_late || (setup_tag_access.valid && init_done);
     rgs_cls_tag_access.write = rgs_cls_tag_access.valid && source.write;
+    rgs_cls_tag_access.flip = source.write ? inject_q : '0;
   end
 
   always_comb begin
@@ -339,9 +383,53 @@ module bss_regs
       .read_data                (counter_read_data)
   );
 
+  // ECC COUNTERS
+  assign ecc_corrected_clear = complete && target_q == TARGET_ECC_CORRECTED;
+  assign ecc_uncorrectable_clear = complete && target_q == TARGET_ECC_UNCORRECTABLE;
+
+  bss_sat_counter #(
+      .WIDTH(APB_DATA_W)
+  ) u_ecc_corrected (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_valid(cls_rgs_ecc.corrected),
+      .clear      (ecc_corrected_clear),
+      .count      (ecc_corrected_count)
+  );
+
+  bss_sat_counter #(
+      .WIDTH(APB_DATA_W)
+  ) u_ecc_uncorrectable (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_valid(cls_rgs_ecc.uncorrectable),
+      .clear      (ecc_uncorrectable_clear),
+      .count      (ecc_uncorrectable_count)
+  );
+
+  // ECC STATUS CLEAR
+  assign rgs_cls_ecc_clear = (complete && target_q == TARGET_ECC_STATUS) ? apb_pwdata[1:0] : '0;
+
+  // INJECTION MASK
+  // The mask clears when the tag-table write that carries it is issued. A
+  // write refused by the lock is never issued, so the mask stays pending.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_q <= '0;
+    end else if (complete && target_q == TARGET_ECC_INJECT_LO) begin
+      inject_q[APB_DATA_W-1:0] <= apb_pwdata;
+    end else if (complete && target_q == TARGET_ECC_INJECT_HI) begin
+      inject_q[TAG_WORD_W-1:APB_DATA_W] <= apb_pwdata[InjectHighW-1:0];
+    end else if (rgs_cls_tag_access.write) begin
+      inject_q <= '0;
+    end
+  end
+
   // READ DATA
   assign irq_status[IrqErrlogBit] = (evt_rgs_level != '0);
   assign irq_status[IrqCommitDoneBit] = commit_done_q;
+  assign irq_status[IrqEccCorrectedBit] = cls_rgs_ecc_status.corrected;
+  assign irq_status[IrqEccUncorrectableBit] = cls_rgs_ecc_status.uncorrectable;
 
   always_comb begin
     control_rdata = '0;
@@ -368,6 +456,24 @@ module bss_regs
       WordErrlogAddrLo: control_rdata = evt_rgs_head.line_addr[APB_DATA_W-1:0];
       WordErrlogAddrHi:
       control_rdata[AddrHighW-1:0] = evt_rgs_head.line_addr[LINE_ADDR_W-1:APB_DATA_W];
+      WordErrlogTag: begin
+        if (evt_rgs_head.cause == ERR_TAG_ECC_UNCORRECTABLE) begin
+          control_rdata[TAG_INDEX_W-1:0] = evt_rgs_head.tag.index;
+          control_rdata[TagBankBit] = evt_rgs_head.tag.bank;
+        end
+      end
+      WordEccStatus: begin
+        control_rdata[0] = cls_rgs_ecc_status.corrected;
+        control_rdata[1] = cls_rgs_ecc_status.uncorrectable;
+        control_rdata[EccCorrIndexLsb+:TAG_INDEX_W] = cls_rgs_ecc_status.corrected_tag.index;
+        control_rdata[EccCorrBankBit] = cls_rgs_ecc_status.corrected_tag.bank;
+        control_rdata[EccUncIndexLsb+:TAG_INDEX_W] = cls_rgs_ecc_status.uncorrectable_tag.index;
+        control_rdata[EccUncBankBit] = cls_rgs_ecc_status.uncorrectable_tag.bank;
+      end
+      WordEccCorrected: control_rdata = ecc_corrected_count;
+      WordEccUncorrectable: control_rdata = ecc_uncorrectable_count;
+      WordEccInjectLo: control_rdata = inject_q[APB_DATA_W-1:0];
+      WordEccInjectHi: control_rdata[InjectHighW-1:0] = inject_q[TAG_WORD_W-1:APB_DATA_W];
       default: control_rdata = '0;
     endcase
   end
@@ -406,10 +512,12 @@ module bss_regs
       control_rdata_q <= '0;
       bank_select_q   <= 1'b0;
       counter_rdata_q <= '0;
+      tag_read_q      <= 1'b0;
     end else if (capture) begin
       control_rdata_q <= control_rdata;
       bank_select_q   <= active_read ? rcf_rgs_active_bank : shadow_bank;
       counter_rdata_q <= counter_read_data;
+      tag_read_q      <= setup_read_source == READ_TAG;
     end
   end
 
@@ -436,13 +544,15 @@ module bss_regs
       READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
-      READ_TAG: apb_prdata = cls_rgs_tag_rdata;
+      READ_TAG: apb_prdata = cls_rgs_tag_uncorrectable ? '0 : cls_rgs_tag_rdata;
       default: apb_prdata = '0;
     endcase
   end
 
   assign apb_pready = busy_q && !tag_wait_q;
-  assign apb_pslverr = error_q;
+  // An uncorrectable tag word is known only in the access phase, when the
+  // read data arrives.
+  assign apb_pslverr = error_q || (tag_read_q && apb_pready && cls_rgs_tag_uncorrectable);
 
   // ACCESS-PHASE ACTIONS
   assign rgs_rcf_commit = complete && target_q == TARGET_COMMIT && apb_pwdata[0];

@@ -10,6 +10,7 @@ module bss_regs_checker
     input logic      [APB_ADDR_W-1:0] apb_paddr,
     input logic                       apb_pready,
     input logic                       apb_pslverr,
+    input logic      [APB_DATA_W-1:0] apb_prdata,
     input logic                       init_done,
     input logic                       rcf_rgs_active_bank,
     input logic                       rcf_rgs_shadow_locked,
@@ -17,6 +18,11 @@ module bss_regs_checker
     input bank_cfg_t [ NUM_BANKS-1:0] rgs_all_bank_cfg,
     input logic                       rgs_cls_tcam_valid,
     input logic                       rgs_cls_tag_valid,
+    input logic                       rgs_cls_tag_write,
+    input logic      [TAG_WORD_W-1:0] rgs_cls_tag_flip,
+    input logic                       cls_rgs_tag_uncorrectable,
+    input logic      [TAG_WORD_W-1:0] inject_mask,
+    input logic      [           1:0] rgs_cls_ecc_clear,
     input logic                       rgs_evt_pop,
     input logic                       rgs_evt_clear_lost,
     input logic                       irq
@@ -91,6 +97,32 @@ module bss_regs_checker
       access_done && !apb_pslverr && table_address |-> table_issued_q)
   else $error("table transfer at %h completed without a table access", apb_paddr);
 
+  // TAG-TABLE ECC
+  tag_read_carries_no_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tag_valid && !rgs_cls_tag_write |-> rgs_cls_tag_flip == '0)
+  else $error("tag-table read carries flip mask %h", rgs_cls_tag_flip);
+
+  tag_write_carries_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tag_write |-> rgs_cls_tag_valid && rgs_cls_tag_flip == inject_mask)
+  else $error("tag-table write without the pending mask %h", inject_mask);
+
+  mask_cleared_by_tag_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rgs_cls_tag_write |=> inject_mask == '0)
+  else $error("injection mask %h kept after the tag-table write", inject_mask);
+
+  uncorrectable_read_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_done && !apb_pwrite && apb_paddr[15:12] == 4'h4 && cls_rgs_tag_uncorrectable
+      |-> apb_pslverr && apb_prdata == '0)
+  else $error("uncorrectable tag word at %h read without PSLVERR", apb_paddr);
+
+  ecc_clear_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_ecc_clear != '0 |-> access_done && apb_pwrite && apb_paddr == 16'h0060)
+  else $error("ECC status clear outside an ECC_STATUS write access phase");
+
   one_table_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(rgs_cls_tcam_valid && rgs_cls_tag_valid))
   else $error("TCAM and tag-table accesses in one cycle");
@@ -128,6 +160,7 @@ module bss_regs_checker
         rgs_cls_tag_valid,
         rgs_evt_pop,
         rgs_evt_clear_lost,
+        rgs_cls_ecc_clear,
         irq
       }
   ))

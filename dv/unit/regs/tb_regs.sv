@@ -8,11 +8,24 @@ module tb_regs;
   localparam int CounterCycles = 2000;
   localparam int QuietCycles = 5;
   localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
+  localparam int NumControl = 18;  // registers below 0x80, mode and cluster map aside
+  localparam logic [TAG_WORD_W-1:0] NoFlip = '0;
+
+  // Check bit masks of the (39,32) code, C0 first
+  localparam logic [31:0] CheckMasks[ECC_CHECK_W] = '{
+      32'h00001FFF,
+      32'h007FE00F,
+      32'h1F81E0F0,
+      32'h638E2311,
+      32'hACB24D22,
+      32'hD5549644,
+      32'hFA691888
+  };
 
   // Holes of the map next to mapped registers
   localparam int HoleAddresses[16] = '{
       'h001C,
-      'h0034,
+      'h0038,
       'h003C,
       'h004C,
       'h005C,
@@ -25,8 +38,8 @@ module tb_regs;
       'h2000,
       'h5000,
       'h4001,
-      'h0060,
-      'h0074
+      'h006C,
+      'h0078
   };
 
   // CLOCK, RESET AND WATCHDOG
@@ -79,6 +92,11 @@ module tb_regs;
   logic [APB_DATA_W-1:0] cls_rgs_tcam_rdata;
   tag_access_t rgs_cls_tag_access;
   logic [APB_DATA_W-1:0] cls_rgs_tag_rdata;
+  logic cls_rgs_tag_uncorrectable;
+  ecc_event_t cls_rgs_ecc;
+  ecc_status_t cls_rgs_ecc_status;
+  logic [1:0] rgs_cls_ecc_clear;
+  tag_ref_t lookup_tag;  // bank and index of the lookup events in cls_rgs_ecc
   part_event_t [NUM_SLICES-1:0] trk_rgs_stash;
   part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
   part_event_t trk_rgs_redirect_fallback;
@@ -138,6 +156,10 @@ module tb_regs;
       .cls_rgs_tcam_rdata       (cls_rgs_tcam_rdata),
       .rgs_cls_tag_access       (rgs_cls_tag_access),
       .cls_rgs_tag_rdata        (cls_rgs_tag_rdata),
+      .cls_rgs_tag_uncorrectable(cls_rgs_tag_uncorrectable),
+      .cls_rgs_ecc              (cls_rgs_ecc),
+      .cls_rgs_ecc_status       (cls_rgs_ecc_status),
+      .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
       .trk_rgs_stash            (trk_rgs_stash),
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
@@ -170,11 +192,46 @@ module tb_regs;
       .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
   );
 
-  // TAG-TABLE STAND-IN
-  // Both banks as plain arrays. They clear on reset, as the sweep does, and
-  // init_done rises after it.
-  logic [APB_DATA_W-1:0] tag_entries[NUM_BANKS][NUM_TAGS];
+  // SECDED CODE
+  // Written from the code table of the specification, apart from the design's
+  // own encoder and decoder.
+  function automatic logic [TAG_WORD_W-1:0] ecc_encode(input logic [31:0] entry);
+    logic [ECC_CHECK_W-1:0] check_bits;
+    for (int k = 0; k < ECC_CHECK_W; k++) check_bits[k] = ^(entry & CheckMasks[k]);
+    return {check_bits, entry};
+  endfunction
+
+  // Returns 0 clean, 1 corrected, 2 uncorrectable
+  function automatic int ecc_decode(input logic [TAG_WORD_W-1:0] word, output logic [31:0] entry);
+    logic [ECC_CHECK_W-1:0] syndrome;
+    logic [ECC_CHECK_W-1:0] column;
+    entry = word[31:0];
+    for (int k = 0; k < ECC_CHECK_W; k++)
+    syndrome[k] = word[32+k] ^ (^(word[31:0] & CheckMasks[k]));
+    if (syndrome == '0) return 0;
+    for (int k = 0; k < ECC_CHECK_W; k++) begin
+      if (syndrome == ECC_CHECK_W'(1) << k) return 1;
+    end
+    for (int j = 0; j < 32; j++) begin
+      for (int k = 0; k < ECC_CHECK_W; k++) column[k] = CheckMasks[k][j];
+      if (syndrome == column) begin
+        entry[j] = !entry[j];
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  // TAG-TABLE AND ECC STATUS STAND-IN
+  // Both banks of 39-bit words. They clear on reset, as the sweep does, and
+  // init_done rises after it. Writes are encoded and take the flip mask of
+  // the access. A read returns the decoded entry a cycle later, and its
+  // error reaches the status at the end of that cycle, as the access phase
+  // ends. Lookup errors come from the stimulus on cls_rgs_ecc and lookup_tag.
+  logic [TAG_WORD_W-1:0] tag_words[NUM_BANKS][NUM_TAGS];
   int sweep_count;
+  int read_report_q;
+  tag_ref_t read_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,22 +244,50 @@ module tb_regs;
   end
 
   always @(posedge clk or negedge rst_n) begin
+    logic [31:0] entry;
+    ecc_status_t status;
+    int kind;
     if (!rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int i = 0; i < NUM_TAGS; i++) tag_entries[b][i] = '0;
+        for (int i = 0; i < NUM_TAGS; i++) tag_words[b][i] = '0;
       end
       cls_rgs_tag_rdata <= '0;
+      cls_rgs_tag_uncorrectable <= 1'b0;
+      cls_rgs_ecc_status <= '0;
+      read_report_q <= 0;
+      read_tag_q <= '0;
     end else begin
       if (rgs_cls_tcam_access.valid) begin
         check(rgs_cls_tcam_access.word <= 8, "TCAM access to a word above 8");
       end
       check(!tcam_hit, "TCAM hit with lookups idle");
+
+      // Status: clears first, so a set in the same cycle wins
+      status = cls_rgs_ecc_status;
+      if (rgs_cls_ecc_clear[0]) status.corrected = 1'b0;
+      if (rgs_cls_ecc_clear[1]) status.uncorrectable = 1'b0;
+      if (read_report_q == 1) status.corrected_tag = read_tag_q;
+      if (read_report_q == 1) status.corrected = 1'b1;
+      if (read_report_q == 2) status.uncorrectable_tag = read_tag_q;
+      if (read_report_q == 2) status.uncorrectable = 1'b1;
+      if (cls_rgs_ecc.corrected) status.corrected_tag = lookup_tag;
+      if (cls_rgs_ecc.corrected) status.corrected = 1'b1;
+      if (cls_rgs_ecc.uncorrectable) status.uncorrectable_tag = lookup_tag;
+      if (cls_rgs_ecc.uncorrectable) status.uncorrectable = 1'b1;
+      cls_rgs_ecc_status <= status;
+      read_report_q <= 0;
+
       if (rgs_cls_tag_access.valid) begin
         check(init_done, "tag-table access before init_done");
         if (rgs_cls_tag_access.write) begin
-          tag_entries[!rcf_all_active_bank][rgs_cls_tag_access.index] = rgs_cls_tag_access.wdata;
+          tag_words[!rcf_all_active_bank][rgs_cls_tag_access.index] =
+              ecc_encode(rgs_cls_tag_access.wdata) ^ rgs_cls_tag_access.flip;
         end else begin
-          cls_rgs_tag_rdata <= tag_entries[!rcf_all_active_bank][rgs_cls_tag_access.index];
+          kind = ecc_decode(tag_words[!rcf_all_active_bank][rgs_cls_tag_access.index], entry);
+          read_report_q <= kind;
+          read_tag_q <= '{!rcf_all_active_bank, rgs_cls_tag_access.index};
+          cls_rgs_tag_rdata <= entry;
+          cls_rgs_tag_uncorrectable <= (kind == 2);
         end
       end
     end
@@ -224,7 +309,14 @@ module tb_regs;
     K_ERRLOG_ADDR_LO,
     K_ERRLOG_ADDR_HI,
     K_ERRLOG_POP,
+    K_ERRLOG_TAG,
+    K_ECC_STATUS,
+    K_ECC_CORRECTED,
+    K_ECC_UNCORRECTABLE,
+    K_ECC_INJECT_LO,
+    K_ECC_INJECT_HI,
     K_SHADOW,
+    K_TAG,
     K_ACTIVE,
     K_STASH_COUNT,
     K_FALLBACK_COUNT
@@ -240,6 +332,7 @@ module tb_regs;
     logic [3:0] cause;
     logic [15:0] source;
     logic [LINE_ADDR_W-1:0] line_addr;
+    tag_ref_t tag;
   } log_entry_t;
 
   map_entry_t address_map[int];
@@ -268,6 +361,12 @@ module tb_regs;
     add_register('h0028, K_ERRLOG_ADDR_LO, 0, 0);
     add_register('h002C, K_ERRLOG_ADDR_HI, 0, 0);
     add_register('h0030, K_ERRLOG_POP, 0, 0);
+    add_register('h0034, K_ERRLOG_TAG, 0, 0);
+    add_register('h0060, K_ECC_STATUS, 0, 0);
+    add_register('h0064, K_ECC_CORRECTED, 0, 0);
+    add_register('h0068, K_ECC_UNCORRECTABLE, 0, 0);
+    add_register('h0070, K_ECC_INJECT_LO, 0, 0);
+    add_register('h0074, K_ECC_INJECT_HI, 0, 0);
     for (int k = 0; k < 3; k++) begin
       add_register('h0040 + 4 * k, K_SHADOW, 'h0040 + 4 * k, 0);
       add_register('h0050 + 4 * k, K_ACTIVE, 'h0040 + 4 * k, 0);
@@ -291,7 +390,7 @@ module tb_regs;
       end
     end
     for (int i = 0; i < NUM_TAGS; i++) begin
-      add_register('h4000 + 4 * i, K_SHADOW, 'h4000 + 4 * i, i);
+      add_register('h4000 + 4 * i, K_TAG, 'h4000 + 4 * i, i);
     end
   endfunction
 
@@ -330,7 +429,13 @@ module tb_regs;
   bit m_locked;
   bit m_commit_last;
   bit m_commit_done;
-  logic [1:0] m_irq_enable;
+  logic [3:0] m_irq_enable;
+  logic [TAG_WORD_W-1:0] m_tag_word[int];  // key bank * NUM_TAGS + index, absent is zero
+  logic [TAG_WORD_W-1:0] m_inject;
+  ecc_status_t m_ecc;
+  logic [31:0] m_ecc_corrected;
+  logic [31:0] m_ecc_uncorrectable;
+  int tag_errors_seen[3];  // APB reads by outcome, clean, corrected, uncorrectable
   logic [NUM_PARTITIONS-1:0] m_shrink;
   logic [31:0] m_stash[NUM_PARTITIONS];
   logic [31:0] m_fallback[NUM_PARTITIONS];
@@ -369,6 +474,20 @@ module tb_regs;
     m_log.delete();
     m_lost = 0;
     m_irq_next = 1'b0;
+    m_tag_word.delete();
+    m_inject = '0;
+    m_ecc = '0;
+    m_ecc_corrected = '0;
+    m_ecc_uncorrectable = '0;
+  endfunction
+
+  function automatic logic [TAG_WORD_W-1:0] tag_word(input bit bank, input int index);
+    int key = int'(bank) * NUM_TAGS + index;
+    return m_tag_word.exists(key) ? m_tag_word[key] : '0;
+  endfunction
+
+  function automatic logic [31:0] saturated_add(input logic [31:0] count);
+    return (count == '1) ? count : count + 1;
   endfunction
 
   function automatic bank_cfg_t model_bank_cfg(input bit bank);
@@ -398,11 +517,12 @@ module tb_regs;
   endfunction
 
   function automatic bit is_log_register(input int address);
-    return address == 'h0010 || (address >= 'h0020 && address <= 'h002C);
+    return address == 'h0010 || (address >= 'h0020 && address <= 'h002C) || address == 'h0034;
   endfunction
 
   function automatic bit is_shadow(input int address);
-    return address_map.exists(address) && address_map[address].kind == K_SHADOW;
+    return address_map.exists(address) &&
+        (address_map[address].kind == K_SHADOW || address_map[address].kind == K_TAG);
   endfunction
 
   // Expected read data and error, from the model state at the setup phase
@@ -416,7 +536,7 @@ module tb_regs;
       return;
     end
     entry = address_map[address];
-    if (entry.kind == K_SHADOW && m_locked) begin
+    if ((entry.kind == K_SHADOW || entry.kind == K_TAG) && m_locked) begin
       error = 1'b1;
       return;
     end
@@ -425,12 +545,23 @@ module tb_regs;
       return;
     end
     if (write) return;
+    if (entry.kind == K_TAG) begin
+      logic [31:0] decoded;
+      if (ecc_decode(tag_word(!m_active, entry.index), decoded) == 2) begin
+        error = 1'b1;
+      end else begin
+        data = decoded;
+      end
+      return;
+    end
     case (entry.kind)
       K_ID: data = 32'h4253_5355;
       K_VERSION: data = 32'h0001_0000;
       K_STATUS: data = {29'b0, m_locked, m_active, init_done};
-      K_IRQ_STATUS: data = {30'b0, m_commit_done, m_log.size() != 0};
-      K_IRQ_ENABLE: data = {30'b0, m_irq_enable};
+      K_IRQ_STATUS: begin
+        data = {28'b0, m_ecc.uncorrectable, m_ecc.corrected, m_commit_done, m_log.size() != 0};
+      end
+      K_IRQ_ENABLE: data = {28'b0, m_irq_enable};
       K_OLD_INFLIGHT: data = m_locked ? 32'(inflight_count[!m_active]) : '0;
       K_ERRLOG_STATUS: data = {16'(m_lost), 11'b0, 5'(m_log.size())};
       K_ERRLOG_INFO: begin
@@ -438,6 +569,23 @@ module tb_regs;
       end
       K_ERRLOG_ADDR_LO: if (m_log.size() != 0) data = m_log[0].line_addr[31:0];
       K_ERRLOG_ADDR_HI: if (m_log.size() != 0) data = {22'b0, m_log[0].line_addr[41:32]};
+      K_ERRLOG_TAG: begin
+        if (m_log.size() != 0 && m_log[0].cause == 4'd9) begin
+          data = {15'b0, m_log[0].tag.bank, 6'b0, m_log[0].tag.index};
+        end
+      end
+      K_ECC_STATUS: begin
+        data[0] = m_ecc.corrected;
+        data[1] = m_ecc.uncorrectable;
+        data[13:4] = m_ecc.corrected_tag.index;
+        data[15] = m_ecc.corrected_tag.bank;
+        data[29:20] = m_ecc.uncorrectable_tag.index;
+        data[31] = m_ecc.uncorrectable_tag.bank;
+      end
+      K_ECC_CORRECTED: data = m_ecc_corrected;
+      K_ECC_UNCORRECTABLE: data = m_ecc_uncorrectable;
+      K_ECC_INJECT_LO: data = m_inject[31:0];
+      K_ECC_INJECT_HI: data = {25'b0, m_inject[38:32]};
       K_SHADOW: data = stored(!m_active, entry.shadow_address);
       K_ACTIVE: data = stored(m_active, entry.shadow_address);
       K_STASH_COUNT: data = m_stash[entry.index];
@@ -461,7 +609,19 @@ module tb_regs;
         end
       end
       K_IRQ_STATUS: if (data[1]) m_commit_done = 1'b0;
-      K_IRQ_ENABLE: m_irq_enable = data[1:0];
+      K_IRQ_ENABLE: m_irq_enable = data[3:0];
+      K_ECC_STATUS: begin
+        if (data[0]) m_ecc.corrected = 1'b0;
+        if (data[1]) m_ecc.uncorrectable = 1'b0;
+      end
+      K_ECC_CORRECTED: m_ecc_corrected = '0;
+      K_ECC_UNCORRECTABLE: m_ecc_uncorrectable = '0;
+      K_ECC_INJECT_LO: m_inject[31:0] = data;
+      K_ECC_INJECT_HI: m_inject[38:32] = data[6:0];
+      K_TAG: begin
+        m_tag_word[int'(!m_active)*NUM_TAGS+entry.index] = ecc_encode(data) ^ m_inject;
+        m_inject = '0;
+      end
       K_ERRLOG_STATUS: m_lost = 0;
       K_ERRLOG_POP: if (m_log.size() != 0) void'(m_log.pop_front());
       K_SHADOW: begin
@@ -469,6 +629,25 @@ module tb_regs;
       end
       default: ;
     endcase
+  endfunction
+
+  // A tag-table read reports its corrected or uncorrectable word in ECC_STATUS
+  // at the end of its access phase.
+  function automatic void apply_tag_read(input int address);
+    map_entry_t entry = address_map[address];
+    logic [31:0] decoded;
+    int outcome;
+    tag_ref_t tag;
+    outcome = ecc_decode(tag_word(!m_active, entry.index), decoded);
+    tag = '{!m_active, TAG_INDEX_W'(entry.index)};
+    tag_errors_seen[outcome]++;
+    if (outcome == 1) begin
+      m_ecc.corrected = 1'b1;
+      m_ecc.corrected_tag = tag;
+    end else if (outcome == 2) begin
+      m_ecc.uncorrectable = 1'b1;
+      m_ecc.uncorrectable_tag = tag;
+    end
   endfunction
 
   // MONITOR
@@ -481,11 +660,13 @@ module tb_regs;
   int mon_address;
   logic [31:0] mon_data;
   bit mon_error;
+  bit mon_tag_read;  // unlocked TAG_ENTRY read, which reports to ECC_STATUS
 
   always @(posedge clk) begin
     logic [31:0] expected_data;
     bit expected_error;
     bit expected_done;
+    logic [1:0] expected_clear;
     int arrivals;
     int first;
     if (!rst_n) begin
@@ -515,14 +696,28 @@ module tb_regs;
       if (quiet_count >= QuietCycles && !log_free) begin
         check(irq == m_irq_next, $sformatf("irq %0b, expected %0b", irq, m_irq_next));
       end
-      m_irq_next = |({m_commit_done, m_log.size() != 0} & m_irq_enable);
+      m_irq_next = |({m_ecc.uncorrectable, m_ecc.corrected, m_commit_done, m_log.size() != 0}
+          & m_irq_enable);
+
+      // Tag-table accesses carry the pending mask on writes and none on reads
+      if (rgs_cls_tag_access.valid) begin
+        check(rgs_cls_tag_access.flip == (rgs_cls_tag_access.write ? m_inject : NoFlip), $sformatf(
+              "tag-table %s carries flip %h, pending mask %h",
+              rgs_cls_tag_access.write ? "write" : "read",
+              rgs_cls_tag_access.flip,
+              m_inject
+              ));
+      end
 
       // APB
+      expected_clear = '0;
       if (apb_psel && !mon_busy) begin
         mon_busy = 1'b1;
         mon_write = apb_pwrite;
         mon_address = int'(apb_paddr);
         expect_access(mon_address, apb_pwrite, mon_data, mon_error);
+        mon_tag_read = !apb_pwrite && address_map.exists(mon_address) &&
+            address_map[mon_address].kind == K_TAG && !m_locked;
         mon_tag_wait = !mon_error && !init_done && apb_paddr >= 'h4000 && apb_paddr < 'h5000;
         if (mon_tag_wait) tag_waits_seen++;
         if (mon_error && m_locked && is_shadow(mon_address)) locked_errors_seen++;
@@ -537,11 +732,28 @@ module tb_regs;
                   "read %h: %h, expected %h", mon_address, apb_prdata, mon_data));
           end else if (!mon_error) begin
             apply_write(mon_address, apb_pwdata);
+            if (mon_address == 'h0060) expected_clear = apb_pwdata[1:0];
           end
+          if (mon_tag_read) apply_tag_read(mon_address);
           mon_busy = 1'b0;
         end else if (mon_tag_wait && init_done) begin
           mon_tag_wait = 1'b0;
         end
+      end
+
+      check(rgs_cls_ecc_clear == expected_clear, $sformatf(
+            "ECC status clear %b, expected %b", rgs_cls_ecc_clear, expected_clear));
+
+      // Lookup ECC events, after the APB write so a set beats a W1C
+      if (cls_rgs_ecc.corrected) begin
+        m_ecc_corrected = saturated_add(m_ecc_corrected);
+        m_ecc.corrected = 1'b1;
+        m_ecc.corrected_tag = lookup_tag;
+      end
+      if (cls_rgs_ecc.uncorrectable) begin
+        m_ecc_uncorrectable = saturated_add(m_ecc_uncorrectable);
+        m_ecc.uncorrectable = 1'b1;
+        m_ecc.uncorrectable_tag = lookup_tag;
       end
 
       // Lock release, after the APB write so a release beats a W1C
@@ -570,13 +782,13 @@ module tb_regs;
       end
       if (first >= 0 && log_free) begin
         free_candidates.push_back('{all_evt_error[first].cause, all_evt_error[first].source,
-                                  all_evt_error[first].line_addr});
+                                  all_evt_error[first].line_addr, all_evt_error[first].tag});
         free_arrivals += arrivals;
       end
       if (first >= 0) begin
         if (m_log.size() < ERRLOG_DEPTH) begin
           m_log.push_back('{all_evt_error[first].cause, all_evt_error[first].source,
-                          all_evt_error[first].line_addr});
+                          all_evt_error[first].line_addr, all_evt_error[first].tag});
           arrivals--;
         end
         m_lost = (m_lost + arrivals > 'hFFFF) ? 'hFFFF : m_lost + arrivals;
@@ -658,14 +870,17 @@ module tb_regs;
     trk_rgs_redirect_fallback = '0;
     cls_rgs_fallback = '0;
     all_evt_error = '0;
+    cls_rgs_ecc = '0;
   endtask
 
   function automatic err_event_t random_error(input int source);
     err_event_t event_value;
     event_value.valid = 1'b1;
-    event_value.cause = err_cause_e'($urandom_range(8, 1));
+    event_value.cause = err_cause_e'($urandom_range(9, 1));
     event_value.source = 16'(source * 'h101 + $urandom_range('hFF));
     event_value.line_addr = {10'($urandom), 32'($urandom)};
+    // Other causes carry a tag too, which ERRLOG_TAG must not show
+    event_value.tag = tag_ref_t'($urandom);
     return event_value;
   endfunction
 
@@ -808,6 +1023,7 @@ module tb_regs;
     apb_read('h0024, rdata);
     apb_read('h0028, rdata);
     apb_read('h002C, rdata);
+    apb_read('h0034, rdata);
     apb_read('h0020, rdata);
     if (pop) apb_write('h0030, $urandom);
   endtask
@@ -938,6 +1154,12 @@ module tb_regs;
       begin
         for (int n = 0; n < RandomTransfers; n++) begin
           pick = $urandom_range(99);
+          if (pick < 4) begin
+            // One or two flipped bits for the next tag-table write
+            apb_write('h0070, 32'(1) << $urandom_range(31));
+            apb_write('h0074, ($urandom_range(1) == 0) ? '0 : 32'(1) << $urandom_range(6));
+            continue;
+          end
           if (pick < 8) begin
             address = 'h000C;
           end else if (pick < 20) begin
@@ -946,7 +1168,8 @@ module tb_regs;
             address = mapped_addresses[$urandom_range(mapped_addresses.size()-1)];
           end else begin
             // The control, mode, partition, counter and window registers
-            address = mapped_addresses[$urandom_range(12+6+6*NUM_PARTITIONS+5*NUM_WINDOWS-1)];
+            address =
+                mapped_addresses[$urandom_range(NumControl+6+6*NUM_PARTITIONS+5*NUM_WINDOWS-1)];
           end
           apb_access(1'($urandom), address, (address == 'h000C) ? 32'($urandom_range(1)) : $urandom,
                      rdata, error);
@@ -965,6 +1188,187 @@ module tb_regs;
       end
     join
     #1 inflight_count = '0;
+  endtask
+
+  // TAG-TABLE ECC
+  task automatic lookup_event(input bit corrected, input bit uncorrectable, input tag_ref_t tag);
+    #1;
+    cls_rgs_ecc = '{corrected, uncorrectable};
+    lookup_tag  = tag;
+    @(posedge clk);
+    #1 cls_rgs_ecc = '0;
+  endtask
+
+  task automatic expect_ecc_status(input logic [31:0] expected, input string step);
+    logic [31:0] rdata;
+    apb_read('h0060, rdata);
+    check(rdata == expected, $sformatf("%s: ECC_STATUS %h, expected %h", step, rdata, expected));
+  endtask
+
+  // Writes entry index through a pending mask and reads it back
+  task automatic inject_and_read(input int index, input logic [38:0] mask, input logic [31:0] entry,
+                                 output logic [31:0] rdata, output bit error);
+    apb_write('h0070, mask[31:0]);
+    apb_write('h0074, 32'(mask[38:32]));
+    apb_write('h4000 + 4 * index, entry);
+    apb_access(1'b0, 'h4000 + 4 * index, '0, rdata, error);
+  endtask
+
+  task automatic test_ecc();
+    logic [31:0] rdata;
+    bit error;
+    bit shadow;
+    shadow = !rcf_all_active_bank;
+    apb_write('h0060, 32'h3);
+    apb_write('h0064, '0);
+    apb_write('h0068, '0);
+    apb_write('h0014, 32'hC);
+
+    // Injection registers hold the mask until a tag-table write takes it
+    apb_write('h0070, 32'h8000_0020);
+    apb_write('h0074, 32'hFFFF_FF81);
+    apb_read('h0070, rdata);
+    check(rdata == 32'h8000_0020, $sformatf("ECC_INJECT_LO reads %h", rdata));
+    apb_read('h0074, rdata);
+    check(rdata == 32'h0000_0001, $sformatf("ECC_INJECT_HI reads %h", rdata));
+    apb_write('h0070, 32'h0000_0020);
+    apb_write('h0074, '0);
+
+    // One data bit: corrected entry, CORRECTED with the shadow bank and index
+    apb_write('h4000 + 4 * 100, 32'h5A5A_1234);
+    apb_read('h0070, rdata);
+    check(rdata == '0, "ECC_INJECT_LO not cleared by the tag-table write");
+    apb_access(1'b0, 'h4000 + 4 * 100, '0, rdata, error);
+    check(!error && rdata == 32'h5A5A_1234, $sformatf(
+          "one flipped data bit: %h, error %0b", rdata, error));
+    expect_ecc_status({16'b0, shadow, 1'b0, 10'd100, 4'b0001}, "corrected read");
+    idle(3);
+    check(irq, "no irq for a corrected word with its enable set");
+
+    // One check bit: the stored entry comes back as written
+    inject_and_read(101, 39'h10_0000_0000, 32'hFFFF_0000, rdata, error);
+    check(!error && rdata == 32'hFFFF_0000, $sformatf(
+          "one flipped check bit: %h, error %0b", rdata, error));
+    expect_ecc_status({16'b0, shadow, 1'b0, 10'd101, 4'b0001}, "corrected check bit");
+
+    // Two bits, data and data, data and check, check and check: PSLVERR, PRDATA 0
+    inject_and_read(200, 39'h00_0000_0003, 32'h4000_1111, rdata, error);
+    check(error && rdata == '0, $sformatf("two data bits: %h, error %0b", rdata, error));
+    expect_ecc_status({shadow, 1'b0, 10'd200, 4'b0, shadow, 1'b0, 10'd101, 4'b0011},
+                      "uncorrectable read");
+    inject_and_read(201, 39'h01_8000_0000, 32'h4000_2222, rdata, error);
+    check(error && rdata == '0, $sformatf("data and check bit: %h, error %0b", rdata, error));
+    inject_and_read(202, 39'h41_0000_0000, 32'h0, rdata, error);
+    check(error && rdata == '0, $sformatf("two check bits: %h, error %0b", rdata, error));
+    expect_ecc_status({shadow, 1'b0, 10'd202, 4'b0, shadow, 1'b0, 10'd101, 4'b0011},
+                      "uncorrectable check bits");
+
+    // A clean rewrite repairs the word
+    apb_write('h4000 + 4 * 200, 32'h4000_1111);
+    apb_access(1'b0, 'h4000 + 4 * 200, '0, rdata, error);
+    check(!error && rdata == 32'h4000_1111, "rewritten word still bad");
+
+    // Errors found by reads are not counted
+    apb_read('h0064, rdata);
+    check(rdata == '0, $sformatf("ECC_CORRECTED counts APB reads: %h", rdata));
+    apb_read('h0068, rdata);
+    check(rdata == '0, $sformatf("ECC_UNCORRECTABLE counts APB reads: %h", rdata));
+
+    // W1C of one flag keeps the other and both tags
+    apb_write('h0060, 32'h1);
+    expect_ecc_status({shadow, 1'b0, 10'd202, 4'b0, shadow, 1'b0, 10'd101, 4'b0010},
+                      "W1C corrected");
+    apb_write('h0060, 32'h2);
+    expect_ecc_status({shadow, 1'b0, 10'd202, 4'b0, shadow, 1'b0, 10'd101, 4'b0000},
+                      "W1C uncorrectable");
+    idle(3);
+    check(!irq, "irq held after both ECC flags were cleared");
+
+    // Lookup events count, set the flags, and a set in the cycle of a W1C wins
+    for (int k = 0; k < 200; k++) begin
+      lookup_event(1'($urandom), 1'($urandom_range(3) == 0), tag_ref_t'($urandom));
+      if ($urandom_range(3) == 0) idle($urandom_range(3, 1));
+    end
+    idle(2);
+    apb_read('h0064, rdata);
+    apb_read('h0068, rdata);
+    apb_read('h0060, rdata);
+    fork
+      apb_write('h0060, 32'h3);
+      begin
+        @(posedge clk);
+        lookup_event(1'b1, 1'b1, '{1'b1, 10'd777});
+      end
+    join
+    expect_ecc_status({1'b1, 1'b0, 10'd777, 4'b0, 1'b1, 1'b0, 10'd777, 4'b0011},
+                      "set in the cycle of a W1C");
+    fork
+      apb_write('h0064, 32'h0);
+      begin
+        @(posedge clk);
+        lookup_event(1'b1, 1'b0, '{1'b0, 10'd3});
+      end
+    join
+    apb_read('h0064, rdata);
+    check(rdata == 32'd1, $sformatf("event in the cycle of a counter clear gives %0d", rdata));
+    apb_write('h0068, 32'hFFFF_FFFF);
+    apb_read('h0068, rdata);
+    check(rdata == '0, $sformatf("ECC_UNCORRECTABLE after a clear: %h", rdata));
+
+    // A write refused by the lock leaves the mask pending
+    inflight_count = {8'd2, 8'd2};
+    apb_write('h000C, 32'h1);
+    shadow = !rcf_all_active_bank;
+    apb_write('h0070, 32'h0000_0400);
+    apb_access(1'b1, 'h4000 + 4 * 300, 32'h1234_5678, rdata, error);
+    check(error, "tag-table write while locked got no PSLVERR");
+    apb_read('h0070, rdata);
+    check(rdata == 32'h0000_0400, $sformatf("mask after a refused write reads %h", rdata));
+    #1 inflight_count = '0;
+    idle(4);
+    apb_write('h4000 + 4 * 300, 32'h1234_5678);
+    apb_read('h0070, rdata);
+    check(rdata == '0, "mask pending after the write that took it");
+    apb_access(1'b0, 'h4000 + 4 * 300, '0, rdata, error);
+    check(!error && rdata == 32'h1234_5678, $sformatf("late injection read %h", rdata));
+    expect_ecc_status({1'b1, 1'b0, 10'd777, 4'b0, shadow, 1'b0, 10'd300, 4'b0011},
+                      "corrected after the lock");
+    apb_write('h0060, 32'h3);
+    apb_write('h0014, '0);
+  endtask
+
+  // The ECC counters are 32 bits wide. Each starts a few events below its
+  // maximum, written into its flop by the testbench between the last edge in
+  // reset and the release, which the flop keeps. The registers have no
+  // preset of their own.
+  task automatic test_ecc_saturation();
+    logic [31:0] rdata;
+    #1 rst_n = 1'b0;
+    clear_events();
+    repeat (2) @(posedge clk);
+    #1;
+    u_regs.u_ecc_corrected.count_q = 32'hFFFF_FFFC;
+    u_regs.u_ecc_uncorrectable.count_q = 32'hFFFF_FFFE;
+    m_ecc_corrected = 32'hFFFF_FFFC;
+    m_ecc_uncorrectable = 32'hFFFF_FFFE;
+    rst_n = 1'b1;
+    apb_read('h0064, rdata);
+    check(rdata == 32'hFFFF_FFFC, $sformatf("ECC_CORRECTED preset reads %h", rdata));
+    for (int k = 0; k < 10; k++) begin
+      lookup_event(1'b1, 1'b1, '{1'b0, 10'(k)});
+      apb_read('h0064, rdata);
+      apb_read('h0068, rdata);
+    end
+    check(rdata == 32'hFFFF_FFFF, $sformatf("ECC_UNCORRECTABLE stops at %h", rdata));
+    apb_read('h0064, rdata);
+    check(rdata == 32'hFFFF_FFFF, $sformatf("ECC_CORRECTED stops at %h", rdata));
+    apb_write('h0064, 32'h1);
+    apb_write('h0068, 32'h0);
+    apb_read('h0064, rdata);
+    check(rdata == '0, "ECC_CORRECTED not cleared after saturation");
+    apb_read('h0068, rdata);
+    check(rdata == '0, "ECC_UNCORRECTABLE not cleared after saturation");
+    idle(SweepCycles + 2);
   endtask
 
   // A transfer raised while reset is held. With release_in_setup set, reset
@@ -1047,10 +1451,10 @@ module tb_regs;
             "PART_WAYS[5] read across the reset release: %h, error %0b", rdata, error));
 
       // Unmapped
-      access_across_reset(1'b0, 'h0060, '0, 1'(release_in_setup), rdata, error);
+      access_across_reset(1'b0, 'h006C, '0, 1'(release_in_setup), rdata, error);
       check(error && rdata == '0, $sformatf(
             "unmapped read across the reset release: %h, error %0b", rdata, error));
-      access_across_reset(1'b1, 'h0034, 32'hFFFF_FFFF, 1'(release_in_setup), rdata, error);
+      access_across_reset(1'b1, 'h0038, 32'hFFFF_FFFF, 1'(release_in_setup), rdata, error);
       check(error, "unmapped write across the reset release got no PSLVERR");
     end
     idle(SweepCycles + 2);
@@ -1077,6 +1481,8 @@ module tb_regs;
     trk_rgs_redirect_fallback = '0;
     cls_rgs_fallback = '0;
     all_evt_error = '0;
+    cls_rgs_ecc = '0;
+    lookup_tag = '0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -1169,13 +1575,25 @@ module tb_regs;
     $display("%0t: reset release", $time);
     test_reset_release();
 
+    $display("%0t: ECC", $time);
+    test_ecc();
+    read_all();
+    test_ecc_saturation();
+    read_all();
+
     check(commits_seen >= 10 && releases_seen >= 10, $sformatf(
           "random phase made %0d commits and %0d releases", commits_seen, releases_seen));
     check(locked_errors_seen >= 10, $sformatf("only %0d locked accesses", locked_errors_seen));
     check(tag_waits_seen >= 3, $sformatf("only %0d tag accesses waited", tag_waits_seen));
+    check(
+        tag_errors_seen[1] >= 10 && tag_errors_seen[2] >= 10, $sformatf(
+        "only %0d corrected and %0d uncorrectable tag reads", tag_errors_seen[1], tag_errors_seen[2]
+        ));
 
     $display("commits %0d, releases %0d, locked accesses %0d, tag waits %0d", commits_seen,
              releases_seen, locked_errors_seen, tag_waits_seen);
+    $display("tag reads clean %0d, corrected %0d, uncorrectable %0d", tag_errors_seen[0],
+             tag_errors_seen[1], tag_errors_seen[2]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_regs failed");
