@@ -176,7 +176,6 @@ module bss_regs
   logic tag_wait_q;
   tag_access_t tag_pending_q;
   logic tag_issue_late;
-  logic tag_read_q;
 
   // Tag-table ECC
   logic [TAG_WORD_W-1:0] inject_q;
@@ -512,12 +511,10 @@ module bss_regs
       control_rdata_q <= '0;
       bank_select_q   <= 1'b0;
       counter_rdata_q <= '0;
-      tag_read_q      <= 1'b0;
     end else if (capture) begin
       control_rdata_q <= control_rdata;
       bank_select_q   <= active_read ? rcf_rgs_active_bank : shadow_bank;
       counter_rdata_q <= counter_read_data;
-      tag_read_q      <= setup_read_source == READ_TAG;
     end
   end
 
@@ -550,9 +547,11 @@ module bss_regs
   end
 
   assign apb_pready = busy_q && !tag_wait_q;
+
   // An uncorrectable tag word is known only in the access phase, when the
   // read data arrives.
-  assign apb_pslverr = error_q || (tag_read_q && apb_pready && cls_rgs_tag_uncorrectable);
+  assign apb_pslverr = error_q
+      || (read_source_q == READ_TAG && apb_pready && cls_rgs_tag_uncorrectable);
 
   // ACCESS-PHASE ACTIONS
   assign rgs_rcf_commit = complete && target_q == TARGET_COMMIT && apb_pwdata[0];
