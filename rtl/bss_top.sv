@@ -274,8 +274,6 @@ module bss_top
   );
 
   // CLASSIFY PATH
-  assign rgs_cls_ecc_clear = '0;
-
   bss_classify u_classify (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
