@@ -168,6 +168,7 @@ module tb_slice_port;
     error.cause = cause;
     error.source = {1'b0, tag, 4'b0000, SLICE_W'(Slice)};
     error.line_addr = '0;
+    error.tag = '0;
     return error;
   endfunction
 

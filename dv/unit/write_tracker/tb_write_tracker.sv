@@ -617,7 +617,8 @@ module tb_write_tracker;
             1'b1,
             ERR_MEM_WRITE,
             16'(lines[request.serial].rid),
-            lines[request.serial].line_addr
+            lines[request.serial].line_addr,
+            '0
         };
       end
       land(request.serial, MEM_CHANNEL, resp);
