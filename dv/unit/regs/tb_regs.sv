@@ -1315,6 +1315,41 @@ module tb_regs;
     apb_read('h0068, rdata);
     check(rdata == '0, $sformatf("ECC_UNCORRECTABLE after a clear: %h", rdata));
 
+    // ERRLOG_TAG shows the head's bank and index for cause 9 only
+    #1;
+    all_evt_error[ERR_SRC_RESERVED] = '{
+        1'b1,
+        ERR_TAG_ECC_UNCORRECTABLE,
+        16'h1234,
+        42'h155,
+        '{1'b1, 10'h2A5}
+    };
+    all_evt_error[ERR_SRC_MEM] = '{1'b1, ERR_MEM_WRITE, 16'h5678, 42'h2AA, '{1'b1, 10'h3FF}};
+    @(posedge clk);
+    clear_events();
+    idle(QuietCycles);
+    apb_read('h0034, rdata);
+    check(rdata == 32'h0001_02A5, $sformatf("ERRLOG_TAG of an uncorrectable entry reads %h", rdata
+          ));
+    apb_write('h0030, '0);
+    apb_read('h0034, rdata);
+    check(rdata == '0, $sformatf("ERRLOG_TAG with an empty log reads %h", rdata));
+    apb_write('h0020, '0);
+    #1;
+    all_evt_error[ERR_SRC_RESERVED] = '{
+        1'b1,
+        ERR_RESERVED_ACTION,
+        16'h4321,
+        42'h77,
+        '{1'b1, 10'h155}
+    };
+    @(posedge clk);
+    clear_events();
+    idle(QuietCycles);
+    apb_read('h0034, rdata);
+    check(rdata == '0, $sformatf("ERRLOG_TAG of a reserved action reads %h", rdata));
+    apb_write('h0030, '0);
+
     // A write refused by the lock leaves the mask pending
     inflight_count = {8'd2, 8'd2};
     apb_write('h000C, 32'h1);
