@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, and ownership and order in the write tracker. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, and the tag-table SECDED code at full width. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
 
 The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``.
 
@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone. The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -32,6 +32,7 @@ bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           91 
 bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    64 s
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    434 s
 bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    104 s
+bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  6 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -100,12 +101,24 @@ bss_write_tracker. The checker keeps its own record of every entry from the pins
 
 The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
 
+bss_ecc_encode and bss_ecc_decode. The harness encodes a free entry, flips one or two bits of its word at free positions, and decodes the clean and the flipped words. A fourth decoder takes a free word of its own. Every input is free in every step, so each property below holds for all 2^32 entries, all 39 positions and all 741 pairs of distinct positions.
+
+- The word of entry 0 is all zeros, so the reset sweep stores codewords.
+- A clean word decodes to its entry with neither ``corrected`` nor ``uncorrectable``.
+- A word with one bit flipped, data or check, decodes to the entry with ``corrected`` set and ``uncorrectable`` clear.
+- A word with two distinct bits flipped has ``uncorrectable`` set and ``corrected`` clear.
+
+These four properties sit in the harness, because they need the free entry and flips.
+
+The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four decoders. It holds the masks of C0 to C6 typed from the specification, not the package table that the encoder and decoder share, and recomputes the syndrome. A zero syndrome must give the stored entry and no flag, a syndrome equal to one column must give the stored word with that bit flipped and ``corrected`` alone, and any other syndrome must give ``uncorrectable`` alone. On the free word this proves the decode rule of the specification for every 39-bit word, three or more flips included. On the encoder's word it proves that every encoded word is a codeword under the specification's masks, so a fault in the shared table that keeps the code consistent still fails. Simulation binds the same checker to every macro decoder of the tag table, clocked by the table, and the codec's unit testbench runs it as well.
+
 Assumptions
 -----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
+- Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 - Write tracker: ingress takes a line only on an offered free index, in the active bank of that cycle, with AXI ID 0 or 1 and line address 0 or 1. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
 - Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress takes lines only in the first four cycles after reset. No index is offered in the first of them, so at most three lines are in flight. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that ingress takes lines at any time.
@@ -121,6 +134,7 @@ Limits
 - The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
 - The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
+- The codec has no state, so the induction closes at once. The assertions are clocked, which checks them one step after their inputs, so the proof runs to depth 2. With the yices solver the base case at step 1 took 8 minutes, and with bitwuzla the whole proof takes 6 s.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
 - The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress takes lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
 - Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
@@ -161,6 +175,9 @@ bss_write_tracker   a NACK does not move the entry to the memory channel        
 bss_write_tracker   hazard CAM matches line predecessors against the ID tails              link check fails at step 7 (a)
 bss_write_tracker   memory B counted in the wrong bank (earlier count, at the B)           in-flight check fails at step 12
 bss_write_tracker   ``unpark_valid`` held low, so no parked entry joins a list             landing bound fails at step 20 (c)
+bss_ecc_decode      ``uncorrectable`` raised for every nonzero syndrome                    one-flip check fails at step 1
+bss_ecc_decode      column match stops before entry bit 31                                 checker fails at step 1 (d)
+bss_pkg             bit 0 left out of the C3 mask that the encoder and decoder share       two-flip check fails at step 1 (e)
 =================== ====================================================================== =======================================
 
 The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
@@ -172,5 +189,11 @@ The burst-record steps are those of the bound task, where an invariant fails fir
 Every write tracker fault but the last was run with the same harness as a bounded run to 18 cycles, which gives the step. The first two were also run with the ``prove`` task, where the induction fails.
 
 (c) Run with the ``progress`` task. Step 20 is the last step of the run and the first at which a line with its C1 at cycle 5 can exceed the bound.
+
+(d) The loop leaves the flip of bit 31 undriven, which the proof takes as a free value. The checker's clean-word and one-flip checks fail at step 1, and the harness's one-flip check fails in the induction step.
+
+(e) The encoder and decoder still agree, so clean words and single flips pass the harness checks. A double flip of C0 and C1 now matches the column of entry bit 0 and is miscorrected, and the checker, with its own masks, fails on the encoder's words.
+
+The same three copies also fail the codec's unit testbench and its checker (Bingley-SSU verification, Codec unit testbench).
 
 Two faults in the tracker's unpark and redirect choice, planted for the tracker's unit testbench rather than for a proof, are described in the verification notes (Bingley-SSU verification, Planted faults in the tracker unit cases).
