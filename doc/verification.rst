@@ -95,6 +95,23 @@ dr3_commit_in_w_cycle    commit in a W cycle, shadow accesses and COMMIT while a
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
+Codec unit testbench
+--------------------
+
+The tag-table encoder and decoder have a unit testbench of their own (``dv/unit/ecc/tb_bss_ecc.sv``), because the top-level tests flip only the few bits that they plant. It drives the encoder with an entry and the decoder with the encoded word XOR a flip mask, one word per cycle. For every entry it checks the encoded word, the clean word, each of the 39 one-bit flips and all 741 two-bit flips. The entries are 0, all ones, every entry with a single bit set or a single bit clear, and 200 random entries. It then decodes 3,000 words with three random flips and 3,000 random words against a decode of its own, which sums the check bits column by column and searches for the codeword one flip away. The decode checker samples every word on the testbench clock.
+
+One run at seed 1 in the four-state simulator checked 266 entries (10,374 one-bit and 197,106 two-bit flips) with 223,015 checks passed and none failed. Of the three-flip words, 1,839 were miscorrected to a neighbouring codeword and 1,161 were uncorrectable, both as the specification's rule gives. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 223,018 checks, because its random words differ there.
+
+Three one-line faults, each applied to a copy of ``rtl/`` outside the repository, fail the testbench, the checker and the codec proof (Formal proofs, Planted faults):
+
+=============================================================== ================ ======================================================
+fault                                                           checks failed    checker failures
+=============================================================== ================ ======================================================
+``uncorrectable`` raised for every nonzero syndrome             13,156           13,156 one-flip
+column match stops before entry bit 31                          213,754          13,156 one-flip, 200,308 other, 291 clean, 3 zero word
+bit 0 left out of the C3 mask in the package                    12,354           58,873 one-flip, 11,470 other, 167 clean
+=============================================================== ================ ======================================================
+
 Coverage
 --------
 

@@ -252,7 +252,9 @@ module tb_bss_ecc;
       check(outcome == 1, $sformatf("model calls a flip of C%0d uncorrectable", check_bit));
     end
 
-    @(posedge clk);
+    // The checker reports a failure after its edge, so the last word gets a
+    // second edge before the run ends.
+    repeat (2) @(posedge clk);
 
     // RESULT
     check(two_flip_words == entries * PairsPerWord, $sformatf(
