@@ -23,6 +23,8 @@ rtl/checkers/bss_window_match_checker.sv
 rtl/checkers/bss_window_match_bind.sv
 rtl/checkers/bss_tag_table_checker.sv
 rtl/checkers/bss_tag_table_bind.sv
+rtl/checkers/bss_ecc_decode_checker.sv
+rtl/checkers/bss_ecc_decode_bind.sv
 rtl/checkers/bss_credit_tracker_checker.sv
 rtl/checkers/bss_credit_tracker_bind.sv
 rtl/checkers/bss_classify_checker.sv
