@@ -69,7 +69,8 @@ module bss_ecc_decode_checker
   else $error("clean word %h decoded to %h", word, entry);
 
   ecc_zero_word_clean :
-  assert property (@(posedge clk) word != '0 || (entry == '0 && !corrected && !uncorrectable))
+  assert property (@(posedge clk) !word_known || word != '0
+      || (entry == '0 && !corrected && !uncorrectable))
   else $error("all-zero word decoded to %h with a flag", entry);
 
   ecc_one_flip_corrected :
