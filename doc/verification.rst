@@ -112,7 +112,7 @@ column match stops before entry bit 31                          213,754         
 bit 0 left out of the C3 mask in the package                    12,354           58,873 one-flip, 11,470 other, 167 clean
 =============================================================== ================ ======================================================
 
-With the package fault, the C++ testbench stops the ``smoke`` test at its first clock edge, where the checker bound to the decoder of tag-table macro 2 finds a random start word decoded against the specification's masks.
+With the package fault, the C++ testbench stops the ``smoke`` test at its first clock edge, where the checker bound to the decoder of tag-table macro 2 finds that a random start word of that macro is not decoded by the specification's rule.
 
 Coverage
 --------
