@@ -31,7 +31,8 @@ module bss_ecc_decode_checker
   logic [TAG_ENTRY_W-1:0] corrected_entry;
 
   // An unknown bit keeps word ^ word unknown in a four-state simulator, so
-  // this skips words not yet read. The proof reads no $isunknown.
+  // this skips words not yet read. It stands in for $isunknown, which the
+  // proof's front end does not take.
   assign word_known   = ((word ^ word) === '0);
   assign stored_entry = word[TAG_ENTRY_W-1:0];
   assign stored_check = word[TAG_WORD_W-1:TAG_ENTRY_W];
