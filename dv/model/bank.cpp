@@ -11,6 +11,11 @@ void Bank::reset() {
   for (int p = 0; p < kPartitions; p++) part_ways[p] = reg::kPartWaysReset;
 }
 
+void Bank::store(int index, uint64_t word) {
+  tag[index] = uint32_t(word);
+  check[index] = uint8_t((word >> 32) & 0x7F);
+}
+
 int Bank::cluster_slice(int cluster) const {
   uint32_t word = cluster < 8 ? cluster_lo : cluster_hi;
   return int((word >> (4 * (cluster & 7))) & 0xF);
@@ -138,8 +143,11 @@ Classification Bank::classify(const LineKey& key) const {
   }
   if (!result.found) return result;
 
-  // Tag entry and action
-  result.entry = TagEntry::decode(tag[result.tag_index]);
+  // Tag word check, then entry and action
+  EccDecoded word = decode_tag(result.tag_index);
+  result.ecc = word.result;
+  if (word.result == EccResult::kUncorrectable) return result;
+  result.entry = TagEntry::decode(word.entry);
   const TagEntry& entry = result.entry;
   if (entry.action == kActionReserved) {
     result.error = kCauseReservedAction;

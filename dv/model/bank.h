@@ -2,6 +2,7 @@
 
 #include <cstdint>
 
+#include "ecc.h"
 #include "spec.h"
 
 namespace bss {
@@ -23,6 +24,7 @@ struct Classification {
   bool stash = false;  // STASH_NEAR or STASH_HOME
   int slice = 0;
   uint16_t effective_mask = 0;
+  EccResult ecc = EccResult::kClean;  // word of the tag index, for lines that use an entry
 };
 
 // One bank of every banked table, as raw register words with reserved bits cleared
@@ -40,9 +42,13 @@ struct Bank {
   uint32_t rule_value[kRules][4];
   uint32_t rule_mask[kRules][4];
   uint32_t rule_ctrl[kRules];
-  uint32_t tag[kTags];
+  uint32_t tag[kTags];   // stored entry bits of each tag word
+  uint8_t check[kTags];  // stored check bits, left at 0 in tables that tests build
 
   void reset();
+  uint64_t codeword(int index) const { return (uint64_t(check[index] & 0x7F) << 32) | tag[index]; }
+  void store(int index, uint64_t word);
+  EccDecoded decode_tag(int index) const { return ecc_decode(codeword(index)); }
 
   int steer() const { return int(mode & 3); }
   bool donor_mode() const { return (mode >> 4) & 1; }

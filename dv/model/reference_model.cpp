@@ -38,6 +38,10 @@ std::string Decision::describe() const {
     return text;
   }
   if (!table.found) return "memory (no tag index)";
+  if (table.ecc == EccResult::kUncorrectable) {
+    std::snprintf(text, sizeof(text), "memory (uncorrectable word at tag %d)", table.tag_index);
+    return text;
+  }
   std::snprintf(text, sizeof(text), "tag %d action %d entry partition %d:", table.tag_index, table.entry.action,
                 entry_partition);
   result = text;
@@ -48,6 +52,7 @@ std::string Decision::describe() const {
   }
   if (memory_allowed) result += options.empty() ? " memory" : " or memory";
   if (shrink_memory) result += " (shrunk)";
+  if (table.ecc == EccResult::kCorrected) result += " (corrected word)";
   return result;
 }
 
@@ -87,6 +92,8 @@ void ReferenceModel::reset(uint64_t cycle) {
   }
   old_inflight_history_.clear();
   errors_.clear();
+  ecc_.reset();
+  inject_mask_ = 0;
 }
 
 Tri ReferenceModel::init_done_at(uint64_t cycle) const {
@@ -275,6 +282,26 @@ void ReferenceModel::allow_redirect(uint64_t serial) {
 void ReferenceModel::irq_sample(uint64_t cycle, bool irq) {
   bool rise = irq && !irq_last_;
   irq_last_ = irq;
+
+  // With only ECC causes enabled, irq is the enabled flags as a read in the previous cycle shows them
+  uint32_t ecc_enable = irq_enable_ & (reg::kIrqEccCorrected | reg::kIrqEccUncorrectable);
+  if (ecc_enable && cycle >= irq_enable_cycle_ + 3) {
+    Tri expected = Tri::kNo;
+    for (int kind = 0; kind < 2; kind++) {
+      if (!(ecc_enable & (reg::kIrqEccCorrected << kind))) continue;
+      Tri flag = ecc_.flag(EccTracker::Kind(kind), cycle - 1);
+      if (flag == Tri::kYes) {
+        expected = Tri::kYes;
+        if (rise) ecc_observed_.irq_raised[kind]++;
+      } else if (flag == Tri::kMaybe && expected == Tri::kNo) {
+        expected = Tri::kMaybe;
+      }
+    }
+    bool others = irq_enable_ & (reg::kIrqErrlogNotEmpty | reg::kIrqCommitDone);
+    if (!tri_allows(expected, irq) && !(others && irq))
+      report().error("irq %d in cycle %llu, expected %s from the ECC_STATUS flags with IRQ_ENABLE 0x%x", irq,
+                     (unsigned long long)cycle, tri_name(expected), irq_enable_);
+  }
   if (!rise || irq_enable_ != reg::kIrqCommitDone || cycle < irq_enable_cycle_ + 3) return;
   if (!lock_.engaged || commit_done_ != Tri::kNo || lock_.done_kept == Tri::kNo) return;
 
@@ -446,14 +473,37 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
   line.accept_cycle = cycle;
   line.key = key;
   line.epoch = active_bank_;
+  line.table = banks_[line.epoch].classify(key);
   undecided_.push_back(serial);
+
+  // ECC events of a line that uses an entry, and its log entry until the filter is resolved
+  const Classification& table = line.table;
+  if (table.ecc != EccResult::kClean) {
+    bool uncorrectable = table.ecc == EccResult::kUncorrectable;
+    size_t error = SIZE_MAX;
+    if (uncorrectable) {
+      add_error(kCauseTagEccUncorrectable, key.user.rid, key.line_addr, cycle + kDecisionLag, false);
+      errors_.back().tag = reg::errlog_tag_word(line.epoch, table.tag_index);
+      errors_.back().pending = true;
+      error = errors_.size() - 1;
+    }
+    EccTracker::Kind kind = uncorrectable ? EccTracker::kUncorrectable : EccTracker::kCorrected;
+    ecc_.lookup(cycle, kind, line.epoch, table.tag_index, error);
+    ecc_observed_.lookups[kind][line.epoch]++;
+    if (!uncorrectable && banks_[line.epoch].decode_tag(table.tag_index).flipped_bit >= 32)
+      ecc_observed_.check_bit_corrected++;
+  }
   return line.epoch;
 }
 
 Decision ReferenceModel::decide_in_bank(int bank_index, const LineKey& key) const {
+  return decision_for(bank_index, banks_[bank_index].classify(key));
+}
+
+Decision ReferenceModel::decision_for(int bank_index, const Classification& table) const {
   Decision decision;
   decision.epoch = bank_index;
-  decision.table = banks_[bank_index].classify(key);
+  decision.table = table;
   decision.stash_action = decision.table.stash;
   decision.entry_partition = decision.table.entry.partition;
   decision.memory_allowed = !decision.table.stash;
@@ -462,7 +512,7 @@ Decision ReferenceModel::decide_in_bank(int bank_index, const LineKey& key) cons
 
 void ReferenceModel::decide(ModelLine& line) {
   apply_events(line.accept_cycle);
-  Decision decision = decide_in_bank(line.epoch, line.key);
+  Decision decision = decision_for(line.epoch, line.table);
   const Bank& bank = banks_[line.epoch];
 
   if (decision.table.error != kCauseNone)
@@ -516,6 +566,7 @@ void ReferenceModel::decide(ModelLine& line) {
 void ReferenceModel::advance(uint64_t cycle) {
   last_cycle_ = cycle;
   update_lock(cycle);
+  for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
   while (!undecided_.empty()) {
     auto found = lines_.find(undecided_.front());
     if (found == lines_.end() || found->second.decided) {
@@ -675,9 +726,11 @@ void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, u
   errors_.push_back(ExpectedError{cause, source, line_addr & kLineAddrMask, cycle, certain});
 }
 
-bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr) {
+bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag) {
   for (ExpectedError& error : errors_) {
-    if (error.logged || error.cause != cause || error.source != source || error.line_addr != line_addr) continue;
+    if (error.logged || error.excluded || error.cause != cause || error.source != source ||
+        error.line_addr != line_addr || error.tag != tag)
+      continue;
     error.logged = true;
     return true;
   }
@@ -688,9 +741,46 @@ void ReferenceModel::error_count_range(int* low, int* high) const {
   *low = 0;
   *high = 0;
   for (const ExpectedError& error : errors_) {
+    if (error.excluded || (error.group >= 0 && !error.pending)) continue;
     (*high)++;
     if (error.certain) (*low)++;
   }
+  for (int group = 0; group < ecc_.groups(); group++) {
+    int group_low = 0, group_high = 0;
+    ecc_.group_range(group, &group_low, &group_high);
+    *low += group_low;
+    *high += group_high;
+  }
+}
+
+// The log filter of an uncorrectable lookup is known once every APB access that it may see has been seen
+void ReferenceModel::resolve_ecc(const EccTracker::Resolved& resolved) {
+  ExpectedError& error = errors_[resolved.error];
+  error.pending = false;
+  if (resolved.logged == Tri::kYes) {
+    error.certain = true;
+    return;
+  }
+  if (resolved.logged == Tri::kMaybe) {
+    error.group = resolved.group;
+    return;
+  }
+  error.excluded = true;
+  ecc_observed_.filtered++;
+  if (!error.logged) return;
+
+  // A log entry already popped may belong to another line with the same fields
+  error.logged = false;
+  for (ExpectedError& other : errors_) {
+    if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
+        other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag)
+      continue;
+    other.logged = true;
+    return;
+  }
+  report().error("TAG_ECC_UNCORRECTABLE logged for RID 0x%04x line 0x%llx bank %u index %u, but ECC_STATUS held "
+                 "UNCORRECTABLE with that bank and index in every order the specification allows",
+                 error.source, (unsigned long long)error.line_addr, (error.tag >> 16) & 1, error.tag & 0x3FF);
 }
 
 void ReferenceModel::counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const {
@@ -731,7 +821,10 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
   uint32_t writable = 0;
   uint32_t* shadow_word = shadow.word(addr, &writable);
 
-  if (shadow_word) {
+  if (shadow_word && addr >= reg::tag_entry(0) && addr <= reg::tag_entry(kTags - 1)) {
+    apb_tag_access(setup_cycle, cycle, write, (addr - reg::tag_entry(0)) / 4, wdata, prdata, pslverr);
+    return;
+  } else if (shadow_word) {
     // Shadow register or table, with the lock sampled in the setup phase
     expect_error = locked_at(setup_cycle);
     if (!tri_allows(expect_error, pslverr)) report_error_mismatch();
@@ -799,10 +892,18 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
         report().error("IRQ_STATUS.COMMIT_DONE %d, expected %s", bool(prdata & reg::kIrqCommitDone), tri_name(done));
       if ((prdata & reg::kIrqCommitDone) && lock_.engaged && commit_done_ == Tri::kNo) seen_clear(cycle);
       known_bits = ~(reg::kIrqErrlogNotEmpty | reg::kIrqCommitDone);
+
+      // The ECC causes are the ECC_STATUS flags
+      for (int kind = 0; kind < 2; kind++) {
+        uint32_t bit = reg::kIrqEccCorrected << kind;
+        Tri flag = ecc_.flag(EccTracker::Kind(kind), cycle);
+        if (flag == Tri::kMaybe) known_bits &= ~bit;
+        if (flag == Tri::kYes) expected |= bit;
+      }
     }
   } else if (addr == reg::kIrqEnable) {
     if (write) {
-      irq_enable_ = wdata & 3;
+      irq_enable_ = wdata & reg::kIrqEnableMask;
       irq_enable_cycle_ = cycle;
     }
     expected = irq_enable_;
@@ -831,6 +932,42 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
     known_bits = 0xFFFFFC00;
   } else if (addr == reg::kErrlogPop) {
     // read returns 0
+  } else if (addr == reg::kErrlogTag) {
+    // the head entry's bank and index are checked where the entry is popped
+    known_bits = 0xFFFEFC00;
+  } else if (addr == reg::kEccStatus) {
+    if (write) {
+      for (int kind = 0; kind < 2; kind++)
+        if (((wdata >> kind) & 1) && ecc_.flag(EccTracker::Kind(kind), cycle) == Tri::kYes)
+          ecc_observed_.flag_clears[kind]++;
+      ecc_.status_clear(cycle, wdata & (reg::kEccStatusCorrected | reg::kEccStatusUncorrectable));
+    } else {
+      if (!ecc_.status_allows(cycle, prdata))
+        report().error("ECC_STATUS 0x%08x, expected %s", prdata, ecc_.describe_status(cycle).c_str());
+      known_bits = 0;
+    }
+  } else if (addr == reg::kEccCorrected || addr == reg::kEccUncorrectable) {
+    EccTracker::Kind kind = addr == reg::kEccCorrected ? EccTracker::kCorrected : EccTracker::kUncorrectable;
+    uint64_t low = 0, high = 0;
+    ecc_.counter_range(kind, cycle, &low, &high);
+    if (write) {
+      if (low > 0) ecc_observed_.counter_clears[kind]++;
+      ecc_.counter_clear(cycle, kind);
+    } else {
+      if (prdata < low || prdata > high)
+        report().error("%s %u, expected %llu to %llu", kind == EccTracker::kCorrected ? "ECC_CORRECTED" : "ECC_UNCORRECTABLE",
+                       prdata, (unsigned long long)low, (unsigned long long)high);
+      known_bits = 0;
+    }
+  } else if (addr == reg::kEccInjectLo || addr == reg::kEccInjectHi) {
+    bool high_word = addr == reg::kEccInjectHi;
+    if (write) {
+      if (high_word)
+        inject_mask_ = (inject_mask_ & 0xFFFFFFFFull) | (uint64_t(wdata & reg::kEccInjectHiMask) << 32);
+      else
+        inject_mask_ = (inject_mask_ & ~0xFFFFFFFFull) | wdata;
+    }
+    expected = high_word ? uint32_t(inject_mask_ >> 32) : uint32_t(inject_mask_);
   } else if (addr == reg::kActiveMode || addr == reg::kActiveClusterMapLo || addr == reg::kActiveClusterMapHi ||
              (addr >= 0x0200 && addr < 0x0300 && !(addr & 3))) {
     uint16_t shadow_addr = addr < 0x0200 ? uint16_t(addr - 0x0010) : uint16_t(addr - 0x0100);
@@ -856,6 +993,48 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
     report().error("APB read 0x%04x: 0x%08x, expected 0x%08x (bits 0x%08x)", addr, prdata, expected & known_bits,
                    known_bits);
   report().debug("apb %s 0x%04x data 0x%08x err %d", kind, addr, write ? wdata : prdata, pslverr);
+}
+
+// A shadow tag word: a write stores the codeword with the pending flip mask, and a read decodes the word
+void ReferenceModel::apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata,
+                                    uint32_t prdata, bool pslverr) {
+  int shadow_bank = active_bank_ ^ 1;
+  Bank& shadow = banks_[shadow_bank];
+  Tri locked = locked_at(setup_cycle);
+  EccDecoded word = shadow.decode_tag(index);
+  bool uncorrectable = !write && word.result == EccResult::kUncorrectable;
+  Tri expect_error = uncorrectable ? Tri::kYes : locked;
+  if (!tri_allows(expect_error, pslverr))
+    report().error("APB %s TAG_ENTRY[%d]: PSLVERR %d, expected %s", write ? "write" : "read", index, pslverr,
+                   tri_name(expect_error));
+  if (!pslverr) seen_clear(setup_cycle);
+
+  if (write) {
+    if (pslverr) {
+      if (inject_mask_) ecc_observed_.injections_left_pending++;
+    } else {
+      shadow.store(index, ecc_codeword(wdata) ^ inject_mask_);
+      if (inject_mask_) ecc_observed_.injections_applied++;
+      inject_mask_ = 0;
+    }
+    return;
+  }
+
+  // Found errors set ECC_STATUS and are neither counted nor logged
+  if (uncorrectable && locked != Tri::kYes) {
+    ecc_.apb_read(cycle, EccTracker::kUncorrectable, shadow_bank, index, locked == Tri::kNo);
+    ecc_observed_.apb_reads[EccTracker::kUncorrectable]++;
+  }
+  if (!pslverr && word.result == EccResult::kCorrected) {
+    ecc_.apb_read(cycle, EccTracker::kCorrected, shadow_bank, index, true);
+    ecc_observed_.apb_reads[EccTracker::kCorrected]++;
+  }
+  uint32_t expected = pslverr ? 0 : word.entry;
+  if (prdata != expected)
+    report().error("APB read TAG_ENTRY[%d]: 0x%08x, expected 0x%08x (stored word 0x%010llx)", index, prdata, expected,
+                   (unsigned long long)shadow.codeword(index));
+  report().debug("apb %s tag %d data 0x%08x err %d", write ? "write" : "read", index, write ? wdata : prdata,
+                 pslverr);
 }
 
 }  // namespace bss

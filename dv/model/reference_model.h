@@ -9,11 +9,10 @@
 #include <vector>
 
 #include "bank.h"
+#include "ecc_tracker.h"
 #include "spec.h"
 
 namespace bss {
-
-enum class Tri { kNo, kYes, kMaybe };
 
 struct StashOption {
   int slice;
@@ -42,6 +41,7 @@ struct ModelLine {
   uint64_t accept_cycle = 0;
   LineKey key;
   int epoch = 0;
+  Classification table;  // from the epoch's tables, which cannot change while the line uses them
   bool decided = false;
   Decision decision;
 
@@ -82,6 +82,23 @@ struct ExpectedError {
   uint64_t cycle;
   bool certain;
   bool logged = false;
+  uint32_t tag = 0;        // ERRLOG_TAG
+  bool pending = false;    // log filter not yet resolved
+  int group = -1;          // uncertain entries that share a count range
+  bool excluded = false;   // filtered, so never logged
+};
+
+// Running counts of ECC events, for the cover points
+struct EccObserved {
+  uint64_t lookups[2][2] = {};  // [corrected, uncorrectable][bank]
+  uint64_t check_bit_corrected = 0;
+  uint64_t filtered = 0;
+  uint64_t apb_reads[2] = {};
+  uint64_t injections_applied = 0;
+  uint64_t injections_left_pending = 0;
+  uint64_t flag_clears[2] = {};
+  uint64_t counter_clears[2] = {};
+  uint64_t irq_raised[2] = {};
 };
 
 // Transaction-level model of the block as the interface specification states it
@@ -138,10 +155,18 @@ class ReferenceModel {
   // Range that a counter read in the given cycle may return
   void counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
   const std::vector<ExpectedError>& expected_errors() const { return errors_; }
-  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr);
+  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag);
   void error_count_range(int* low, int* high) const;
   uint32_t irq_enable() const { return irq_enable_; }
   Tri commit_done_at(uint64_t cycle) const;
+
+  // TAG-TABLE ECC
+  uint64_t inject_mask() const { return inject_mask_; }
+  Tri ecc_flag(EccTracker::Kind kind, uint64_t cycle) const { return ecc_.flag(kind, cycle); }
+  void ecc_counter_range(EccTracker::Kind kind, uint64_t cycle, uint64_t* low, uint64_t* high) const {
+    ecc_.counter_range(kind, cycle, low, high);
+  }
+  const EccObserved& ecc_observed() const { return ecc_observed_; }
 
   static constexpr int kCounterLag = 8;
   static constexpr int kDecisionLag = 4;
@@ -156,6 +181,10 @@ class ReferenceModel {
   };
 
   void decide(ModelLine& line);
+  Decision decision_for(int bank, const Classification& table) const;
+  void resolve_ecc(const EccTracker::Resolved& resolved);
+  void apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata, uint32_t prdata,
+                      bool pslverr);
   Tri has_credit(int slice, int partition, int limit) const;
   void apply_events(uint64_t accept_cycle);
   void add_event(uint64_t visible_from, const CreditEvent& event);
@@ -237,6 +266,10 @@ class ReferenceModel {
   std::deque<InflightRange> old_inflight_history_;
 
   std::vector<ExpectedError> errors_;
+
+  EccTracker ecc_;
+  uint64_t inject_mask_ = 0;
+  EccObserved ecc_observed_;
 };
 
 }  // namespace bss

@@ -4,6 +4,9 @@
 
 namespace bss {
 
+// A prediction that may hold, or may go either way
+enum class Tri { kNo, kYes, kMaybe };
+
 // GEOMETRY
 constexpr int kSlices = 16;
 constexpr int kPartitions = 32;
@@ -27,7 +30,7 @@ constexpr double kAcceptanceTarget = 0.95;
 constexpr int kCommitStallLimit = 0;
 constexpr int kReleaseLimit = 256;
 constexpr int kInitDoneLimit = 300;
-constexpr int kSweepCycles = 256;
+constexpr int kSweepCycles = 128;
 
 // ENCODINGS
 enum Steer { kSteerTph = 0, kSteerRule = 1, kSteerWindow = 2, kSteerOff = 3 };
@@ -45,6 +48,7 @@ enum Cause {
   kCauseAckInWindow = 6,
   kCauseCreditUnderflow = 7,
   kCauseMemWrite = 8,
+  kCauseTagEccUncorrectable = 9,
 };
 
 inline int worse_resp(int a, int b) {
@@ -107,6 +111,12 @@ constexpr uint16_t kErrlogInfo = 0x0024;
 constexpr uint16_t kErrlogAddrLo = 0x0028;
 constexpr uint16_t kErrlogAddrHi = 0x002C;
 constexpr uint16_t kErrlogPop = 0x0030;
+constexpr uint16_t kErrlogTag = 0x0034;
+constexpr uint16_t kEccStatus = 0x0060;
+constexpr uint16_t kEccCorrected = 0x0064;
+constexpr uint16_t kEccUncorrectable = 0x0068;
+constexpr uint16_t kEccInjectLo = 0x0070;
+constexpr uint16_t kEccInjectHi = 0x0074;
 constexpr uint16_t kMode = 0x0040;
 constexpr uint16_t kClusterMapLo = 0x0044;
 constexpr uint16_t kClusterMapHi = 0x0048;
@@ -140,6 +150,21 @@ constexpr uint32_t kStatusActiveBank = 1u << 1;
 constexpr uint32_t kStatusShadowLocked = 1u << 2;
 constexpr uint32_t kIrqErrlogNotEmpty = 1u << 0;
 constexpr uint32_t kIrqCommitDone = 1u << 1;
+constexpr uint32_t kIrqEccCorrected = 1u << 2;
+constexpr uint32_t kIrqEccUncorrectable = 1u << 3;
+constexpr uint32_t kIrqEnableMask = 0xF;
+constexpr uint32_t kEccStatusCorrected = 1u << 0;
+constexpr uint32_t kEccStatusUncorrectable = 1u << 1;
+constexpr uint32_t kEccInjectHiMask = 0x7F;
+constexpr uint32_t kEccCountMax = 0xFFFFFFFF;
+
+// ECC_STATUS and ERRLOG_TAG fields of a bank and tag index
+inline uint32_t ecc_status_word(bool corrected, int corr_bank, int corr_index, bool uncorrectable, int unc_bank,
+                                int unc_index) {
+  return uint32_t(corrected) | (uint32_t(uncorrectable) << 1) | (uint32_t(corr_index & 0x3FF) << 4) |
+         (uint32_t(corr_bank & 1) << 15) | (uint32_t(unc_index & 0x3FF) << 20) | (uint32_t(unc_bank & 1) << 31);
+}
+inline uint32_t errlog_tag_word(int bank, int index) { return uint32_t(index & 0x3FF) | (uint32_t(bank & 1) << 16); }
 }  // namespace reg
 
 }  // namespace bss

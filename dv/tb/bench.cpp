@@ -287,6 +287,18 @@ void Bench::drain(uint64_t limit) {
   if (!wait_until([this] { return quiet(); }, limit, "drain")) throw Abort("drain");
 }
 
+// TAG-TABLE ECC
+
+void Bench::inject(uint64_t mask) {
+  write(reg::kEccInjectLo, uint32_t(mask));
+  write(reg::kEccInjectHi, uint32_t(mask >> 32) & reg::kEccInjectHiMask);
+}
+
+ApbResult Bench::write_tag(int index, uint32_t entry, uint64_t mask) {
+  inject(mask);
+  return write(reg::tag_entry(index), entry);
+}
+
 // ERROR LOG
 
 ErrlogEntry Bench::pop_errlog() {
@@ -299,10 +311,13 @@ ErrlogEntry Bench::pop_errlog() {
   uint32_t low = read(reg::kErrlogAddrLo);
   uint32_t high = read(reg::kErrlogAddrHi);
   entry.line_addr = (uint64_t(high & 0x3FF) << 32) | low;
+  entry.tag = read(reg::kErrlogTag);
   write(reg::kErrlogPop, uint32_t(rng.next()));
-  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr))
-    report().error("error log entry cause %d source 0x%04x line 0x%llx matches no expected error", entry.cause,
-                   entry.source, ull(entry.line_addr));
+  if (entry.cause != kCauseTagEccUncorrectable && entry.tag != 0)
+    report().error("ERRLOG_TAG 0x%08x for an entry of cause %d", entry.tag, entry.cause);
+  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag))
+    report().error("error log entry cause %d source 0x%04x line 0x%llx tag 0x%05x matches no expected error",
+                   entry.cause, entry.source, ull(entry.line_addr), entry.tag);
   errlog_logged_++;
   return entry;
 }
@@ -326,8 +341,10 @@ void Bench::check_errlog_empty_all() {
   uint32_t info = read(reg::kErrlogInfo);
   uint32_t low_word = read(reg::kErrlogAddrLo);
   uint32_t high_word = read(reg::kErrlogAddrHi);
-  if (info || low_word || high_word)
-    report().error("error log empty but ERRLOG_INFO 0x%08x, ADDR_LO 0x%08x, ADDR_HI 0x%08x", info, low_word, high_word);
+  uint32_t tag_word = read(reg::kErrlogTag);
+  if (info || low_word || high_word || tag_word)
+    report().error("error log empty but ERRLOG_INFO 0x%08x, ADDR_LO 0x%08x, ADDR_HI 0x%08x, TAG 0x%08x", info,
+                   low_word, high_word, tag_word);
   errlog_lost();
   int low = 0, high = 0;
   model.error_count_range(&low, &high);
@@ -344,13 +361,16 @@ void Bench::check_counters() {
     read(reg::stash_count(p));
     read(reg::fallback_count(p));
   }
+  read(reg::kEccCorrected);
+  read(reg::kEccUncorrectable);
+  read(reg::kEccStatus);
 }
 
 void Bench::check_irq() {
   uint32_t status = read(reg::kIrqStatus);
   uint32_t enable = read(reg::kIrqEnable);
   step(2);
-  bool expected = (status & enable & 3) != 0;
+  bool expected = (status & enable & reg::kIrqEnableMask) != 0;
   if (bool(top_->irq) != expected)
     report().error("irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", top_->irq, status, enable);
 }

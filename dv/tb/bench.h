@@ -32,6 +32,7 @@ struct ErrlogEntry {
   int cause = 0;
   uint16_t source = 0;
   uint64_t line_addr = 0;
+  uint32_t tag = 0;  // ERRLOG_TAG
 };
 
 // The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time
@@ -93,6 +94,12 @@ class Bench {
   void stream(const TrafficProfile& profile, uint64_t cycles, size_t depth = 4);
   bool quiet() const;
   void drain(uint64_t max_cycles = 30000);
+
+  // TAG-TABLE ECC
+  // Sets the flip mask (codeword bits [38:0]) for the next TAG_ENTRY write that takes effect
+  void inject(uint64_t mask);
+  // A shadow tag write with the mask; a write refused by the lock leaves the mask pending
+  ApbResult write_tag(int index, uint32_t entry, uint64_t mask);
 
   // ERROR LOG
   ErrlogEntry pop_errlog();      // reads the head, checks it against the model and pops it

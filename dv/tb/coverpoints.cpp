@@ -62,7 +62,26 @@ CoverPoints::CoverPoints() {
   error_cause_[kCauseAckInWindow] = add("error_ack_in_window");
   error_cause_[kCauseCreditUnderflow] = add("error_credit_underflow");
   error_cause_[kCauseMemWrite] = add("error_mem_write");
+  error_cause_[kCauseTagEccUncorrectable] = add("error_tag_ecc_uncorrectable");
   errlog_lost_ = add("errlog_lost");
+
+  // TAG-TABLE ECC
+  ecc_lookup_[0][0] = add("ecc_corrected_bank_0");
+  ecc_lookup_[0][1] = add("ecc_corrected_bank_1");
+  ecc_lookup_[1][0] = add("ecc_uncorrectable_bank_0");
+  ecc_lookup_[1][1] = add("ecc_uncorrectable_bank_1");
+  ecc_check_bit_corrected_ = add("ecc_check_bit_corrected");
+  ecc_filtered_ = add("ecc_uncorrectable_filtered");
+  ecc_apb_read_[0] = add("ecc_apb_read_corrected");
+  ecc_apb_read_[1] = add("ecc_apb_read_uncorrectable");
+  ecc_inject_applied_ = add("ecc_inject_applied");
+  ecc_inject_left_pending_ = add("ecc_inject_left_pending");
+  ecc_flag_clear_[0] = add("ecc_clear_corrected");
+  ecc_flag_clear_[1] = add("ecc_clear_uncorrectable");
+  ecc_counter_clear_[0] = add("ecc_counter_clear_corrected");
+  ecc_counter_clear_[1] = add("ecc_counter_clear_uncorrectable");
+  ecc_irq_[0] = add("ecc_irq_corrected");
+  ecc_irq_[1] = add("ecc_irq_uncorrectable");
 
   // MEMORY PORT
   memory_slverr_ = add("memory_slverr");
@@ -127,6 +146,7 @@ void CoverPoints::sample(Bench& bench) {
     next_serial_ = bench.axi.next_serial();
   }
   previous_rst_n_ = rst_n;
+  sample_ecc(bench);
   if (!bench.active()) return;
 
   sample_apb(bench);
@@ -163,7 +183,7 @@ void CoverPoints::sample_apb(Bench& bench) {
   }
   if (addr == reg::kErrlogInfo && (data >> 31)) {
     int cause = int((data >> 24) & 0xF);
-    if (cause > kCauseNone && cause <= kCauseMemWrite) hit(error_cause_[cause]);
+    if (cause > kCauseNone && cause <= kCauseTagEccUncorrectable) hit(error_cause_[cause]);
   }
   if (addr == reg::kErrlogStatus && (data >> 16)) hit(errlog_lost_);
 }
@@ -329,6 +349,24 @@ void CoverPoints::on_memory_write(Bench& bench, uint64_t line_addr) {
     for (const StashOption& option : decision.options) shrunk = shrunk || bench.model.shrunk(option.partition);
     hit(shrunk ? shrink_redirect_ : drain_redirect_);
   }
+}
+
+// The model counts what it saw of each ECC event, and each new count is a hit
+void CoverPoints::sample_ecc(Bench& bench) {
+  const EccObserved& now = bench.model.ecc_observed();
+  EccObserved& seen = ecc_seen_;
+  for (int kind = 0; kind < 2; kind++) {
+    for (int bank = 0; bank < 2; bank++) hit(ecc_lookup_[kind][bank], now.lookups[kind][bank] - seen.lookups[kind][bank]);
+    hit(ecc_apb_read_[kind], now.apb_reads[kind] - seen.apb_reads[kind]);
+    hit(ecc_flag_clear_[kind], now.flag_clears[kind] - seen.flag_clears[kind]);
+    hit(ecc_counter_clear_[kind], now.counter_clears[kind] - seen.counter_clears[kind]);
+    hit(ecc_irq_[kind], now.irq_raised[kind] - seen.irq_raised[kind]);
+  }
+  hit(ecc_check_bit_corrected_, now.check_bit_corrected - seen.check_bit_corrected);
+  hit(ecc_filtered_, now.filtered - seen.filtered);
+  hit(ecc_inject_applied_, now.injections_applied - seen.injections_applied);
+  hit(ecc_inject_left_pending_, now.injections_left_pending - seen.injections_left_pending);
+  seen = now;
 }
 
 }  // namespace bss

@@ -33,7 +33,7 @@ class CoverPoints {
   };
 
   int add(const char* name);
-  void hit(int point) { counts_[size_t(point)]++; }
+  void hit(int point, uint64_t count = 1) { counts_[size_t(point)] += count; }
   Tracked* oldest(uint64_t line_addr, bool for_memory);
   void clear_ports();
   void sample_upstream(Bench& bench);
@@ -41,6 +41,7 @@ class CoverPoints {
   void sample_slices(Bench& bench);
   void sample_memory(Bench& bench);
   void on_memory_write(Bench& bench, uint64_t line_addr);
+  void sample_ecc(Bench& bench);
 
   std::vector<std::string> names_;
   std::vector<uint64_t> counts_;
@@ -52,11 +53,15 @@ class CoverPoints {
   int steer_[4];
   int burst_[4];
   int narrow_beat_, awsize_7_;
-  int error_cause_[kCauseMemWrite + 1];
+  int error_cause_[kCauseTagEccUncorrectable + 1];
   int memory_slverr_, memory_decerr_, errlog_lost_;
   int tracker_full_, memory_outstanding_full_, slice_outstanding_full_, records_full_bready_low_;
   int b_back_to_back_, b_held_record_complete_, b_after_first_beat_;
   int ar_held_by_write_, reset_under_traffic_;
+  int ecc_lookup_[2][2];  // [corrected, uncorrectable][bank]
+  int ecc_check_bit_corrected_, ecc_filtered_;
+  int ecc_apb_read_[2], ecc_flag_clear_[2], ecc_counter_clear_[2], ecc_irq_[2];
+  int ecc_inject_applied_, ecc_inject_left_pending_;
 
   // PORT STATE
   bool previous_rst_n_ = false;
@@ -76,6 +81,7 @@ class CoverPoints {
   int held_complete_ = 0;  // bursts of the held ID with every line landed
   uint64_t first_beat_cycle_ = UINT64_MAX;
   uint8_t first_beat_id_ = 0;
+  EccObserved ecc_seen_;
 };
 
 CoverPoints& coverpoints();

@@ -1,0 +1,127 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "ecc.h"
+#include "spec.h"
+
+namespace bss {
+
+// ECC_STATUS, the two ECC counters and the log filter, as seen from the ports.
+//
+// A lookup's effect on an ECC register access is free when the access is within 8 cycles of the line's W
+// handshake, and the registers show a lookup no later than 12 cycles after it. So for an access in cycle a and a
+// line accepted in cycle h, the line is certainly before the access when h + 12 <= a, certainly after it when
+// h > a + 8, and either otherwise. Reads accept every value that some allowed order gives. The log filter uses
+// the specification's 8 cycles on both sides and keeps every allowed order of lookups and APB accesses as a set
+// of worlds, so a bad hot entry gives an exact number of log entries once the window has passed.
+class EccTracker {
+ public:
+  enum Kind { kCorrected = 0, kUncorrectable = 1 };
+
+  struct Resolved {
+    size_t error;  // index of the expected log entry
+    Tri logged;
+    int group;     // when logged is kMaybe: the entries of a group share one count range
+  };
+
+  EccTracker() { reset(); }
+  void reset();
+
+  // EVENTS
+  // A lookup that found a corrected or uncorrectable word, in acceptance order. error is the index of its
+  // expected log entry when uncorrectable.
+  void lookup(uint64_t cycle, Kind kind, int bank, int index, size_t error);
+  // An APB read of a tag word that found an error, applied for certain or only maybe (lock unknown)
+  void apb_read(uint64_t cycle, Kind kind, int bank, int index, bool certain);
+  void status_clear(uint64_t cycle, uint32_t mask);  // W1C of ECC_STATUS bits [1:0]
+  void counter_clear(uint64_t cycle, Kind kind);
+
+  // Log filter outcomes of lookups accepted 8 or more cycles before this cycle
+  std::vector<Resolved> advance(uint64_t cycle);
+  int groups() const { return int(groups_.size()); }
+  void group_range(int group, int* low, int* high) const;
+
+  // PREDICTIONS
+  Tri flag(Kind kind, uint64_t cycle) const;
+  bool status_allows(uint64_t cycle, uint32_t value) const;
+  std::string describe_status(uint64_t cycle) const;
+  void counter_range(Kind kind, uint64_t cycle, uint64_t* low, uint64_t* high) const;
+
+  static constexpr uint64_t kShowLag = 12;  // a lookup shows in the registers by this many cycles
+  static constexpr uint64_t kFreeWindow = 8;
+
+ private:
+  struct SetEvent {
+    bool lookup;
+    uint64_t cycle;
+    int bank;
+    int index;
+    bool certain;
+  };
+
+  struct FilterEvent {
+    uint64_t cycle;
+    bool clear;
+    int bank;
+    int index;
+    bool certain;
+  };
+
+  struct PendingLookup {
+    uint64_t cycle;
+    int bank;
+    int index;
+    size_t error;
+  };
+
+  struct World {
+    bool flag;
+    int bank;
+    int index;
+    size_t applied;  // filter events applied, counted from filter_base_
+    int logs;        // uncertain log entries of the open group
+
+    bool same_state(const World& other) const {
+      return flag == other.flag && bank == other.bank && index == other.index && applied == other.applied;
+    }
+    bool operator==(const World& other) const { return same_state(other) && logs == other.logs; }
+  };
+
+  struct Group {
+    int low = 0;
+    int high = 0;
+  };
+
+  bool certainly_visible(const SetEvent& event, uint64_t cycle) const;
+  bool possibly_visible(const SetEvent& event, uint64_t cycle) const;
+  bool certainly_after_clear(const SetEvent& event, int64_t clear) const;
+  bool possibly_after_clear(const SetEvent& event, int64_t clear) const;
+  static bool certainly_after(const SetEvent& later, const SetEvent& earlier);
+  void add_set(Kind kind, const SetEvent& event);
+  void prune_sets(Kind kind, uint64_t cycle);
+  void candidates(Kind kind, uint64_t cycle, std::vector<std::pair<int, int>>* result) const;
+  void apply(const FilterEvent& event, World world, std::vector<World>* out) const;
+  Resolved resolve(const PendingLookup& lookup);
+  void close_group_if_settled();
+  void prune_filter_events();
+
+  std::vector<SetEvent> sets_[2];
+  std::vector<int64_t> clears_[2];  // recent W1C writes of each flag
+
+  std::vector<uint64_t> counted_[2];  // lookups not yet certainly wiped by a counter write
+  int64_t counter_clear_[2] = {INT64_MIN / 2, INT64_MIN / 2};
+
+  std::deque<FilterEvent> filter_events_;
+  size_t filter_base_ = 0;
+  std::deque<PendingLookup> pending_;
+  std::vector<World> worlds_;
+  std::vector<Group> groups_;
+  int open_group_ = -1;
+  uint64_t now_ = 0;
+};
+
+}  // namespace bss
