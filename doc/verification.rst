@@ -41,6 +41,19 @@ The lock holds until the cycle L in which the last old-epoch line becomes final,
 
 While some old-epoch line has not yet shown its final path, the lock is certainly held if any such line must still reach a slice or is still in the lookup stages, if more than four writes would have to be held unseen, or if no write can have been picked unseen since the memory port last went quiet. Otherwise a read may show either. A read or an accepted shadow access, COMMIT or COMMIT_DONE interrupt that shows the lock clear ends the window, and every old-epoch line that had not shown its path must then be a memory write. ``OLD_INFLIGHT`` is checked against the lines that are certainly not final and those that may not be final in the last four cycles. Counters are checked as a range: an event counts from its cycle (the ACK, the decision, the NACK, or a redirect no later than the memory write) and must show within 8 cycles, and a line whose fallback partition is not yet known widens the upper bound.
 
+Tag-table ECC
+~~~~~~~~~~~~~
+
+The model stores every tag word of both banks as a 39-bit codeword. A ``TAG_ENTRY`` write that takes effect stores the entry with check bits from its own encoder, built from the specification's mask table, XORed with the pending injection mask, which it then clears. A write refused by the lock leaves the mask pending. The decoder follows the specification's syndrome rule, so a word with any number of flipped bits gets the outcome the block must give. A line that uses an entry is decoded with its epoch's tables when it is accepted, because those words cannot change while the line is in flight. A corrected word gives the decision of the corrected entry, and an uncorrectable word sends the line to memory with no credit and no partition count.
+
+The specification leaves the order free between a lookup and an ECC register access within 8 cycles of the line's W handshake, and lets the registers show a lookup up to 12 cycles after it. We therefore take a line accepted in cycle h as certainly before an access in cycle a when h + 12 <= a, certainly after it when h > a + 8, and either in between. Reads are checked at once against every value that an allowed order gives:
+
+- ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` lie between the lookups that are certainly after the last write and certainly shown, and those that may be.
+- Each ``ECC_STATUS`` flag (and bit 2 or 3 of ``IRQ_STATUS``) is 1 when a set is certainly shown and certainly after the last W1C of the flag, 0 when no set can be, and either otherwise. The bank and index must be those of some error that may be the most recent shown.
+- With only ECC causes enabled, ``irq`` must follow the enabled flags one cycle later wherever they are known.
+
+The log filter is resolved eight cycles after each uncorrectable lookup, once every APB access it may see has been seen. The model keeps the held uncorrectable flag, bank and index as a small set of worlds, one for each allowed order of lookups, W1C clears and uncorrectable APB reads. A lookup logs when it logs in every world, is filtered when it is filtered in every world, and otherwise joins a group whose number of entries is known as a range. So a hot entry near a clear gives an exact count once the window has passed. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
+
 Scoreboard
 ----------
 
@@ -130,11 +143,22 @@ b_held_same_id_complete     a later burst of the held B's ID lands its last line
 b_after_same_id_first_beat  a held B is taken in the cycle after the first beat of a burst with its ID
 ar_held_by_write            an AR is accepted while a write to one of its lines has not landed
 tracker_full                128 accepted lines have not landed
-error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the eight causes
+error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the nine causes
 errlog_lost                 an ERRLOG_STATUS read returns LOST above 0
 memory_slverr, _decerr      a memory B carries that response
 memory_outstanding_64       64 memory writes are outstanding
 reset_under_traffic         reset is asserted while lines are in flight
+ecc_corrected_bank_<b>      a line that uses an entry finds a corrected word in bank b (0, 1)
+ecc_uncorrectable_bank_<b>  a line that uses an entry finds an uncorrectable word in bank b (0, 1)
+ecc_check_bit_corrected     a lookup corrects a flipped check bit
+ecc_uncorrectable_filtered  an uncorrectable lookup is not logged in any allowed order, because of the held bank and index
+ecc_apb_read_corrected      an APB read of a tag word returns a corrected entry
+ecc_apb_read_uncorrectable  an APB read of a tag word finds an uncorrectable word
+ecc_inject_applied          a TAG_ENTRY write takes effect with a nonzero injection mask
+ecc_inject_left_pending     a TAG_ENTRY write is refused by the lock while a mask is pending
+ecc_clear_<flag>            a W1C write clears a set ECC_STATUS flag (corrected, uncorrectable)
+ecc_counter_clear_<flag>    a write clears a nonzero ECC counter (corrected, uncorrectable)
+ecc_irq_<flag>              irq rises while that ECC cause is set and enabled (corrected, uncorrectable)
 =========================== =====================================================================================
 
 Mutants
