@@ -136,7 +136,8 @@ void EccTracker::candidates(Kind kind, uint64_t cycle, std::vector<std::pair<int
     bool superseded = false;
     for (size_t j = 0; j < sets.size() && !superseded; j++)
       superseded = j != i && certainly_visible(sets[j], cycle) && certainly_after(sets[j], sets[i]);
-    if (!superseded) result->emplace_back(sets[i].bank, sets[i].index);
+    std::pair<int, int> value(sets[i].bank, sets[i].index);
+    if (!superseded && std::find(result->begin(), result->end(), value) == result->end()) result->push_back(value);
   }
 }
 

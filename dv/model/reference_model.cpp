@@ -283,13 +283,15 @@ void ReferenceModel::irq_sample(uint64_t cycle, bool irq) {
   bool rise = irq && !irq_last_;
   irq_last_ = irq;
 
-  // With only ECC causes enabled, irq is the enabled flags as a read in the previous cycle shows them
+  // irq follows the enabled ECC flags as a read in one of the two cycles before shows them, because an APB
+  // access may change a flag at the end of its access cycle or a cycle later
   uint32_t ecc_enable = irq_enable_ & (reg::kIrqEccCorrected | reg::kIrqEccUncorrectable);
   if (ecc_enable && cycle >= irq_enable_cycle_ + 3) {
     Tri expected = Tri::kNo;
     for (int kind = 0; kind < 2; kind++) {
       if (!(ecc_enable & (reg::kIrqEccCorrected << kind))) continue;
-      Tri flag = ecc_.flag(EccTracker::Kind(kind), cycle - 1);
+      EccTracker::Kind flag_kind = EccTracker::Kind(kind);
+      Tri flag = either_cycle(ecc_.flag(flag_kind, cycle - 2), ecc_.flag(flag_kind, cycle - 1));
       if (flag == Tri::kYes) {
         expected = Tri::kYes;
         if (rise) ecc_observed_.irq_raised[kind]++;
@@ -955,8 +957,9 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       ecc_.counter_clear(cycle, kind);
     } else {
       if (prdata < low || prdata > high)
-        report().error("%s %u, expected %llu to %llu", kind == EccTracker::kCorrected ? "ECC_CORRECTED" : "ECC_UNCORRECTABLE",
-                       prdata, (unsigned long long)low, (unsigned long long)high);
+        report().error("%s %u, expected %llu to %llu",
+                       kind == EccTracker::kCorrected ? "ECC_CORRECTED" : "ECC_UNCORRECTABLE", prdata,
+                       (unsigned long long)low, (unsigned long long)high);
       known_bits = 0;
     }
   } else if (addr == reg::kEccInjectLo || addr == reg::kEccInjectHi) {

@@ -225,12 +225,20 @@ int Bench::load_shadow(const Bank& target, int max_writes) {
   int writes = 0;
   for (uint16_t addr : addresses) {
     if (writes >= max_writes) break;
-    const uint32_t* current = model.bank(model.active_bank() ^ 1).word(addr);
+    const Bank& shadow = model.bank(model.active_bank() ^ 1);
+    const uint32_t* current = shadow.word(addr);
     const uint32_t* wanted = target.word(addr);
     uint32_t writable = 0;
     Bank scratch;
     scratch.word(addr, &writable);
-    if ((*current & writable) != (*wanted & writable)) {
+    bool differs = (*current & writable) != (*wanted & writable);
+
+    // A tag word with flipped check bits is rewritten too
+    if (addr >= reg::tag_entry(0) && addr <= reg::tag_entry(kTags - 1)) {
+      int index = (addr - reg::tag_entry(0)) / 4;
+      differs = shadow.codeword(index) != ecc_codeword(target.tag[index]);
+    }
+    if (differs) {
       write(addr, *wanted);
       writes++;
     }

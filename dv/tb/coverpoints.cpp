@@ -356,7 +356,8 @@ void CoverPoints::sample_ecc(Bench& bench) {
   const EccObserved& now = bench.model.ecc_observed();
   EccObserved& seen = ecc_seen_;
   for (int kind = 0; kind < 2; kind++) {
-    for (int bank = 0; bank < 2; bank++) hit(ecc_lookup_[kind][bank], now.lookups[kind][bank] - seen.lookups[kind][bank]);
+    for (int bank = 0; bank < 2; bank++)
+      hit(ecc_lookup_[kind][bank], now.lookups[kind][bank] - seen.lookups[kind][bank]);
     hit(ecc_apb_read_[kind], now.apb_reads[kind] - seen.apb_reads[kind]);
     hit(ecc_flag_clear_[kind], now.flag_clears[kind] - seen.flag_clears[kind]);
     hit(ecc_counter_clear_[kind], now.counter_clears[kind] - seen.counter_clears[kind]);
