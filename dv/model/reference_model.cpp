@@ -287,19 +287,18 @@ void ReferenceModel::irq_sample(uint64_t cycle, bool irq) {
   // access may change a flag at the end of its access cycle or a cycle later
   uint32_t ecc_enable = irq_enable_ & (reg::kIrqEccCorrected | reg::kIrqEccUncorrectable);
   if (ecc_enable && cycle >= irq_enable_cycle_ + 3) {
+    bool others = irq_enable_ & (reg::kIrqErrlogNotEmpty | reg::kIrqCommitDone);
     Tri expected = Tri::kNo;
     for (int kind = 0; kind < 2; kind++) {
       if (!(ecc_enable & (reg::kIrqEccCorrected << kind))) continue;
       EccTracker::Kind flag_kind = EccTracker::Kind(kind);
       Tri flag = either_cycle(ecc_.flag(flag_kind, cycle - 2), ecc_.flag(flag_kind, cycle - 1));
-      if (flag == Tri::kYes) {
+      if (rise && !others && flag != Tri::kNo) ecc_observed_.irq_raised[kind]++;
+      if (flag == Tri::kYes)
         expected = Tri::kYes;
-        if (rise) ecc_observed_.irq_raised[kind]++;
-      } else if (flag == Tri::kMaybe && expected == Tri::kNo) {
+      else if (flag == Tri::kMaybe && expected == Tri::kNo)
         expected = Tri::kMaybe;
-      }
     }
-    bool others = irq_enable_ & (reg::kIrqErrlogNotEmpty | reg::kIrqCommitDone);
     if (!tri_allows(expected, irq) && !(others && irq))
       report().error("irq %d in cycle %llu, expected %s from the ECC_STATUS flags with IRQ_ENABLE 0x%x", irq,
                      (unsigned long long)cycle, tri_name(expected), irq_enable_);
