@@ -46,13 +46,13 @@ Tag-table ECC
 
 The model stores every tag word of both banks as a 39-bit codeword. A ``TAG_ENTRY`` write that takes effect stores the entry with check bits from its own encoder, built from the specification's mask table, XORed with the pending injection mask, which it then clears. A write refused by the lock leaves the mask pending. The decoder follows the specification's syndrome rule, so a word with any number of flipped bits gets the outcome the block must give. A line that uses an entry is decoded with its epoch's tables when it is accepted, because those words cannot change while the line is in flight. A corrected word gives the decision of the corrected entry, and an uncorrectable word sends the line to memory with no credit and no partition count.
 
-The specification leaves the order free between a lookup and an ECC register access within 8 cycles of the line's W handshake, and lets the registers show a lookup up to 12 cycles after it. We therefore take a line accepted in cycle h as certainly before an access in cycle a when h + 12 <= a, certainly after it when h > a + 8, and either in between. Reads are checked at once against every value that an allowed order gives:
+A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed, and the model resolves each uncorrectable lookup's log check exactly, four cycles after the handshake, from the status left by the end of cycle h+3. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
 
 - ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` lie between the lookups that are certainly after the last write and certainly shown, and those that may be.
-- Each ``ECC_STATUS`` flag (and bit 2 or 3 of ``IRQ_STATUS``) is 1 when a set is certainly shown and certainly after the last W1C of the flag, 0 when no set can be, and either otherwise. The bank and index must be those of some error that may be the most recent shown.
-- With only ECC causes enabled, ``irq`` must follow the enabled flags one cycle later wherever they are known.
+- Each ``ECC_STATUS`` flag (and bit 2 or 3 of ``IRQ_STATUS``) is 1 when a set after the last W1C of the flag is certainly shown, 0 when no such set can be, and either otherwise. The bank and index must be those of some error that may be the most recent shown.
+- With only ECC causes enabled, ``irq`` must follow the enabled flags wherever they are known.
 
-The log filter is resolved eight cycles after each uncorrectable lookup, once every APB access it may see has been seen. The model keeps the held uncorrectable flag, bank and index as a small set of worlds, one for each allowed order of lookups, W1C clears and uncorrectable APB reads. A lookup logs when it logs in every world, is filtered when it is filtered in every world, and otherwise joins a group whose number of entries is known as a range. So a hot entry near a clear gives an exact count once the window has passed. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
+A tag read whose lock state is unknown may or may not have set the status. For that case the model keeps the held uncorrectable flag, bank and index as a small set of worlds, and the lookups whose log entry differs between worlds form a group whose number of entries is known as a range. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
 
 Scoreboard
 ----------
@@ -151,7 +151,7 @@ reset_under_traffic         reset is asserted while lines are in flight
 ecc_corrected_bank_<b>      a line that uses an entry finds a corrected word in bank b (0, 1)
 ecc_uncorrectable_bank_<b>  a line that uses an entry finds an uncorrectable word in bank b (0, 1)
 ecc_check_bit_corrected     a lookup corrects a flipped check bit
-ecc_uncorrectable_filtered  an uncorrectable lookup is not logged in any allowed order, because of the held bank and index
+ecc_uncorrectable_filtered  an uncorrectable lookup is not logged, because ECC_STATUS already holds its bank and index
 ecc_apb_read_corrected      an APB read of a tag word returns a corrected entry
 ecc_apb_read_uncorrectable  an APB read of a tag word finds an uncorrectable word
 ecc_inject_applied          a TAG_ENTRY write takes effect with a nonzero injection mask

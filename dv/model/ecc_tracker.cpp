@@ -75,18 +75,20 @@ bool EccTracker::certainly_visible(const SetEvent& event, uint64_t cycle) const 
 
 bool EccTracker::possibly_visible(const SetEvent& event, uint64_t cycle) const { return event.cycle <= cycle; }
 
-bool EccTracker::certainly_after_clear(const SetEvent& event, int64_t clear) const {
-  return event.lookup ? int64_t(event.cycle) > clear + int64_t(kFreeWindow) : int64_t(event.cycle) > clear;
+// A lookup updates the status at the end of C4 and an APB access at the end of its access cycle. In one cycle a
+// set wins over a clear and a lookup over an APB read, so the lookup counts as the later update.
+uint64_t EccTracker::update_cycle(const SetEvent& event) {
+  return event.lookup ? event.cycle + kLookupUpdate : event.cycle;
 }
 
-bool EccTracker::possibly_after_clear(const SetEvent& event, int64_t clear) const {
-  return event.lookup ? int64_t(event.cycle + kShowLag) > clear : int64_t(event.cycle) > clear;
+bool EccTracker::after_clear(const SetEvent& event, int64_t clear) {
+  return event.lookup ? int64_t(update_cycle(event)) >= clear : int64_t(event.cycle) > clear;
 }
 
-bool EccTracker::certainly_after(const SetEvent& later, const SetEvent& earlier) {
-  if (later.lookup == earlier.lookup) return later.cycle > earlier.cycle;
-  if (later.lookup) return later.cycle > earlier.cycle + kFreeWindow;
-  return later.cycle >= earlier.cycle + kShowLag;
+bool EccTracker::after(const SetEvent& later, const SetEvent& earlier) {
+  uint64_t later_cycle = update_cycle(later);
+  uint64_t earlier_cycle = update_cycle(earlier);
+  return later_cycle > earlier_cycle || (later_cycle == earlier_cycle && later.lookup && !earlier.lookup);
 }
 
 // An event can go once a later one is certainly shown to every later read
@@ -96,7 +98,7 @@ void EccTracker::prune_sets(Kind kind, uint64_t cycle) {
   for (size_t i = 0; i < sets.size(); i++) {
     bool superseded = false;
     for (size_t j = i + 1; j < sets.size() && !superseded; j++)
-      superseded = certainly_visible(sets[j], cycle) && certainly_after(sets[j], sets[i]);
+      superseded = certainly_visible(sets[j], cycle) && after(sets[j], sets[i]);
     if (!superseded) kept.push_back(sets[i]);
   }
   sets.swap(kept);
@@ -108,8 +110,8 @@ Tri EccTracker::flag(Kind kind, uint64_t cycle) const {
   auto at_clear = [&](int64_t clear) {
     bool certain = false, possible = false;
     for (const SetEvent& event : sets_[kind]) {
-      certain |= certainly_visible(event, cycle) && certainly_after_clear(event, clear);
-      possible |= possibly_visible(event, cycle) && possibly_after_clear(event, clear);
+      certain |= certainly_visible(event, cycle) && after_clear(event, clear);
+      possible |= possibly_visible(event, cycle) && after_clear(event, clear);
     }
     return certain ? Tri::kYes : possible ? Tri::kMaybe : Tri::kNo;
   };
@@ -135,7 +137,7 @@ void EccTracker::candidates(Kind kind, uint64_t cycle, std::vector<std::pair<int
     if (!possibly_visible(sets[i], cycle)) continue;
     bool superseded = false;
     for (size_t j = 0; j < sets.size() && !superseded; j++)
-      superseded = j != i && certainly_visible(sets[j], cycle) && certainly_after(sets[j], sets[i]);
+      superseded = j != i && certainly_visible(sets[j], cycle) && after(sets[j], sets[i]);
     std::pair<int, int> value(sets[i].bank, sets[i].index);
     if (!superseded && std::find(result->begin(), result->end(), value) == result->end()) result->push_back(value);
   }
@@ -178,7 +180,7 @@ void EccTracker::counter_range(Kind kind, uint64_t cycle, uint64_t* low, uint64_
   int64_t clear = counter_clear_[kind];
   *low = *high = 0;
   for (uint64_t h : counted_[kind]) {
-    if (int64_t(h) > clear + int64_t(kFreeWindow) && h + kShowLag <= cycle) (*low)++;
+    if (int64_t(h) > clear && h + kShowLag <= cycle) (*low)++;
     if (int64_t(h + kShowLag) > clear && h <= cycle) (*high)++;
   }
   *low = std::min<uint64_t>(*low, 0xFFFFFFFFu);
@@ -200,38 +202,37 @@ void EccTracker::apply(const FilterEvent& event, World world, std::vector<World>
   out->push_back(world);
 }
 
-// A line sees every APB access more than 8 cycles before its W handshake, none more than 8 cycles after it, and
-// any prefix of those in between
+// Applies every filter event up to the given cycle, in both ways where an event may not have taken effect
+void EccTracker::expand(const World& world, uint64_t last_cycle, std::vector<World>* out) const {
+  std::vector<World> work{world};
+  while (!work.empty()) {
+    World current = work.back();
+    work.pop_back();
+    size_t next = current.applied - filter_base_;
+    if (next < filter_events_.size() && filter_events_[next].cycle <= last_cycle)
+      apply(filter_events_[next], current, &work);
+    else
+      out->push_back(current);
+  }
+}
+
+// The log check of a line accepted in cycle h sees the status left by the end of cycle h + 3. APB updates in
+// cycle h + 4 come before the line's own update, which wins over them.
 EccTracker::Resolved EccTracker::resolve(const PendingLookup& lookup) {
-  std::vector<World> variants;
+  std::vector<std::pair<World, bool>> checked;
   for (const World& start : worlds_) {
-    std::vector<World> work{start};
-    std::vector<World> forced;
-    while (!work.empty()) {
-      World world = work.back();
-      work.pop_back();
-      size_t next = world.applied - filter_base_;
-      if (next < filter_events_.size() && filter_events_[next].cycle + kFreeWindow < lookup.cycle)
-        apply(filter_events_[next], world, &work);
-      else
-        forced.push_back(world);
-    }
-    for (const World& world : forced) {
-      work.assign(1, world);
-      while (!work.empty()) {
-        World current = work.back();
-        work.pop_back();
-        variants.push_back(current);
-        size_t next = current.applied - filter_base_;
-        if (next < filter_events_.size() && filter_events_[next].cycle <= lookup.cycle + kFreeWindow)
-          apply(filter_events_[next], current, &work);
-      }
+    std::vector<World> seen;
+    expand(start, lookup.cycle + kLookupUpdate - 1, &seen);
+    for (const World& world : seen) {
+      bool logged = !(world.flag && world.bank == lookup.bank && world.index == lookup.index);
+      std::vector<World> updated;
+      expand(world, lookup.cycle + kLookupUpdate, &updated);
+      for (const World& after_update : updated) checked.emplace_back(after_update, logged);
     }
   }
 
   bool all = true, none = true;
-  for (const World& world : variants) {
-    bool logged = !(world.flag && world.bank == lookup.bank && world.index == lookup.index);
+  for (const auto& [world, logged] : checked) {
     all &= logged;
     none &= !logged;
   }
@@ -242,8 +243,7 @@ EccTracker::Resolved EccTracker::resolve(const PendingLookup& lookup) {
   }
 
   std::vector<World> next;
-  for (World world : variants) {
-    bool logged = !(world.flag && world.bank == lookup.bank && world.index == lookup.index);
+  for (auto [world, logged] : checked) {
     if (outcome == Tri::kMaybe && logged) world.logs++;
     world.flag = true;
     world.bank = lookup.bank;
@@ -286,7 +286,7 @@ void EccTracker::prune_filter_events() {
 std::vector<EccTracker::Resolved> EccTracker::advance(uint64_t cycle) {
   now_ = cycle;
   std::vector<Resolved> resolved;
-  while (!pending_.empty() && pending_.front().cycle + kFreeWindow <= cycle) {
+  while (!pending_.empty() && pending_.front().cycle + kLookupUpdate <= cycle) {
     resolved.push_back(resolve(pending_.front()));
     pending_.pop_front();
   }

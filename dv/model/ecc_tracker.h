@@ -12,12 +12,11 @@ namespace bss {
 
 // ECC_STATUS, the two ECC counters and the log filter, as seen from the ports.
 //
-// A lookup's effect on an ECC register access is free when the access is within 8 cycles of the line's W
-// handshake, and the registers show a lookup no later than 12 cycles after it. So for an access in cycle a and a
-// line accepted in cycle h, the line is certainly before the access when h + 12 <= a, certainly after it when
-// h > a + 8, and either otherwise. Reads accept every value that some allowed order gives. The log filter uses
-// the specification's 8 cycles on both sides and keeps every allowed order of lookups and APB accesses as a set
-// of worlds, so a bad hot entry gives an exact number of log entries once the window has passed.
+// Lookups and APB accesses update the status in a fixed order, so the log filter is exact. Reads and counter
+// writes within 12 cycles after a line's W handshake may see its error or not, so a read is checked against every
+// value that some allowed set of shown lookups gives, and a counter read against a range. A tag read that meets an
+// unknown lock state may or may not have set the status, so the filter keeps a small set of worlds, and the log
+// entries that differ between them form a group with a count range.
 class EccTracker {
  public:
   enum Kind { kCorrected = 0, kUncorrectable = 1 };
@@ -40,7 +39,7 @@ class EccTracker {
   void status_clear(uint64_t cycle, uint32_t mask);  // W1C of ECC_STATUS bits [1:0]
   void counter_clear(uint64_t cycle, Kind kind);
 
-  // Log filter outcomes of lookups accepted 8 or more cycles before this cycle
+  // Log filter outcomes of lookups accepted 4 or more cycles before this cycle
   std::vector<Resolved> advance(uint64_t cycle);
   int groups() const { return int(groups_.size()); }
   void group_range(int group, int* low, int* high) const;
@@ -51,8 +50,8 @@ class EccTracker {
   std::string describe_status(uint64_t cycle) const;
   void counter_range(Kind kind, uint64_t cycle, uint64_t* low, uint64_t* high) const;
 
-  static constexpr uint64_t kShowLag = 12;  // a lookup shows in the registers by this many cycles
-  static constexpr uint64_t kFreeWindow = 8;
+  static constexpr uint64_t kShowLag = 12;      // a lookup shows in the registers by this many cycles
+  static constexpr uint64_t kLookupUpdate = 4;  // a lookup updates the status at the end of C4
 
  private:
   struct SetEvent {
@@ -98,13 +97,14 @@ class EccTracker {
 
   bool certainly_visible(const SetEvent& event, uint64_t cycle) const;
   bool possibly_visible(const SetEvent& event, uint64_t cycle) const;
-  bool certainly_after_clear(const SetEvent& event, int64_t clear) const;
-  bool possibly_after_clear(const SetEvent& event, int64_t clear) const;
-  static bool certainly_after(const SetEvent& later, const SetEvent& earlier);
+  static uint64_t update_cycle(const SetEvent& event);
+  static bool after_clear(const SetEvent& event, int64_t clear);
+  static bool after(const SetEvent& later, const SetEvent& earlier);
   void add_set(Kind kind, const SetEvent& event);
   void prune_sets(Kind kind, uint64_t cycle);
   void candidates(Kind kind, uint64_t cycle, std::vector<std::pair<int, int>>* result) const;
   void apply(const FilterEvent& event, World world, std::vector<World>* out) const;
+  void expand(const World& world, uint64_t last_cycle, std::vector<World>* out) const;
   Resolved resolve(const PendingLookup& lookup);
   void close_group_if_settled();
   void prune_filter_events();
