@@ -365,5 +365,168 @@ inline void verdict(const char* name) {
                 report().errors);
 }
 
+// TAG-TABLE ECC
+// The code is rebuilt here from the check masks of the specification, apart from the reference model,
+// so the tests can say which word a line must find.
+namespace tag_ecc {
+
+constexpr uint16_t kErrlogTag = 0x0034;
+constexpr uint16_t kStatus = 0x0060;
+constexpr uint16_t kCorrected = 0x0064;
+constexpr uint16_t kUncorrectable = 0x0068;
+constexpr uint16_t kInjectLo = 0x0070;
+constexpr uint16_t kInjectHi = 0x0074;
+constexpr uint32_t kIrqCorrected = 1u << 2;
+constexpr uint32_t kIrqUncorrectable = 1u << 3;
+constexpr int kCause = 9;
+constexpr int kWordBits = 39;
+constexpr int kCheckBits = 7;
+constexpr uint32_t kCheckMasks[kCheckBits] = {0x00001FFF, 0x007FE00F, 0x1F81E0F0, 0x638E2311,
+                                              0xACB24D22, 0xD5549644, 0xFA691888};
+
+// Accesses within this many cycles of a line's W handshake may or may not be seen by its log check
+constexpr uint64_t kStatusWindow = 9;
+
+inline uint32_t check_bits(uint32_t entry) {
+  uint32_t check = 0;
+  for (int k = 0; k < kCheckBits; k++) check |= uint32_t(__builtin_parity(entry & kCheckMasks[k])) << k;
+  return check;
+}
+
+inline uint64_t codeword(uint32_t entry) { return (uint64_t(check_bits(entry)) << 32) | entry; }
+
+// Syndrome of a single flipped bit
+inline uint32_t column(int bit) {
+  if (bit >= 32) return 1u << (bit - 32);
+  uint32_t syndrome = 0;
+  for (int k = 0; k < kCheckBits; k++) syndrome |= ((kCheckMasks[k] >> bit) & 1) << k;
+  return syndrome;
+}
+
+inline uint64_t flip_bit(int bit) { return uint64_t(1) << bit; }
+inline uint64_t flip_bits(int first, int second) { return flip_bit(first) | flip_bit(second); }
+
+enum class Word { kClean, kCorrected, kUncorrectable };
+
+struct Decoded {
+  Word state;
+  uint32_t entry;
+};
+
+inline Decoded decode(uint64_t word) {
+  uint32_t entry = uint32_t(word);
+  uint32_t syndrome = (uint32_t(word >> 32) & 0x7F) ^ check_bits(entry);
+  if (syndrome == 0) return Decoded{Word::kClean, entry};
+  for (int bit = 0; bit < kWordBits; bit++)
+    if (column(bit) == syndrome) return Decoded{Word::kCorrected, bit < 32 ? entry ^ (1u << bit) : entry};
+  return Decoded{Word::kUncorrectable, entry};
+}
+
+// What a stored word does to a line that uses it
+inline Word state_of(uint32_t entry, uint64_t flip) { return decode(codeword(entry) ^ flip).state; }
+
+// Every column odd and distinct, as the specification states; the tests rest on it
+inline void check_code() {
+  for (int bit = 0; bit < kWordBits; bit++) {
+    int weight = __builtin_popcount(column(bit));
+    check(weight == (bit < 32 ? 3 : 1), "code column %d has weight %d", bit, weight);
+    for (int other = 0; other < bit; other++)
+      check(column(bit) != column(other), "code columns %d and %d are equal", other, bit);
+  }
+}
+
+// ECC_STATUS as the test expects it
+struct Status {
+  bool corrected = false;
+  int corr_bank = 0;
+  int corr_index = 0;
+  bool uncorrectable = false;
+  int unc_bank = 0;
+  int unc_index = 0;
+
+  uint32_t pack() const {
+    return uint32_t(corrected) | (uint32_t(uncorrectable) << 1) | (uint32_t(corr_index & 0x3FF) << 4) |
+           (uint32_t(corr_bank & 1) << 15) | (uint32_t(unc_index & 0x3FF) << 20) | (uint32_t(unc_bank & 1) << 31);
+  }
+  void correct(int bank, int index) {
+    corrected = true;
+    corr_bank = bank;
+    corr_index = index;
+  }
+  void fail(int bank, int index) {
+    uncorrectable = true;
+    unc_bank = bank;
+    unc_index = index;
+  }
+};
+
+inline uint32_t errlog_tag(int bank, int index) { return (uint32_t(bank & 1) << 16) | uint32_t(index & 0x3FF); }
+
+// Writes a shadow tag entry with the given flip mask pending, which must all be taken
+inline void plant(Bench& bench, int index, uint32_t entry, uint64_t flip) {
+  if (flip) {
+    check(!bench.write(kInjectLo, uint32_t(flip)).slverr, "ECC_INJECT_LO write refused");
+    check(!bench.write(kInjectHi, uint32_t(flip >> 32)).slverr, "ECC_INJECT_HI write refused");
+  }
+  ApbResult result = bench.write(reg::tag_entry(index), entry);
+  check(!result.slverr, "TAG_ENTRY[%d] write in cycle %llu refused", index, (unsigned long long)result.cycle);
+}
+
+inline void expect_status(Bench& bench, const Status& expected, const char* where) {
+  uint32_t seen = bench.read(kStatus);
+  check(seen == expected.pack(), "%s: ECC_STATUS 0x%08x, expected 0x%08x", where, seen, expected.pack());
+}
+
+inline void expect_counts(Bench& bench, uint64_t corrected, uint64_t uncorrectable, const char* where) {
+  uint32_t seen_corrected = bench.read(kCorrected);
+  uint32_t seen_uncorrectable = bench.read(kUncorrectable);
+  check(seen_corrected == corrected, "%s: ECC_CORRECTED %u, expected %llu", where, seen_corrected,
+        (unsigned long long)corrected);
+  check(seen_uncorrectable == uncorrectable, "%s: ECC_UNCORRECTABLE %u, expected %llu", where, seen_uncorrectable,
+        (unsigned long long)uncorrectable);
+}
+
+// Clears both flags and both counters, then waits until every later line sees the clear
+inline void clear(Bench& bench, Status& expected) {
+  bench.write(kStatus, 3);
+  bench.write(kCorrected, 0);
+  bench.write(kUncorrectable, 0);
+  expected.corrected = false;
+  expected.uncorrectable = false;
+  bench.step(kStatusWindow + 1);
+}
+
+struct Logged {
+  int cause;
+  uint16_t source;
+  uint64_t line_addr;
+  uint32_t tag;
+};
+
+// Pops every entry of the error log, with ERRLOG_TAG read at the head before each pop
+inline std::vector<Logged> pop_all(Bench& bench) {
+  std::vector<Logged> entries;
+  int level = int(bench.read(reg::kErrlogStatus) & 0x1F);
+  for (int i = 0; i < level; i++) {
+    uint32_t tag = bench.read(kErrlogTag);
+    ErrlogEntry entry = bench.pop_errlog();
+    if (!entry.valid) {
+      report().error("ERRLOG_STATUS.LEVEL was %d but entry %d is not valid", level, i);
+      break;
+    }
+    check(entry.cause == kCause || tag == 0, "ERRLOG_TAG 0x%08x with cause %d", tag, entry.cause);
+    entries.push_back(Logged{entry.cause, entry.source, entry.line_addr, tag});
+  }
+  return entries;
+}
+
+inline int count_cause(const std::vector<Logged>& entries, int cause) {
+  int count = 0;
+  for (const Logged& entry : entries) count += entry.cause == cause;
+  return count;
+}
+
+}  // namespace tag_ecc
+
 }  // namespace directed
 }  // namespace bss
