@@ -1,6 +1,6 @@
 #include <algorithm>
 
-#include "tests.h"
+#include "directed_support.h"
 
 using namespace bss;
 
@@ -34,9 +34,36 @@ TrafficProfile stream_profile(int ids) {
   return profile;
 }
 
-double acceptance(Bench& bench, int ids) {
+// Every listed entry is written again in the shadow with a random one-bit flip and made active
+void flip_entries(Bench& bench, const Bank& bank, int first, int last) {
+  namespace secded = bss::directed::tag_ecc;
+  for (int index = first; index <= last; index++)
+    secded::plant(bench, index, bank.tag[index],
+                  secded::flip_bit(int(bench.rng.range(0, secded::kWordBits - 1))));
+  bench.commit();
+  bench.wait_unlocked();
+}
+
+// Every line of the stream found a corrected word
+void check_all_corrected(Bench& bench, uint64_t accepted_before) {
+  namespace secded = bss::directed::tag_ecc;
+  bench.drain();
+  bench.step(16);
+  uint64_t lines = bench.scoreboard.accepted_lines() - accepted_before;
+  uint32_t corrected = bench.read(secded::kCorrected);
+  uint32_t failed = bench.read(secded::kUncorrectable);
+  report().info("%u corrected tag words counted for %llu lines", corrected, (unsigned long long)lines);
+  if (corrected != lines || failed != 0)
+    report().error("ECC_CORRECTED %u and ECC_UNCORRECTABLE %u after %llu lines on corrected words", corrected, failed,
+                   (unsigned long long)lines);
+}
+
+double acceptance(Bench& bench, int ids, bool flipped = false) {
   bench.start();
-  bench.configure(stream_bank(bench.rng, 0.7, 100));
+  Bank bank = stream_bank(bench.rng, 0.7, 100);
+  bench.configure(bank);
+  if (flipped) flip_entries(bench, bank, 0, 99);
+  uint64_t accepted_before = bench.scoreboard.accepted_lines();
   stream_neighbours(bench);
   TrafficProfile profile = stream_profile(ids);
   bool feeding = true;
@@ -56,6 +83,7 @@ double acceptance(Bench& bench, int ids) {
                        : 0.0);
   feeding = false;
   bench.on_cycle = nullptr;
+  if (flipped) check_all_corrected(bench, accepted_before);
   return ratio;
 }
 
@@ -117,23 +145,23 @@ BurstRequest single(uint8_t awid, uint64_t line, int tag, int len = 0) {
   return burst;
 }
 
-}  // namespace
-
-// AW handshake to the first slice request valid, on an idle block
-BSS_TEST(perf_latency) {
+// AW handshake to the first slice request valid, on an idle block, with line i on tag 1 + i
+uint64_t latency(Bench& bench, bool flipped) {
   bench.start();
   Bank bank;
   bank.reset();
   bank.mode = kSteerTph;
   for (int p = 0; p < kPartitions; p++) bank.part_limit[p] = 100;
-  bank.tag[1] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
+  for (int tag = 1; tag <= 8; tag++) bank.tag[tag] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
   bench.configure(bank);
+  if (flipped) flip_entries(bench, bank, 1, 8);
+  uint64_t accepted_before = bench.scoreboard.accepted_lines();
   bench.scoreboard.keep_history(true);
 
   uint64_t worst = 0;
   for (int i = 0; i < 8; i++) {
     uint64_t serial = bench.axi.next_serial();
-    bench.send(single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1));
+    bench.send(single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1 + i));
     bench.drain();
     bench.step(10);
     const LineRecord* record = bench.scoreboard.record(serial);
@@ -146,17 +174,33 @@ BSS_TEST(perf_latency) {
                      (unsigned long long)(record->accept_cycle - record->aw_cycle));
     worst = std::max(worst, record->first_request_cycle - record->aw_cycle);
   }
+  if (flipped) check_all_corrected(bench, accepted_before);
+  return worst;
+}
+
+void report_latency(uint64_t worst) {
   report().info("measured latency: %llu cycles (target at most %d)", (unsigned long long)worst, kLatencyLimit);
   if (worst > uint64_t(kLatencyLimit)) report().error("latency %llu above the target", (unsigned long long)worst);
 }
 
-// The 95% stream: 256 IDs
-BSS_TEST(perf_acceptance) {
-  double ratio = acceptance(bench, 256);
+void report_acceptance(double ratio) {
   report().info("measured acceptance, 256 IDs: %.2f%% over %llu cycles (target at least %.0f%%)", 100 * ratio,
                 (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
   if (ratio < kAcceptanceTarget) report().error("acceptance %.2f%% below the target", 100 * ratio);
 }
+
+}  // namespace
+
+BSS_TEST(perf_latency) { report_latency(latency(bench, false)); }
+
+// The same with a corrected one-bit flip in every entry used
+BSS_TEST(perf_latency_ecc) { report_latency(latency(bench, true)); }
+
+// The 95% stream: 256 IDs
+BSS_TEST(perf_acceptance) { report_acceptance(acceptance(bench, 256)); }
+
+// The 95% stream with a corrected one-bit flip in every entry used
+BSS_TEST(perf_acceptance_ecc) { report_acceptance(acceptance(bench, 256, true)); }
 
 // The same stream on 16 IDs, reported without a target
 BSS_TEST(perf_acceptance_16id) {
