@@ -488,9 +488,9 @@ inline void expect_counts(Bench& bench, uint64_t corrected, uint64_t uncorrectab
 
 // Clears both flags and both counters, then waits until every later line sees the clear
 inline void clear(Bench& bench, Status& expected) {
-  bench.write(kStatus, 3);
-  bench.write(kCorrected, 0);
-  bench.write(kUncorrectable, 0);
+  bench.write(kStatus, uint32_t(bench.rng.next()) | 3);
+  bench.write(kCorrected, uint32_t(bench.rng.next()));
+  bench.write(kUncorrectable, uint32_t(bench.rng.next()));
   expected.corrected = false;
   expected.uncorrectable = false;
   bench.step(kStatusWindow + 1);

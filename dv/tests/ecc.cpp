@@ -48,7 +48,7 @@ bool entry_stashes(uint32_t word) {
 void expect_route(Bench& bench, Watch& watch, const SentLine& line, uint32_t entry, secded::Word state,
                   const char* what) {
   const LineRecord& record = history(bench, line.serial);
-  if (state == secded::Word::kUncorrectable || !entry_stashes(entry)) {
+  if (state == secded::Word::kUncorrectable || !entry_stashes(entry) || uint16_t(entry) == 0) {
     check(record.first_channel == kMemoryChannel && record.channel == kMemoryChannel,
           "%s: line 0x%llx (tag %d) went to channel %d, expected memory", what, (unsigned long long)line.line_addr,
           line.tag, record.first_channel);
@@ -108,6 +108,9 @@ int commit_and_wait(Bench& bench) {
 }
 
 int shadow_bank(Bench& bench) { return bench.model.active_bank() ^ 1; }
+
+// Cycles from a line's W handshake by which the ECC registers show its error
+constexpr uint64_t kShowLimit = 12;
 
 void expect_no_ecc_log(const std::vector<secded::Logged>& entries, const char* what) {
   check(secded::count_cause(entries, secded::kCause) == 0, "%s: %d TAG_ECC_UNCORRECTABLE entries, expected none",
@@ -404,18 +407,89 @@ BSS_TEST(ecc_single_bit_all) {
     for (int bit = 0; bit < secded::kWordBits; bit++) {
       int index = first_index + bit;
       SentLine line = send_line(bench, lines, index, uint8_t(bit));
-      settle(bench);
       char what[64];
       std::snprintf(what, sizeof(what), "bank %d, bit %d flipped", bank, bit);
-      expect_route(bench, watch, line, entries[size_t(bit)], secded::Word::kCorrected, what);
+
+      // The status and the count show the error 12 cycles after the W handshake
+      uint64_t before = bench.scoreboard.accepted_lines();
+      bench.wait_until([&] { return bench.scoreboard.accepted_lines() > before; }, 400, "line accepted");
+      uint64_t shown = history(bench, line.serial).accept_cycle + kShowLimit;
       status.correct(bank, index);
+      corrected++;
+      if (bit & 1) {
+        uint32_t seen = access_at(bench, shown, false, secded::kStatus, 0).data;
+        check(seen == status.pack(), "%s: ECC_STATUS 0x%08x %llu cycles after the handshake, expected 0x%08x", what,
+              seen, (unsigned long long)kShowLimit, status.pack());
+      } else {
+        uint32_t seen = access_at(bench, shown, false, secded::kCorrected, 0).data;
+        check(seen == corrected, "%s: ECC_CORRECTED %u %llu cycles after the handshake, expected %llu", what, seen,
+              (unsigned long long)kShowLimit, (unsigned long long)corrected);
+      }
+      settle(bench);
+      expect_route(bench, watch, line, entries[size_t(bit)], secded::Word::kCorrected, what);
       secded::expect_status(bench, status, what);
-      secded::expect_counts(bench, ++corrected, 0, what);
+      secded::expect_counts(bench, corrected, 0, what);
     }
     expect_no_ecc_log(secded::pop_all(bench), "single-bit flips");
     secded::clear(bench, status);
   }
   verdict("ecc_single_bit_all");
+}
+
+// Three or more flipped bits in words that lines use: the decode rule decides, so some lines take another entry
+BSS_TEST(ecc_multi_bit) {
+  begin(bench, "ecc_multi_bit", 400000);
+  bench.start();
+  bench.configure(steering_bank());
+  Watch watch(bench);
+  LineSource lines;
+  secded::Status status;
+  const int first_index = 400;
+  const int words = 32;
+
+  std::vector<uint32_t> written;
+  std::vector<uint64_t> masks;
+  for (int i = 0; i < words; i++) {
+    int weight = i < words / 2 ? 3 : int(bench.rng.range(4, secded::kWordBits));
+    uint64_t mask = 0;
+    while (__builtin_popcountll(mask) < weight)
+      mask |= secded::flip_bit(int(bench.rng.range(0, secded::kWordBits - 1)));
+    written.push_back(uint32_t(bench.rng.next()));
+    masks.push_back(mask);
+    secded::plant(bench, first_index + i, written.back(), mask);
+  }
+  int bank = commit_and_wait(bench);
+
+  uint64_t corrected = 0;
+  uint64_t failed = 0;
+  for (int i = 0; i < words; i++) {
+    int index = first_index + i;
+    secded::Decoded decoded = secded::decode(secded::codeword(written[size_t(i)]) ^ masks[size_t(i)]);
+    SentLine line = send_line(bench, lines, index, uint8_t(i));
+    settle(bench);
+    char what[80];
+    std::snprintf(what, sizeof(what), "%d bits flipped (0x%010llx) at index %d", __builtin_popcountll(masks[size_t(i)]),
+                  (unsigned long long)masks[size_t(i)], index);
+    expect_route(bench, watch, line, decoded.entry, decoded.state, what);
+    std::vector<secded::Logged> logged = secded::pop_all(bench);
+    if (decoded.state == secded::Word::kUncorrectable) {
+      failed++;
+      status.fail(bank, index);
+      expect_ecc_log(logged, bank, index, line, what);
+    } else {
+      if (decoded.state == secded::Word::kCorrected) {
+        corrected++;
+        status.correct(bank, index);
+      }
+      expect_no_ecc_log(logged, what);
+    }
+    secded::expect_counts(bench, corrected, failed, what);
+    secded::expect_status(bench, status, what);
+  }
+  report().info("%d words with three or more flipped bits: %llu decoded as corrected, %llu as uncorrectable", words,
+                (unsigned long long)corrected, (unsigned long long)failed);
+  check(corrected > 0 && failed > 0, "the flips gave no corrected or no uncorrectable word");
+  verdict("ecc_multi_bit");
 }
 
 // Two-bit flips of each kind go to memory without a credit, counted and logged by the filter rule
@@ -713,6 +787,86 @@ BSS_TEST(ecc_apb_read) {
     for (const Case& item : cases) secded::plant(bench, item.index, 0, 0);
     commit_and_wait(bench);
   }
+
+  // A pending mask waits through other shadow writes and tag reads for the next tag write
+  int shadow = shadow_bank(bench);
+  uint64_t flip = one_bit(bench.rng);
+  bench.write(secded::kInjectLo, uint32_t(flip));
+  bench.write(secded::kInjectHi, uint32_t(flip >> 32));
+  bench.write(reg::kMode, kSteerTph);
+  bench.write(reg::part_limit(3), 0xFFF);
+  bench.read(reg::tag_entry(300));
+  uint64_t pending = (uint64_t(bench.read(secded::kInjectHi)) << 32) | bench.read(secded::kInjectLo);
+  check(pending == flip, "injection mask 0x%010llx after other accesses, expected 0x%010llx pending",
+        (unsigned long long)pending, (unsigned long long)flip);
+  uint32_t entry = uint32_t(bench.rng.next());
+  secded::plant(bench, 307, entry, 0);
+  ApbResult result = bench.access(false, reg::tag_entry(307), 0);
+  check(!result.slverr && result.data == entry, "word written with a pending mask read 0x%08x (PSLVERR %d)",
+        result.data, result.slverr);
+  status.correct(shadow, 307);
+  secded::expect_status(bench, status, "word written with a pending mask");
+
+  // Reserved bits of ECC_INJECT_HI, and every check bit flipped
+  bench.write(secded::kInjectHi, 0xFFFFFFFF);
+  uint32_t high = bench.read(secded::kInjectHi);
+  check(high == 0x7F, "ECC_INJECT_HI read 0x%08x after a write of all ones, expected 0x0000007f", high);
+  bench.write(reg::tag_entry(308), entry);
+  result = bench.access(false, reg::tag_entry(308), 0);
+  check(result.slverr && result.data == 0, "word with every check bit flipped read 0x%08x (PSLVERR %d)", result.data,
+        result.slverr);
+  status.fail(shadow, 308);
+  secded::expect_status(bench, status, "every check bit flipped");
+
+  // Three or more flipped bits decode by the same rule, so some are corrected to another entry
+  for (int i = 0; i < 24; i++) {
+    int index = 320 + i;
+    int weight = i < 12 ? 3 : int(bench.rng.range(4, secded::kWordBits));
+    uint64_t mask = 0;
+    while (__builtin_popcountll(mask) < weight)
+      mask |= secded::flip_bit(int(bench.rng.range(0, secded::kWordBits - 1)));
+    uint32_t written = uint32_t(bench.rng.next());
+    secded::Decoded decoded = secded::decode(secded::codeword(written) ^ mask);
+    secded::plant(bench, index, written, mask);
+    result = bench.access(false, reg::tag_entry(index), 0);
+    if (decoded.state == secded::Word::kUncorrectable) {
+      check(result.slverr && result.data == 0, "%d flipped bits 0x%010llx: read 0x%08x (PSLVERR %d), expected PSLVERR",
+            weight, (unsigned long long)mask, result.data, result.slverr);
+      status.fail(shadow, index);
+    } else {
+      check(!result.slverr && result.data == decoded.entry,
+            "%d flipped bits 0x%010llx: read 0x%08x (PSLVERR %d), expected 0x%08x", weight, (unsigned long long)mask,
+            result.data, result.slverr, decoded.entry);
+      status.correct(shadow, index);
+    }
+    secded::expect_status(bench, status, "three or more flipped bits");
+  }
+
+  // An uncorrectable word held in ECC_STATUS by a read is not logged again by a lookup once active
+  const int held = slice_tag(12);
+  secded::plant(bench, held, stash_entry(12, 1), two_bits(bench.rng, 0));
+  result = bench.access(false, reg::tag_entry(held), 0);
+  check(result.slverr, "uncorrectable word read without PSLVERR");
+  status.fail(shadow, held);
+  bench.step(secded::kStatusWindow + 1);
+  int active = commit_and_wait(bench);
+  check(active == shadow, "bank %d active after the commit, expected %d", active, shadow);
+  Watch watch(bench);
+  LineSource lines;
+  SentLine line = send_line(bench, lines, held);
+  settle(bench);
+  expect_route(bench, watch, line, stash_entry(12, 1), secded::Word::kUncorrectable, "word held by a read");
+  secded::expect_counts(bench, 0, 1, "word held by a read");
+  expect_no_ecc_log(secded::pop_all(bench), "word held by a read");
+  bench.write(secded::kStatus, 2);
+  status.uncorrectable = false;
+  bench.step(secded::kStatusWindow + 1);
+  SentLine again = send_line(bench, lines, held);
+  settle(bench);
+  status.fail(active, held);
+  secded::expect_status(bench, status, "word held by a read, after the clear");
+  secded::expect_counts(bench, 0, 2, "word held by a read, after the clear");
+  expect_ecc_log(secded::pop_all(bench), active, held, again, "word held by a read, after the clear");
   verdict("ecc_apb_read");
 }
 
@@ -770,6 +924,8 @@ BSS_TEST(ecc_hot_entry_long) {
   secded::expect_counts(bench, 0, failed, "uncorrectable hot entry");
   secded::expect_status(bench, status, "uncorrectable hot entry");
   check(bench.top()->irq, "irq low with UNCORRECTABLE set and enabled");
+  uint32_t irq_status = bench.read(reg::kIrqStatus) & (secded::kIrqCorrected | secded::kIrqUncorrectable);
+  check(irq_status == secded::kIrqUncorrectable, "IRQ_STATUS ECC bits 0x%x with only UNCORRECTABLE set", irq_status);
   SentLine first = sent.front();
   expect_ecc_log(secded::pop_all(bench), bank, bad_hot, first, "uncorrectable hot entry");
 
