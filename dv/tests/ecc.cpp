@@ -436,6 +436,77 @@ BSS_TEST(ecc_single_bit_all) {
   verdict("ecc_single_bit_all");
 }
 
+// The uncorrectable entry against a slice error in the same cycle, and against a full log
+BSS_TEST(ecc_log_priority) {
+  begin(bench, "ecc_log_priority", 400000);
+  bench.start();
+  bench.configure(steering_bank());
+  Watch watch(bench);
+  LineSource lines;
+  const int error_slice = 6;
+  const int first_index = 500;
+  const int offsets = 20;
+  for (int d = 0; d < offsets; d++)
+    secded::plant(bench, first_index + d, stash_entry(error_slice, 1), two_bits(bench.rng, d % 3));
+  int bank = commit_and_wait(bench);
+
+  // The slice error arises one cycle later on each round, so exactly one round can meet the entry's cycle
+  int collisions = 0;
+  for (int d = 0; d < offsets; d++) {
+    int index = first_index + d;
+    SentLine line = send_line(bench, lines, index);
+    uint64_t before = bench.scoreboard.accepted_lines();
+    bench.wait_until([&] { return bench.scoreboard.accepted_lines() > before; }, 400, "line accepted");
+    uint64_t accepted = history(bench, line.serial).accept_cycle;
+    watch.at(accepted + 2 + uint64_t(d), [&] { bench.slices.slice[error_slice].inject(SliceFault::kRspIdle); });
+    settle(bench);
+    uint32_t lost = bench.read(reg::kErrlogStatus) >> 16;
+    std::vector<secded::Logged> logged = secded::pop_all(bench);
+    check(logged.size() + lost == 2, "offset %d: %zu entries logged and %u lost, expected two errors", d,
+          logged.size(), lost);
+    if (lost == 1 && logged.size() == 1) {
+      collisions++;
+      report().info("offset %d: both errors in one cycle, cause %d logged", d, logged[0].cause);
+      check(logged[0].cause == secded::kCause && logged[0].tag == secded::errlog_tag(bank, index),
+            "offset %d: cause %d logged over the other error of its cycle, expected the uncorrectable entry", d,
+            logged[0].cause);
+    } else {
+      expect_ecc_log(logged, bank, index, line, "separate cycles");
+    }
+    bench.errlog_lost();
+  }
+  report().info("%d of %d offsets put both errors in one cycle", collisions, offsets);
+  check(collisions == 1, "%d offsets put both errors in one cycle, expected exactly one", collisions);
+
+  // An uncorrectable error that finds the log full is lost, and the held status keeps later lines out of it
+  const int full_index = first_index;
+  secded::Status status;
+  secded::clear(bench, status);
+  for (int i = 0; i < kErrlogDepth; i++) {
+    BurstRequest burst = line_burst(uint8_t(i), lines.take(), 0);
+    burst.user.tph = false;
+    burst.user.st = 5;
+    bench.send(burst);
+  }
+  settle(bench);
+  send_line(bench, lines, full_index);
+  settle(bench);
+  uint32_t errlog_status = bench.read(reg::kErrlogStatus);
+  check((errlog_status & 0x1F) == kErrlogDepth && (errlog_status >> 16) == 1,
+        "ERRLOG_STATUS 0x%08x after an uncorrectable error on a full log, expected LEVEL 16 and LOST 1",
+        errlog_status);
+  bench.errlog_lost();
+  std::vector<secded::Logged> logged = secded::pop_all(bench);
+  expect_no_ecc_log(logged, "full log");
+  send_line(bench, lines, full_index);
+  settle(bench);
+  expect_no_ecc_log(secded::pop_all(bench), "held entry after the log emptied");
+  status.fail(bank, full_index);
+  secded::expect_status(bench, status, "uncorrectable error on a full log");
+  secded::expect_counts(bench, 0, 2, "uncorrectable error on a full log");
+  verdict("ecc_log_priority");
+}
+
 // Three or more flipped bits in words that lines use: the decode rule decides, so some lines take another entry
 BSS_TEST(ecc_multi_bit) {
   begin(bench, "ecc_multi_bit", 400000);
