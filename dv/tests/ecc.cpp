@@ -597,6 +597,9 @@ BSS_TEST(ecc_double_bit) {
       indexes.push_back(index);
     }
   }
+  const int corrected_tag = 230;
+  const uint32_t memory_entry = TagEntry{kActionMemory, false, 0, 0, partition, 0xFFFF}.encode();
+  secded::plant(bench, corrected_tag, memory_entry, one_bit(bench.rng));
   int active = commit_and_wait(bench);
 
   uint64_t failed = 0;
@@ -659,6 +662,37 @@ BSS_TEST(ecc_double_bit) {
   bench.step(secded::kStatusWindow + 1);
   bad_then_clean(first, "after the clear");
   check_log("after the clear");
+
+  // Back to back, each line's log check sees the status left by the line before it; a corrected word
+  // between two bad ones leaves the held uncorrectable entry alone
+  int a = indexes[2];
+  int b = indexes[7];
+  int c = corrected_tag;
+  std::vector<int> pattern = {a, b, a, b, c, a, a, c, b, b, a, c, b};
+  std::vector<SentLine> sent;
+  for (int index : pattern) sent.push_back(send_line(bench, lines, index, uint8_t(sent.size())));
+  settle(bench);
+  uint64_t span = history(bench, sent.back().serial).accept_cycle - history(bench, sent.front().serial).accept_cycle;
+  report().info("%zu lines accepted over %llu cycles", sent.size(), (unsigned long long)(span + 1));
+  check(span + 1 == sent.size(), "the back-to-back lines took %llu cycles, not one each",
+        (unsigned long long)(span + 1));
+  uint64_t corrected = 0;
+  for (const SentLine& line : sent) {
+    if (line.tag == c) {
+      expect_route(bench, watch, line, memory_entry, secded::Word::kCorrected, "back to back");
+      corrected++;
+      status.correct(active, c);
+      continue;
+    }
+    expect_route(bench, watch, line, entry, secded::Word::kUncorrectable, "back to back");
+    failed++;
+    if (line.tag != held) expected_log.push_back({line.tag, line});
+    held = line.tag;
+    status.fail(active, line.tag);
+  }
+  secded::expect_counts(bench, corrected, failed, "back to back");
+  secded::expect_status(bench, status, "back to back");
+  check_log("back to back");
   verdict("ecc_double_bit");
 }
 
@@ -1013,9 +1047,13 @@ BSS_TEST(ecc_hot_entry_long) {
   secded::expect_status(bench, status, "uncorrectable hot entry after the clear");
   expect_ecc_log(secded::pop_all(bench), bank, bad_hot, sent.front(), "uncorrectable hot entry after the clear");
 
-  // Corrected hot entry: every line counted, nothing logged
+  // Corrected hot entry: every line counted, nothing logged, and only the CORRECTED interrupt enabled
+  bench.write(reg::kIrqEnable, secded::kIrqCorrected);
+  bench.step(3);
+  check(!bench.top()->irq, "irq high with UNCORRECTABLE set and only the CORRECTED interrupt enabled");
   tag = good_hot;
   run(3000);
+  check(bench.top()->irq, "irq low with CORRECTED set and enabled");
   for (const SentLine& line : sent)
     expect_route(bench, watch, line, good_entry, secded::Word::kCorrected, "corrected hot entry");
   status.correct(bank, good_hot);
