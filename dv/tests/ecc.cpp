@@ -507,6 +507,55 @@ BSS_TEST(ecc_log_priority) {
   verdict("ecc_log_priority");
 }
 
+// Clears of UNCORRECTABLE just outside the window in which the log check of a line may or may not see them
+BSS_TEST(ecc_status_window) {
+  begin(bench, "ecc_status_window", 200000);
+  bench.start();
+  bench.configure(steering_bank());
+  Watch watch(bench);
+  LineSource lines;
+  const int bad = slice_tag(10);
+  secded::plant(bench, bad, stash_entry(10, 1), two_bits(bench.rng, int(bench.rng.range(0, 2))));
+  int bank = commit_and_wait(bench);
+  SentLine first = send_line(bench, lines, bad);
+  settle(bench);
+  expect_ecc_log(secded::pop_all(bench), bank, bad, first, "first line");
+  uint64_t failed = 1;
+
+  auto accepted = [&](const SentLine& line) {
+    bench.wait_until([&] { return bench.scoreboard.record(line.serial) != nullptr; }, 400, "line accepted");
+    return history(bench, line.serial).accept_cycle;
+  };
+  for (int round = 0; round < 4; round++) {
+    // Nine cycles before the handshake: seen, so the line is logged again
+    ApbResult clear = bench.write(secded::kStatus, 2);
+    step_to(bench, clear.cycle + secded::kStatusWindow);
+    SentLine line = send_line(bench, lines, bad);
+    uint64_t handshake = accepted(line);
+    report().info("round %d: clear %llu cycles before the handshake", round,
+                  (unsigned long long)(handshake - clear.cycle));
+    check(handshake >= clear.cycle + secded::kStatusWindow, "line accepted %llu cycles after the clear",
+          (unsigned long long)(handshake - clear.cycle));
+    settle(bench);
+    expect_ecc_log(secded::pop_all(bench), bank, bad, line, "clear nine cycles before the handshake");
+    failed++;
+
+    // Nine cycles after the handshake: never seen, so the held entry keeps the line out of the log
+    SentLine late = send_line(bench, lines, bad);
+    handshake = accepted(late);
+    ApbResult after = access_at(bench, handshake + secded::kStatusWindow, true, secded::kStatus, 2);
+    check(after.cycle == handshake + secded::kStatusWindow, "clear in cycle %llu, not nine cycles after %llu",
+          (unsigned long long)after.cycle, (unsigned long long)handshake);
+    settle(bench);
+    expect_no_ecc_log(secded::pop_all(bench), "clear nine cycles after the handshake");
+    failed++;
+    expect_route(bench, watch, line, 0, secded::Word::kUncorrectable, "window");
+    expect_route(bench, watch, late, 0, secded::Word::kUncorrectable, "window");
+  }
+  secded::expect_counts(bench, 0, failed, "window");
+  verdict("ecc_status_window");
+}
+
 // Three or more flipped bits in words that lines use: the decode rule decides, so some lines take another entry
 BSS_TEST(ecc_multi_bit) {
   begin(bench, "ecc_multi_bit", 400000);
