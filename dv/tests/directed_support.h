@@ -372,8 +372,8 @@ namespace tag_ecc {
 
 constexpr uint16_t kErrlogTag = 0x0034;
 constexpr uint16_t kStatus = 0x0060;
-constexpr uint16_t kCorrected = 0x0064;
-constexpr uint16_t kUncorrectable = 0x0068;
+constexpr uint16_t kCorrectedCount = 0x0064;
+constexpr uint16_t kUncorrectableCount = 0x0068;
 constexpr uint16_t kInjectLo = 0x0070;
 constexpr uint16_t kInjectHi = 0x0074;
 constexpr uint32_t kIrqCorrected = 1u << 2;
@@ -478,8 +478,8 @@ inline void expect_status(Bench& bench, const Status& expected, const char* wher
 }
 
 inline void expect_counts(Bench& bench, uint64_t corrected, uint64_t uncorrectable, const char* where) {
-  uint32_t seen_corrected = bench.read(kCorrected);
-  uint32_t seen_uncorrectable = bench.read(kUncorrectable);
+  uint32_t seen_corrected = bench.read(kCorrectedCount);
+  uint32_t seen_uncorrectable = bench.read(kUncorrectableCount);
   check(seen_corrected == corrected, "%s: ECC_CORRECTED %u, expected %llu", where, seen_corrected,
         (unsigned long long)corrected);
   check(seen_uncorrectable == uncorrectable, "%s: ECC_UNCORRECTABLE %u, expected %llu", where, seen_uncorrectable,
@@ -489,8 +489,8 @@ inline void expect_counts(Bench& bench, uint64_t corrected, uint64_t uncorrectab
 // Clears both flags and both counters, then waits until every later line sees the clear
 inline void clear(Bench& bench, Status& expected) {
   bench.write(kStatus, uint32_t(bench.rng.next()) | 3);
-  bench.write(kCorrected, uint32_t(bench.rng.next()));
-  bench.write(kUncorrectable, uint32_t(bench.rng.next()));
+  bench.write(kCorrectedCount, uint32_t(bench.rng.next()));
+  bench.write(kUncorrectableCount, uint32_t(bench.rng.next()));
   expected.corrected = false;
   expected.uncorrectable = false;
   bench.step(kStatusWindow + 1);

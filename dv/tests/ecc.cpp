@@ -59,6 +59,7 @@ void expect_route(Bench& bench, Watch& watch, const SentLine& line, uint32_t ent
   check(record.first_channel == slice, "%s: line 0x%llx (tag %d) went to channel %d, expected slice %d", what,
         (unsigned long long)line.line_addr, line.tag, record.first_channel, slice);
   int index = watch.last_request(slice, line.line_addr);
+  check(index >= 0, "%s: no request for line 0x%llx seen on slice %d", what, (unsigned long long)line.line_addr, slice);
   if (index < 0) return;
   const Watch::SliceRequest& request = watch.requests[slice][size_t(index)];
   check(request.partition == decoded.partition && request.way_mask == decoded.way_mask,
@@ -67,8 +68,8 @@ void expect_route(Bench& bench, Watch& watch, const SentLine& line, uint32_t ent
         decoded.way_mask);
 }
 
-// A stash entry whose fields all show in the request: the slice comes from the cluster for the cluster bits
-// and the forced-valid bit, and from the forced slice otherwise
+// A stash entry in which a flip of the given bit would show in the request. Entries for the cluster bits have
+// no forced slice, and the others force a slice other than their cluster's.
 uint32_t visible_entry(Random& rng, int bit) {
   TagEntry entry;
   entry.action = kActionStashNear;
@@ -91,12 +92,7 @@ uint64_t two_bits(Random& rng, int kind) {
 uint64_t one_bit(Random& rng) { return secded::flip_bit(int(rng.range(0, secded::kWordBits - 1))); }
 
 void wait_commit_done(Bench& bench) {
-  bench.wait_until(
-      [&] {
-        if (bench.apb.busy()) return false;
-        return (bench.read(reg::kIrqStatus) & reg::kIrqCommitDone) != 0;
-      },
-      4000, "COMMIT_DONE");
+  bench.wait_until([&] { return (bench.read(reg::kIrqStatus) & reg::kIrqCommitDone) != 0; }, 4000, "COMMIT_DONE");
   bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
 }
 
@@ -310,8 +306,8 @@ BSS_TEST(ecc_miss_no_event) {
   for (int round = 0; round < 2; round++) {
     for (const Flip& flip : flips) {
       uint32_t entry = stash_entry(flip.index % kSlices, 1);
-      uint64_t mask = flip.bits == 1 ? one_bit(bench.rng) : two_bits(bench.rng, flip.index % 3);
-      secded::plant(bench, flip.index, entry, mask);
+      uint64_t word_flip = flip.bits == 1 ? one_bit(bench.rng) : two_bits(bench.rng, flip.index % 3);
+      secded::plant(bench, flip.index, entry, word_flip);
     }
     commit_and_wait(bench);
   }
@@ -421,7 +417,7 @@ BSS_TEST(ecc_single_bit_all) {
         check(seen == status.pack(), "%s: ECC_STATUS 0x%08x %llu cycles after the handshake, expected 0x%08x", what,
               seen, (unsigned long long)kShowLimit, status.pack());
       } else {
-        uint32_t seen = access_at(bench, shown, false, secded::kCorrected, 0).data;
+        uint32_t seen = access_at(bench, shown, false, secded::kCorrectedCount, 0).data;
         check(seen == corrected, "%s: ECC_CORRECTED %u %llu cycles after the handshake, expected %llu", what, seen,
               (unsigned long long)kShowLimit, (unsigned long long)corrected);
       }
@@ -1273,20 +1269,20 @@ BSS_TEST(random_ecc) {
     if (bench.rng.chance(0.3)) bench.read(reg::tag_entry(int(bench.rng.range(options.tag_min, options.tag_max))));
     if (bench.rng.chance(0.3)) bench.write(secded::kStatus, uint32_t(bench.rng.range(1, 3)));
     if (bench.rng.chance(0.2)) {
-      counted[0] += bench.read(secded::kCorrected);
-      bench.write(secded::kCorrected, 0);
+      counted[0] += bench.read(secded::kCorrectedCount);
+      bench.write(secded::kCorrectedCount, 0);
     }
     if (bench.rng.chance(0.2)) {
-      counted[1] += bench.read(secded::kUncorrectable);
-      bench.write(secded::kUncorrectable, 0);
+      counted[1] += bench.read(secded::kUncorrectableCount);
+      bench.write(secded::kUncorrectableCount, 0);
     }
     for (int i = int(bench.rng.range(0, 3)); i > 0; i--) bench.pop_errlog();
   }
   feeding = false;
   bench.on_cycle = nullptr;
   settle(bench);
-  counted[0] += bench.read(secded::kCorrected);
-  counted[1] += bench.read(secded::kUncorrectable);
+  counted[0] += bench.read(secded::kCorrectedCount);
+  counted[1] += bench.read(secded::kUncorrectableCount);
   report().info("%d commits, %d one-bit and %d two-bit injections, %llu corrected and %llu uncorrectable lookups "
                 "counted",
                 commits, injections[0], injections[1], (unsigned long long)counted[0], (unsigned long long)counted[1]);

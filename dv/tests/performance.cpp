@@ -50,8 +50,8 @@ void check_all_corrected(Bench& bench, uint64_t accepted_before) {
   bench.drain();
   bench.step(16);
   uint64_t lines = bench.scoreboard.accepted_lines() - accepted_before;
-  uint32_t corrected = bench.read(secded::kCorrected);
-  uint32_t failed = bench.read(secded::kUncorrectable);
+  uint32_t corrected = bench.read(secded::kCorrectedCount);
+  uint32_t failed = bench.read(secded::kUncorrectableCount);
   report().info("%u corrected tag words counted for %llu lines", corrected, (unsigned long long)lines);
   if (corrected != lines || failed != 0)
     report().error("ECC_CORRECTED %u and ECC_UNCORRECTABLE %u after %llu lines on corrected words", corrected, failed,
