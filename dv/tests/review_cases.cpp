@@ -130,7 +130,7 @@ BSS_TEST(apb_across_reset) {
       {true, reg::tag_entry(7), stash_entry(9, 4), false, "TAG_ENTRY[7] write"},
       {false, reg::kId, 0, false, "ID read"},
       {false, reg::kClusterMapLo, 0, false, "CLUSTER_MAP_LO read"},
-      {false, 0x0034, 0, true, "unmapped read"},
+      {false, 0x003C, 0, true, "unmapped read"},
       {true, 0x0038, 0x12345678u, true, "unmapped write"},
   };
   for (const Transfer& transfer : transfers) {
