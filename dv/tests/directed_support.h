@@ -384,7 +384,7 @@ constexpr int kCheckBits = 7;
 constexpr uint32_t kCheckMasks[kCheckBits] = {0x00001FFF, 0x007FE00F, 0x1F81E0F0, 0x638E2311,
                                               0xACB24D22, 0xD5549644, 0xFA691888};
 
-// Accesses within this many cycles of a line's W handshake may or may not be seen by its log check
+// Cycles between an ECC_STATUS write and the handshake of a line whose log check must see it, with margin
 constexpr uint64_t kStatusWindow = 9;
 
 inline uint32_t check_bits(uint32_t entry) {

@@ -503,7 +503,7 @@ BSS_TEST(ecc_log_priority) {
   verdict("ecc_log_priority");
 }
 
-// Clears of UNCORRECTABLE just outside the window in which the log check of a line may or may not see them
+// The log check of a line against clears and APB reads around its C3 and C4, nine cycles off and exactly
 BSS_TEST(ecc_status_window) {
   begin(bench, "ecc_status_window", 200000);
   bench.start();
@@ -511,8 +511,14 @@ BSS_TEST(ecc_status_window) {
   Watch watch(bench);
   LineSource lines;
   const int bad = slice_tag(10);
+  const int good = slice_tag(11);
+  const int shadow_bad = 600;
+  const int shadow_good = 601;
   secded::plant(bench, bad, stash_entry(10, 1), two_bits(bench.rng, int(bench.rng.range(0, 2))));
+  secded::plant(bench, good, stash_entry(11, 1), one_bit(bench.rng));
   int bank = commit_and_wait(bench);
+  secded::plant(bench, shadow_bad, stash_entry(1, 1), two_bits(bench.rng, int(bench.rng.range(0, 2))));
+  secded::plant(bench, shadow_good, stash_entry(1, 1), one_bit(bench.rng));
   SentLine first = send_line(bench, lines, bad);
   settle(bench);
   expect_ecc_log(secded::pop_all(bench), bank, bad, first, "first line");
@@ -548,7 +554,66 @@ BSS_TEST(ecc_status_window) {
     expect_route(bench, watch, line, 0, secded::Word::kUncorrectable, "window");
     expect_route(bench, watch, late, 0, secded::Word::kUncorrectable, "window");
   }
-  secded::expect_counts(bench, 0, failed, "window");
+
+  // A line accepted in cycle h checks the status left by the end of h+3 and updates it at the end of h+4,
+  // where its set wins over a clear and its bank and index over an APB read's
+  secded::Status status;
+  status.fail(bank, bad);
+  auto line_with_access = [&](int tag, uint64_t offset, bool write, uint16_t addr, uint32_t data) {
+    SentLine line = send_line(bench, lines, tag);
+    uint64_t handshake = accepted(line);
+    ApbResult result = access_at(bench, handshake + offset, write, addr, data);
+    check(result.cycle == handshake + offset, "access in cycle %llu, not %llu cycles after the handshake %llu",
+          (unsigned long long)result.cycle, (unsigned long long)offset, (unsigned long long)handshake);
+    settle(bench);
+    return line;
+  };
+  const int shadow = bank ^ 1;
+  char what[96];
+  SentLine primer = send_line(bench, lines, bad);
+  settle(bench);
+  failed++;
+  expect_ecc_log(secded::pop_all(bench), bank, bad, primer, "line after the last late clear");
+  secded::expect_status(bench, status, "line after the last late clear");
+  for (uint64_t offset : {3, 4}) {
+    SentLine line = line_with_access(bad, offset, true, secded::kStatus, 2);
+    failed++;
+    std::snprintf(what, sizeof(what), "UNCORRECTABLE cleared %llu cycles after the handshake",
+                  (unsigned long long)offset);
+    if (offset == 3)
+      expect_ecc_log(secded::pop_all(bench), bank, bad, line, what);
+    else
+      expect_no_ecc_log(secded::pop_all(bench), what);
+    secded::expect_status(bench, status, what);
+  }
+  for (uint64_t offset : {3, 4, 5}) {
+    SentLine line = line_with_access(bad, offset, false, reg::tag_entry(shadow_bad), 0);
+    failed++;
+    std::snprintf(what, sizeof(what), "uncorrectable shadow read %llu cycles after the handshake",
+                  (unsigned long long)offset);
+    if (offset == 3)
+      expect_ecc_log(secded::pop_all(bench), bank, bad, line, what);
+    else
+      expect_no_ecc_log(secded::pop_all(bench), what);
+    if (offset == 5)
+      status.fail(shadow, shadow_bad);
+    else
+      status.fail(bank, bad);
+    secded::expect_status(bench, status, what);
+  }
+  uint64_t corrected = 0;
+  for (uint64_t offset : {4, 5}) {
+    line_with_access(good, offset, false, reg::tag_entry(shadow_good), 0);
+    corrected++;
+    std::snprintf(what, sizeof(what), "corrected shadow read %llu cycles after the handshake",
+                  (unsigned long long)offset);
+    if (offset == 5)
+      status.correct(shadow, shadow_good);
+    else
+      status.correct(bank, good);
+    secded::expect_status(bench, status, what);
+  }
+  secded::expect_counts(bench, corrected, failed, "window");
   verdict("ecc_status_window");
 }
 
