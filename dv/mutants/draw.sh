@@ -23,13 +23,25 @@ random_source() {
 
 # CANDIDATES
 # TEST is a unit testbench (group/tb_name) or a top-level test (name:seed).
-# Lines that are already in the table are never drawn again.
+# Lines that are already in the table are never drawn again. With DRAW_SINCE
+# set to a commit, only lines added or changed since that commit are drawn,
+# so a feature's rows come from its own lines.
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
+added_lines() {
+  if [ -z "${DRAW_SINCE:-}" ]; then
+    awk '{ print NR }' "$1"
+  else
+    git diff -U0 "$DRAW_SINCE" -- "$1" \
+      | sed -n -E 's/^@@ [^+]*\+([0-9]+)(,([0-9]+))? @@.*/\1 \3/p' \
+      | awk '{ count = ($2 == "") ? 1 : $2; for (k = 0; k < count; k++) print $1 + k }'
+  fi
+}
 for pair in "$@"; do
   file=${pair%%=*}
   test=${pair#*=}
-  awk -v file="$file" -v test="$test" -f dv/mutants/operators.awk "$file"
+  awk -v file="$file" -v test="$test" -f dv/mutants/operators.awk "$file" \
+    | awk -F'\t' 'NR == FNR { keep[$1] = 1; next } ($2 in keep)' <(added_lines "$file") -
 done | awk -F'\t' 'NR == FNR { if (FNR > 1) used[$2 FS $3] = 1; next } !(($1 FS $2) in used)' \
   "$table" - > "$candidates"
 
