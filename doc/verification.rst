@@ -70,41 +70,56 @@ The scoreboard checks every run as follows.
 Test plan
 ---------
 
-======================== ================================================================================ =======================================
-test                     what it covers                                                                   specification section
-======================== ================================================================================ =======================================
-smoke                    reset, sweep, identity registers, a few writes in every steering mode            Clock and reset, Steering decision
-random_stream            random tables, every burst kind, reads, backpressure, NACKs, commits             Ordering, Reconfiguration
-random_nack              frequent NACKs, few credits, eight IDs on a small set of lines                   Slice ports, Credits and fallback
-random_commit            a commit every 60 to 200 cycles with shrinking partitions, each release printed  Reconfiguration
-random_rule              rule mode with AWID, RID, page and tag rules                                     Tag index
-random_window            window mode with reads to the written pages                                      Tag index, Read path
-random_deep              slow slices, many IDs, the tracker near 128 lines                                Write path, Ordering
-random_bready_few_ids    2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs                 B responses, Ordering
-fallback_full            full partitions, zero effective mask, zero limit, returns by credit port         Credits and fallback, Counters
-donor_fallback           donor stash, donor exhaustion, NACKed donor stashes, donor without ways          Credits and fallback, Counters
-burst_types              narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads                     Write path, Read path
-read_range_every_size    reads of every ARSIZE and burst type, a write at each end of the range           Read path
-order_parked_head        one ID across a parked head, memory and slice both ways, gaps 1 to 6             Ordering
-b_pick_successor_setup   a held B taken around the first beat of the next burst of its ID                 B responses
-sideband                 malformed sideband and reserved action in every mode, error log drained          Tag index, Error log
-memory_errors            SLVERR and DECERR, an error on the first line with late later beats              B responses, Memory port
-errlog_counters          each error cause in order, LOST, irq, counters read under traffic                Error log, Counters, Control and status
-reset_traffic            reset in mid-traffic with both banks half-written, then traffic again            Clock and reset
-first_access             APB access in the first cycle after reset, AXI offered through the sweep         Clock and reset
-apb_across_reset         TCAM, tag-table, register and unmapped APB transfers set up in reset             Clock and reset
-perf_latency             AW handshake to slice request valid on an idle block                             Performance targets
-perf_acceptance          acceptance over 20,000 cycles of the 95% stream                                  Performance targets
-perf_acceptance_16id     the 16-ID stream, reported without a target                                      Performance targets
-perf_acceptance_one_id   acceptance over 20,000 cycles of the one-ID stream                               Performance targets
-perf_commit_stall        stalled W cycles in the 256 cycles after a commit                                Performance targets
-perf_release             last old-epoch acceptance to the lock clearing after a drain chain               Performance targets
-perf_release_chain_80    release after a one-ID chain over two slices, 80 lines in flight                 Performance targets
-perf_release_chain_126   the same chain with 126 lines in flight                                          Performance targets
-perf_release_full_memory 128 old-epoch memory lines in flight at the commit, memory B near 96             Reconfiguration, Performance targets
-perf_release_nack        128 old-epoch stashes to one slice answering in 24 cycles, four NACKs            Reconfiguration, Performance targets
-dr3_commit_in_w_cycle    commit in a W cycle, shadow accesses and COMMIT while a memory line is looked up Reconfiguration
-======================== ================================================================================ =======================================
+========================= ================================================================================ =======================================
+test                      what it covers                                                                   specification section
+========================= ================================================================================ =======================================
+smoke                     reset, sweep, identity registers, a few writes in every steering mode            Clock and reset, Steering decision
+random_stream             random tables, every burst kind, reads, backpressure, NACKs, commits             Ordering, Reconfiguration
+random_nack               frequent NACKs, few credits, eight IDs on a small set of lines                   Slice ports, Credits and fallback
+random_commit             a commit every 60 to 200 cycles with shrinking partitions, each release printed  Reconfiguration
+random_rule               rule mode with AWID, RID, page and tag rules                                     Tag index
+random_window             window mode with reads to the written pages                                      Tag index, Read path
+random_deep               slow slices, many IDs, the tracker near 128 lines                                Write path, Ordering
+random_bready_few_ids     2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs                 B responses, Ordering
+fallback_full             full partitions, zero effective mask, zero limit, returns by credit port         Credits and fallback, Counters
+donor_fallback            donor stash, donor exhaustion, NACKed donor stashes, donor without ways          Credits and fallback, Counters
+burst_types               narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads                     Write path, Read path
+read_range_every_size     reads of every ARSIZE and burst type, a write at each end of the range           Read path
+order_parked_head         one ID across a parked head, memory and slice both ways, gaps 1 to 6             Ordering
+b_pick_successor_setup    a held B taken around the first beat of the next burst of its ID                 B responses
+sideband                  malformed sideband and reserved action in every mode, error log drained          Tag index, Error log
+memory_errors             SLVERR and DECERR, an error on the first line with late later beats              B responses, Memory port
+errlog_counters           each error cause in order, LOST, irq, counters read under traffic                Error log, Counters, Control and status
+reset_traffic             reset in mid-traffic with both banks half-written, then traffic again            Clock and reset
+first_access              APB access in the first cycle after reset, AXI offered through the sweep         Clock and reset
+apb_across_reset          TCAM, tag-table, register and unmapped APB transfers set up in reset             Clock and reset
+perf_latency              AW handshake to slice request valid on an idle block                             Performance targets
+perf_acceptance           acceptance over 20,000 cycles of the 95% stream                                  Performance targets
+perf_acceptance_16id      the 16-ID stream, reported without a target                                      Performance targets
+perf_acceptance_one_id    acceptance over 20,000 cycles of the one-ID stream                               Performance targets
+perf_commit_stall         stalled W cycles in the 256 cycles after a commit                                Performance targets
+perf_release              last old-epoch acceptance to the lock clearing after a drain chain               Performance targets
+perf_release_chain_80     release after a one-ID chain over two slices, 80 lines in flight                 Performance targets
+perf_release_chain_126    the same chain with 126 lines in flight                                          Performance targets
+perf_release_full_memory  128 old-epoch memory lines in flight at the commit, memory B near 96             Reconfiguration, Performance targets
+perf_release_nack         128 old-epoch stashes to one slice answering in 24 cycles, four NACKs            Reconfiguration, Performance targets
+dr3_commit_in_w_cycle     commit in a W cycle, shadow accesses and COMMIT while a memory line is looked up Reconfiguration
+ecc_single_bit_all        a one-bit flip at each of the 39 codeword bits in both banks, each corrected     Tag-table ECC
+ecc_multi_bit             3 to 39 flipped bits decoded by the syndrome rule, a mask kept through writes    Tag-table ECC, APB reads and error injection
+ecc_double_bit            two-bit flips of every kind sent to memory, counted, logged by the filter        Lookups
+ecc_miss_no_event         flipped words that misses, TPH = 0, malformed lines and STEER OFF would address  Lookups
+ecc_status_window         clears and reads three to five and nine cycles around a line's log check         Lookups, Control and status
+ecc_log_priority          an uncorrectable error against a slice error in one cycle and a full log         Error log
+ecc_repair                the three-step repair across two commits, and the bad word back without it       Repair and a bad hot entry
+ecc_hot_entry_slice_error one log entry for a hot uncorrectable entry, a slice error logged during it      Repair and a bad hot entry
+ecc_hot_entry_long        a bad hot entry hit every cycle for thousands of cycles, a clear re-arms the log Repair and a bad hot entry
+ecc_apb_read              APB reads of clean, one-bit and two-bit words, PSLVERR and ECC_STATUS            APB reads and error injection
+ecc_inject_commit_traffic an injected word made active by a commit while traffic hits it                   APB reads and error injection
+ecc_reset_traffic         reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
+random_ecc                random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
+perf_latency_ecc          the latency test with a corrected flip in every used entry                       Performance targets
+perf_acceptance_ecc       the 95% stream with a corrected flip in every used entry                         Performance targets
+========================= ================================================================================ =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
