@@ -1354,3 +1354,45 @@ BSS_TEST(random_ecc) {
   check(counted[0] > 0 && counted[1] > 0, "the stream found no corrected or no uncorrectable word");
   verdict("random_ecc");
 }
+
+// A TAG_ENTRY write refused by the lock keeps the injection mask for the next write that takes effect. A slice
+// that holds its ready low keeps an old-epoch stash in flight, so the write certainly meets the lock.
+BSS_TEST(ecc_inject_locked) {
+  begin(bench, "ecc_inject_locked", 200000);
+  bench.start();
+  const int slice = 9;
+  const int index = 321;
+  bench.configure(steering_bank());
+  LineSource lines;
+
+  bench.slices.slice[slice].config.ready = 0.0;
+  send_line(bench, lines, slice_tag(slice));
+  uint64_t before = bench.scoreboard.accepted_lines();
+  bench.wait_until([&] { return bench.scoreboard.accepted_lines() > before; }, 400, "line accepted");
+  bench.commit();
+  int shadow = shadow_bank(bench);
+
+  const uint32_t entry = stash_entry(4, 3);
+  const uint64_t flip = one_bit(bench.rng);
+  bench.write(secded::kInjectLo, uint32_t(flip));
+  bench.write(secded::kInjectHi, uint32_t(flip >> 32));
+  ApbResult refused = bench.write(reg::tag_entry(index), entry);
+  check(refused.slverr, "TAG_ENTRY write while an old-epoch stash waits on slice %d was taken", slice);
+  uint64_t pending = (uint64_t(bench.read(secded::kInjectHi) & 0x7F) << 32) | bench.read(secded::kInjectLo);
+  check(pending == flip, "injection mask 0x%010llx after a refused write, expected 0x%010llx still pending",
+        (unsigned long long)pending, (unsigned long long)flip);
+
+  bench.slices.slice[slice].config.ready = 1.0;
+  bench.wait_unlocked();
+  check(!bench.write(reg::tag_entry(index), entry).slverr, "TAG_ENTRY write after the release refused");
+  check(bench.read(secded::kInjectLo) == 0 && bench.read(secded::kInjectHi) == 0,
+        "injection mask not cleared by the TAG_ENTRY write that took it");
+
+  ApbResult read = bench.access(false, reg::tag_entry(index), 0);
+  check(!read.slverr && read.data == entry, "TAG_ENTRY[%d] read 0x%08x (PSLVERR %d), expected the corrected 0x%08x",
+        index, read.data, read.slverr, entry);
+  secded::Status status;
+  status.correct(shadow, index);
+  secded::expect_status(bench, status, "read of the word written with the kept mask");
+  verdict("ecc_inject_locked");
+}
