@@ -115,6 +115,7 @@ ecc_hot_entry_slice_error one log entry for a hot uncorrectable entry, a slice e
 ecc_hot_entry_long        a bad hot entry hit every cycle for thousands of cycles, a clear re-arms the log Repair and a bad hot entry
 ecc_apb_read              APB reads of clean, one-bit and two-bit words, PSLVERR and ECC_STATUS            APB reads and error injection
 ecc_inject_commit_traffic an injected word made active by a commit while traffic hits it                   APB reads and error injection
+ecc_inject_locked         a TAG_ENTRY write refused by the lock keeps the mask for the next write          APB reads and error injection
 ecc_reset_traffic         reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
 random_ecc                random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
 perf_latency_ecc          the latency test with a corrected flip in every used entry                       Performance targets
