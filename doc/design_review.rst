@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC, which is later work, and its rows join this table with that feature. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -120,3 +120,58 @@ Findings
      - high
      - While the old bank is locked, a NACK on a port also redirects to memory every old-epoch stash bound for that port and not yet issued. The release bound is stated for ready ports, slice answers within 29 cycles and memory within about 96 cycles, at any NACK rate. Under ready backpressure the release time is measured and printed, not bounded.
      - ``perf_release_nack``; release times printed by ``random_commit``; ``tb_write_tracker`` NACK drain cases
+   * - R13
+     - A double-bit error in a hot tag entry logs TAG_ECC_UNCORRECTABLE for every line. The 16-entry log fills in about 17 cycles, and later slice and memory errors are only counted as lost.
+     - medium
+     - An uncorrectable error is logged only when its bank and index differ from the most recent one held in ECC_STATUS, with the bank and index in the log entry (ERRLOG_TAG). ECC_UNCORRECTABLE counts every occurrence.
+     - ``ecc_hot_entry_slice_error``; ``ecc_hot_entry_long``
+   * - R14
+     - A rule or window miss, or a malformed TPH tag, still reads some tag word. A flipped bit there changes counters, status or the log for a line that used no entry, which the reference model cannot predict.
+     - medium
+     - Only decisions that use a tag entry check the word and raise ECC events.
+     - ``ecc_miss_no_event``
+   * - R15
+     - Software repairs A[7] by writing B[7] and committing. A[7] keeps its bad bit and becomes active again at a later commit.
+     - medium
+     - The specification gives the repair as a write in the shadow bank, a commit, and after COMMIT_DONE the same write in the new shadow bank.
+     - ``ecc_repair``
+   * - R16
+     - Decoding after the 16-to-1 read select puts the syndrome, the column match and the correction in series with the partition and cluster muxes of C3, an estimated 2.17 ns against 2,083 ps.
+     - high
+     - Each macro's word is decoded by its own decoder ahead of the read select, so the syndrome runs beside the select fan-out. An uncorrectable word only clears the stash and reserved bits of the C4 register, which keeps the late flag off the slice and mask logic.
+     - ``make synth`` (macro to ``stage_c4_q`` +424.6 ps) and ``make pnr-layout`` of the classify path (+168.2 ps routed at WC); ``perf_latency_ecc`` (8 cycles)
+   * - R17
+     - A zero-wait TAG_ENTRY read puts the decoder between the macro and ``apb_prdata`` and ``apb_pslverr``, an estimated 2.02 ns with the port's output budget.
+     - high
+     - None needed. The per-macro decoders of R16 serve the APB read too, and the path meets timing with the port budgets, so the read keeps zero wait states. It is the latest path of the design in the synthesis layout estimate, so a later change that lengthens it must register the read data and add a wait state.
+     - ``make synth`` (macro to ``apb_prdata`` +56.7 ps in the layout estimate); ``make pnr-layout`` of the classify path (macro to the read-error port +84.7 ps at WC); ``ecc_apb_read``
+   * - R18
+     - In RULE mode a line with TPH = 0 and PH = 1 hits a rule whose word has a flipped bit. The plan counted it as a lookup, while malformed lines count in no counter.
+     - medium
+     - The specification says a line uses a tag entry only when it has no malformed sideband. The design already reads no entry for such a line in any mode.
+     - ``ecc_miss_no_event`` (malformed lines that hit a rule and a window on a flipped word)
+   * - R19
+     - Two uncorrectable entries hit in turn differ from the bank and index held each time, so every line is logged and the log fills.
+     - medium
+     - None. The filter keeps each bad entry visible in the log as it appears, which a rule of one entry per clear would hide, and the ECC counters and LOST still show the rate. Listed as a known issue.
+     - ``ecc_double_bit`` (lines that alternate between bad entries are each logged); ``ecc_log_priority`` (an uncorrectable error that finds the log full)
+   * - R20
+     - A clear of UNCORRECTABLE while a hot entry is hit every cycle may or may not re-arm the log, and the effect reaches past the plan's 8-cycle window. An APB read and a lookup that find errors in one cycle leave the bank and index open.
+     - medium
+     - The specification fixes the timing: a lookup updates ECC_STATUS at the end of C4 and its log check sees the status left by the end of C3, APB reads and clears update at the end of their access cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
+     - ``ecc_status_window`` (clears and reads three, four and five cycles after a handshake); ``ecc_hot_entry_long``
+   * - R21
+     - Free outcomes were allowed within 8 cycles of a line, while the registers could show its error up to 12 cycles after it.
+     - low
+     - One 12-cycle window for register reads and counter writes, and the exact rule of R20 for the log check.
+     - ``ecc_status_window``
+   * - R22
+     - The 32-bit ECC counters saturate only after about 4.3e9 lookups, so a top-level test cannot reach the limit.
+     - low
+     - None at the port, where any write clears a counter. The saturating counter is tested at a narrow width and at 32 bits from a preset value set by the testbench.
+     - ``tb_sat_counter``; ``tb_regs``
+   * - R23
+     - The all-zero word is a valid codeword, so a macro whose output is stuck at zero reads as clean MEMORY entries and raises no ECC event.
+     - low
+     - None. The code keeps the zero codeword so that the reset sweep writes zeros, and such a fault sends lines to memory rather than to a wrong slice. Listed as a known issue.
+     - none
