@@ -139,12 +139,12 @@ Findings
      - Decoding after the 16-to-1 read select puts the syndrome, the column match and the correction in series with the partition and cluster muxes of C3, an estimated 2.17 ns against 2,083 ps.
      - high
      - Each macro's word is decoded by its own decoder ahead of the read select, so the syndrome runs beside the select fan-out. An uncorrectable word only clears the stash and reserved bits of the C4 register, which keeps the late flag off the slice and mask logic.
-     - ``make synth`` (macro to ``stage_c4_q`` +424.6 ps) and ``make pnr-layout`` of the classify path (+168.2 ps routed at WC); ``perf_latency_ecc`` (8 cycles)
+     - ``make pnr-layout`` of the classify path (worst WC setup slack +64.3 ps, on the window match; a timing report of the same routed unit gives the macro to ``stage_c4_q`` path +168.2 ps); ``make synth`` (a timing report of its netlist gives that path +424.6 ps); ``perf_latency_ecc`` (8 cycles)
    * - R17
      - A zero-wait TAG_ENTRY read puts the decoder between the macro and ``apb_prdata`` and ``apb_pslverr``, an estimated 2.02 ns with the port's output budget.
      - high
      - None needed. The per-macro decoders of R16 serve the APB read too, and the path meets timing with the port budgets, so the read keeps zero wait states. It is the latest path of the design in the synthesis layout estimate, so a later change that lengthens it must register the read data and add a wait state.
-     - ``make synth`` (macro to ``apb_prdata`` +56.7 ps in the layout estimate); ``make pnr-layout`` of the classify path (macro to the read-error port +84.7 ps at WC); ``ecc_apb_read``
+     - ``make synth`` (its layout estimate gives the macro to ``apb_prdata`` path +56.7 ps); ``make pnr-layout`` of the classify path (its final report gives the macro to the read-error port +84.7 ps at WC); ``ecc_apb_read``
    * - R18
      - In RULE mode a line with TPH = 0 and PH = 1 hits a rule whose word has a flipped bit. The plan counted it as a lookup, while malformed lines count in no counter.
      - medium
