@@ -1,6 +1,6 @@
 # Bingley-SSU
 
-This is release 1.0 of the block. Its known issues are listed at the end of this file.
+This is release 1.0 of the block with SECDED protection of the steering-tag table added. Its known issues are listed at the end of this file.
 
 Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from a PCIe root port's AXI4 bridge, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
 
@@ -29,11 +29,12 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - AXI4 slave with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response.
 - Steering by TPH steering tag, by 64 ternary rules on a 112-bit key, or by 16 address windows, chosen at run time, with malformed sideband logged and sent to memory.
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
+- SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, once per bad entry in a row. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
 - Double-banked tables with a commit at one cycle boundary. The old bank stays locked until no old-epoch line can still reach a slice or read a table (a stash until its ACK, a memory write until it is picked for the memory port), with shrink, drain and NACK drain redirects to memory.
-- APB4 registers with per-partition stash and fallback counters, a 16-entry error log and an interrupt.
+- APB4 registers with per-partition stash and fallback counters, a 16-entry error log and an interrupt with four causes.
 
 What is seen at the ports and registers is specified in the [Bingley-SSU interface specification](doc/interface.rst). Software uses the C register header in `include/`.
 
@@ -43,7 +44,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. On an 8-core machine the three targets of the test command took 3.6 minutes. Other targets:
+This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. On an 8-core machine the three targets of the test command took 7.2 minutes with `JOBS=4`. Other targets:
 
 | target | what it does |
 |---|---|
@@ -81,66 +82,69 @@ All figures below were measured on the design as committed. Targets are the requ
 | figure | target | measured | source |
 |---|---|---|---|
 | AW accepted to slice request, idle block | at most 8 cycles | 8 cycles | `make test` (`perf_latency`) |
-| acceptance over 20,000 cycles of the 95% stream (256 IDs) | at least 95% | 99.11% | `make test` (`perf_acceptance`) |
+| the same with a corrected one-bit error in every tag word used | at most 8 cycles | 8 cycles | `make test` (`perf_latency_ecc`) |
+| acceptance over 20,000 cycles of the 95% stream (256 IDs) | at least 95% | 99.05% | `make test` (`perf_acceptance`) |
+| the same with a corrected one-bit error in every tag word used | at least 95% | 98.91% | `make test` (`perf_acceptance_ecc`) |
 | acceptance of the one-ID stream (one-line bursts, one slice) | at least 95% | 100.00% | `make test` (`perf_acceptance_one_id`) |
-| acceptance of the 16-ID stream | none | 54.37% | `make test` (`perf_acceptance_16id`) |
+| acceptance of the 16-ID stream | none | 53.73% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
 | last old-epoch acceptance to old bank release | at most 256 cycles | 22 cycles | `make test` (`perf_release`) |
 | the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 142 cycles | `make test` (`perf_release_chain_80`) |
 | the same, 126 lines | at most 256 cycles | 191 cycles | `make test` (`perf_release_chain_126`) |
 | the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 100 cycles | `make test` (`perf_release_full_memory`) |
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
-| the same under ready backpressure, each commit of the random commit tests | measured only | worst 275 cycles, means 121 to 228 cycles per test | `make test` (`random_*`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,828 of 1,828) of line points, 99.8% (5,987 of 5,998) of branch points, every cover point hit | `make coverage` |
-| mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +126.2 ps | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 9 of 10 (the write tracker misses setup at WC by 19.1 ps) | `make pnr` |
-| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr` |
-| smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr` |
+| the same under ready backpressure, each commit of the random commit tests | measured only | worst 323 cycles, means 126 to 241 cycles per test | `make test` (`random_*`) |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,923 of 1,923) of line points, 99.8% (6,159 of 6,170) of branch points, every cover point hit | `make coverage` |
+| mutants killed | 30, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +44.6 ps, missed (see known issues) | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 10 of 10 | `make pnr-layout` (see below) |
+| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr-equiv` (see below) |
+| smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
 
 Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| write tracker (with its 2 payload macros) | 196,432 | 27,106.3 | +126.2 | 0 |
-| read gate | 12,260 | 1,574.6 | +168.1 | 0 |
-| ingress | 27,492 | 4,155.8 | +212.0 | 0 |
-| classify path | 199,853 | 32,618.7 | +260.5 | 0 |
-| registers | 23,613 | 4,735.3 | +345.7 | 0 |
-| slice ports (16) | 151,428 | 23,681.8 | +528.2 | 0 |
-| event log | 3,720 | 554.7 | +537.1 | 0 |
-| data buffer (macros) | 9 | 2,476.7 | +545.4 | 0 |
-| reconfiguration | 731 | 104.4 | +584.3 | 0 |
-| memory master | 10,375 | 1,634.8 | +694.1 | 0 |
-| top level and reset synchronizer | 41,305 | 3,657.7 | | 0 |
-| total | 667,218 | 102,300.9 | +126.2 | 0 |
+| write tracker (with its 2 payload macros) | 201,605 | 27,365.3 | +44.6 | 0 |
+| classify path (tag table with 16 macros) | 201,617 | 35,510.5 | +86.4 | 0 |
+| registers | 24,339 | 4,824.8 | +153.2 | 0 |
+| ingress | 27,480 | 4,148.9 | +162.2 | 0 |
+| read gate | 11,935 | 1,548.6 | +172.5 | 0 |
+| event log | 3,230 | 621.6 | +501.4 | 0 |
+| data buffer (macros) | 9 | 2,476.7 | +515.7 | 0 |
+| memory master | 10,277 | 1,626.9 | +537.0 | 0 |
+| slice ports (16) | 153,283 | 23,787.0 | +585.7 | 0 |
+| reconfiguration | 718 | 103.4 | +680.5 | 0 |
+| top level and reset synchronizer | 44,984 | 4,114.0 | | 0 |
+| total | 679,477 | 106,127.6 | +44.6 | 0 |
 
-The worst paths run inside the write tracker, from the unpark choice's group and channel registers into the unpark channel and into the egress scheduler's pickable bits (+126.2 to +136.3 ps), and from the entry state into the retire report (+139.2 ps). The egress pick starts from registered head bits and port readies, and the picked line's payload comes from two register-file macros read with the pick index in the same cycle as the data buffer, so the delivery path to the ports has over +1,100 ps. Synthesis runs of this design that differed only in small ways gave between +7.5 ps and +147.7 ps during the work that reached this figure (see known issues).
+The worst paths run inside the write tracker, from the unpark choice's channel register into the egress scheduler's held bits (+44.6 to +96.4 ps), and from the APB address into the TCAM's read word (+86.4 ps). The tracker's logic is unchanged since release 1.0 (its error event only gained the tag field, which it drives with zeros), when the worst paths of the same unpark logic had +126.2 ps, so the figure moved with the rest of the design (see known issues). The tag-table read to the APB read data, through the per-macro decoders, is the latest path in the synthesis layout estimate, with 57 ps to spare.
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The figures below come from one call of `make pnr` on the design as committed.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The units that the tag-table ECC changed (the classify path, the registers and the event log) and the two units whose error event gained the tag field (the slice port and the write tracker) were laid out again on the design as committed, by two calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The five other units are unchanged since release 1.0, and their rows come from that release's call of `make pnr`.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
-| event log | full | 7,481 | 929.8 | +695.7 | +22.8 | 0 | 0 | yes |
+| event log | full | 8,799 | 1,089.7 | +661.5 | +20.4 | 0 | 0 | yes |
 | reconfiguration | full | 2,479 | 210.5 | +524.6 | +26.8 | 0 | 0 | yes |
 | memory master | full | 17,332 | 2,166.9 | +638.2 | +23.6 | 0 | 0 | yes |
-| slice port | full, `SLICE=0` | 13,423 | 1,820.9 | +953.3 | +22.9 | 0 | 0 | yes |
+| slice port | full, `SLICE=0` | 14,074 | 1,855.1 | +958.3 | +25.7 | 0 | 0 | yes |
 | read gate | full | 19,340 | 2,205.4 | +673.6 | +22.5 | 0 | 0 | yes |
-| registers | full | 46,570 | 6,607.5 | +66.5 | +20.4 | 0 | 0 | yes |
+| registers | full | 49,204 | 6,905.6 | +119.2 | +20.9 | 0 | 0 | yes |
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
-| classify path (TCAM, windows, tag table with 8 macros, slice select, credits) | full | 246,942 | 37,510.2 | +162.1 | +31.5 | 0 | 0 | yes |
+| classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits) | full | 251,059 | 41,007.5 | +64.3 | +31.0 | 0 | 0 | yes |
 | ingress with burst records | full | 35,571 | 4,777.3 | +478.8 | +18.6 | 0 | 0 | yes |
-| write tracker (2 payload macros) | full | 295,495 | 35,959.8 | -19.1 | +29.9 | 0 | 0 | yes |
+| write tracker (2 payload macros) | full | 293,331 | 35,221.8 | +75.1 | +31.5 | 0 | 0 | yes |
 
-Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL in that run, the write tracker in 293 s and the classify path in 167 s. The synthesized netlist of the whole design (about 667,000 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL, the write tracker in 263 s and the classify path, with its 16 tag-table macros compared at their pins, in 296 s. The classify path's worst WC path is the window match on the C1 line (+64.3 ps), and its tag-table lookup into C4 has +168.2 ps in a timing report of the same routed unit. The write tracker now meets setup at WC (+75.1 ps), where release 1.0's layout missed by 19.1 ps with the same tracker logic, so its layout result, like synthesis, moves with small changes. The synthesized netlist of the whole design (679,477 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
-- Synthesis closes 480 MHz with +126.2 ps of worst setup slack (`make synth`), but the figure moves with small changes of the design. Runs during the work that reached it gave +7.5 ps (read gate, ARSIZE into the line range, before the size was decoded), +42.4 ps (write tracker, unpark choice into the link table) and +85.3 ps on designs that differed only in a few lines. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- Synthesis closes 480 MHz with +44.6 ps of worst setup slack (`make synth`), short of the +100 ps margin target. The path is in the write tracker's unpark logic, which the tag-table ECC did not change, and the release 1.0 design gave +126.2 ps there. The figure moves with small changes anywhere in the design: runs during the release work gave +7.5 ps (read gate, ARSIZE into the line range, before the size was decoded), +42.4 ps (write tracker, unpark choice into the link table) and +85.3 ps on designs that differed only in a few lines, and a synthesis of the ECC design before its last tidy-up commits gave +62.8 ps. No restructuring was tried in this work to win the margin back. Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
 - The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - A one-line fault in the egress pick's class select (`class_found[1]` read as `class_found[0]`), tried on a copy during the egress rework and not a row of the mutant table, survived the tracker unit testbench, because no case has an old-epoch head waiting below the round-robin pointer while a new-epoch head is eligible.
-- The old bank release under ready backpressure is not bounded by the specification. The random commit tests measure up to 275 cycles.
-- The write tracker's unit layout misses setup at WC by 19.1 ps (`make pnr`), with every net routed, no DRC violation and hold met. The path runs from an entry's blocked flag (`blocked_q`) to the egress scheduler's registered pickable bit of an old-epoch list head (`pickable_old_q`), through about 25 cells. In synthesis, paths into the same scheduler bits have +132.0 ps and more. Layouts of earlier tracker designs gave -54.5, -8.7, +2.6 and -3.0 ps, the last on the path through the 128-way payload read that the payload RAMs now replace. The first layout with the payload RAMs, before the in-flight count was registered, gave -104.1 ps after global routing. The nine other units pass.
+- The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
+- The tag-ECC log filter holds back only a repeat of the most recent uncorrectable bank and index. Lines that alternate between two or more uncorrectable entries are each logged, and such a stream fills the error log, so later slice and memory errors count only in LOST. The ECC counters still count every error.
+- The all-zero word is a valid codeword, so the reset sweep can write zeros. A tag-table macro whose read data is stuck at zero therefore reads as clean MEMORY entries, and its lines go to memory without an ECC event.
