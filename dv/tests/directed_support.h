@@ -462,12 +462,22 @@ struct Status {
 
 inline uint32_t errlog_tag(int bank, int index) { return (uint32_t(bank & 1) << 16) | uint32_t(index & 0x3FF); }
 
+// Sets the injection mask for the next TAG_ENTRY write that takes effect
+inline void set_mask(Bench& bench, uint64_t flip) {
+  check(!bench.write(kInjectLo, uint32_t(flip)).slverr, "ECC_INJECT_LO write refused");
+  check(!bench.write(kInjectHi, uint32_t(flip >> 32)).slverr, "ECC_INJECT_HI write refused");
+}
+
+// The pending mask, from the 39 bits that the two registers hold
+inline uint64_t pending_mask(Bench& bench) {
+  return (uint64_t(bench.read(kInjectHi) & 0x7F) << 32) | bench.read(kInjectLo);
+}
+
+inline bool mask_clear(Bench& bench) { return bench.read(kInjectLo) == 0 && bench.read(kInjectHi) == 0; }
+
 // Writes a shadow tag entry with the given flip mask pending, which must all be taken
 inline void plant(Bench& bench, int index, uint32_t entry, uint64_t flip) {
-  if (flip) {
-    check(!bench.write(kInjectLo, uint32_t(flip)).slverr, "ECC_INJECT_LO write refused");
-    check(!bench.write(kInjectHi, uint32_t(flip >> 32)).slverr, "ECC_INJECT_HI write refused");
-  }
+  if (flip) set_mask(bench, flip);
   ApbResult result = bench.write(reg::tag_entry(index), entry);
   check(!result.slverr, "TAG_ENTRY[%d] write in cycle %llu refused", index, (unsigned long long)result.cycle);
 }

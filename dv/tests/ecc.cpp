@@ -904,20 +904,19 @@ BSS_TEST(ecc_inject_commit_traffic) {
 
   uint32_t next_entry = stash_entry(13, 1);
   uint64_t next_flip = one_bit(bench.rng);
-  bench.write(secded::kInjectLo, uint32_t(next_flip));
-  bench.write(secded::kInjectHi, uint32_t(next_flip >> 32));
+  secded::set_mask(bench, next_flip);
   ApbResult early = bench.write(reg::tag_entry(hot), next_entry);
   report().info("TAG_ENTRY write %llu cycles after the commit %s",
                 (unsigned long long)(early.cycle - activations.back().cycle),
                 early.slverr ? "refused by the lock" : "taken");
   if (early.slverr) {
-    uint64_t pending = (uint64_t(bench.read(secded::kInjectHi) & 0x7F) << 32) | bench.read(secded::kInjectLo);
+    uint64_t pending = secded::pending_mask(bench);
     check(pending == next_flip, "injection mask 0x%010llx after a refused write, expected 0x%010llx still pending",
           (unsigned long long)pending, (unsigned long long)next_flip);
     bench.wait_unlocked();
     check(!bench.write(reg::tag_entry(hot), next_entry).slverr, "TAG_ENTRY write after the release refused");
   }
-  check(bench.read(secded::kInjectLo) == 0 && bench.read(secded::kInjectHi) == 0,
+  check(secded::mask_clear(bench),
         "injection mask not cleared by the TAG_ENTRY write that took it");
   bench.step(200);
   feeding = false;
@@ -967,7 +966,7 @@ BSS_TEST(ecc_apb_read) {
     for (const Case& item : cases) {
       uint32_t entry = uint32_t(bench.rng.next());
       secded::plant(bench, item.index, entry, item.flip);
-      check(bench.read(secded::kInjectLo) == 0 && bench.read(secded::kInjectHi) == 0,
+      check(secded::mask_clear(bench),
             "%s: injection mask not cleared by the TAG_ENTRY write", item.name);
       ApbResult result = bench.access(false, reg::tag_entry(item.index), 0);
       secded::Word state = secded::state_of(entry, item.flip);
@@ -1006,8 +1005,7 @@ BSS_TEST(ecc_apb_read) {
   // A pending mask waits through other shadow writes and tag reads for the next tag write
   int shadow = shadow_bank(bench);
   uint64_t flip = one_bit(bench.rng);
-  bench.write(secded::kInjectLo, uint32_t(flip));
-  bench.write(secded::kInjectHi, uint32_t(flip >> 32));
+  secded::set_mask(bench, flip);
   bench.write(reg::kMode, kSteerTph);
   bench.write(reg::part_limit(3), 0xFFF);
   bench.read(reg::tag_entry(300));
@@ -1223,7 +1221,7 @@ BSS_TEST(ecc_reset_traffic) {
     secded::Status clean;
     secded::expect_status(bench, clean, "first access after reset");
     secded::expect_counts(bench, 0, 0, "after reset");
-    check(bench.read(secded::kInjectLo) == 0 && bench.read(secded::kInjectHi) == 0,
+    check(secded::mask_clear(bench),
           "injection mask not reset");
     uint64_t init_done = bench.wait_init_done();
     feeding = true;
@@ -1374,18 +1372,17 @@ BSS_TEST(ecc_inject_locked) {
 
   const uint32_t entry = stash_entry(4, 3);
   const uint64_t flip = one_bit(bench.rng);
-  bench.write(secded::kInjectLo, uint32_t(flip));
-  bench.write(secded::kInjectHi, uint32_t(flip >> 32));
+  secded::set_mask(bench, flip);
   ApbResult refused = bench.write(reg::tag_entry(index), entry);
   check(refused.slverr, "TAG_ENTRY write while an old-epoch stash waits on slice %d was taken", slice);
-  uint64_t pending = (uint64_t(bench.read(secded::kInjectHi) & 0x7F) << 32) | bench.read(secded::kInjectLo);
+  uint64_t pending = secded::pending_mask(bench);
   check(pending == flip, "injection mask 0x%010llx after a refused write, expected 0x%010llx still pending",
         (unsigned long long)pending, (unsigned long long)flip);
 
   bench.slices.slice[slice].config.ready = 1.0;
   bench.wait_unlocked();
   check(!bench.write(reg::tag_entry(index), entry).slverr, "TAG_ENTRY write after the release refused");
-  check(bench.read(secded::kInjectLo) == 0 && bench.read(secded::kInjectHi) == 0,
+  check(secded::mask_clear(bench),
         "injection mask not cleared by the TAG_ENTRY write that took it");
 
   ApbResult read = bench.access(false, reg::tag_entry(index), 0);
