@@ -140,6 +140,45 @@ A credit comes back to a pair on the slice's credit port, when a stash to the pa
 
 Credit timing is exact for the credit port. Lines are decided in acceptance order. A line accepted in cycle h sees every credit taken by lines accepted before it, and every credit returned on a credit port in cycle h+2 or earlier, and no credit returned on a credit port later than that. A credit returned by a NACK seen on the slice port in cycle t is seen by lines accepted in cycle t or later, and may or may not be seen by lines accepted in cycles t-4 to t-1. A credit returned by a redirect is seen within 8 cycles of the redirect, which the ports cannot show exactly, so a check that depends on it must allow for either outcome while redirects are possible.
 
+Bandwidth regulators
+~~~~~~~~~~~~~~~~~~~~
+
+Every partition has a token bucket that limits the rate of its stashes, so one tenant's I/O cannot take all of the slices' stash bandwidth. A token is one line, whatever its strobe. The settings are banked with the other partition registers: an enable, RATE and BURST per partition (``REGULATOR[p]``), and one ``REFILL_PERIOD`` for all partitions. The 32 token counts (12 bits each) and a free-running period counter (16 bits) are shared by both banks. A reset clears the counts and the period counter, and every regulator resets to off.
+
+The regulator's bank
+^^^^^^^^^^^^^^^^^^^^
+
+The regulator takes its settings from one bank at a time, which follows the decisions rather than the commit. In cycle c it is the epoch of the oldest line accepted in cycles c-4 to c-2. When no line was accepted in those cycles, it is the bank that a line accepted in cycle c-1 takes. Below, R(c) is the regulator's bank in cycle c, and EN, RATE, BURST and PERIOD are the settings of a bank named with them.
+
+A line is decided in cycle h+4 when it was accepted in cycle h, and it is then the oldest line in the classify stages, so R(h+4) is always the line's own epoch. The regulator switches banks exactly once between the last old-epoch decision and the first new-epoch one. It is on the active bank whenever the shadow bank is unlocked, because an old-epoch line holds the lock at least until its decision, so shadow writes never reach the regulator's settings.
+
+Decision
+^^^^^^^^
+
+A line decided in cycle c sees the token counts as they stand at the start of cycle c. A stash line (one whose entry action is STASH_NEAR or STASH_HOME, with a clean or corrected word) with entry partition p is throttled when EN[p] is 1 in its epoch's bank and the token count of p is zero. This is checked whatever its credit and way mask. A throttled line:
+
+- goes to memory in both fallback modes, and takes no credit and no token,
+- counts in ``THROTTLE_COUNT[p]`` and in ``FALLBACK_COUNT[p]``.
+
+A line that is not throttled is decided by credit and way mask as in Credits and fallback, with one more condition on the donor. In fallback mode DONOR, the donor partition d must also pass its own regulator (EN[d] is 0, or the token count of d is nonzero), otherwise the line goes to memory. A line refused by the donor's regulator counts in ``FALLBACK_COUNT`` of its entry partition and in no ``THROTTLE_COUNT``.
+
+A line whose decision is a stash in partition q (the entry partition or the donor) takes one token of q when EN[q] is 1 in its epoch's bank. A line held back by a shrink (see Reconfiguration) is decided to memory and takes no token. Tokens are never returned. A NACK or a redirect returns the stash's credit, but not its token, because the regulator charges decisions.
+
+Counts and refills
+^^^^^^^^^^^^^^^^^^
+
+At the end of every cycle c the counts are updated in this order:
+
+1. Take. The line decided in cycle c takes its token, if it takes one.
+2. Switch. When R(c+1) differs from R(c), every partition with EN = 1 in R(c+1) and EN = 0 in R(c) is loaded to its BURST of R(c+1), and every other count is limited to its BURST of R(c+1).
+3. Refill. The period counter is compared with PERIOD of R(c+1). When the counter plus one is at least PERIOD, the counter restarts at 0 and every partition with EN = 1 in R(c+1) adds its RATE of R(c+1) to its count, limited to its BURST of R(c+1). Otherwise the counter counts up by one.
+
+A count with EN = 0 changes only by the limit of a switch. PERIOD 0 acts as 1, which refills at the end of every cycle. The period counter is not restarted by a commit, so commits cannot starve refills, and a counter that is already past a new, shorter period refills at the end of the switch cycle. Because both banks reset with PERIOD 0, the counter stays at 0 until the regulator's bank first has a nonzero PERIOD.
+
+A line accepted in cycle h therefore sees every token taken by lines accepted before it, and every switch and refill at the end of cycle h+3 or earlier. One decision per cycle takes at most one token per cycle. A count never exceeds BURST of the regulator's bank.
+
+The regulator raises no error and no interrupt. ``REGULATOR_EMPTY`` shows the partitions that are enabled in the regulator's bank and whose count is zero.
+
 Slice ports
 -----------
 
@@ -240,7 +279,9 @@ A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its parti
 Tag-table ECC
 -------------
 
-Every tag-table word is a 39-bit codeword of a (39,32) SECDED code: bits [31:0] hold the tag entry and bits [38:32] its check bits C0 to C6. A write through APB stores the entry with the check bits below, XORed with the injection mask when one is pending. The reset sweep stores the all-zero word, which is a valid codeword.
+Every tag-table word is a 39-bit codeword of a (39,32) SECDED code: bits [31:0] hold the tag entry and bits [38:32] its check bits C0 to C6, where C0 and C1 are stored inverted. A write through APB stores the entry with its check bits, C0 and C1 inverted, XORed with the injection mask when one is pending. The reset sweep stores the reset entry (all zero) in the same way, which is the word 0x03_0000_0000.
+
+The inverted check bits keep the code's distance and make both the all-zero word and the all-one word uncorrectable (syndromes 0x03 and 0x75). Every word lies in one RAM macro, so a macro whose read data is stuck at 0 or at 1 turns each of its words into one of these two, and no such word reads as a clean MEMORY entry.
 
 Check bit Ck is the XOR of the entry bits whose bit is set in its data mask:
 
@@ -256,7 +297,7 @@ C5    0xD5549644
 C6    0xFA691888
 ===== ============
 
-Every column of the code has odd weight (three for an entry bit, one for a check bit), and no two columns are equal. The syndrome of a word is its stored check bits XOR the check bits recomputed from its stored entry, with Ck in syndrome bit k. A word is decoded as follows:
+Every column of the code has odd weight (three for an entry bit, one for a check bit), and no two columns are equal. The syndrome of a word is its stored check bits, with C0 and C1 inverted back, XOR the check bits recomputed from its stored entry, with Ck in syndrome bit k. A word is decoded as follows:
 
 - syndrome zero: clean, the stored entry is used.
 - syndrome equal to the column of exactly one bit (the seven-bit pattern of the masks' bit j for entry bit j, or the single bit k for check bit Ck): that bit is flipped and the word is corrected. A flipped check bit leaves the entry as stored.
@@ -271,7 +312,7 @@ A line uses a tag entry when it has no malformed sideband and its decision reads
 
 - Clean: the line is decided as before.
 - Corrected: the line is decided with the corrected entry. ``ECC_CORRECTED`` counts it, and ``ECC_STATUS`` sets CORRECTED with the line's bank and tag index.
-- Uncorrectable: the line goes to memory as a reserved action does, takes no credit and counts in no partition counter. ``ECC_UNCORRECTABLE`` counts it. The error is logged (TAG_ECC_UNCORRECTABLE, with the line's RID and address and the bank and tag index in ``ERRLOG_TAG``) unless ``ECC_STATUS`` already holds UNCORRECTABLE = 1 with the same bank and index. ``ECC_STATUS`` then sets UNCORRECTABLE with the line's bank and tag index. The log entry is raised in the decision cycle and takes the log priority of a reserved action, which the same line cannot raise.
+- Uncorrectable: the line goes to memory as a reserved action does, takes no credit and counts in no partition counter. ``ECC_UNCORRECTABLE`` counts it. The error is logged (TAG_ECC_UNCORRECTABLE, with the line's RID and address and the bank and tag index in ``ERRLOG_TAG``) only when ``ECC_STATUS`` holds UNCORRECTABLE = 0 in the status that the line's log check sees. That is the first uncorrectable error after reset or after software last cleared the flag, whatever bank and index it has. An APB read that finds an uncorrectable word sets the flag too, and so holds back the next lookup's entry. A logged entry that finds the log full counts in LOST as any error does. ``ECC_STATUS`` then sets UNCORRECTABLE with the line's bank and tag index. The log entry is raised in the decision cycle and takes the log priority of a reserved action, which the same line cannot raise.
 
 Lines are checked in acceptance order. A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and its log check in that cycle sees the status left by the end of cycle h+3. An APB read that finds an error updates ``ECC_STATUS`` at the end of its access cycle, and so does a clearing write. When updates meet in one cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
 
@@ -289,7 +330,7 @@ Repair and a bad hot entry
 
 A corrected word is not written back, because the active bank belongs to lookups. Software repairs entry i of the active bank in three steps: it writes entry i in the shadow bank, commits, and after ``COMMIT_DONE`` writes entry i again in the new shadow bank, which is the bank that held the bad word. Without the third step the bad word becomes active again at the next commit.
 
-A bad entry that every line hits is counted once per line, and the counter stops at 0xFFFFFFFF. ``ECC_STATUS`` keeps its flag with that bank and index. An uncorrectable hot entry puts one entry in the error log, and puts in another only after software clears UNCORRECTABLE or another entry's uncorrectable error replaces the bank and index held, so the log keeps room for slice and memory errors.
+A bad entry that every line hits is counted once per line, and the counter stops at 0xFFFFFFFF. ``ECC_STATUS`` keeps its flag with that bank and index. An uncorrectable hot entry puts one entry in the error log, and puts in another only after software clears UNCORRECTABLE, so the log keeps room for slice and memory errors. The same holds for a stuck macro, whose every word is uncorrectable, and for lines that alternate between several bad entries. ``ECC_STATUS`` keeps the bank and index of the most recent error and ``ECC_UNCORRECTABLE`` counts every one, so software finds the rest there.
 
 Registers
 ---------
@@ -303,12 +344,13 @@ Control and status
 address  name              access reset         fields
 ======== ================= ====== ============= =====================================================
 0x0000   ID                RO     0x42535355    block identifier
-0x0004   VERSION           RO     0x00010000    version
+0x0004   VERSION           RO     0x00010200    [31:16] major 1, [15:8] minor 2, [7:0] 0
 0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
 0x0014   IRQ_ENABLE        RW     0             [3:0] enables for IRQ_STATUS bits
 0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
+0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
 0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
@@ -324,6 +366,10 @@ address  name              access reset         fields
 
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
 
+``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), and 2 adds the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage.
+
+A read of ``REGULATOR_EMPTY`` whose access phase is in cycle a shows the regulator's bank and the token counts as they stood at the start of one of the cycles a-3 to a.
+
 The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's W handshake, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
 
 Shadow and active registers
@@ -337,13 +383,17 @@ address            name                   access reset       fields
 0x0040             MODE                   shadow 0           [1:0] STEER, [4] FALLBACK (0 MEMORY, 1 DONOR), [12:8] DONOR
 0x0044             CLUSTER_MAP_LO         shadow 0x76543210  slice of cluster c at [4c+3:4c], clusters 0 to 7
 0x0048             CLUSTER_MAP_HI         shadow 0xFEDCBA98  clusters 8 to 15
+0x004C             REFILL_PERIOD          shadow 0           [15:0] regulator refill period in cycles, 0 acts as 1
 0x0050             ACTIVE_MODE            RO                 as MODE
 0x0054             ACTIVE_CLUSTER_MAP_LO  RO                 as CLUSTER_MAP_LO
 0x0058             ACTIVE_CLUSTER_MAP_HI  RO                 as CLUSTER_MAP_HI
+0x005C             ACTIVE_REFILL_PERIOD   RO                 as REFILL_PERIOD
 0x0100 + 8p        PART_WAYS[p]           shadow 0xFFFF      [15:0] way mask of partition p (0 to 31)
 0x0104 + 8p        PART_LIMIT[p]          shadow 0           [11:0] credit limit per slice
 0x0200 + 8p        ACTIVE_PART_WAYS[p]    RO                 as PART_WAYS
 0x0204 + 8p        ACTIVE_PART_LIMIT[p]   RO                 as PART_LIMIT
+0x0300 + 4p        REGULATOR[p]           shadow 0           [11:0] RATE, [27:16] BURST, [31] ENABLE
+0x0380 + 4p        ACTIVE_REGULATOR[p]    RO                 as REGULATOR
 0x0800 + 32w       WIN_BASE_LO[w]         shadow 0           base line address [31:0] of window w (0 to 15)
 0x0804 + 32w       WIN_BASE_HI[w]         shadow 0           [9:0] base line address [41:32]
 0x0808 + 32w       WIN_LIMIT_LO[w]        shadow 0           limit line address [31:0]
@@ -363,6 +413,7 @@ address       name                  access reset fields
 ============= ===================== ====== ===== ================================================
 0x0400 + 4p   STASH_COUNT[p]        RO     0     ACKed stashes with partition p, wraps at 2^32
 0x0480 + 4p   FALLBACK_COUNT[p]     RO     0     stash lines of partition p that went to memory
+0x0500 + 4p   THROTTLE_COUNT[p]     RW     0     lines of partition p throttled, stops at 0xFFFFFFFF, any write clears
 ============= ===================== ====== ===== ================================================
 
 A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly once:
@@ -370,7 +421,9 @@ A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly onc
 - in STASH_COUNT of the partition on its request, when the slice ACKs it, or
 - in FALLBACK_COUNT of the partition it was last given, when it is sent to memory instead (at its decision, its NACK or its redirect). That is the donor partition for a donor stash that was later NACKed or redirected, and the entry's partition otherwise.
 
-A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact.
+A throttled line (see Bandwidth regulators) counts in THROTTLE_COUNT of its entry partition in its decision cycle, as well as in FALLBACK_COUNT.
+
+A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]`` clears it, and an event within 8 cycles before the write may be counted before or after the clear.
 
 Error log
 ~~~~~~~~~
@@ -407,9 +460,15 @@ latency                          AW handshake to the line's first slice request 
 commit stall                     cycles with WVALID high and WREADY low caused by a commit    0
 old bank release                 last old-epoch acceptance to SHADOW_LOCKED clearing, bound   <= 256
                                  conditions of the Reconfiguration section
+regulated acceptance             W handshakes / cycles over 20,000 cycles of the regulated    >= 95%
+                                 95% stream
 ================================ ============================================================ ========
 
+The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on.
+
 The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
+
+The regulated 95% stream is the 95% stream with the regulator of every partition on. For each partition, RATE is at least 1.25 times the partition's share of the stream's stash lines over one refill period, and BURST is at least 16 lines. A smaller bucket would throttle the later lines of every burst and push the memory share past what the memory port sustains.
 
 The one-ID stream: every burst has the same AWID and is one full line (INCR) to a random line address, every line is stashed to the same slice with ample credit, the slice is always ready and answers every request 4 cycles after it, without NACK, credits come back 8 cycles after the ACK, AW and W are always offered and BREADY is always high. Nothing in it waits on another channel, so it has the same 95% acceptance limit as the 95% stream, measured over 20,000 cycles. B responses of one AWID are sent back to back, one per cycle, once their lines have landed, so the B path never limits this stream.
 
@@ -458,13 +517,38 @@ Classify and tracker
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its handshake. ``partition`` is the partition charged (the donor for a donor stash).
-- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held uncorrectable bank and index.
+- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held UNCORRECTABLE flag. ``cls_rgs_throttle`` (``part_event_t``) is registered in the same cycle and names the entry partition of a throttled line, which also raises ``cls_rgs_fallback``.
 - ``cls_rgs_ecc`` (``ecc_event_t``): registered, in the cycle of the line's decision, one bit for a corrected and one for an uncorrectable word of a line that uses an entry. It feeds the two ECC counters.
 - ``cls_rgs_ecc_status`` (``ecc_status_t``): registered, the fields of ``ECC_STATUS``. Classify holds them, because the log check of a line needs the status left by the line just before it. Lookups update them at the end of C4, APB reads at the end of the read's access cycle. ``rgs_cls_ecc_clear[1:0]`` (CORRECTED, UNCORRECTABLE) are the W1C pulses, in the access cycle of the ``ECC_STATUS`` write, and a set in the same cycle wins.
 - ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition. It must come no later than the cycle after ``sp_trk_nack``.
 - ``trk_cls_redirect_credit``: a redirected stash returns the credit of its slice and partition. At most one per cycle.
 - The credit tracker registers every return, so a return offered in cycle c is seen by lines whose C4 is in cycle c+2 or later. ``cls_evt_credit[s]`` comes in cycle c+2 for a credit-port return in cycle c.
 - ``cls_all_init_done``: registered, high from the end of the tag-table sweep until reset.
+- ``cls_rgs_regulator_empty[p]``: registered, EN[p] of the regulator's bank and a token count of zero, as they stood at the start of the previous cycle or of this one. ``bss_regs`` may register it once more before ``apb_prdata``.
+
+Bandwidth regulator
+~~~~~~~~~~~~~~~~~~~
+
+``bss_bw_regulator`` sits in classify beside the credit tracker and holds the token counts, the period counter and the regulator's bank. Its ports:
+
+========================== ============================== ===== ==========================================================================
+port                       type                           dir   meaning
+========================== ============================== ===== ==========================================================================
+``cfg``                    ``regulator_cfg_t [1:0]``      in    settings of both banks
+``active_bank``            1                              in    ``rcf_all_active_bank``
+``stage_valid``            3                              in    a line is in C1, C2, C3 (bits 0, 1, 2) in this cycle
+``stage_epoch``            3                              in    the epoch of each of those lines
+``primary_partition``      5                              in    entry partition of the line in C4
+``donor_partition``        5                              in    donor of the line in C4
+``primary_allowed``        1                              out   EN of the primary is 0 in the regulator's bank, or its count is nonzero
+``donor_allowed``          1                              out   the same for the donor
+``take_valid``             1                              in    the line in C4 is stashed in this cycle
+``take_donor``             1                              in    the stash is in the donor partition
+``bank``                   1                              out   R, the regulator's bank in this cycle, registered
+``empty``                  32                             out   registered, EN and a zero count, of the start of this cycle
+========================== ============================== ===== ==========================================================================
+
+The bank for the next cycle is the epoch of the line in C3, else in C2, else in C1, else ``active_bank``, which gives the bank rule of Bandwidth regulators. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it.
 
 Egress and ports
 ~~~~~~~~~~~~~~~~
@@ -489,8 +573,8 @@ Reconfiguration
 Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows).
+- ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows, regulator settings).
 - ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``cls_rgs_tag_rdata`` is the corrected entry, and ``cls_rgs_tag_uncorrectable`` is valid with it. The ``flip`` field of a tag-table write carries the pending injection mask, and ``bss_regs`` clears its mask when it issues that write. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
 - A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
-- Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory. Each is a one-cycle pulse and all may arrive in one cycle.
+- Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory, ``cls_rgs_throttle`` for a throttled line. Each is a one-cycle pulse and all may arrive in one cycle.
 - Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order. The ``tag`` field (bank and index) is nonzero only for TAG_ECC_UNCORRECTABLE, and the log keeps it with the entry for ``ERRLOG_TAG``.

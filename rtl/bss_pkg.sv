@@ -10,6 +10,8 @@ package bss_pkg;
   localparam int CLUSTER_W = 4;
   localparam int WAY_W = 16;
   localparam int CREDIT_W = 12;
+  localparam int TOKEN_W = 12;
+  localparam int PERIOD_W = 16;
 
   localparam int NUM_ENTRIES = 128;
   localparam int INDEX_W = 7;
@@ -197,6 +199,17 @@ package bss_pkg;
   } partition_cfg_t;
 
   typedef struct packed {
+    logic               enable;
+    logic [TOKEN_W-1:0] burst;
+    logic [TOKEN_W-1:0] rate;
+  } regulator_part_t;
+
+  typedef struct packed {
+    logic [PERIOD_W-1:0]                   refill_period;  // 0 acts as 1
+    regulator_part_t [NUM_PARTITIONS-1:0] partitions;
+  } regulator_cfg_t;
+
+  typedef struct packed {
     steer_mode_e            steer_mode;
     fallback_mode_e         fallback_mode;
     logic [PARTITION_W-1:0] donor;
@@ -207,6 +220,7 @@ package bss_pkg;
     logic [NUM_CLUSTERS-1:0][SLICE_W-1:0]           cluster_map;
     partition_cfg_t [NUM_PARTITIONS-1:0]            partitions;
     window_t [NUM_WINDOWS-1:0]                      windows;
+    regulator_cfg_t                                 regulator;
   } bank_cfg_t;
 
   // DECISION (C4 -> C5)
@@ -327,6 +341,10 @@ package bss_pkg;
       32'h007FE00F,
       32'h00001FFF
   };
+
+  // Check bits C0 and C1 are stored inverted, so neither the all-zero nor
+  // the all-one word is a codeword.
+  localparam logic [ECC_CHECK_W-1:0] ECC_CHECK_INVERT = 7'h03;
 
   // HELPERS
   function automatic logic [SLICE_W-1:0] home_slice(input logic [LINE_ADDR_W-1:0] line_addr);

@@ -263,7 +263,8 @@ module bss_regs_bank
           mode: mode_q,
           cluster_map: cluster_map_q,
           partitions: partitions_q,
-          windows: windows_q
+          windows: windows_q,
+          regulator: '0
       };
 
 endmodule
