@@ -27,12 +27,14 @@ module bss_classify
     input part_event_t   [NUM_SLICES-1:0]                  trk_cls_nack_credit,
     input credit_event_t                                   trk_cls_redirect_credit,
 
-    output logic                         cls_all_init_done,
-    output decision_t                    cls_trk_decision_c5,
-    output part_event_t                  cls_rgs_fallback,
-    output err_event_t                   cls_evt_sideband,
-    output err_event_t                   cls_evt_entry,
-    output err_event_t  [NUM_SLICES-1:0] cls_evt_credit,
+    output logic                             cls_all_init_done,
+    output decision_t                        cls_trk_decision_c5,
+    output part_event_t                      cls_rgs_fallback,
+    output part_event_t                      cls_rgs_throttle,
+    output logic        [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
+    output err_event_t                       cls_evt_sideband,
+    output err_event_t                       cls_evt_entry,
+    output err_event_t  [    NUM_SLICES-1:0] cls_evt_credit,
 
     // TAG-TABLE ECC
     output ecc_event_t        cls_rgs_ecc,
@@ -119,6 +121,9 @@ module bss_classify
   stage_c4_t stage_c4_q;
   logic primary_available;
   logic donor_available;
+  logic primary_allowed;
+  logic donor_allowed;
+  logic throttled_c4;
   logic old_locked_c4;
   logic primary_ok_c4;
   logic donor_ok_c4;
@@ -126,6 +131,7 @@ module bss_classify
   logic stash_donor_c4;
   decision_t decision_c4;
   part_event_t fallback_c4;
+  part_event_t throttle_c4;
   err_event_t sideband_event_c4;
   err_event_t entry_event_c4;
   ecc_event_t ecc_c4;
@@ -368,13 +374,39 @@ module bss_classify
       .cls_evt_credit         (cls_evt_credit)
   );
 
+  // C4 REGULATOR CHECK
+  // The bank register has no reader here, because the checker follows the
+  // bank inside the regulator.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bss_bw_regulator u_bw_regulator (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              ({rgs_cls_bank_cfg[1].regulator, rgs_cls_bank_cfg[0].regulator}),
+      .active_bank      (rcf_cls_active_bank),
+      .stage_valid      ({valid_c3_q, valid_c2_q, ing_cls_line_c1.valid}),
+      .stage_epoch      ({stage_c3_q.epoch, stage_c2_q.epoch, ing_cls_line_c1.epoch}),
+      .primary_partition(stage_c4_q.partition),
+      .donor_partition  (stage_c4_q.donor),
+      .primary_allowed  (primary_allowed),
+      .donor_allowed    (donor_allowed),
+      .take_valid       (stash_primary_c4 || stash_donor_c4),
+      .take_donor       (stash_donor_c4),
+      .bank             (),
+      .empty            (cls_rgs_regulator_empty)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A throttled line goes to memory in both fallback modes, so the donor
+  // never carries the excess of a throttled partition.
+  assign throttled_c4 = valid_c4_q && stage_c4_q.stash && !primary_allowed;
+
   // The shrink check follows the fallback choice, so a donor stash is held
   // back only when the donor partition itself lost a way.
   assign old_locked_c4 = rcf_cls_shadow_locked && (stage_c4_q.epoch != rcf_cls_active_bank);
-  assign primary_ok_c4 = valid_c4_q && stage_c4_q.stash && stage_c4_q.way_mask_valid
-      && primary_available;
-  assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && !primary_ok_c4
-      && stage_c4_q.donor_enabled && donor_available;
+  assign primary_ok_c4 = valid_c4_q && stage_c4_q.stash && primary_allowed
+      && stage_c4_q.way_mask_valid && primary_available;
+  assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && primary_allowed && !primary_ok_c4
+      && stage_c4_q.donor_enabled && donor_available && donor_allowed;
   assign stash_primary_c4 = primary_ok_c4
       && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.partition]);
   assign stash_donor_c4 = donor_ok_c4 && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.donor]);
@@ -408,6 +440,11 @@ module bss_classify
       fallback_c4.partition = stage_c4_q.partition;
     end
   end
+
+  assign throttle_c4 = '{
+          valid: throttled_c4,
+          partition: throttled_c4 ? stage_c4_q.partition : '0
+      };
 
   // C4 ECC EVENTS
   // The status register is updated at the end of C4, so the C4 line compares
@@ -494,12 +531,14 @@ module bss_classify
     if (!rst_n) begin
       cls_trk_decision_c5 <= '0;
       cls_rgs_fallback <= '0;
+      cls_rgs_throttle <= '0;
       cls_evt_sideband <= '0;
       cls_evt_entry <= '0;
       cls_rgs_ecc <= '0;
     end else begin
       cls_trk_decision_c5 <= decision_c4;
       cls_rgs_fallback <= fallback_c4;
+      cls_rgs_throttle <= throttle_c4;
       cls_evt_sideband <= sideband_event_c4;
       cls_evt_entry <= entry_event_c4;
       cls_rgs_ecc <= ecc_c4;

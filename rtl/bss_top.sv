@@ -274,6 +274,7 @@ module bss_top
   );
 
   // CLASSIFY PATH
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_classify u_classify (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
@@ -294,6 +295,8 @@ module bss_top
       .cls_all_init_done        (init_done),
       .cls_trk_decision_c5      (cls_trk_decision_c5),
       .cls_rgs_fallback         (cls_rgs_fallback),
+      .cls_rgs_throttle         (),
+      .cls_rgs_regulator_empty  (),
       .cls_evt_sideband         (cls_evt_sideband),
       .cls_evt_entry            (cls_evt_entry),
       .cls_evt_credit           (cls_evt_credit),
@@ -301,6 +304,7 @@ module bss_top
       .cls_rgs_ecc_status       (cls_rgs_ecc_status),
       .rgs_cls_ecc_clear        (rgs_cls_ecc_clear)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // WRITE TRACKER
   bss_write_tracker u_write_tracker (
