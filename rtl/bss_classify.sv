@@ -403,13 +403,14 @@ module bss_classify
   // The shrink check follows the fallback choice, so a donor stash is held
   // back only when the donor partition itself lost a way.
   assign old_locked_c4 = rcf_cls_shadow_locked && (stage_c4_q.epoch != rcf_cls_active_bank);
-  assign primary_ok_c4 = valid_c4_q && stage_c4_q.stash && primary_allowed
-      && stage_c4_q.way_mask_valid && primary_available;
-  assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && primary_allowed && !primary_ok_c4
+  assign primary_ok_c4 = valid_c4_q && stage_c4_q.stash && stage_c4_q.way_mask_valid
+      && primary_available;
+  assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && !primary_ok_c4
       && stage_c4_q.donor_enabled && donor_available && donor_allowed;
-  assign stash_primary_c4 = primary_ok_c4
+  assign stash_primary_c4 = primary_ok_c4 && !throttled_c4
       && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.partition]);
-  assign stash_donor_c4 = donor_ok_c4 && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.donor]);
+  assign stash_donor_c4 = donor_ok_c4 && !throttled_c4
+      && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.donor]);
 
   // C4 DECISION
   always_comb begin

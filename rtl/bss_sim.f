@@ -27,6 +27,8 @@ rtl/checkers/bss_ecc_decode_checker.sv
 rtl/checkers/bss_ecc_decode_bind.sv
 rtl/checkers/bss_credit_tracker_checker.sv
 rtl/checkers/bss_credit_tracker_bind.sv
+rtl/checkers/bss_bw_regulator_checker.sv
+rtl/checkers/bss_bw_regulator_bind.sv
 rtl/checkers/bss_classify_checker.sv
 rtl/checkers/bss_classify_bind.sv
 rtl/checkers/bss_write_tracker_checker.sv

@@ -13,6 +13,8 @@ bind bss_classify bss_classify_checker u_bss_classify_checker (
     .partition_c4         (decision_c4.partition),
     .cls_trk_decision_c5  (cls_trk_decision_c5),
     .fallback_valid       (cls_rgs_fallback.valid),
+    .fallback_partition   (cls_rgs_fallback.partition),
+    .throttle             (cls_rgs_throttle),
     .sideband_valid       (cls_evt_sideband.valid),
     .sideband_cause       (cls_evt_sideband.cause),
     .entry_valid          (cls_evt_entry.valid),

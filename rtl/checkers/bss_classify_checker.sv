@@ -15,6 +15,8 @@ module bss_classify_checker
     input logic        [   PARTITION_W-1:0] partition_c4,
     input decision_t                        cls_trk_decision_c5,
     input logic                             fallback_valid,
+    input logic        [   PARTITION_W-1:0] fallback_partition,
+    input part_event_t                      throttle,
     input logic                             sideband_valid,
     input err_cause_e                       sideband_cause,
     input logic                             entry_valid,
@@ -135,6 +137,13 @@ module bss_classify_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fallback_valid |-> cls_trk_decision_c5.valid && !cls_trk_decision_c5.stash)
   else $error("fallback counted for a line that was stashed");
+
+  throttle_goes_to_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      throttle.valid
+      |-> cls_trk_decision_c5.valid && !cls_trk_decision_c5.stash
+      && fallback_valid && fallback_partition == throttle.partition)
+  else $error("throttled line of partition %0d stashed or not counted", throttle.partition);
 
   errors_go_to_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,6 +266,7 @@ module bss_classify_checker
       {
         cls_trk_decision_c5.valid,
         fallback_valid,
+        throttle.valid,
         sideband_valid,
         entry_valid,
         cls_rgs_ecc,
