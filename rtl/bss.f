@@ -17,6 +17,7 @@ rtl/bss_ecc_decode.sv
 rtl/bss_tag_table.sv
 rtl/bss_slice_select.sv
 rtl/bss_credit_tracker.sv
+rtl/bss_bw_bucket_next.sv
 rtl/bss_bw_regulator.sv
 rtl/bss_classify.sv
 rtl/bss_hazard_cam.sv

@@ -23,6 +23,7 @@ module bss_bw_regulator
     output logic [NUM_PARTITIONS-1:0] empty
 );
 
+  regulator_cfg_t [NUM_BANKS-1:0] settings_q;
   logic bank_q;
   logic bank_next;
   logic switch_bank;
@@ -36,6 +37,19 @@ module bss_bw_regulator
   logic [NUM_PARTITIONS-1:0] primary_one_hot;
   logic [NUM_PARTITIONS-1:0] donor_one_hot;
   logic [NUM_PARTITIONS-1:0] take_hit;
+
+  // SETTINGS
+  // The settings are registered to keep the wide bank tables off the count
+  // update. A bank is written only while it is the unlocked shadow, and a
+  // COMMIT comes at least two cycles after the last write, so the copy is
+  // current before the bank can become the regulator's.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_q <= '0;
+    end else begin
+      settings_q <= cfg;
+    end
+  end
 
   // REGULATOR BANK
   // The oldest line still ahead of C4 decides the bank of the next cycle,
@@ -68,7 +82,7 @@ module bss_bw_regulator
   assign period_plus_one = {1'b0, period_q} + 1'b1;
 
   for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_refill
-    assign refill[candidate] = (period_plus_one >= {1'b0, cfg[candidate].refill_period});
+    assign refill[candidate] = (period_plus_one >= {1'b0, settings_q[candidate].refill_period});
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,15 +109,8 @@ module bss_bw_regulator
 
   // COUNTS
   // Every count is updated for both banks as the next one, with and without
-  // a refill and a take, so the period compare, the next bank and the late
-  // take only steer selects. A count never exceeds BURST of the regulator's
-  // bank, so limiting it to BURST of the next bank is the switch limit and
-  // changes nothing without a switch. A take lowers the count by one unless
-  // the result is already at the limit.
+  // a take, so the next bank and the late take only steer selects.
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_count
-    logic [TOKEN_W-1:0] count_minus_one;
-    logic count_zero;
-    logic count_one;
     logic [NUM_BANKS-1:0] update_by_bank;
     logic [NUM_BANKS-1:0][TOKEN_W-1:0] idle_by_bank;
     logic [NUM_BANKS-1:0][TOKEN_W-1:0] take_by_bank;
@@ -114,69 +121,26 @@ module bss_bw_regulator
     logic donor_ready;
     logic update;
 
-    assign count_minus_one = count_q[partition] - 1'b1;
-    assign count_zero = (count_q[partition] == '0);
-    assign count_one = (count_q[partition] == TOKEN_W'(1));
-    assign enabled = cfg[bank_q].partitions[partition].enable;
+    assign enabled = settings_q[bank_q].partitions[partition].enable;
     assign primary_ready = primary_one_hot[partition] && enabled;
     assign donor_ready = donor_one_hot[partition] && enabled;
     assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready);
 
+    // One instance per bank keeps the two adders apart, so the late next
+    // bank is not moved in front of one shared adder.
     for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_bank
-      regulator_part_t settings;
-      logic switched;
-      logic load;
-      logic add;
-      logic [TOKEN_W:0] sum;
-      logic [TOKEN_W-1:0] sum_after_take;
-      logic rate_zero;
-      logic burst_zero;
-      logic limit_held;
-      logic limit_added;
-      logic [TOKEN_W-1:0] idle_held;
-      logic [TOKEN_W-1:0] idle_added;
-      logic [TOKEN_W-1:0] take_held;
-      logic [TOKEN_W-1:0] take_added;
-      logic idle_zero;
-      logic take_zero;
-
-      assign settings = cfg[candidate].partitions[partition];
-      assign switched = (bank_q != 1'(candidate));
-      assign load = switched && settings.enable && !cfg[bank_q].partitions[partition].enable;
-      assign add = refill[candidate] && settings.enable;
-
-      assign sum = {1'b0, count_q[partition]} + {1'b0, settings.rate};
-      assign sum_after_take = count_minus_one + settings.rate;
-      assign rate_zero = (settings.rate == '0);
-      assign burst_zero = (settings.burst == '0);
-
-      assign limit_held = load || (count_q[partition] > settings.burst);
-      assign limit_added = load || (sum > {1'b0, settings.burst});
-
-      // Without refill
-      assign idle_held = limit_held ? settings.burst : count_q[partition];
-      assign take_held = limit_held ? settings.burst : count_minus_one;
-
-      // With refill
-      assign idle_added = limit_added ? settings.burst : sum[TOKEN_W-1:0];
-      assign take_added = limit_added ? settings.burst : sum_after_take;
-
-      // Zero flags
-      always_comb begin
-        if (add) begin
-          idle_zero = limit_added ? burst_zero : (count_zero && rate_zero);
-          take_zero = limit_added ? burst_zero : (count_one && rate_zero);
-        end else begin
-          idle_zero = limit_held ? burst_zero : count_zero;
-          take_zero = limit_held ? burst_zero : count_one;
-        end
-      end
-
-      assign idle_by_bank[candidate] = add ? idle_added : idle_held;
-      assign take_by_bank[candidate] = add ? take_added : take_held;
-      assign idle_empty_by_bank[candidate] = settings.enable && idle_zero;
-      assign take_empty_by_bank[candidate] = settings.enable && take_zero;
-      assign update_by_bank[candidate] = switched || add;
+      bss_bw_bucket_next u_bucket_next (
+          .settings   (settings_q[candidate].partitions[partition]),
+          .switched   (bank_q != 1'(candidate)),
+          .enabled_now(enabled),
+          .refill     (refill[candidate]),
+          .count      (count_q[partition]),
+          .idle_count (idle_by_bank[candidate]),
+          .take_count (take_by_bank[candidate]),
+          .idle_empty (idle_empty_by_bank[candidate]),
+          .take_empty (take_empty_by_bank[candidate]),
+          .update     (update_by_bank[candidate])
+      );
     end
 
     // The enable covers both partitions of the line in C4, which keeps the
