@@ -126,8 +126,7 @@ module bss_bw_regulator
     assign donor_ready = donor_one_hot[partition] && enabled;
     assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready);
 
-    // One instance per bank keeps the two adders apart, so the late next
-    // bank is not moved in front of one shared adder.
+    // Update for each bank
     for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_bank
       bss_bw_bucket_next u_bucket_next (
           .settings   (settings_q[candidate].partitions[partition]),
