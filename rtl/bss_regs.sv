@@ -45,7 +45,11 @@ module bss_regs
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_nack_fallback,
     input part_event_t                             trk_rgs_redirect_fallback,
     input part_event_t                             cls_rgs_fallback,
+    input part_event_t                             cls_rgs_throttle,
     input logic        [ NUM_BANKS-1:0][INDEX_W:0] trk_rgs_inflight_count,
+
+    // REGULATORS
+    input logic [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
 
     // ERROR LOG
     output logic                                    rgs_evt_pop,
@@ -66,6 +70,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordIrqStatus = 5'h04;
   localparam logic [WordW-1:0] WordIrqEnable = 5'h05;
   localparam logic [WordW-1:0] WordOldInflight = 5'h06;
+  localparam logic [WordW-1:0] WordRegulatorEmpty = 5'h07;
   localparam logic [WordW-1:0] WordErrlogStatus = 5'h08;
   localparam logic [WordW-1:0] WordErrlogInfo = 5'h09;
   localparam logic [WordW-1:0] WordErrlogAddrLo = 5'h0A;
@@ -79,7 +84,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0200;
 
   // FIELDS
   localparam int IrqErrlogBit = 0;
@@ -100,6 +105,7 @@ module bss_regs
   localparam int InjectHighW = TAG_WORD_W - APB_DATA_W;
   localparam logic [3:0] TcamLastWord = 4'd8;
   localparam logic [2:0] WindowLastWord = 3'd4;
+  localparam int CounterKindLsb = 7;  // 0x0400 stash, 0x0480 fallback, 0x0500 throttle
 
   // Reserved bits of the TCAM words, cleared on read
   localparam logic [APB_DATA_W-1:0] TcamHighWordMask = 32'h0000_FFFF;
@@ -127,7 +133,8 @@ module bss_regs
     TARGET_ECC_CORRECTED,
     TARGET_ECC_UNCORRECTABLE,
     TARGET_ECC_INJECT_LO,
-    TARGET_ECC_INJECT_HI
+    TARGET_ECC_INJECT_HI,
+    TARGET_THROTTLE_COUNT
   } target_e;
 
   // Where the access phase takes PRDATA from
@@ -161,7 +168,9 @@ module bss_regs
   logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_read_data;
   logic [NUM_BANKS-1:0] bank_write_valid;
   logic [APB_DATA_W-1:0] counter_read_data;
+  logic throttle_clear;
   logic shadow_bank;
+  logic [NUM_PARTITIONS-1:0] regulator_empty_q;
 
   // Transfer state
   logic busy_q;
@@ -205,7 +214,7 @@ module bss_regs
     control_mapped = 1'b0;
     case (control_word)
       WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
-      WordOldInflight, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
+      WordOldInflight, WordRegulatorEmpty, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
       WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordEccStatus, WordEccCorrected,
       WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
       control_mapped = 1'b1;
@@ -221,15 +230,16 @@ module bss_regs
       if (apb_paddr[15:6] == '0 || (apb_paddr[15:6] == 10'h001 && apb_paddr[5])) begin
         region = control_mapped ? REGION_CONTROL : REGION_NONE;
       end else if (apb_paddr[15:6] == 10'h001) begin
-        // 0x40 to 0x48 shadow, 0x50 to 0x58 active
-        if (apb_paddr[3:2] != 2'b11) begin
-          region = apb_paddr[4] ? REGION_ACTIVE : REGION_SHADOW;
-        end
+        // 0x40 to 0x4C shadow, 0x50 to 0x5C active
+        region = apb_paddr[4] ? REGION_ACTIVE : REGION_SHADOW;
       end else if (apb_paddr[15:8] == 8'h01) begin
         region = REGION_SHADOW;
       end else if (apb_paddr[15:8] == 8'h02) begin
         region = REGION_ACTIVE;
-      end else if (apb_paddr[15:8] == 8'h04) begin
+      end else if (apb_paddr[15:8] == 8'h03) begin
+        // 0x300 regulators, 0x380 their active copies
+        region = apb_paddr[7] ? REGION_ACTIVE : REGION_SHADOW;
+      end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A) begin
         region = REGION_COUNTER;
       end else if (apb_paddr[15:9] == 7'h04) begin
         region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
@@ -255,6 +265,8 @@ module bss_regs
     if (apb_pwrite && !setup_error) begin
       if (region == REGION_SHADOW) begin
         setup_target = TARGET_BANK;
+      end else if (region == REGION_COUNTER && apb_paddr[8]) begin
+        setup_target = TARGET_THROTTLE_COUNT;
       end else if (region == REGION_CONTROL) begin
         case (control_word)
           WordCommit: setup_target = TARGET_COMMIT;
@@ -341,12 +353,15 @@ module bss_regs
   // region. Addresses outside the two active ranges are remapped harmlessly,
   // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
+      || (apb_paddr[15:8] == 8'h03 && apb_paddr[7])
       || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
 
   always_comb begin
     bank_read_offset = apb_paddr;
     if (apb_paddr[15:8] == 8'h02) begin
       bank_read_offset[15:8] = 8'h01;
+    end else if (apb_paddr[15:8] == 8'h03) begin
+      bank_read_offset[7] = 1'b0;
     end else if (apb_paddr[15:6] == 10'h001) begin
       bank_read_offset[4] = 1'b0;
     end
@@ -370,6 +385,8 @@ module bss_regs
   end
 
   // COUNTERS
+  assign throttle_clear = complete && target_q == TARGET_THROTTLE_COUNT;
+
   bss_regs_counters u_counters (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -377,10 +394,24 @@ module bss_regs
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
       .cls_rgs_fallback         (cls_rgs_fallback),
-      .read_fallback            (apb_paddr[7]),
+      .cls_rgs_throttle         (cls_rgs_throttle),
+      .throttle_clear           (throttle_clear),
+      .throttle_clear_partition (offset_q[6:2]),
+      .read_kind                (apb_paddr[CounterKindLsb+:2]),
       .read_partition           (apb_paddr[6:2]),
       .read_data                (counter_read_data)
   );
+
+  // REGULATOR STATUS
+  // Registered once more on its way in from classify. With the sample taken
+  // in the setup cycle the read is at most three cycles old, as allowed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regulator_empty_q <= '0;
+    end else begin
+      regulator_empty_q <= cls_rgs_regulator_empty;
+    end
+  end
 
   // ECC COUNTERS
   assign ecc_corrected_clear = complete && target_q == TARGET_ECC_CORRECTED;
@@ -438,6 +469,7 @@ module bss_regs
       WordStatus: control_rdata[2:0] = {rcf_rgs_shadow_locked, rcf_rgs_active_bank, init_done};
       WordIrqStatus: control_rdata[NumIrqs-1:0] = irq_status;
       WordIrqEnable: control_rdata[NumIrqs-1:0] = irq_enable_q;
+      WordRegulatorEmpty: control_rdata = regulator_empty_q;
       WordOldInflight: begin
         if (rcf_rgs_shadow_locked) begin
           control_rdata[INDEX_W:0] = trk_rgs_inflight_count[!rcf_rgs_active_bank];

@@ -17,7 +17,9 @@ module bss_regs_bank
   localparam logic [APB_ADDR_W-1:0] AddrMode = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] AddrClusterMapLo = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] AddrClusterMapHi = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] AddrRefillPeriod = 16'h004C;
   localparam logic [7:0] PartitionPage = 8'h01;  // 0x0100 + 8p
+  localparam logic [8:0] RegulatorPage = 9'h006;  // 0x0300 + 4p
   localparam logic [6:0] WindowPage = 7'h04;  // 0x0800 + 32w
 
   localparam int WordW = 3;
@@ -33,6 +35,9 @@ module bss_regs_bank
   localparam int ModeFallbackBit = 4;
   localparam int ModeDonorLsb = 8;
   localparam int CtrlValidBit = 31;
+  localparam int RegulatorRateLsb = 0;
+  localparam int RegulatorBurstLsb = 16;
+  localparam int RegulatorEnableBit = 31;
   localparam int HalfClusters = NUM_CLUSTERS / 2;
   localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
 
@@ -40,33 +45,44 @@ module bss_regs_bank
   logic [NUM_CLUSTERS-1:0][SLICE_W-1:0] cluster_map_q;
   partition_cfg_t [NUM_PARTITIONS-1:0] partitions_q;
   window_t [NUM_WINDOWS-1:0] windows_q;
+  logic [PERIOD_W-1:0] refill_period_q;
+  regulator_part_t [NUM_PARTITIONS-1:0] regulators_q;
 
   logic write_partition_page;
+  logic write_regulator_page;
   logic write_window_page;
   logic [PARTITION_W-1:0] write_partition;
+  logic [PARTITION_W-1:0] write_regulator;
   logic [WINDOW_W-1:0] write_window;
   logic [WordW-1:0] write_word;
 
   // Read select, one-hot, decoded in the setup cycle
   logic read_mode;
   logic [1:0] read_cluster_half;
-  logic [NUM_PARTITIONS-1:0] read_partition;
+  logic read_refill_period;
+  logic [NUM_PARTITIONS-1:0] read_ways;
+  logic [NUM_PARTITIONS-1:0] read_limit;
+  logic [NUM_PARTITIONS-1:0] read_regulator;
   logic [NUM_WINDOWS-1:0] read_window;
   logic [NumWindowWords-1:0] read_window_word;
   logic read_mode_q;
   logic [1:0] read_cluster_half_q;
-  logic [NUM_PARTITIONS-1:0] read_partition_q;
-  logic read_limit_q;
+  logic read_refill_period_q;
+  logic [NUM_PARTITIONS-1:0] read_ways_q;
+  logic [NUM_PARTITIONS-1:0] read_limit_q;
+  logic [NUM_PARTITIONS-1:0] read_regulator_q;
   logic [NUM_WINDOWS-1:0] read_window_q;
   logic [NumWindowWords-1:0] read_window_word_q;
 
-  partition_cfg_t selected_partition;
+  logic [APB_DATA_W-1:0] partition_word;
   window_t selected_window;
 
   // WRITE DECODE
   assign write_partition_page = (write_offset[15:8] == PartitionPage);
+  assign write_regulator_page = (write_offset[15:7] == RegulatorPage);
   assign write_window_page = (write_offset[15:9] == WindowPage);
   assign write_partition = write_offset[7:3];
+  assign write_regulator = write_offset[6:2];
   assign write_window = write_offset[8:5];
   assign write_word = write_offset[4:2];
 
@@ -115,6 +131,27 @@ module bss_regs_bank
         partitions_q[p].credit_limit <= '0;
       end else if (selected && write_offset[2]) begin
         partitions_q[p].credit_limit <= write_data[CREDIT_W-1:0];
+      end
+    end
+  end
+
+  // REGULATORS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_period_q <= '0;
+    end else if (write_valid && write_offset == AddrRefillPeriod) begin
+      refill_period_q <= write_data[PERIOD_W-1:0];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_regulator
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regulators_q[p] <= '0;
+      end else if (write_valid && write_regulator_page && write_regulator == PARTITION_W'(p)) begin
+        regulators_q[p].enable <= write_data[RegulatorEnableBit];
+        regulators_q[p].burst  <= write_data[RegulatorBurstLsb+:TOKEN_W];
+        regulators_q[p].rate   <= write_data[RegulatorRateLsb+:TOKEN_W];
       end
     end
   end
@@ -175,10 +212,17 @@ module bss_regs_bank
   assign read_mode = (read_offset == AddrMode);
   assign read_cluster_half[0] = (read_offset == AddrClusterMapLo);
   assign read_cluster_half[1] = (read_offset == AddrClusterMapHi);
+  assign read_refill_period = (read_offset == AddrRefillPeriod);
 
+  // Each partition word has its own select, so the three partition tables
+  // share one OR tree.
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_read_partition
-    assign read_partition[p] = (read_offset[15:8] == PartitionPage)
-        && (read_offset[7:3] == PARTITION_W'(p));
+    logic selected;
+    assign selected = (read_offset[15:8] == PartitionPage) && (read_offset[7:3] == PARTITION_W'(p));
+    assign read_ways[p] = selected && !read_offset[2];
+    assign read_limit[p] = selected && read_offset[2];
+    assign read_regulator[p] = (read_offset[15:7] == RegulatorPage)
+        && (read_offset[6:2] == PARTITION_W'(p));
   end
 
   for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_read_window
@@ -193,15 +237,19 @@ module bss_regs_bank
     if (!rst_n) begin
       read_mode_q <= 1'b0;
       read_cluster_half_q <= '0;
-      read_partition_q <= '0;
-      read_limit_q <= 1'b0;
+      read_refill_period_q <= 1'b0;
+      read_ways_q <= '0;
+      read_limit_q <= '0;
+      read_regulator_q <= '0;
       read_window_q <= '0;
       read_window_word_q <= '0;
     end else if (read_capture) begin
       read_mode_q <= read_mode;
       read_cluster_half_q <= read_cluster_half;
-      read_partition_q <= read_partition;
-      read_limit_q <= read_offset[2];
+      read_refill_period_q <= read_refill_period;
+      read_ways_q <= read_ways;
+      read_limit_q <= read_limit;
+      read_regulator_q <= read_regulator;
       read_window_q <= read_window;
       read_window_word_q <= read_window_word;
     end
@@ -209,9 +257,19 @@ module bss_regs_bank
 
   // READ DATA
   always_comb begin
-    selected_partition = '0;
+    partition_word = '0;
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      selected_partition |= read_partition_q[p] ? partitions_q[p] : '0;
+      if (read_ways_q[p]) begin
+        partition_word[WAY_W-1:0] |= partitions_q[p].way_mask;
+      end
+      if (read_limit_q[p]) begin
+        partition_word[CREDIT_W-1:0] |= partitions_q[p].credit_limit;
+      end
+      if (read_regulator_q[p]) begin
+        partition_word[RegulatorRateLsb+:TOKEN_W] |= regulators_q[p].rate;
+        partition_word[RegulatorBurstLsb+:TOKEN_W] |= regulators_q[p].burst;
+        partition_word[RegulatorEnableBit] |= regulators_q[p].enable;
+      end
     end
   end
 
@@ -235,11 +293,11 @@ module bss_regs_bank
       read_data[SLICE_W*c+:SLICE_W] |= read_cluster_half_q[1] ? cluster_map_q[c+HalfClusters] : '0;
     end
 
-    if (read_limit_q) begin
-      read_data[CREDIT_W-1:0] |= selected_partition.credit_limit;
-    end else begin
-      read_data[WAY_W-1:0] |= selected_partition.way_mask;
+    if (read_refill_period_q) begin
+      read_data[PERIOD_W-1:0] |= refill_period_q;
     end
+
+    read_data |= partition_word;
 
     if (read_window_word_q[WordBaseLo]) begin
       read_data |= selected_window.base[APB_DATA_W-1:0];
@@ -264,7 +322,7 @@ module bss_regs_bank
           cluster_map: cluster_map_q,
           partitions: partitions_q,
           windows: windows_q,
-          regulator: '0
+          regulator: '{refill_period: refill_period_q, partitions: regulators_q}
       };
 
 endmodule

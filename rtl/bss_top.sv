@@ -145,6 +145,8 @@ module bss_top
 
   decision_t cls_trk_decision_c5;
   part_event_t cls_rgs_fallback;
+  part_event_t cls_rgs_throttle;
+  logic [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty;
   err_event_t cls_evt_sideband;
   err_event_t cls_evt_entry;
   err_event_t [NUM_SLICES-1:0] cls_evt_credit;
@@ -295,8 +297,8 @@ module bss_top
       .cls_all_init_done        (init_done),
       .cls_trk_decision_c5      (cls_trk_decision_c5),
       .cls_rgs_fallback         (cls_rgs_fallback),
-      .cls_rgs_throttle         (),
-      .cls_rgs_regulator_empty  (),
+      .cls_rgs_throttle         (cls_rgs_throttle),
+      .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
       .cls_evt_sideband         (cls_evt_sideband),
       .cls_evt_entry            (cls_evt_entry),
       .cls_evt_credit           (cls_evt_credit),
@@ -518,7 +520,9 @@ module bss_top
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
       .cls_rgs_fallback         (cls_rgs_fallback),
+      .cls_rgs_throttle         (cls_rgs_throttle),
       .trk_rgs_inflight_count   (trk_rcf_inflight_count),
+      .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
       .rgs_evt_pop              (rgs_evt_pop),
       .rgs_evt_clear_lost       (rgs_evt_clear_lost),
       .evt_rgs_head             (evt_rgs_head),

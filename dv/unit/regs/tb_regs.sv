@@ -7,8 +7,14 @@ module tb_regs;
   localparam int RandomTransfers = 4000;
   localparam int CounterCycles = 2000;
   localparam int QuietCycles = 5;
+  localparam int CounterLatency = 8;  // a counter shows an event within 8 cycles
+  localparam int EmptyHistory = 4;  // REGULATOR_EMPTY may show cycles a-3 to a
   localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
-  localparam int NumControl = 18;  // registers below 0x80, mode and cluster map aside
+  localparam int NumControl = 19;  // registers below 0x80, mode, cluster map and period aside
+  localparam int NumBankWords = 4;  // MODE, CLUSTER_MAP_LO, CLUSTER_MAP_HI, REFILL_PERIOD
+  localparam int NumPartitionWords = 9;  // mapped addresses of each partition
+  localparam logic [31:0] VersionValue = 32'h0001_0200;
+  localparam logic [31:0] RegulatorMask = 32'h8FFF_0FFF;
   localparam logic [TAG_WORD_W-1:0] NoFlip = '0;
 
   // Check bit masks of the (39,32) code, C0 first
@@ -24,13 +30,14 @@ module tb_regs;
 
   // Holes of the map next to mapped registers
   localparam int HoleAddresses[16] = '{
-      'h001C,
       'h0038,
       'h003C,
-      'h004C,
-      'h005C,
-      'h0300,
-      'h0500,
+      'h0078,
+      'h007C,
+      'h0302,
+      'h0580,
+      'h05FC,
+      'h0600,
       'h0814,
       'h081C,
       'h1024,
@@ -38,8 +45,7 @@ module tb_regs;
       'h2000,
       'h5000,
       'h4001,
-      'h006C,
-      'h0078
+      'h006C
   };
 
   // CLOCK, RESET AND WATCHDOG
@@ -101,6 +107,8 @@ module tb_regs;
   part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
   part_event_t trk_rgs_redirect_fallback;
   part_event_t cls_rgs_fallback;
+  part_event_t cls_rgs_throttle;
+  logic [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty;
   logic [NUM_BANKS-1:0][INDEX_W:0] inflight_count;
   err_event_t [NUM_ERR_SOURCES-1:0] all_evt_error;
   logic rgs_evt_pop;
@@ -164,7 +172,9 @@ module tb_regs;
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
       .cls_rgs_fallback         (cls_rgs_fallback),
+      .cls_rgs_throttle         (cls_rgs_throttle),
       .trk_rgs_inflight_count   (inflight_count),
+      .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
       .rgs_evt_pop              (rgs_evt_pop),
       .rgs_evt_clear_lost       (rgs_evt_clear_lost),
       .evt_rgs_head             (evt_rgs_head),
@@ -304,6 +314,7 @@ module tb_regs;
     K_IRQ_STATUS,
     K_IRQ_ENABLE,
     K_OLD_INFLIGHT,
+    K_REGULATOR_EMPTY,
     K_ERRLOG_STATUS,
     K_ERRLOG_INFO,
     K_ERRLOG_ADDR_LO,
@@ -319,7 +330,8 @@ module tb_regs;
     K_TAG,
     K_ACTIVE,
     K_STASH_COUNT,
-    K_FALLBACK_COUNT
+    K_FALLBACK_COUNT,
+    K_THROTTLE_COUNT
   } reg_kind_e;
 
   typedef struct {
@@ -356,6 +368,7 @@ module tb_regs;
     add_register('h0010, K_IRQ_STATUS, 0, 0);
     add_register('h0014, K_IRQ_ENABLE, 0, 0);
     add_register('h0018, K_OLD_INFLIGHT, 0, 0);
+    add_register('h001C, K_REGULATOR_EMPTY, 0, 0);
     add_register('h0020, K_ERRLOG_STATUS, 0, 0);
     add_register('h0024, K_ERRLOG_INFO, 0, 0);
     add_register('h0028, K_ERRLOG_ADDR_LO, 0, 0);
@@ -367,7 +380,7 @@ module tb_regs;
     add_register('h0068, K_ECC_UNCORRECTABLE, 0, 0);
     add_register('h0070, K_ECC_INJECT_LO, 0, 0);
     add_register('h0074, K_ECC_INJECT_HI, 0, 0);
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < NumBankWords; k++) begin
       add_register('h0040 + 4 * k, K_SHADOW, 'h0040 + 4 * k, 0);
       add_register('h0050 + 4 * k, K_ACTIVE, 'h0040 + 4 * k, 0);
     end
@@ -376,8 +389,11 @@ module tb_regs;
         add_register('h0100 + 8 * p + 4 * k, K_SHADOW, 'h0100 + 8 * p + 4 * k, p);
         add_register('h0200 + 8 * p + 4 * k, K_ACTIVE, 'h0100 + 8 * p + 4 * k, p);
       end
+      add_register('h0300 + 4 * p, K_SHADOW, 'h0300 + 4 * p, p);
+      add_register('h0380 + 4 * p, K_ACTIVE, 'h0300 + 4 * p, p);
       add_register('h0400 + 4 * p, K_STASH_COUNT, 0, p);
       add_register('h0480 + 4 * p, K_FALLBACK_COUNT, 0, p);
+      add_register('h0500 + 4 * p, K_THROTTLE_COUNT, 0, p);
     end
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       for (int k = 0; k < 5; k++) begin
@@ -398,6 +414,8 @@ module tb_regs;
     int word;
     if (address == 'h0040) return 32'h0000_1F13;
     if (address == 'h0044 || address == 'h0048) return 32'hFFFF_FFFF;
+    if (address == 'h004C) return 32'h0000_FFFF;
+    if (address >= 'h0300 && address < 'h0380) return RegulatorMask;
     if (address >= 'h0100 && address < 'h0200) begin
       return (address % 8 == 0) ? 32'h0000_FFFF : 32'h0000_0FFF;
     end
@@ -439,6 +457,10 @@ module tb_regs;
   logic [NUM_PARTITIONS-1:0] m_shrink;
   logic [31:0] m_stash[NUM_PARTITIONS];
   logic [31:0] m_fallback[NUM_PARTITIONS];
+  logic [31:0] m_throttle[NUM_PARTITIONS];
+  logic [NUM_PARTITIONS-1:0] empty_history[EmptyHistory];  // [0] is the current cycle
+  int empty_reads_seen;
+  bit throttle_free;  // THROTTLE_COUNT[9] is not predicted while set
   log_entry_t m_log[$];
   int m_lost;
   int commits_seen;
@@ -470,6 +492,7 @@ module tb_regs;
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       m_stash[p] = '0;
       m_fallback[p] = '0;
+      m_throttle[p] = '0;
     end
     m_log.delete();
     m_lost = 0;
@@ -512,6 +535,14 @@ module tb_regs;
       word = stored(bank, 'h0810 + 32 * w);
       cfg.windows[w].valid = word[31];
       cfg.windows[w].tag_index = word[9:0];
+    end
+    word = stored(bank, 'h004C);
+    cfg.regulator.refill_period = word[15:0];
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      word = stored(bank, 'h0300 + 4 * p);
+      cfg.regulator.partitions[p].enable = word[31];
+      cfg.regulator.partitions[p].burst = word[27:16];
+      cfg.regulator.partitions[p].rate = word[11:0];
     end
     return cfg;
   endfunction
@@ -556,7 +587,7 @@ module tb_regs;
     end
     case (entry.kind)
       K_ID: data = 32'h4253_5355;
-      K_VERSION: data = 32'h0001_0000;
+      K_VERSION: data = VersionValue;
       K_STATUS: data = {29'b0, m_locked, m_active, init_done};
       K_IRQ_STATUS: begin
         data = {28'b0, m_ecc.uncorrectable, m_ecc.corrected, m_commit_done, m_log.size() != 0};
@@ -590,6 +621,7 @@ module tb_regs;
       K_ACTIVE: data = stored(m_active, entry.shadow_address);
       K_STASH_COUNT: data = m_stash[entry.index];
       K_FALLBACK_COUNT: data = m_fallback[entry.index];
+      K_THROTTLE_COUNT: data = m_throttle[entry.index];
       default: data = '0;
     endcase
   endfunction
@@ -623,6 +655,7 @@ module tb_regs;
         m_inject = '0;
       end
       K_ERRLOG_STATUS: m_lost = 0;
+      K_THROTTLE_COUNT: m_throttle[entry.index] = '0;
       K_ERRLOG_POP: if (m_log.size() != 0) void'(m_log.pop_front());
       K_SHADOW: begin
         bank_store[int'(!m_active)*'h10000+address] = data & field_mask(address);
@@ -672,6 +705,7 @@ module tb_regs;
     if (!rst_n) begin
       check(!apb_pready, "apb_pready high in reset");
       model_reset();
+      for (int k = 0; k < EmptyHistory; k++) empty_history[k] = '0;
       mon_busy = 1'b0;
       mon_tag_wait = 1'b0;
       quiet_count = 0;
@@ -685,6 +719,10 @@ module tb_regs;
       check(rcf_all_shrink == (m_locked ? m_shrink : '0), $sformatf(
             "shrink mask %h, expected %h", rcf_all_shrink, m_locked ? m_shrink : '0));
       m_commit_last = 1'b0;
+
+      // Regulator status of this cycle and the three before it
+      for (int k = EmptyHistory - 1; k > 0; k--) empty_history[k] = empty_history[k-1];
+      empty_history[0] = cls_rgs_regulator_empty;
 
       // Exported tables
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -727,9 +765,24 @@ module tb_regs;
         if (apb_pready) begin
           check(apb_pslverr == mon_error, $sformatf(
                 "pslverr %0b at %h, expected %0b", apb_pslverr, mon_address, mon_error));
-          if (!mon_write && !(log_free && is_log_register(mon_address))) begin
-            check(apb_prdata == mon_data, $sformatf(
-                  "read %h: %h, expected %h", mon_address, apb_prdata, mon_data));
+          if (!mon_write && mon_address == 'h001C) begin
+            check(
+                apb_prdata inside {empty_history[0], empty_history[1], empty_history[2],
+                                     empty_history[3]},
+                $sformatf(
+                "REGULATOR_EMPTY %h, inputs %h %h %h %h from the access phase back",
+                apb_prdata,
+                empty_history[0],
+                empty_history[1],
+                empty_history[2],
+                empty_history[3]
+                ));
+            empty_reads_seen++;
+          end else if (!mon_write && !(log_free && is_log_register(mon_address))) begin
+            if (!(throttle_free && mon_address == 'h0500 + 4 * 9)) begin
+              check(apb_prdata == mon_data, $sformatf(
+                    "read %h: %h, expected %h", mon_address, apb_prdata, mon_data));
+            end
           end else if (!mon_error) begin
             apply_write(mon_address, apb_pwdata);
             if (mon_address == 'h0060) expected_clear = apb_pwdata[1:0];
@@ -770,6 +823,10 @@ module tb_regs;
       end
       if (trk_rgs_redirect_fallback.valid) m_fallback[trk_rgs_redirect_fallback.partition]++;
       if (cls_rgs_fallback.valid) m_fallback[cls_rgs_fallback.partition]++;
+      if (cls_rgs_throttle.valid) begin
+        m_throttle[cls_rgs_throttle.partition] =
+            saturated_add(m_throttle[cls_rgs_throttle.partition]);
+      end
 
       // Error events
       arrivals = 0;
@@ -869,6 +926,7 @@ module tb_regs;
     trk_rgs_nack_fallback = '0;
     trk_rgs_redirect_fallback = '0;
     cls_rgs_fallback = '0;
+    cls_rgs_throttle = '0;
     all_evt_error = '0;
     cls_rgs_ecc = '0;
   endtask
@@ -1167,9 +1225,9 @@ module tb_regs;
           end else if (pick < 60) begin
             address = mapped_addresses[$urandom_range(mapped_addresses.size()-1)];
           end else begin
-            // The control, mode, partition, counter and window registers
-            address =
-                mapped_addresses[$urandom_range(NumControl+6+6*NUM_PARTITIONS+5*NUM_WINDOWS-1)];
+            // The control, bank, partition, regulator, counter and window registers
+            address = mapped_addresses[$urandom_range(NumControl+2*NumBankWords+NumPartitionWords*
+                                                      NUM_PARTITIONS+5*NUM_WINDOWS-1)];
           end
           apb_access(1'($urandom), address, (address == 'h000C) ? 32'($urandom_range(1)) : $urandom,
                      rdata, error);
@@ -1406,6 +1464,219 @@ module tb_regs;
     idle(SweepCycles + 2);
   endtask
 
+  // BANDWIDTH REGULATORS
+  task automatic throttle_event(input int partition);
+    #1 cls_rgs_throttle = '{1'b1, PARTITION_W'(partition)};
+    @(posedge clk);
+    #1 cls_rgs_throttle = '0;
+  endtask
+
+  task automatic expect_read(input int address, input logic [31:0] expected, input string step);
+    logic [31:0] rdata;
+    bit error;
+    apb_access(1'b0, address, '0, rdata, error);
+    check(!error && rdata == expected, $sformatf(
+          "%s: %h reads %h, error %0b, expected %h", step, address, rdata, error, expected));
+  endtask
+
+  task automatic test_regulator_settings();
+    logic [31:0] rdata;
+    bit error;
+    bit shadow;
+    regulator_part_t expected_part;
+
+    // Reset values of both banks
+    expect_read('h004C, '0, "REFILL_PERIOD after reset");
+    expect_read('h005C, '0, "ACTIVE_REFILL_PERIOD after reset");
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      expect_read('h0300 + 4 * p, '0, "REGULATOR after reset");
+      expect_read('h0380 + 4 * p, '0, "ACTIVE_REGULATOR after reset");
+      expect_read('h0500 + 4 * p, '0, "THROTTLE_COUNT after reset");
+    end
+
+    // Reserved bits read 0
+    apb_write('h004C, 32'hFFFF_FFFF);
+    expect_read('h004C, 32'h0000_FFFF, "REFILL_PERIOD of all ones");
+    apb_write('h0300 + 4 * 5, 32'hFFFF_FFFF);
+    expect_read('h0300 + 4 * 5, 32'h8FFF_0FFF, "REGULATOR of all ones");
+    apb_write('h0300 + 4 * 5, 32'h7000_F000);
+    expect_read('h0300 + 4 * 5, '0, "REGULATOR of reserved bits only");
+
+    // Shadow writes reach only the shadow bank until the commit
+    shadow = !rcf_all_active_bank;
+    apb_write('h004C, 32'h0000_0400);
+    apb_write('h0300 + 4 * 7, 32'h8123_0045);
+    apb_write('h0300 + 4 * 31, 32'h0010_0FFF);
+    expect_read('h005C, stored(!shadow, 'h004C), "ACTIVE_REFILL_PERIOD before the commit");
+    expect_read('h0380 + 4 * 7, stored(!shadow, 'h0300 + 4 * 7),
+                "ACTIVE_REGULATOR[7] before the commit");
+    expected_part = '{enable: 1'b1, burst: 12'h123, rate: 12'h045};
+    check(rgs_all_bank_cfg[shadow].regulator.partitions[7] == expected_part, $sformatf(
+          "REGULATOR[7] gives %p", rgs_all_bank_cfg[shadow].regulator.partitions[7]));
+    check(rgs_all_bank_cfg[shadow].regulator.refill_period == 16'h0400, $sformatf(
+          "REFILL_PERIOD gives %h", rgs_all_bank_cfg[shadow].regulator.refill_period));
+
+    // Commit with lines in flight: the new settings are active, the shadow
+    // bank is locked and active reads never wait or fail
+    inflight_count[!shadow] = 8'd4;
+    apb_write('h000C, 32'h1);
+    check(rcf_all_active_bank == shadow, "commit did not flip the active bank");
+    expect_read('h005C, 32'h0000_0400, "ACTIVE_REFILL_PERIOD after the commit");
+    expect_read('h0380 + 4 * 7, 32'h8123_0045, "ACTIVE_REGULATOR[7] after the commit");
+    expect_read('h0380 + 4 * 31, 32'h0010_0FFF, "ACTIVE_REGULATOR[31] after the commit");
+    apb_access(1'b1, 'h0300 + 4 * 7, 32'h0, rdata, error);
+    check(error, "REGULATOR write while locked got no PSLVERR");
+    apb_access(1'b1, 'h004C, 32'h1, rdata, error);
+    check(error, "REFILL_PERIOD write while locked got no PSLVERR");
+    apb_access(1'b0, 'h0300 + 4 * 7, '0, rdata, error);
+    check(error && rdata == '0, "REGULATOR read while locked");
+    apb_access(1'b1, 'h0380 + 4 * 7, 32'h0, rdata, error);
+    check(!error, "write to ACTIVE_REGULATOR got PSLVERR");
+    expect_read('h0380 + 4 * 7, 32'h8123_0045, "ACTIVE_REGULATOR[7] after a write to it");
+
+    // After the release the old bank is the shadow bank again
+    #1 inflight_count = '0;
+    idle(3);
+    check(!rcf_all_shadow_locked, "lock held after the old bank drained");
+    expect_read('h0300 + 4 * 7, stored(!shadow, 'h0300 + 4 * 7), "REGULATOR[7] after the release");
+    apb_write('h0300 + 4 * 7, 32'h8001_0001);
+    expect_read('h0300 + 4 * 7, 32'h8001_0001, "REGULATOR[7] written after the release");
+    expect_read('h0380 + 4 * 7, 32'h8123_0045, "ACTIVE_REGULATOR[7] after a shadow write");
+  endtask
+
+  task automatic test_regulator_empty();
+    logic [31:0] value;
+    bit running;
+
+    // Held input, read exactly
+    for (int k = 0; k < 8; k++) begin
+      value = $urandom;
+      #1 cls_rgs_regulator_empty = value;
+      idle(EmptyHistory);
+      expect_read('h001C, value, "REGULATOR_EMPTY of a held status");
+    end
+    apb_write('h001C, 32'hFFFF_FFFF);
+    expect_read('h001C, value, "REGULATOR_EMPTY after a write to it");
+
+    // A new status every cycle, where the monitor allows cycles a-3 to a
+    running = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < 200; k++) begin
+          apb_read('h001C, value);
+          if ($urandom_range(3) == 0) idle($urandom_range(3, 1));
+        end
+        running = 1'b0;
+      end
+      while (running) begin
+        @(posedge clk);
+        #1 cls_rgs_regulator_empty = $urandom;
+      end
+    join
+    #1 cls_rgs_regulator_empty = '0;
+    idle(EmptyHistory);
+    expect_read('h001C, '0, "REGULATOR_EMPTY back to zero");
+  endtask
+
+  task automatic test_throttle_count();
+    logic [31:0] rdata;
+    int outcomes[2];
+
+    // Random events, then every counter against the model
+    for (int cycle = 0; cycle < CounterCycles; cycle++) begin
+      #1 cls_rgs_throttle = '{1'($urandom), PARTITION_W'($urandom)};
+      @(posedge clk);
+    end
+    clear_events();
+    idle(CounterLatency);
+    for (int p = 0; p < NUM_PARTITIONS; p++) apb_read('h0500 + 4 * p, rdata);
+
+    // Any write clears its own counter only
+    apb_write('h0500 + 4 * 3, 32'hFFFF_FFFF);
+    expect_read('h0500 + 4 * 3, '0, "THROTTLE_COUNT[3] after a clear");
+    apb_write('h0500 + 4 * 4, 32'h0);
+    expect_read('h0500 + 4 * 4, '0, "THROTTLE_COUNT[4] after a clear");
+    expect_read('h0500 + 4 * 5, m_throttle[5], "THROTTLE_COUNT[5] after clears of 3 and 4");
+
+    // Back-to-back events on one partition
+    for (int k = 0; k < 37; k++) throttle_event(3);
+    idle(CounterLatency);
+    expect_read('h0500 + 4 * 3, 32'd37, "THROTTLE_COUNT[3] after 37 events");
+    expect_read('h0500 + 4 * 4, '0, "THROTTLE_COUNT[4] after events on 3");
+
+    // Counting goes on at once after a clear
+    apb_write('h0500 + 4 * 3, '0);
+    idle(CounterLatency);
+    for (int k = 0; k < 5; k++) begin
+      throttle_event(3);
+      idle(1);
+    end
+    idle(CounterLatency);
+    expect_read('h0500 + 4 * 3, 32'd5, "THROTTLE_COUNT[3] after a clear and 5 events");
+
+    // An event up to 8 cycles before the access phase of the clearing write
+    // may count before or after the clear, so the monitor leaves this counter
+    // to the checks below.
+    throttle_free = 1'b1;
+    for (int lead = 0; lead <= CounterLatency; lead++) begin
+      apb_write('h0500 + 4 * 9, '0);
+      idle(CounterLatency);
+      fork
+        begin
+          idle(lead);
+          apb_write('h0500 + 4 * 9, '0);
+        end
+        begin
+          idle(1);
+          throttle_event(9);
+        end
+      join
+      idle(CounterLatency);
+      apb_read('h0500 + 4 * 9, rdata);
+      check(rdata inside {32'd0, 32'd1}, $sformatf(
+            "event %0d cycles before a clear leaves THROTTLE_COUNT[9] at %0d", lead, rdata));
+      outcomes[rdata[0]]++;
+    end
+    apb_write('h0500 + 4 * 9, '0);
+    idle(CounterLatency);
+    throttle_free = 1'b0;
+    $display("event before a clear: counted before it %0d times, after it %0d times", outcomes[0],
+             outcomes[1]);
+    expect_read('h0500 + 4 * 9, '0, "THROTTLE_COUNT[9] after the last clear");
+  endtask
+
+  // As for the ECC counters, two counters start a few events below the
+  // maximum by a write into their flops between the last edge in reset and
+  // the release.
+  task automatic test_throttle_saturation();
+    logic [31:0] rdata;
+    #1 rst_n = 1'b0;
+    clear_events();
+    repeat (2) @(posedge clk);
+    #1;
+    u_regs.u_counters.g_throttle[2].u_counter.count_q = 32'hFFFF_FFFD;
+    u_regs.u_counters.g_throttle[30].u_counter.count_q = 32'hFFFF_FFFF;
+    m_throttle[2] = 32'hFFFF_FFFD;
+    m_throttle[30] = 32'hFFFF_FFFF;
+    rst_n = 1'b1;
+    expect_read('h0500 + 4 * 2, 32'hFFFF_FFFD, "THROTTLE_COUNT[2] preset");
+    for (int k = 0; k < 6; k++) begin
+      throttle_event(2);
+      throttle_event(30);
+    end
+    idle(CounterLatency);
+    expect_read('h0500 + 4 * 2, 32'hFFFF_FFFF, "THROTTLE_COUNT[2] past its maximum");
+    expect_read('h0500 + 4 * 30, 32'hFFFF_FFFF, "THROTTLE_COUNT[30] past its maximum");
+    apb_write('h0500 + 4 * 2, 32'h1);
+    expect_read('h0500 + 4 * 2, '0, "THROTTLE_COUNT[2] cleared after saturation");
+    expect_read('h0500 + 4 * 30, 32'hFFFF_FFFF, "THROTTLE_COUNT[30] after the clear of 2");
+    throttle_event(2);
+    idle(CounterLatency);
+    expect_read('h0500 + 4 * 2, 32'd1, "THROTTLE_COUNT[2] counting after saturation");
+    apb_write('h0500 + 4 * 30, '0);
+    idle(SweepCycles + 2);
+  endtask
+
   // A transfer raised while reset is held. With release_in_setup set, reset
   // ends right after the setup phase, otherwise one access-phase cycle later.
   task automatic access_across_reset(input bit write, input int address, input logic [31:0] wdata,
@@ -1476,7 +1747,7 @@ module tb_regs;
       check(!error && rdata == 32'h4253_5355, $sformatf(
             "ID read across the reset release: %h, error %0b", rdata, error));
       access_across_reset(1'b0, 'h0004, '0, 1'(release_in_setup), rdata, error);
-      check(!error && rdata == 32'h0001_0000, $sformatf(
+      check(!error && rdata == VersionValue, $sformatf(
             "VERSION read across the reset release: %h, error %0b", rdata, error));
       access_across_reset(1'b0, 'h0044, '0, 1'(release_in_setup), rdata, error);
       check(!error && rdata == 32'h7654_3210, $sformatf(
@@ -1511,10 +1782,13 @@ module tb_regs;
     apb_pprot = '0;
     inflight_count = '0;
     log_free = 1'b0;
+    throttle_free = 1'b0;
     trk_rgs_stash = '0;
     trk_rgs_nack_fallback = '0;
     trk_rgs_redirect_fallback = '0;
     cls_rgs_fallback = '0;
+    cls_rgs_throttle = '0;
+    cls_rgs_regulator_empty = '0;
     all_evt_error = '0;
     cls_rgs_ecc = '0;
     lookup_tag = '0;
@@ -1616,8 +1890,18 @@ module tb_regs;
     test_ecc_saturation();
     read_all();
 
+    $display("%0t: regulators", $time);
+    test_regulator_settings();
+    read_all();
+    test_regulator_empty();
+    test_throttle_count();
+    read_all();
+    test_throttle_saturation();
+    read_all();
+
     check(commits_seen >= 10 && releases_seen >= 10, $sformatf(
           "random phase made %0d commits and %0d releases", commits_seen, releases_seen));
+    check(empty_reads_seen >= 200, $sformatf("only %0d REGULATOR_EMPTY reads", empty_reads_seen));
     check(locked_errors_seen >= 10, $sformatf("only %0d locked accesses", locked_errors_seen));
     check(tag_waits_seen >= 3, $sformatf("only %0d tag accesses waited", tag_waits_seen));
     check(
