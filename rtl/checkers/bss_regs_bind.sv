@@ -23,5 +23,9 @@ bind bss_regs bss_regs_checker u_bss_regs_checker (
     .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
     .rgs_evt_pop              (rgs_evt_pop),
     .rgs_evt_clear_lost       (rgs_evt_clear_lost),
-    .irq                      (irq)
+    .irq                      (irq),
+    .cls_rgs_throttle         (cls_rgs_throttle),
+    .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
+    .throttle_clear           (throttle_clear),
+    .throttle_clear_partition (offset_q[6:2])
 );

@@ -1,32 +1,39 @@
-// APB, lock and table-access assertions for bss_regs.
+// APB, lock, table-access and regulator register assertions for bss_regs.
 module bss_regs_checker
   import bss_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       apb_psel,
-    input logic                       apb_penable,
-    input logic                       apb_pwrite,
-    input logic      [APB_ADDR_W-1:0] apb_paddr,
-    input logic                       apb_pready,
-    input logic                       apb_pslverr,
-    input logic      [APB_DATA_W-1:0] apb_prdata,
-    input logic                       init_done,
-    input logic                       rcf_rgs_active_bank,
-    input logic                       rcf_rgs_shadow_locked,
-    input logic                       rgs_rcf_commit,
-    input bank_cfg_t [ NUM_BANKS-1:0] rgs_all_bank_cfg,
-    input logic                       rgs_cls_tcam_valid,
-    input logic                       rgs_cls_tag_valid,
-    input logic                       rgs_cls_tag_write,
-    input logic      [TAG_WORD_W-1:0] rgs_cls_tag_flip,
-    input logic                       cls_rgs_tag_uncorrectable,
-    input logic      [TAG_WORD_W-1:0] inject_mask,
-    input logic      [           1:0] rgs_cls_ecc_clear,
-    input logic                       rgs_evt_pop,
-    input logic                       rgs_evt_clear_lost,
-    input logic                       irq
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             apb_psel,
+    input logic                             apb_penable,
+    input logic                             apb_pwrite,
+    input logic        [    APB_ADDR_W-1:0] apb_paddr,
+    input logic                             apb_pready,
+    input logic                             apb_pslverr,
+    input logic        [    APB_DATA_W-1:0] apb_prdata,
+    input logic                             init_done,
+    input logic                             rcf_rgs_active_bank,
+    input logic                             rcf_rgs_shadow_locked,
+    input logic                             rgs_rcf_commit,
+    input bank_cfg_t   [     NUM_BANKS-1:0] rgs_all_bank_cfg,
+    input logic                             rgs_cls_tcam_valid,
+    input logic                             rgs_cls_tag_valid,
+    input logic                             rgs_cls_tag_write,
+    input logic        [    TAG_WORD_W-1:0] rgs_cls_tag_flip,
+    input logic                             cls_rgs_tag_uncorrectable,
+    input logic        [    TAG_WORD_W-1:0] inject_mask,
+    input logic        [               1:0] rgs_cls_ecc_clear,
+    input logic                             rgs_evt_pop,
+    input logic                             rgs_evt_clear_lost,
+    input logic                             irq,
+    input part_event_t                      cls_rgs_throttle,
+    input logic        [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
+    input logic                             throttle_clear,
+    input logic        [   PARTITION_W-1:0] throttle_clear_partition
 );
+
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0200;
+  localparam int EmptyHistory = 4;  // a read shows one of the cycles a-3 to a
 
   logic armed_q;
   logic locked_q;
@@ -34,6 +41,8 @@ module bss_regs_checker
   logic access_done;
   logic table_address;
   logic table_issued_q;  // table access made by the transfer under way
+  logic [EmptyHistory-1:1][NUM_PARTITIONS-1:0] empty_history_q;  // [k] is k cycles back
+  logic empty_read;
 
   assign access_done = apb_psel && apb_penable && apb_pready;
 
@@ -49,6 +58,14 @@ module bss_regs_checker
   always_ff @(posedge clk) begin
     locked_q   <= rcf_rgs_shadow_locked;
     bank_cfg_q <= rgs_all_bank_cfg;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_history_q <= '0;
+    end else begin
+      empty_history_q <= {empty_history_q[EmptyHistory-2:1], cls_rgs_regulator_empty};
+    end
   end
 
   // RESET
@@ -139,6 +156,38 @@ module bss_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       armed_q && locked_q |-> rgs_all_bank_cfg[!rcf_rgs_active_bank] == bank_cfg_q[!rcf_rgs_active_bank])
   else $error("shadow bank tables changed while locked");
+
+  // REGULATOR REGISTERS
+  version_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_done && !apb_pwrite && apb_paddr == 16'h0004 |-> apb_prdata == VersionValue)
+  else $error("VERSION reads %h", apb_prdata);
+
+  // The status may lag by up to three cycles. Just after reset the older
+  // cycles are the reset value, which the status also has.
+  assign empty_read = access_done && !apb_pwrite && apb_paddr == 16'h001C;
+
+  regulator_empty_recent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      empty_read |-> apb_prdata == cls_rgs_regulator_empty
+          || apb_prdata == empty_history_q[1]
+          || apb_prdata == empty_history_q[2]
+          || apb_prdata == empty_history_q[3])
+  else $error("REGULATOR_EMPTY reads %h, older than three cycles", apb_prdata);
+
+  throttle_clear_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      throttle_clear |-> access_done && apb_pwrite && !apb_pslverr
+          && apb_paddr == 16'h0500 + 16'(throttle_clear_partition) * 16'd4)
+  else $error("THROTTLE_COUNT clear outside a write access phase to its address");
+
+  throttle_event_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      cls_rgs_throttle.valid
+  ) && (!cls_rgs_throttle.valid || !$isunknown(
+      cls_rgs_throttle.partition
+  )))
+  else $error("throttle event is unknown");
 
   // ERROR LOG STROBES
   pop_in_access_phase :
