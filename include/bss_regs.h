@@ -11,6 +11,7 @@
 #define BSS_REG_IRQ_STATUS 0x0010u
 #define BSS_REG_IRQ_ENABLE 0x0014u
 #define BSS_REG_OLD_INFLIGHT 0x0018u
+#define BSS_REG_REGULATOR_EMPTY 0x001Cu
 #define BSS_REG_ERRLOG_STATUS 0x0020u
 #define BSS_REG_ERRLOG_INFO 0x0024u
 #define BSS_REG_ERRLOG_ADDR_LO 0x0028u
@@ -24,7 +25,7 @@
 #define BSS_REG_ECC_INJECT_HI 0x0074u
 
 #define BSS_ID_VALUE 0x42535355u
-#define BSS_VERSION_VALUE 0x00010000u
+#define BSS_VERSION_VALUE 0x00010200u
 
 #define BSS_STATUS_INIT_DONE_SHIFT 0
 #define BSS_STATUS_INIT_DONE_MASK 0x00000001u
@@ -48,6 +49,9 @@
 
 #define BSS_OLD_INFLIGHT_COUNT_SHIFT 0
 #define BSS_OLD_INFLIGHT_COUNT_MASK 0x000000FFu
+
+/* REGULATOR_EMPTY has one bit per partition */
+#define BSS_REGULATOR_EMPTY_MASK 0xFFFFFFFFu
 
 #define BSS_ERRLOG_STATUS_LEVEL_SHIFT 0
 #define BSS_ERRLOG_STATUS_LEVEL_MASK 0x0000001Fu
@@ -114,9 +118,11 @@
 #define BSS_REG_MODE 0x0040u
 #define BSS_REG_CLUSTER_MAP_LO 0x0044u
 #define BSS_REG_CLUSTER_MAP_HI 0x0048u
+#define BSS_REG_REFILL_PERIOD 0x004Cu
 #define BSS_REG_ACTIVE_MODE 0x0050u
 #define BSS_REG_ACTIVE_CLUSTER_MAP_LO 0x0054u
 #define BSS_REG_ACTIVE_CLUSTER_MAP_HI 0x0058u
+#define BSS_REG_ACTIVE_REFILL_PERIOD 0x005Cu
 
 #define BSS_MODE_STEER_SHIFT 0
 #define BSS_MODE_STEER_MASK 0x00000003u
@@ -149,6 +155,22 @@
 #define BSS_PART_WAYS_RESET 0x0000FFFFu
 #define BSS_PART_LIMIT_SHIFT 0
 #define BSS_PART_LIMIT_MASK 0x00000FFFu
+
+/* BANDWIDTH REGULATORS */
+#define BSS_REG_REGULATOR_BASE 0x0300u
+#define BSS_REG_ACTIVE_REGULATOR_BASE 0x0380u
+#define BSS_REGULATOR_STRIDE 0x4u
+
+/* A period of 0 acts as 1 */
+#define BSS_REFILL_PERIOD_SHIFT 0
+#define BSS_REFILL_PERIOD_MASK 0x0000FFFFu
+
+#define BSS_REGULATOR_RATE_SHIFT 0
+#define BSS_REGULATOR_RATE_MASK 0x00000FFFu
+#define BSS_REGULATOR_BURST_SHIFT 16
+#define BSS_REGULATOR_BURST_MASK 0x0FFF0000u
+#define BSS_REGULATOR_ENABLE_SHIFT 31
+#define BSS_REGULATOR_ENABLE_MASK 0x80000000u
 
 #define BSS_NUM_WINDOWS 16u
 #define BSS_REG_WIN_BASE_LO_BASE 0x0800u
@@ -217,7 +239,9 @@
 /* COUNTERS */
 #define BSS_REG_STASH_COUNT_BASE 0x0400u
 #define BSS_REG_FALLBACK_COUNT_BASE 0x0480u
+#define BSS_REG_THROTTLE_COUNT_BASE 0x0500u
 #define BSS_COUNT_STRIDE 0x4u
+#define BSS_THROTTLE_COUNT_MAX 0xFFFFFFFFu
 
 /* ADDRESS HELPERS */
 static inline uint32_t bss_reg_part_ways(uint32_t p) {
@@ -236,12 +260,24 @@ static inline uint32_t bss_reg_active_part_limit(uint32_t p) {
   return BSS_REG_ACTIVE_PART_LIMIT_BASE + BSS_PART_STRIDE * p;
 }
 
+static inline uint32_t bss_reg_regulator(uint32_t p) {
+  return BSS_REG_REGULATOR_BASE + BSS_REGULATOR_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_active_regulator(uint32_t p) {
+  return BSS_REG_ACTIVE_REGULATOR_BASE + BSS_REGULATOR_STRIDE * p;
+}
+
 static inline uint32_t bss_reg_stash_count(uint32_t p) {
   return BSS_REG_STASH_COUNT_BASE + BSS_COUNT_STRIDE * p;
 }
 
 static inline uint32_t bss_reg_fallback_count(uint32_t p) {
   return BSS_REG_FALLBACK_COUNT_BASE + BSS_COUNT_STRIDE * p;
+}
+
+static inline uint32_t bss_reg_throttle_count(uint32_t p) {
+  return BSS_REG_THROTTLE_COUNT_BASE + BSS_COUNT_STRIDE * p;
 }
 
 static inline uint32_t bss_reg_win_base_lo(uint32_t w) {
