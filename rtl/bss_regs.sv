@@ -105,7 +105,6 @@ module bss_regs
   localparam int InjectHighW = TAG_WORD_W - APB_DATA_W;
   localparam logic [3:0] TcamLastWord = 4'd8;
   localparam logic [2:0] WindowLastWord = 3'd4;
-  localparam int CounterKindLsb = 7;  // 0x0400 stash, 0x0480 fallback, 0x0500 throttle
 
   // Reserved bits of the TCAM words, cleared on read
   localparam logic [APB_DATA_W-1:0] TcamHighWordMask = 32'h0000_FFFF;
@@ -143,6 +142,7 @@ module bss_regs
     READ_CONTROL,
     READ_BANK,
     READ_COUNTER,
+    READ_THROTTLE,
     READ_TCAM,
     READ_TAG
   } read_source_e;
@@ -153,6 +153,8 @@ module bss_regs
   region_e region;
   logic [WordW-1:0] control_word;
   logic control_mapped;
+  logic tcam_address;
+  logic tag_address;
   logic locked_error;
   logic commit_error;
   logic setup_error;
@@ -168,6 +170,7 @@ module bss_regs
   logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_read_data;
   logic [NUM_BANKS-1:0] bank_write_valid;
   logic [APB_DATA_W-1:0] counter_read_data;
+  logic [APB_DATA_W-1:0] throttle_read_data;
   logic throttle_clear;
   logic shadow_bank;
   logic [NUM_PARTITIONS-1:0] regulator_empty_q;
@@ -222,6 +225,12 @@ module bss_regs
     endcase
   end
 
+  // The table windows are decoded on their own as well, so the table access
+  // outputs do not wait for the region's priority chain.
+  assign tcam_address = (apb_paddr[1:0] == 2'b00) && (apb_paddr[15:12] == 4'h1)
+      && (apb_paddr[5:2] <= TcamLastWord);
+  assign tag_address = (apb_paddr[1:0] == 2'b00) && (apb_paddr[15:12] == 4'h4);
+
   // Control registers sit at 0x00 to 0x3F and 0x60 to 0x7F, around the
   // mode and cluster map registers at 0x40 to 0x5F.
   always_comb begin
@@ -243,9 +252,9 @@ module bss_regs
         region = REGION_COUNTER;
       end else if (apb_paddr[15:9] == 7'h04) begin
         region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
-      end else if (apb_paddr[15:12] == 4'h1) begin
-        region = (apb_paddr[5:2] <= TcamLastWord) ? REGION_TCAM : REGION_NONE;
-      end else if (apb_paddr[15:12] == 4'h4) begin
+      end else if (tcam_address) begin
+        region = REGION_TCAM;
+      end else if (tag_address) begin
         region = REGION_TAG;
       end
     end
@@ -288,7 +297,7 @@ module bss_regs
   // TABLE ACCESSES
   always_comb begin
     rgs_cls_tcam_access = '0;
-    if (capture && region == REGION_TCAM && !locked_error) begin
+    if (capture && tcam_address && !rcf_rgs_shadow_locked) begin
       rgs_cls_tcam_access.valid = 1'b1;
       rgs_cls_tcam_access.write = apb_pwrite;
       rgs_cls_tcam_access.rule  = apb_paddr[11:6];
@@ -299,7 +308,7 @@ module bss_regs
 
   always_comb begin
     setup_tag_access = '0;
-    setup_tag_access.valid = capture && region == REGION_TAG && !locked_error;
+    setup_tag_access.valid = capture && tag_address && !rcf_rgs_shadow_locked;
     setup_tag_access.write = apb_pwrite;
     setup_tag_access.index = apb_paddr[TAG_INDEX_W+1:2];
     setup_tag_access.wdata = apb_pwdata;
@@ -339,7 +348,7 @@ module bss_regs
       case (region)
         REGION_CONTROL: setup_read_source = READ_CONTROL;
         REGION_SHADOW, REGION_ACTIVE: setup_read_source = READ_BANK;
-        REGION_COUNTER: setup_read_source = READ_COUNTER;
+        REGION_COUNTER: setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
         REGION_TCAM: setup_read_source = READ_TCAM;
         REGION_TAG: setup_read_source = READ_TAG;
         default: setup_read_source = READ_ZERO;
@@ -350,7 +359,7 @@ module bss_regs
   // BANKS
   // Active registers read the active bank through the shadow address. The
   // remap and the bank choice use their own short decode rather than the
-  // region. Addresses outside the two active ranges are remapped harmlessly,
+  // region. Addresses outside the active ranges are remapped harmlessly,
   // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
       || (apb_paddr[15:8] == 8'h03 && apb_paddr[7])
@@ -394,12 +403,20 @@ module bss_regs
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
       .cls_rgs_fallback         (cls_rgs_fallback),
-      .cls_rgs_throttle         (cls_rgs_throttle),
-      .throttle_clear           (throttle_clear),
-      .throttle_clear_partition (offset_q[6:2]),
-      .read_kind                (apb_paddr[CounterKindLsb+:2]),
+      .read_fallback            (apb_paddr[7]),
       .read_partition           (apb_paddr[6:2]),
       .read_data                (counter_read_data)
+  );
+
+  bss_regs_throttle u_throttle (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cls_rgs_throttle(cls_rgs_throttle),
+      .clear_valid     (throttle_clear),
+      .clear_partition (offset_q[6:2]),
+      .read_capture    (capture),
+      .read_partition  (apb_paddr[6:2]),
+      .read_data       (throttle_read_data)
   );
 
   // REGULATOR STATUS
@@ -469,12 +486,12 @@ module bss_regs
       WordStatus: control_rdata[2:0] = {rcf_rgs_shadow_locked, rcf_rgs_active_bank, init_done};
       WordIrqStatus: control_rdata[NumIrqs-1:0] = irq_status;
       WordIrqEnable: control_rdata[NumIrqs-1:0] = irq_enable_q;
-      WordRegulatorEmpty: control_rdata = regulator_empty_q;
       WordOldInflight: begin
         if (rcf_rgs_shadow_locked) begin
           control_rdata[INDEX_W:0] = trk_rgs_inflight_count[!rcf_rgs_active_bank];
         end
       end
+      WordRegulatorEmpty: control_rdata = regulator_empty_q;
       WordErrlogStatus: begin
         control_rdata[LevelW-1:0]  = evt_rgs_level;
         control_rdata[LostLsb+:16] = evt_rgs_lost;
@@ -572,6 +589,7 @@ module bss_regs
       READ_CONTROL: apb_prdata = control_rdata_q;
       READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
+      READ_THROTTLE: apb_prdata = throttle_read_data;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_uncorrectable ? '0 : cls_rgs_tag_rdata;
       default: apb_prdata = '0;

@@ -1,4 +1,4 @@
-// Per-partition stash, fallback and throttle counters.
+// Per-partition stash and fallback counters.
 module bss_regs_counters
   import bss_pkg::*;
 (
@@ -8,10 +8,7 @@ module bss_regs_counters
     input part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback,
     input part_event_t trk_rgs_redirect_fallback,
     input part_event_t cls_rgs_fallback,
-    input part_event_t cls_rgs_throttle,
-    input logic throttle_clear,
-    input logic [PARTITION_W-1:0] throttle_clear_partition,
-    input logic [1:0] read_kind,  // 0 STASH_COUNT, 1 FALLBACK_COUNT, 2 THROTTLE_COUNT
+    input logic read_fallback,  // 0 STASH_COUNT, 1 FALLBACK_COUNT
     input logic [PARTITION_W-1:0] read_partition,
     output logic [APB_DATA_W-1:0] read_data
 );
@@ -21,9 +18,6 @@ module bss_regs_counters
   localparam int StashSumWidth = $clog2(StashSources + 1);
   localparam int FallbackSumWidth = $clog2(FallbackSources + 1);
   localparam int CounterWidth = APB_DATA_W;
-  localparam logic [1:0] ReadStash = 2'd0;
-  localparam logic [1:0] ReadFallback = 2'd1;
-  localparam logic [1:0] ReadThrottle = 2'd2;
 
   part_event_t [StashSources-1:0] stash_events;
   part_event_t [FallbackSources-1:0] fallback_events;
@@ -37,9 +31,6 @@ module bss_regs_counters
   logic [NUM_PARTITIONS-1:0][FallbackSumWidth-1:0] fallback_sum_s2;
   logic [NUM_PARTITIONS-1:0][CounterWidth-1:0] stash_count_q;
   logic [NUM_PARTITIONS-1:0][CounterWidth-1:0] fallback_count_q;
-
-  part_event_t throttle_event_s1;
-  logic [NUM_PARTITIONS-1:0][CounterWidth-1:0] throttle_count;
 
   // EVENT REGISTER
   assign stash_events = trk_rgs_stash;
@@ -107,42 +98,8 @@ module bss_regs_counters
     end
   end
 
-  // THROTTLE COUNTERS
-  // At most one throttled line per cycle, so these take a single event.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      throttle_event_s1 <= '0;
-    end else begin
-      throttle_event_s1 <= cls_rgs_throttle;
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_throttle
-    localparam logic [PARTITION_W-1:0] Index = PARTITION_W'(p);
-    logic count_valid;
-    logic clear;
-    assign count_valid = throttle_event_s1.valid && throttle_event_s1.partition == Index;
-    assign clear = throttle_clear && throttle_clear_partition == Index;
-
-    bss_sat_counter #(
-        .WIDTH(CounterWidth)
-    ) u_counter (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .count_valid(count_valid),
-        .clear      (clear),
-        .count      (throttle_count[p])
-    );
-  end
-
   // READ PORT
-  always_comb begin
-    case (read_kind)
-      ReadStash: read_data = stash_count_q[read_partition];
-      ReadFallback: read_data = fallback_count_q[read_partition];
-      ReadThrottle: read_data = throttle_count[read_partition];
-      default: read_data = '0;
-    endcase
-  end
+  assign read_data = read_fallback ? fallback_count_q[read_partition]
+                                   : stash_count_q[read_partition];
 
 endmodule
