@@ -40,6 +40,9 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
     result = &cluster_lo;
   } else if (addr == reg::kClusterMapHi) {
     result = &cluster_hi;
+  } else if (addr == reg::kRefillPeriod) {
+    result = &refill_period;
+    mask = reg::kRefillPeriodMask;
   } else if (addr >= 0x0100 && addr < 0x0200) {
     int p = (addr - 0x0100) / 8;
     if (addr & 4) {
@@ -49,6 +52,9 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
       result = &part_ways[p];
       mask = 0xFFFF;
     }
+  } else if (addr >= reg::regulator(0) && addr <= reg::regulator(kPartitions - 1)) {
+    result = &regulator[(addr - reg::regulator(0)) / 4];
+    mask = reg::kRegulatorMask;
   } else if (addr >= 0x0800 && addr < 0x0A00) {
     int w = (addr - 0x0800) / 32;
     switch ((addr - 0x0800) % 32) {

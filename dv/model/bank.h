@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 
 #include "ecc.h"
@@ -32,8 +33,10 @@ struct Bank {
   uint32_t mode;
   uint32_t cluster_lo;
   uint32_t cluster_hi;
+  uint32_t refill_period;
   uint32_t part_ways[kPartitions];
   uint32_t part_limit[kPartitions];
+  uint32_t regulator[kPartitions];  // REGULATOR[p]
   uint32_t win_base_lo[kWindows];
   uint32_t win_base_hi[kWindows];
   uint32_t win_limit_lo[kWindows];
@@ -58,6 +61,17 @@ struct Bank {
   uint64_t window_limit(int w) const;
   uint16_t ways(int p) const { return uint16_t(part_ways[p]); }
   int limit(int p) const { return int(part_limit[p] & 0xFFF); }
+
+  // Regulator settings. A test sets them here and loads the bank with Bench::configure or load_shadow, which
+  // write REGULATOR[p] and REFILL_PERIOD like every other shadow word.
+  void set_regulator(int p, bool enable, int rate, int burst) {
+    regulator[p] = reg::regulator_word(enable, rate, burst);
+  }
+  void set_refill_period(int cycles) { refill_period = uint32_t(cycles) & reg::kRefillPeriodMask; }
+  bool regulated(int p) const { return regulator[p] >> 31; }
+  int rate(int p) const { return int(regulator[p] & 0xFFF); }
+  int burst(int p) const { return int((regulator[p] >> 16) & 0xFFF); }
+  int period() const { return std::max(1, int(refill_period & reg::kRefillPeriodMask)); }  // 0 acts as 1
 
   // Pointer to the word at a shadow register address and its writable bits, or null
   uint32_t* word(uint16_t addr, uint32_t* writable);

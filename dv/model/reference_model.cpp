@@ -971,8 +971,11 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
     }
     expected = high_word ? uint32_t(inject_mask_ >> 32) : uint32_t(inject_mask_);
   } else if (addr == reg::kActiveMode || addr == reg::kActiveClusterMapLo || addr == reg::kActiveClusterMapHi ||
-             (addr >= 0x0200 && addr < 0x0300 && !(addr & 3))) {
-    uint16_t shadow_addr = addr < 0x0200 ? uint16_t(addr - 0x0010) : uint16_t(addr - 0x0100);
+             addr == reg::kActiveRefillPeriod || (addr >= 0x0200 && addr < 0x0300 && !(addr & 3)) ||
+             (addr >= reg::active_regulator(0) && addr <= reg::active_regulator(kPartitions - 1) && !(addr & 3))) {
+    uint16_t shadow_addr = addr < 0x0200 ? uint16_t(addr - 0x0010)
+                           : addr < 0x0300 ? uint16_t(addr - 0x0100)
+                                           : uint16_t(addr - 0x0080);
     expected = *banks_[active_bank_].word(shadow_addr);
   } else if (addr >= 0x0400 && addr < 0x0500 && !(addr & 3)) {
     if (!write) {

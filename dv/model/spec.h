@@ -32,6 +32,10 @@ constexpr int kReleaseLimit = 256;
 constexpr int kInitDoneLimit = 300;
 constexpr int kSweepCycles = 128;
 
+// BANDWIDTH REGULATORS
+constexpr int kTokenMax = 0xFFF;     // 12-bit token count
+constexpr int kPeriodMax = 0xFFFF;   // 16-bit period counter
+
 // ENCODINGS
 enum Steer { kSteerTph = 0, kSteerRule = 1, kSteerWindow = 2, kSteerOff = 3 };
 enum Action { kActionMemory = 0, kActionStashNear = 1, kActionStashHome = 2, kActionReserved = 3 };
@@ -106,6 +110,7 @@ constexpr uint16_t kCommit = 0x000C;
 constexpr uint16_t kIrqStatus = 0x0010;
 constexpr uint16_t kIrqEnable = 0x0014;
 constexpr uint16_t kOldInflight = 0x0018;
+constexpr uint16_t kRegulatorEmpty = 0x001C;
 constexpr uint16_t kErrlogStatus = 0x0020;
 constexpr uint16_t kErrlogInfo = 0x0024;
 constexpr uint16_t kErrlogAddrLo = 0x0028;
@@ -120,15 +125,20 @@ constexpr uint16_t kEccInjectHi = 0x0074;
 constexpr uint16_t kMode = 0x0040;
 constexpr uint16_t kClusterMapLo = 0x0044;
 constexpr uint16_t kClusterMapHi = 0x0048;
+constexpr uint16_t kRefillPeriod = 0x004C;
 constexpr uint16_t kActiveMode = 0x0050;
 constexpr uint16_t kActiveClusterMapLo = 0x0054;
 constexpr uint16_t kActiveClusterMapHi = 0x0058;
+constexpr uint16_t kActiveRefillPeriod = 0x005C;
 constexpr uint16_t part_ways(int p) { return uint16_t(0x0100 + 8 * p); }
 constexpr uint16_t part_limit(int p) { return uint16_t(0x0104 + 8 * p); }
 constexpr uint16_t active_part_ways(int p) { return uint16_t(0x0200 + 8 * p); }
 constexpr uint16_t active_part_limit(int p) { return uint16_t(0x0204 + 8 * p); }
 constexpr uint16_t stash_count(int p) { return uint16_t(0x0400 + 4 * p); }
 constexpr uint16_t fallback_count(int p) { return uint16_t(0x0480 + 4 * p); }
+constexpr uint16_t regulator(int p) { return uint16_t(0x0300 + 4 * p); }
+constexpr uint16_t active_regulator(int p) { return uint16_t(0x0380 + 4 * p); }
+constexpr uint16_t throttle_count(int p) { return uint16_t(0x0500 + 4 * p); }
 constexpr uint16_t win_base_lo(int w) { return uint16_t(0x0800 + 32 * w); }
 constexpr uint16_t win_base_hi(int w) { return uint16_t(0x0804 + 32 * w); }
 constexpr uint16_t win_limit_lo(int w) { return uint16_t(0x0808 + 32 * w); }
@@ -140,7 +150,7 @@ constexpr uint16_t rule_ctrl(int r) { return uint16_t(0x1020 + 64 * r); }
 constexpr uint16_t tag_entry(int i) { return uint16_t(0x4000 + 4 * i); }
 
 constexpr uint32_t kIdValue = 0x42535355;
-constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kVersionValue = 0x00010200;
 constexpr uint32_t kClusterMapLoReset = 0x76543210;
 constexpr uint32_t kClusterMapHiReset = 0xFEDCBA98;
 constexpr uint32_t kPartWaysReset = 0xFFFF;
@@ -157,6 +167,15 @@ constexpr uint32_t kEccStatusCorrected = 1u << 0;
 constexpr uint32_t kEccStatusUncorrectable = 1u << 1;
 constexpr uint32_t kEccInjectHiMask = 0x7F;
 constexpr uint32_t kEccCountMax = 0xFFFFFFFF;
+constexpr uint32_t kThrottleCountMax = 0xFFFFFFFF;
+constexpr uint32_t kRefillPeriodMask = 0xFFFF;
+constexpr uint32_t kRegulatorMask = 0x8FFF0FFF;
+constexpr uint32_t kRegulatorEnable = 1u << 31;
+
+// REGULATOR[p] word
+inline uint32_t regulator_word(bool enable, int rate, int burst) {
+  return (uint32_t(enable) << 31) | (uint32_t(burst & 0xFFF) << 16) | uint32_t(rate & 0xFFF);
+}
 
 // ECC_STATUS and ERRLOG_TAG fields of a bank and tag index
 inline uint32_t ecc_status_word(bool corrected, int corr_bank, int corr_index, bool uncorrectable, int unc_bank,

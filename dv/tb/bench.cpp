@@ -23,11 +23,12 @@ unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
 // Every shadow register and table address
 std::vector<uint16_t> shadow_addresses() {
-  std::vector<uint16_t> addresses = {reg::kMode, reg::kClusterMapLo, reg::kClusterMapHi};
+  std::vector<uint16_t> addresses = {reg::kMode, reg::kClusterMapLo, reg::kClusterMapHi, reg::kRefillPeriod};
   for (int p = 0; p < kPartitions; p++) {
     addresses.push_back(reg::part_ways(p));
     addresses.push_back(reg::part_limit(p));
   }
+  for (int p = 0; p < kPartitions; p++) addresses.push_back(reg::regulator(p));
   for (int w = 0; w < kWindows; w++) {
     addresses.push_back(reg::win_base_lo(w));
     addresses.push_back(reg::win_base_hi(w));

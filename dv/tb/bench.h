@@ -85,7 +85,7 @@ class Bench {
   int load_shadow(const Bank& target, int max_writes = 1 << 30);
   uint64_t commit();                     // access cycle of a COMMIT that must be taken
   uint64_t wait_unlocked(uint64_t max_cycles = 4000);
-  void configure(const Bank& bank);  // the same tables in both banks
+  void configure(const Bank& bank);  // the same tables in both banks, regulator settings included
 
   // TRAFFIC
   uint64_t send(const BurstRequest& burst) { return axi.write(burst); }
