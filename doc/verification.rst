@@ -120,6 +120,15 @@ ecc_reset_traffic         reset in mid-traffic with flipped words in both banks,
 random_ecc                random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
 perf_latency_ecc          the latency test with a corrected flip in every used entry                       Performance targets
 perf_acceptance_ecc       the 95% stream with a corrected flip in every used entry                         Performance targets
+reg_one_partition         a regulated partition over 20,000 cycles of stashes, bucket bound, others free   Bandwidth regulators, Counters
+reg_donor_unregulated     DONOR mode, throttled lines to memory and never to an unregulated donor          Bandwidth regulators
+reg_donor_regulated       credit-refused lines stash in a regulated donor only while it has tokens         Bandwidth regulators
+reg_commit_switch         commits under traffic that change the period, RATE, BURST and enables            Bandwidth regulators
+reg_lower_burst           BURST lowered from 4095 to 16 on a full bucket, PERIOD 65535, idle and loaded    Bandwidth regulators
+reg_turn_on               a partition turned on by a commit starts full, each time, also under traffic     Bandwidth regulators
+reg_period_edges          PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
+reg_registers             regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
+reg_reset_traffic         reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
 ========================= ================================================================================ =======================================
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
