@@ -52,6 +52,7 @@ std::string Decision::describe() const {
   }
   if (memory_allowed) result += options.empty() ? " memory" : " or memory";
   if (shrink_memory) result += " (shrunk)";
+  if (throttled != Tri::kNo) result += throttled == Tri::kYes ? " (throttled)" : " (may be throttled)";
   if (table.ecc == EccResult::kCorrected) result += " (corrected word)";
   return result;
 }
@@ -94,6 +95,8 @@ void ReferenceModel::reset(uint64_t cycle) {
   errors_.clear();
   ecc_.reset();
   inject_mask_ = 0;
+  regulator_.reset();
+  regulator_cycle_ = cycle;
 }
 
 Tri ReferenceModel::init_done_at(uint64_t cycle) const {
@@ -190,6 +193,7 @@ void ReferenceModel::commit(uint64_t cycle) {
   last_commit_cycle_ = cycle;
   if (commit_done_ != Tri::kNo) commit_done_maybe_ = commit_done_from_ = 0;
   lock_ = Lock();
+  regulator_.committed(cycle);
   lock_.engaged = true;
   lock_.old_bank = old;
   lock_.commit_cycle = cycle;
@@ -476,6 +480,7 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
   line.epoch = active_bank_;
   line.table = banks_[line.epoch].classify(key);
   undecided_.push_back(serial);
+  regulator_.accepted(cycle, line.epoch);
 
   // ECC events of a line that uses an entry, and its log entry until the filter is resolved
   const Classification& table = line.table;
@@ -522,22 +527,33 @@ void ReferenceModel::decide(ModelLine& line) {
   if (decision.table.stash) {
     int slice = decision.table.slice;
     int partition = decision.entry_partition;
-    Tri primary = decision.table.effective_mask == 0 ? Tri::kNo : has_credit(slice, partition, bank.limit(partition));
-    decision.memory_allowed = false;
-    if (primary != Tri::kNo)
+    int donor_partition = bank.donor();
+    bool shrink_applies =
+        lock_.engaged && line.epoch == lock_.old_bank && line.accept_cycle + kDecisionLag > lock_.commit_cycle;
+
+    // Credits, then the regulators of the entry partition and the donor
+    RegulatorTracker::Request request;
+    request.serial = line.serial;
+    request.cycle = line.accept_cycle + kDecisionLag;
+    request.partition = partition;
+    request.donor = donor_partition;
+    request.primary_credit =
+        decision.table.effective_mask == 0 ? Tri::kNo : has_credit(slice, partition, bank.limit(partition));
+    request.donor_path = bank.donor_mode() && bank.ways(donor_partition) != 0;
+    if (request.donor_path && request.primary_credit != Tri::kYes)
+      request.donor_credit = has_credit(slice, donor_partition, bank.limit(donor_partition));
+    request.primary_shrunk = shrink_applies && lock_.shrunk[partition];
+    request.donor_shrunk = shrink_applies && lock_.shrunk[donor_partition];
+    RegulatorTracker::Choice choice = regulator_.decide(request, bank);
+    decision.memory_allowed = choice.memory;
+    decision.throttled = choice.throttled;
+    if (choice.primary)
       decision.options.push_back(StashOption{slice, partition, decision.table.effective_mask, false});
-    if (primary != Tri::kYes) {
-      Tri donor = Tri::kNo;
-      int donor_partition = bank.donor();
-      if (bank.donor_mode() && bank.ways(donor_partition) != 0)
-        donor = has_credit(slice, donor_partition, bank.limit(donor_partition));
-      if (donor != Tri::kNo)
-        decision.options.push_back(StashOption{slice, donor_partition, bank.ways(donor_partition), true});
-      if (donor != Tri::kYes) decision.memory_allowed = true;
-    }
+    if (choice.donor)
+      decision.options.push_back(StashOption{slice, donor_partition, bank.ways(donor_partition), true});
 
     // Old-epoch lines decided after a commit that shrank their partition go to memory.
-    if (lock_.engaged && line.epoch == lock_.old_bank && line.accept_cycle + kDecisionLag > lock_.commit_cycle) {
+    if (shrink_applies) {
       for (const StashOption& option : decision.options) {
         if (lock_.shrunk[option.partition]) {
           decision.memory_allowed = true;
@@ -564,10 +580,7 @@ void ReferenceModel::decide(ModelLine& line) {
                  decision.describe().c_str());
 }
 
-void ReferenceModel::advance(uint64_t cycle) {
-  last_cycle_ = cycle;
-  update_lock(cycle);
-  for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
+void ReferenceModel::decide_due(uint64_t cycle) {
   while (!undecided_.empty()) {
     auto found = lines_.find(undecided_.front());
     if (found == lines_.end() || found->second.decided) {
@@ -577,6 +590,19 @@ void ReferenceModel::advance(uint64_t cycle) {
     if (found->second.accept_cycle + kDecisionLag > cycle) break;
     decide(found->second);
     undecided_.pop_front();
+  }
+}
+
+void ReferenceModel::advance(uint64_t cycle) {
+  last_cycle_ = cycle;
+  update_lock(cycle);
+  for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
+
+  // A line decided in cycle c sees the token counts of the start of c, and its take comes before the switch
+  // and refill at the end of c
+  for (; regulator_cycle_ <= cycle; regulator_cycle_++) {
+    decide_due(regulator_cycle_);
+    regulator_.end_cycle(regulator_cycle_, banks_, active_bank_);
   }
   if (cycle >= 3 && (undecided_.empty() || lines_.count(undecided_.front()) == 0 ||
                      lines_[undecided_.front()].accept_cycle > cycle - 3))
@@ -612,6 +638,7 @@ void ReferenceModel::slice_request(uint64_t serial, int slice, int partition, ui
   if (found == lines_.end()) return;
   ModelLine& line = found->second;
   if (line.on_slice) return;
+  regulator_.resolve_slice(serial, partition);
   if (line.final_by != UINT64_MAX)
     report().error("line %llu of an old epoch first valid on slice %d in cycle %llu, after its commit's lock was "
                    "seen clear (COMMIT_DONE set), so its path was final by cycle %llu",
@@ -639,6 +666,7 @@ void ReferenceModel::memory_request(uint64_t serial, uint64_t cycle) {
   if (found == lines_.end()) return;
   ModelLine& line = found->second;
   if (line.on_slice) return;
+  regulator_.resolve_memory(serial, line.redirect_allowed);
 
   // A stash that goes to memory without a NACK was decided so or redirected, so it counts in the entry's
   // partition or in the partition of one of its stash options
@@ -919,6 +947,24 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       int value = int(prdata & 0xFF);
       if (value < low || value > high) report().error("OLD_INFLIGHT %d, expected %d to %d", value, low, high);
       known_bits = 0xFFFFFF00;
+    }
+  } else if (addr == reg::kRegulatorEmpty) {
+    if (!write) {
+      if (!regulator_.empty_allows(cycle, prdata))
+        report().error("REGULATOR_EMPTY 0x%08x, expected %s", prdata, regulator_.describe_empty(cycle).c_str());
+      known_bits = 0;
+    }
+  } else if (addr >= reg::throttle_count(0) && addr <= reg::throttle_count(kPartitions - 1) && !(addr & 3)) {
+    int partition = (addr - reg::throttle_count(0)) / 4;
+    if (write) {
+      regulator_.throttle_clear(partition, cycle);
+    } else {
+      uint64_t low, high;
+      regulator_.throttle_range(partition, cycle, &low, &high);
+      if (prdata < low || prdata > high)
+        report().error("THROTTLE_COUNT[%d] %u, expected %llu to %llu", partition, prdata, (unsigned long long)low,
+                       (unsigned long long)high);
+      known_bits = 0;
     }
   } else if (addr == reg::kErrlogStatus) {
     if (!write) {

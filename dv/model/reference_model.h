@@ -10,6 +10,7 @@
 
 #include "bank.h"
 #include "ecc_tracker.h"
+#include "regulator.h"
 #include "spec.h"
 
 namespace bss {
@@ -29,6 +30,7 @@ struct Decision {
   std::vector<StashOption> options;
   bool memory_allowed = true;
   bool shrink_memory = false;  // old-epoch stash decided after a commit that shrank its partition
+  Tri throttled = Tri::kNo;
 
   bool allows_stash(int slice, int partition, uint16_t way_mask) const;
   std::string describe() const;
@@ -168,6 +170,9 @@ class ReferenceModel {
   }
   const EccObserved& ecc_observed() const { return ecc_observed_; }
 
+  // BANDWIDTH REGULATORS
+  const RegulatorTracker& regulator() const { return regulator_; }
+
   static constexpr int kCounterLag = 8;
   static constexpr int kDecisionLag = 4;
 
@@ -181,6 +186,7 @@ class ReferenceModel {
   };
 
   void decide(ModelLine& line);
+  void decide_due(uint64_t cycle);
   Decision decision_for(int bank, const Classification& table) const;
   void resolve_ecc(const EccTracker::Resolved& resolved);
   void apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata, uint32_t prdata,
@@ -266,6 +272,9 @@ class ReferenceModel {
   std::deque<InflightRange> old_inflight_history_;
 
   std::vector<ExpectedError> errors_;
+
+  RegulatorTracker regulator_;
+  uint64_t regulator_cycle_ = 0;  // next cycle whose end the regulator steps through
 
   EccTracker ecc_;
   uint64_t inject_mask_ = 0;

@@ -1,0 +1,130 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <unordered_map>
+#include <utility>
+#include <vector>
+
+#include "bank.h"
+#include "spec.h"
+
+namespace bss {
+
+// Token counts, period counter and bank of the bandwidth regulators.
+//
+// The counts follow exactly from the decisions, but a decision that the credit bounds leave open leaves its
+// token open too. The tracker therefore keeps a small set of worlds, each with a range per count and the
+// outcome it assumed for every line whose outcome differs between worlds. A line's first request removes the
+// worlds that assumed another outcome. When there are too many worlds they are merged into ranges.
+class RegulatorTracker {
+ public:
+  // What the regulator leaves possible for one stash line, over every world
+  struct Choice {
+    bool primary = false;  // stash in the entry partition
+    bool donor = false;
+    bool memory = false;
+    Tri throttled = Tri::kNo;
+  };
+
+  // The credit side of a stash line's decision, from the model's credit bounds
+  struct Request {
+    uint64_t serial = 0;
+    uint64_t cycle = 0;  // decision cycle
+    int partition = 0;   // entry partition
+    int donor = 0;
+    Tri primary_credit = Tri::kNo;  // kNo also for a zero effective mask
+    bool donor_path = false;        // DONOR mode and a nonzero donor mask
+    Tri donor_credit = Tri::kNo;
+    bool primary_shrunk = false;  // held back by a shrink, so memory without a token is allowed too
+    bool donor_shrunk = false;
+  };
+
+  RegulatorTracker() { reset(); }
+  void reset();
+
+  // BANK
+  void accepted(uint64_t cycle, int epoch);
+  void committed(uint64_t cycle);
+  int bank() const { return bank_; }
+
+  // DECISIONS
+  // The decision of a stash line, with its token taken in every world
+  Choice decide(const Request& request, const Bank& bank);
+  // End of a cycle: switch and refill
+  void end_cycle(uint64_t cycle, const Bank banks[2], int active_bank);
+  void resolve_slice(uint64_t serial, int partition);
+  void resolve_memory(uint64_t serial, bool redirected);
+
+  // REGISTERS
+  bool empty_allows(uint64_t cycle, uint32_t value) const;
+  std::string describe_empty(uint64_t cycle) const;
+  void throttle_range(int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
+  void throttle_clear(int partition, uint64_t cycle);
+
+  // COVERAGE
+  uint64_t throttled_lines() const { return throttled_lines_; }
+  uint64_t donor_refusals() const { return donor_refusals_; }
+  uint64_t switches() const { return switches_; }
+  uint64_t merges() const { return merges_; }
+  size_t worlds() const { return worlds_.size(); }
+
+  static constexpr size_t kMaxWorlds = 64;
+  static constexpr int kThrottled = -2;  // outcome of a throttled line
+  static constexpr int kNoToken = -1;    // memory, or a stash in a partition without regulator
+
+ private:
+  struct World {
+    std::array<uint16_t, kPartitions> low{};
+    std::array<uint16_t, kPartitions> high{};
+    std::vector<std::pair<uint64_t, int>> assumed;  // (line serial, outcome)
+
+    bool operator==(const World& other) const;
+    bool operator<(const World& other) const;
+    int outcome(uint64_t serial) const;  // or INT32_MIN when not assumed
+  };
+
+  struct Pending {
+    uint32_t enabled = 0;  // EN of every partition in the line's epoch
+    int partition = 0;
+    size_t event = SIZE_MAX;  // its THROTTLE_COUNT event while the throttle is open
+  };
+
+  struct ThrottleEvent {
+    uint64_t cycle;
+    Tri state;
+  };
+
+  int bank_for(uint64_t cycle, int active_bank) const;
+  int regulator_bank(uint64_t cycle, int active_bank) const;
+  void resolve(uint64_t serial, bool (*allowed)(int outcome, int token), int token);
+  void tidy();
+  void record_empty(uint64_t cycle, const Bank& bank);
+
+  std::vector<World> worlds_;
+  uint32_t counter_ = 0;
+  int bank_ = 0;
+  std::deque<std::pair<uint64_t, int>> acceptances_;  // recent (cycle, epoch)
+  std::deque<uint64_t> commits_;
+  std::unordered_map<uint64_t, Pending> pending_;
+
+  // REGULATOR_EMPTY at the start of recent cycles
+  struct Empty {
+    uint64_t cycle;
+    std::array<Tri, kPartitions> state;
+  };
+  std::deque<Empty> empty_history_;
+
+  std::vector<ThrottleEvent> throttles_[kPartitions];
+  uint64_t throttle_clear_[kPartitions];
+  bool throttle_cleared_[kPartitions];
+
+  uint64_t throttled_lines_ = 0;
+  uint64_t donor_refusals_ = 0;
+  uint64_t switches_ = 0;
+  uint64_t merges_ = 0;
+};
+
+}  // namespace bss
