@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 
 #include "directed_support.h"
 
@@ -7,6 +8,8 @@ using namespace bss;
 namespace {
 
 constexpr uint64_t kStreamCycles = 20000;
+constexpr int kStreamTags = 100;
+constexpr int kRegulatedPeriod = 128;
 
 // Slices and memory as the performance targets define them
 void stream_neighbours(Bench& bench) {
@@ -58,9 +61,33 @@ void check_all_corrected(Bench& bench, uint64_t accepted_before) {
                    (unsigned long long)lines);
 }
 
-double acceptance(Bench& bench, int ids, bool flipped = false) {
+// Every regulator on with RATE 1.25 times the partition's share of the stash lines in one period, counted at one
+// line per cycle. BURST also holds one period's RATE, because a smaller bucket caps the rate at BURST per period.
+void regulate_stream(Bank& bank) {
+  int tags[kPartitions] = {};
+  for (int i = 0; i < kStreamTags; i++) {
+    TagEntry entry = TagEntry::decode(bank.tag[i]);
+    if (entry.action == kActionStashNear || entry.action == kActionStashHome) tags[entry.partition]++;
+  }
+  bank.set_refill_period(kRegulatedPeriod);
+  for (int p = 0; p < kPartitions; p++) {
+    double share = double(tags[p]) / kStreamTags;
+    int rate = std::max(1, int(std::ceil(1.25 * share * kRegulatedPeriod)));
+    bank.set_regulator(p, true, rate, std::max(16, rate));
+  }
+}
+
+// Throttled lines of every partition, each read checked by the model
+uint64_t throttled_lines(Bench& bench) {
+  uint64_t total = 0;
+  for (int p = 0; p < kPartitions; p++) total += bench.read(reg::throttle_count(p));
+  return total;
+}
+
+double acceptance(Bench& bench, int ids, bool flipped = false, bool regulated = false) {
   bench.start();
-  Bank bank = stream_bank(bench.rng, 0.7, 100);
+  Bank bank = stream_bank(bench.rng, 0.7, kStreamTags);
+  if (regulated) regulate_stream(bank);
   bench.configure(bank);
   if (flipped) flip_entries(bench, bank, 0, 99);
   uint64_t accepted_before = bench.scoreboard.accepted_lines();
@@ -84,6 +111,12 @@ double acceptance(Bench& bench, int ids, bool flipped = false) {
   feeding = false;
   bench.on_cycle = nullptr;
   if (flipped) check_all_corrected(bench, accepted_before);
+  if (regulated) {
+    bench.drain();
+    bench.step(16);
+    report().info("%llu lines throttled, REGULATOR_EMPTY 0x%08x after the stream",
+                  (unsigned long long)throttled_lines(bench), bench.read(reg::kRegulatorEmpty));
+  }
   return ratio;
 }
 
@@ -146,12 +179,18 @@ BurstRequest single(uint8_t awid, uint64_t line, int tag, int len = 0) {
 }
 
 // AW handshake to the first slice request valid, on an idle block, with line i on tag 1 + i
-uint64_t latency(Bench& bench, bool flipped) {
+uint64_t latency(Bench& bench, bool flipped, bool regulated = false) {
   bench.start();
   Bank bank;
   bank.reset();
   bank.mode = kSteerTph;
   for (int p = 0; p < kPartitions; p++) bank.part_limit[p] = 100;
+
+  // A bucket that holds every line of the test, so none is throttled
+  if (regulated) {
+    bank.set_refill_period(int(bench.rng.range(1, 64)));
+    for (int p = 0; p < kPartitions; p++) bank.set_regulator(p, true, int(bench.rng.range(1, 8)), 16);
+  }
   for (int tag = 1; tag <= 8; tag++) bank.tag[tag] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
   bench.configure(bank);
   if (flipped) flip_entries(bench, bank, 1, 8);
@@ -175,6 +214,7 @@ uint64_t latency(Bench& bench, bool flipped) {
     worst = std::max(worst, record->first_request_cycle - record->aw_cycle);
   }
   if (flipped) check_all_corrected(bench, accepted_before);
+  if (regulated && throttled_lines(bench) != 0) report().error("a line of the latency test was throttled");
   return worst;
 }
 
@@ -183,10 +223,10 @@ void report_latency(uint64_t worst) {
   if (worst > uint64_t(kLatencyLimit)) report().error("latency %llu above the target", (unsigned long long)worst);
 }
 
-void report_acceptance(double ratio) {
-  report().info("measured acceptance, 256 IDs: %.2f%% over %llu cycles (target at least %.0f%%)", 100 * ratio,
-                (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
-  if (ratio < kAcceptanceTarget) report().error("acceptance %.2f%% below the target", 100 * ratio);
+void report_acceptance(double ratio, const char* stream = "") {
+  report().info("measured %sacceptance, 256 IDs: %.2f%% over %llu cycles (target at least %.0f%%)", stream,
+                100 * ratio, (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
+  if (ratio < kAcceptanceTarget) report().error("%sacceptance %.2f%% below the target", stream, 100 * ratio);
 }
 
 }  // namespace
@@ -198,6 +238,12 @@ BSS_TEST(perf_latency_ecc) { report_latency(latency(bench, true)); }
 
 // The 95% stream: 256 IDs
 BSS_TEST(perf_acceptance) { report_acceptance(acceptance(bench, 256)); }
+
+// The regulated 95% stream
+BSS_TEST(perf_acceptance_regulated) { report_acceptance(acceptance(bench, 256, false, true), "regulated "); }
+
+// The latency with every regulator on
+BSS_TEST(perf_latency_regulated) { report_latency(latency(bench, false, true)); }
 
 // The 95% stream with a corrected one-bit flip in every entry used
 BSS_TEST(perf_acceptance_ecc) { report_acceptance(acceptance(bench, 256, true)); }

@@ -22,9 +22,56 @@ struct StreamOptions {
   double memory_slverr = 0;
   double memory_decerr = 0;
   int burst_lines_max = 0;  // lines per burst, 0 for no limit
+  bool regulators = false;  // random regulator settings, changed at every commit
   BankOptions bank;
   TrafficProfile profile;
 };
+
+// REGULATORS
+
+int random_period(Random& rng) {
+  switch (rng.range(0, 4)) {
+    case 0: return int(rng.range(0, 1));
+    case 1: return int(rng.range(2, 8));
+    case 2: return int(rng.range(9, 200));
+    case 3: return int(rng.range(1000, 4000));
+    default: return int(rng.range(0xF000, 0xFFFF));
+  }
+}
+
+int random_tokens(Random& rng) {
+  switch (rng.range(0, 5)) {
+    case 0: return 0;
+    case 1: return 1;
+    case 2: return int(rng.range(2, 8));
+    case 3: return int(rng.range(9, 40));
+    case 4: return int(rng.range(41, 300));
+    default: return int(rng.range(0xF00, 0xFFF));
+  }
+}
+
+// New settings for the given number of partitions and, now and then, a new period
+void randomize_regulators(Bank& bank, Random& rng, int changes) {
+  if (changes >= kPartitions || rng.chance(0.3)) bank.set_refill_period(random_period(rng));
+  for (int change = 0; change < changes; change++) {
+    int p = changes >= kPartitions ? change : int(rng.range(0, kPartitions - 1));
+    if (rng.chance(0.3))
+      bank.regulator[p] ^= reg::kRegulatorEnable;
+    else
+      bank.set_regulator(p, rng.chance(0.7), random_tokens(rng), random_tokens(rng));
+  }
+}
+
+// REGULATOR_EMPTY and a few THROTTLE_COUNT reads under traffic, with a clear now and then
+void probe_regulators(Bench& bench) {
+  bench.read(reg::kRegulatorEmpty);
+  for (int i = 0; i < 3; i++) {
+    int p = int(bench.rng.range(0, kPartitions - 1));
+    bench.read(reg::throttle_count(p));
+    if (bench.rng.chance(0.2)) bench.write(reg::throttle_count(p), uint32_t(bench.rng.next()));
+  }
+  bench.read(reg::kRegulatorEmpty);
+}
 
 void run_stream(Bench& bench, StreamOptions options) {
   bench.start();
@@ -59,6 +106,7 @@ void run_stream(Bench& bench, StreamOptions options) {
   bench.axi.config.bready_stall_max = options.bready_stall_max;
 
   Bank bank = random_bank(bench.rng, options.bank, pool);
+  if (options.regulators) randomize_regulators(bank, bench.rng, kPartitions);
   bench.configure(bank);
 
   // Traffic runs from the cycle hook while the test talks to the registers
@@ -88,9 +136,11 @@ void run_stream(Bench& bench, StreamOptions options) {
       continue;
     }
     bench.step(uint64_t(bench.rng.range(options.commit_min, options.commit_max)));
+    if (options.regulators) probe_regulators(bench);
     bench.wait_unlocked();
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
     mutate_bank(next, bench.rng, options.changes, options.bank, pool);
+    if (options.regulators) randomize_regulators(next, bench.rng, int(bench.rng.range(1, 8)));
     bench.load_shadow(next);
     uint64_t commit = bench.commit();
     commits++;
@@ -217,4 +267,33 @@ BSS_TEST(random_bready_few_ids) {
   if (responses < 300) report().error("only %llu B responses in the run", (unsigned long long)responses);
   if (error_responses == 0) report().error("no B carried an error, so BRESP order was not exercised");
   if (bench.scoreboard.nacks() == 0) report().error("no NACK in the run");
+}
+
+// Random regulator settings changed by every commit, with NACKs and backpressure on every channel
+BSS_TEST(random_regulator) {
+  StreamOptions options;
+  options.regulators = true;
+  options.commit_min = 80;
+  options.commit_max = 400;
+  options.nack = 0.05;
+  options.bank.stash = 0.85;
+  options.bank.limit_min = 8;
+  options.bank.limit_max = 60;
+  options.profile.id_count = 64;
+  options.profile.read_chance = 0.05;
+  run_stream(bench, options);
+  bench.drain();
+  bench.step(16);
+
+  uint64_t counted = 0;
+  for (int p = 0; p < kPartitions; p++) counted += bench.read(reg::throttle_count(p));
+  bench.read(reg::kRegulatorEmpty);
+  const RegulatorTracker& regulator = bench.model.regulator();
+  report().info("%llu lines may have been throttled, %llu counted since the last clears, %llu donor refusals "
+                "possible, %llu bank switches, %llu merges of the model's worlds",
+                (unsigned long long)regulator.throttled_lines(), (unsigned long long)counted,
+                (unsigned long long)regulator.donor_refusals(), (unsigned long long)regulator.switches(),
+                (unsigned long long)regulator.merges());
+  if (regulator.throttled_lines() == 0) report().error("no line was throttled, so the regulators went unchecked");
+  if (regulator.switches() == 0) report().error("the regulator never switched banks");
 }
