@@ -54,6 +54,26 @@ A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and A
 
 A tag read whose lock state is unknown may or may not have set the status. For that case the model keeps the held uncorrectable flag, bank and index as a small set of worlds, and the lookups whose log entry differs between worlds form a group whose number of entries is known as a range. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
 
+Bandwidth regulators
+~~~~~~~~~~~~~~~~~~~~
+
+``REGULATOR[p]`` and ``REFILL_PERIOD`` are held in both of the model's banks with the other shadow registers, so they follow APB writes, the lock and commits like every banked word, and ``ACTIVE_REGULATOR`` and ``ACTIVE_REFILL_PERIOD`` read the active bank. A test sets them in the ``Bank`` that it loads, with ``set_regulator`` and ``set_refill_period``.
+
+The model steps the token counts and the period counter once per cycle, in the specification's order: the line decided in the cycle takes its token, then the regulator's bank switches, then the refill is applied. The regulator's bank is found from the acceptance cycles and epochs of the last four cycles and from the commit cycles, so the switch cycle is exact. A line accepted in cycle h is decided against the counts at the start of cycle h+4, before that cycle's take.
+
+Where the credit bounds leave a decision open, its token is open too. We keep the counts as a set of up to 64 worlds. Each world holds a range for every count and, for each line whose outcome differs between worlds, the outcome it assumed: a stash that took a token of partition q, no token, or throttled. A decision splits a world when the range that it checks holds both zero and nonzero values, so every branch gives one answer. The first request of a line then removes the worlds that assumed another outcome:
+
+- a slice request in partition q keeps the worlds that assumed a token of q, or no token when q has no regulator in the line's epoch,
+- a memory write keeps the worlds that assumed no token, or every world while a redirect of the line is allowed, because a redirected stash has already taken its token.
+
+When there are more than 64 worlds, those that assume the same outcomes are merged into ranges, and if that is still too many, all of them are merged into one and the open outcomes are dropped. The checks stay sound and only become looser. With every regulator off, each decision has a single outcome and the model decides as it did before the regulators.
+
+The registers are checked as follows:
+
+- ``REGULATOR_EMPTY`` must match the state at the start of one of the cycles a-3 to a for a read in access cycle a. A partition whose state differs between worlds may read either.
+- ``THROTTLE_COUNT[p]`` is a range, as the other counters are. A throttled line counts in its decision cycle and must show within 8 cycles. An event in the 8 cycles before a write may or may not be cleared by it, and a line that may be throttled raises only the upper bound until its first request settles it.
+- A throttled line and a line refused by the donor's regulator count in ``FALLBACK_COUNT`` of the entry partition, by the same rule as a credit fallback.
+
 Scoreboard
 ----------
 
@@ -120,7 +140,14 @@ ecc_reset_traffic         reset in mid-traffic with flipped words in both banks,
 random_ecc                random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
 perf_latency_ecc          the latency test with a corrected flip in every used entry                       Performance targets
 perf_acceptance_ecc       the 95% stream with a corrected flip in every used entry                         Performance targets
+perf_acceptance_regulated acceptance over 20,000 cycles of the regulated 95% stream                        Performance targets
+perf_latency_regulated    the latency test with every regulator on and a bucket of 16 lines                Performance targets
+random_regulator          random regulator settings changed by commits, NACKs, backpressure everywhere      Bandwidth regulators
 ========================= ================================================================================ =======================================
+
+The regulated stream uses a refill period of 128 cycles. Each partition gets RATE of 1.25 times its share of the stream's tags, times 128 lines, rounded up and at least 1, and BURST of 16 or RATE if that is larger. A partition's share of tags is its share of lines, because bursts pick their tag uniformly and their length independently, and counting one line per cycle gives a RATE above the specification's minimum at any acceptance. BURST is kept at or above RATE, because a smaller bucket caps the rate at BURST lines per period.
+
+``random_regulator`` draws a period of 0 or 1, 2 to 8, 9 to 200, 1,000 to 4,000 or near 65,535, and RATE and BURST of 0, 1, small, medium, large and near 4,095. At each commit it changes up to eight partitions, toggling the enable of some, and it reads ``REGULATOR_EMPTY`` and some ``THROTTLE_COUNT`` registers under traffic and clears some of them.
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
@@ -194,6 +221,8 @@ ecc_inject_left_pending     a TAG_ENTRY write is refused by the lock while a mas
 ecc_clear_<flag>            a W1C write clears a set ECC_STATUS flag (corrected, uncorrectable)
 ecc_counter_clear_<flag>    a write clears a nonzero ECC counter (corrected, uncorrectable)
 ecc_irq_<flag>              irq rises while that ECC cause is set and enabled (corrected, uncorrectable)
+regulator_throttled         a stash line that the model throttles for certain is written to memory
+regulator_load              the regulator's bank switches and loads the bucket of a newly enabled partition
 =========================== =====================================================================================
 
 Mutants

@@ -223,6 +223,12 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int active
   bool switched = next != bank_;
   if (switched) {
     switches_++;
+    for (int p = 0; p < kPartitions; p++) {
+      if (after.regulated(p) && !now.regulated(p)) {
+        loads_++;
+        break;
+      }
+    }
     for (World& world : worlds_) {
       for (int p = 0; p < kPartitions; p++) {
         uint16_t burst = uint16_t(after.burst(p));

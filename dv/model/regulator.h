@@ -68,6 +68,7 @@ class RegulatorTracker {
   uint64_t throttled_lines() const { return throttled_lines_; }
   uint64_t donor_refusals() const { return donor_refusals_; }
   uint64_t switches() const { return switches_; }
+  uint64_t loads() const { return loads_; }  // switches that loaded a newly enabled bucket
   uint64_t merges() const { return merges_; }
   size_t worlds() const { return worlds_.size(); }
 
@@ -124,6 +125,7 @@ class RegulatorTracker {
   uint64_t throttled_lines_ = 0;
   uint64_t donor_refusals_ = 0;
   uint64_t switches_ = 0;
+  uint64_t loads_ = 0;
   uint64_t merges_ = 0;
 };
 

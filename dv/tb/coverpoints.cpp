@@ -83,6 +83,10 @@ CoverPoints::CoverPoints() {
   ecc_irq_[0] = add("ecc_irq_corrected");
   ecc_irq_[1] = add("ecc_irq_uncorrectable");
 
+  // BANDWIDTH REGULATORS
+  regulator_throttled_ = add("regulator_throttled");
+  regulator_load_ = add("regulator_load");
+
   // MEMORY PORT
   memory_slverr_ = add("memory_slverr");
   memory_decerr_ = add("memory_decerr");
@@ -342,6 +346,8 @@ void CoverPoints::on_memory_write(Bench& bench, uint64_t line_addr) {
     hit(zero_mask_fallback_);
   } else if (decision.shrink_memory) {
     hit(shrink_at_decision_);
+  } else if (decision.throttled == Tri::kYes) {
+    hit(regulator_throttled_);
   } else if (decision.memory_allowed) {
     hit(credit_fallback_);
   } else {
@@ -368,6 +374,11 @@ void CoverPoints::sample_ecc(Bench& bench) {
   hit(ecc_inject_applied_, now.injections_applied - seen.injections_applied);
   hit(ecc_inject_left_pending_, now.injections_left_pending - seen.injections_left_pending);
   seen = now;
+
+  // Regulator bank switches that load a newly enabled bucket
+  uint64_t loads = bench.model.regulator().loads();
+  if (loads > regulator_loads_seen_) hit(regulator_load_, loads - regulator_loads_seen_);
+  regulator_loads_seen_ = loads;
 }
 
 }  // namespace bss

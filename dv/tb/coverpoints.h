@@ -62,6 +62,8 @@ class CoverPoints {
   int ecc_check_bit_corrected_, ecc_filtered_;
   int ecc_apb_read_[2], ecc_flag_clear_[2], ecc_counter_clear_[2], ecc_irq_[2];
   int ecc_inject_applied_, ecc_inject_left_pending_;
+  int regulator_throttled_, regulator_load_;
+  uint64_t regulator_loads_seen_ = 0;
 
   // PORT STATE
   bool previous_rst_n_ = false;

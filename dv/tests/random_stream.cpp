@@ -295,5 +295,5 @@ BSS_TEST(random_regulator) {
                 (unsigned long long)regulator.donor_refusals(), (unsigned long long)regulator.switches(),
                 (unsigned long long)regulator.merges());
   if (regulator.throttled_lines() == 0) report().error("no line was throttled, so the regulators went unchecked");
-  if (regulator.switches() == 0) report().error("the regulator never switched banks");
+  if (regulator.loads() == 0) report().error("no bank switch of the regulator loaded a bucket");
 }

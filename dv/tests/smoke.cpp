@@ -67,6 +67,13 @@ void check_register_header() {
       {BSS_REG_ACTIVE_MODE, reg::kActiveMode},
       {BSS_REG_ACTIVE_CLUSTER_MAP_LO, reg::kActiveClusterMapLo},
       {BSS_REG_ACTIVE_CLUSTER_MAP_HI, reg::kActiveClusterMapHi},
+      {BSS_REG_REGULATOR_EMPTY, reg::kRegulatorEmpty},
+      {BSS_REG_REFILL_PERIOD, reg::kRefillPeriod},
+      {BSS_REG_ACTIVE_REFILL_PERIOD, reg::kActiveRefillPeriod},
+      {BSS_REFILL_PERIOD_MASK, reg::kRefillPeriodMask},
+      {BSS_REGULATOR_RATE_MASK | BSS_REGULATOR_BURST_MASK | BSS_REGULATOR_ENABLE_MASK, reg::kRegulatorMask},
+      {BSS_REGULATOR_ENABLE_MASK, reg::kRegulatorEnable},
+      {BSS_THROTTLE_COUNT_MAX, reg::kThrottleCountMax},
       {BSS_ID_VALUE, reg::kIdValue},
       {BSS_VERSION_VALUE, reg::kVersionValue},
       {BSS_CLUSTER_MAP_LO_RESET, reg::kClusterMapLoReset},
@@ -79,6 +86,9 @@ void check_register_header() {
     pairs.push_back({bss_reg_active_part_limit(uint32_t(p)), reg::active_part_limit(p)});
     pairs.push_back({bss_reg_stash_count(uint32_t(p)), reg::stash_count(p)});
     pairs.push_back({bss_reg_fallback_count(uint32_t(p)), reg::fallback_count(p)});
+    pairs.push_back({bss_reg_regulator(uint32_t(p)), reg::regulator(p)});
+    pairs.push_back({bss_reg_active_regulator(uint32_t(p)), reg::active_regulator(p)});
+    pairs.push_back({bss_reg_throttle_count(uint32_t(p)), reg::throttle_count(p)});
   }
   for (int w = 0; w < kWindows; w++) {
     pairs.push_back({bss_reg_win_base_lo(uint32_t(w)), reg::win_base_lo(w)});
