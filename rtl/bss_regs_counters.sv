@@ -18,6 +18,7 @@ module bss_regs_counters
   localparam int StashSumWidth = $clog2(StashSources + 1);
   localparam int FallbackSumWidth = $clog2(FallbackSources + 1);
   localparam int CounterWidth = APB_DATA_W;
+  localparam int LowW = 8;  // bits below the carry select
 
   part_event_t [StashSources-1:0] stash_events;
   part_event_t [FallbackSources-1:0] fallback_events;
@@ -80,12 +81,29 @@ module bss_regs_counters
   end
 
   // COUNTERS
+  // A cycle adds at most 18, so the upper bits take a carry of at most one
+  // from the low byte. Their increment is formed from the flops beside the
+  // low add and picked by its carry, to keep the add off a 32-bit ripple.
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_counter
+    logic [LowW:0] stash_low;
+    logic [CounterWidth-LowW-1:0] stash_high_next;
+    logic [LowW:0] fallback_low;
+    logic [CounterWidth-LowW-1:0] fallback_high_next;
+
+    assign stash_low = {1'b0, stash_count_q[p][LowW-1:0]} + (LowW + 1)'(stash_sum_s2[p]);
+    assign stash_high_next = stash_count_q[p][CounterWidth-1:LowW] + (CounterWidth - LowW)'(1);
+    assign fallback_low = {1'b0, fallback_count_q[p][LowW-1:0]} + (LowW + 1)'(fallback_sum_s2[p]);
+    assign fallback_high_next = fallback_count_q[p][CounterWidth-1:LowW]
+        + (CounterWidth - LowW)'(1);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stash_count_q[p] <= '0;
       end else if (stash_sum_s2[p] != '0) begin
-        stash_count_q[p] <= stash_count_q[p] + CounterWidth'(stash_sum_s2[p]);
+        stash_count_q[p][LowW-1:0] <= stash_low[LowW-1:0];
+        if (stash_low[LowW]) begin
+          stash_count_q[p][CounterWidth-1:LowW] <= stash_high_next;
+        end
       end
     end
 
@@ -93,7 +111,10 @@ module bss_regs_counters
       if (!rst_n) begin
         fallback_count_q[p] <= '0;
       end else if (fallback_sum_s2[p] != '0) begin
-        fallback_count_q[p] <= fallback_count_q[p] + CounterWidth'(fallback_sum_s2[p]);
+        fallback_count_q[p][LowW-1:0] <= fallback_low[LowW-1:0];
+        if (fallback_low[LowW]) begin
+          fallback_count_q[p][CounterWidth-1:LowW] <= fallback_high_next;
+        end
       end
     end
   end
