@@ -45,7 +45,11 @@ module bss_regs
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_nack_fallback,
     input part_event_t                             trk_rgs_redirect_fallback,
     input part_event_t                             cls_rgs_fallback,
+    input part_event_t                             cls_rgs_throttle,
     input logic        [ NUM_BANKS-1:0][INDEX_W:0] trk_rgs_inflight_count,
+
+    // REGULATORS
+    input logic [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
 
     // ERROR LOG
     output logic                                    rgs_evt_pop,
@@ -66,6 +70,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordIrqStatus = 5'h04;
   localparam logic [WordW-1:0] WordIrqEnable = 5'h05;
   localparam logic [WordW-1:0] WordOldInflight = 5'h06;
+  localparam logic [WordW-1:0] WordRegulatorEmpty = 5'h07;
   localparam logic [WordW-1:0] WordErrlogStatus = 5'h08;
   localparam logic [WordW-1:0] WordErrlogInfo = 5'h09;
   localparam logic [WordW-1:0] WordErrlogAddrLo = 5'h0A;
@@ -79,7 +84,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0200;
 
   // FIELDS
   localparam int IrqErrlogBit = 0;
@@ -127,7 +132,8 @@ module bss_regs
     TARGET_ECC_CORRECTED,
     TARGET_ECC_UNCORRECTABLE,
     TARGET_ECC_INJECT_LO,
-    TARGET_ECC_INJECT_HI
+    TARGET_ECC_INJECT_HI,
+    TARGET_THROTTLE_COUNT
   } target_e;
 
   // Where the access phase takes PRDATA from
@@ -136,6 +142,7 @@ module bss_regs
     READ_CONTROL,
     READ_BANK,
     READ_COUNTER,
+    READ_THROTTLE,
     READ_TCAM,
     READ_TAG
   } read_source_e;
@@ -146,6 +153,8 @@ module bss_regs
   region_e region;
   logic [WordW-1:0] control_word;
   logic control_mapped;
+  logic tcam_address;
+  logic tag_address;
   logic locked_error;
   logic commit_error;
   logic setup_error;
@@ -161,7 +170,10 @@ module bss_regs
   logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_read_data;
   logic [NUM_BANKS-1:0] bank_write_valid;
   logic [APB_DATA_W-1:0] counter_read_data;
+  logic [APB_DATA_W-1:0] throttle_read_data;
+  logic throttle_clear;
   logic shadow_bank;
+  logic [NUM_PARTITIONS-1:0] regulator_empty_q;
 
   // Transfer state
   logic busy_q;
@@ -205,13 +217,19 @@ module bss_regs
     control_mapped = 1'b0;
     case (control_word)
       WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
-      WordOldInflight, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
+      WordOldInflight, WordRegulatorEmpty, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
       WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordEccStatus, WordEccCorrected,
       WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
       control_mapped = 1'b1;
       default: control_mapped = 1'b0;
     endcase
   end
+
+  // The table windows are decoded on their own as well, so the table access
+  // outputs do not wait for the region's priority chain.
+  assign tcam_address = (apb_paddr[1:0] == 2'b00) && (apb_paddr[15:12] == 4'h1)
+      && (apb_paddr[5:2] <= TcamLastWord);
+  assign tag_address = (apb_paddr[1:0] == 2'b00) && (apb_paddr[15:12] == 4'h4);
 
   // Control registers sit at 0x00 to 0x3F and 0x60 to 0x7F, around the
   // mode and cluster map registers at 0x40 to 0x5F.
@@ -221,21 +239,22 @@ module bss_regs
       if (apb_paddr[15:6] == '0 || (apb_paddr[15:6] == 10'h001 && apb_paddr[5])) begin
         region = control_mapped ? REGION_CONTROL : REGION_NONE;
       end else if (apb_paddr[15:6] == 10'h001) begin
-        // 0x40 to 0x48 shadow, 0x50 to 0x58 active
-        if (apb_paddr[3:2] != 2'b11) begin
-          region = apb_paddr[4] ? REGION_ACTIVE : REGION_SHADOW;
-        end
+        // 0x40 to 0x4C shadow, 0x50 to 0x5C active
+        region = apb_paddr[4] ? REGION_ACTIVE : REGION_SHADOW;
       end else if (apb_paddr[15:8] == 8'h01) begin
         region = REGION_SHADOW;
       end else if (apb_paddr[15:8] == 8'h02) begin
         region = REGION_ACTIVE;
-      end else if (apb_paddr[15:8] == 8'h04) begin
+      end else if (apb_paddr[15:8] == 8'h03) begin
+        // 0x300 regulators, 0x380 their active copies
+        region = apb_paddr[7] ? REGION_ACTIVE : REGION_SHADOW;
+      end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A) begin
         region = REGION_COUNTER;
       end else if (apb_paddr[15:9] == 7'h04) begin
         region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
-      end else if (apb_paddr[15:12] == 4'h1) begin
-        region = (apb_paddr[5:2] <= TcamLastWord) ? REGION_TCAM : REGION_NONE;
-      end else if (apb_paddr[15:12] == 4'h4) begin
+      end else if (tcam_address) begin
+        region = REGION_TCAM;
+      end else if (tag_address) begin
         region = REGION_TAG;
       end
     end
@@ -255,6 +274,8 @@ module bss_regs
     if (apb_pwrite && !setup_error) begin
       if (region == REGION_SHADOW) begin
         setup_target = TARGET_BANK;
+      end else if (region == REGION_COUNTER && apb_paddr[8]) begin
+        setup_target = TARGET_THROTTLE_COUNT;
       end else if (region == REGION_CONTROL) begin
         case (control_word)
           WordCommit: setup_target = TARGET_COMMIT;
@@ -276,7 +297,7 @@ module bss_regs
   // TABLE ACCESSES
   always_comb begin
     rgs_cls_tcam_access = '0;
-    if (capture && region == REGION_TCAM && !locked_error) begin
+    if (capture && tcam_address && !rcf_rgs_shadow_locked) begin
       rgs_cls_tcam_access.valid = 1'b1;
       rgs_cls_tcam_access.write = apb_pwrite;
       rgs_cls_tcam_access.rule  = apb_paddr[11:6];
@@ -287,7 +308,7 @@ module bss_regs
 
   always_comb begin
     setup_tag_access = '0;
-    setup_tag_access.valid = capture && region == REGION_TAG && !locked_error;
+    setup_tag_access.valid = capture && tag_address && !rcf_rgs_shadow_locked;
     setup_tag_access.write = apb_pwrite;
     setup_tag_access.index = apb_paddr[TAG_INDEX_W+1:2];
     setup_tag_access.wdata = apb_pwdata;
@@ -327,7 +348,7 @@ module bss_regs
       case (region)
         REGION_CONTROL: setup_read_source = READ_CONTROL;
         REGION_SHADOW, REGION_ACTIVE: setup_read_source = READ_BANK;
-        REGION_COUNTER: setup_read_source = READ_COUNTER;
+        REGION_COUNTER: setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
         REGION_TCAM: setup_read_source = READ_TCAM;
         REGION_TAG: setup_read_source = READ_TAG;
         default: setup_read_source = READ_ZERO;
@@ -338,15 +359,18 @@ module bss_regs
   // BANKS
   // Active registers read the active bank through the shadow address. The
   // remap and the bank choice use their own short decode rather than the
-  // region. Addresses outside the two active ranges are remapped harmlessly,
+  // region. Addresses outside the active ranges are remapped harmlessly,
   // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
+      || (apb_paddr[15:8] == 8'h03 && apb_paddr[7])
       || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
 
   always_comb begin
     bank_read_offset = apb_paddr;
     if (apb_paddr[15:8] == 8'h02) begin
       bank_read_offset[15:8] = 8'h01;
+    end else if (apb_paddr[15:8] == 8'h03) begin
+      bank_read_offset[7] = 1'b0;
     end else if (apb_paddr[15:6] == 10'h001) begin
       bank_read_offset[4] = 1'b0;
     end
@@ -370,6 +394,8 @@ module bss_regs
   end
 
   // COUNTERS
+  assign throttle_clear = complete && target_q == TARGET_THROTTLE_COUNT;
+
   bss_regs_counters u_counters (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -381,6 +407,28 @@ module bss_regs
       .read_partition           (apb_paddr[6:2]),
       .read_data                (counter_read_data)
   );
+
+  bss_regs_throttle u_throttle (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cls_rgs_throttle(cls_rgs_throttle),
+      .clear_valid     (throttle_clear),
+      .clear_partition (offset_q[6:2]),
+      .read_capture    (capture),
+      .read_partition  (apb_paddr[6:2]),
+      .read_data       (throttle_read_data)
+  );
+
+  // REGULATOR STATUS
+  // Registered once more on its way in from classify. With the sample taken
+  // in the setup cycle the read is at most three cycles old, as allowed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regulator_empty_q <= '0;
+    end else begin
+      regulator_empty_q <= cls_rgs_regulator_empty;
+    end
+  end
 
   // ECC COUNTERS
   assign ecc_corrected_clear = complete && target_q == TARGET_ECC_CORRECTED;
@@ -443,6 +491,7 @@ module bss_regs
           control_rdata[INDEX_W:0] = trk_rgs_inflight_count[!rcf_rgs_active_bank];
         end
       end
+      WordRegulatorEmpty: control_rdata = regulator_empty_q;
       WordErrlogStatus: begin
         control_rdata[LevelW-1:0]  = evt_rgs_level;
         control_rdata[LostLsb+:16] = evt_rgs_lost;
@@ -540,6 +589,7 @@ module bss_regs
       READ_CONTROL: apb_prdata = control_rdata_q;
       READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
+      READ_THROTTLE: apb_prdata = throttle_read_data;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_uncorrectable ? '0 : cls_rgs_tag_rdata;
       default: apb_prdata = '0;
