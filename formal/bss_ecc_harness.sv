@@ -30,6 +30,12 @@ module bss_ecc_harness
   logic [TAG_ENTRY_W-1:0] any_entry;
   logic                   any_corrected;
   logic                   any_uncorrectable;
+  logic [TAG_ENTRY_W-1:0] zero_word_entry;
+  logic                   zero_word_corrected;
+  logic                   zero_word_uncorrectable;
+  logic [TAG_ENTRY_W-1:0] one_word_entry;
+  logic                   one_word_corrected;
+  logic                   one_word_uncorrectable;
 
   // FLIP POSITIONS
   always_comb begin
@@ -82,6 +88,21 @@ module bss_ecc_harness
       .uncorrectable(any_uncorrectable)
   );
 
+  // Words that a stuck macro reads
+  bss_ecc_decode u_decode_zero_word (
+      .word         ('0),
+      .entry        (zero_word_entry),
+      .corrected    (zero_word_corrected),
+      .uncorrectable(zero_word_uncorrectable)
+  );
+
+  bss_ecc_decode u_decode_one_word (
+      .word         ('1),
+      .entry        (one_word_entry),
+      .corrected    (one_word_corrected),
+      .uncorrectable(one_word_uncorrectable)
+  );
+
   // The simulation checker runs on every decoder, so its own masks also
   // check the encoder's words.
   bss_ecc_decode_checker u_check_clean (
@@ -118,7 +139,7 @@ module bss_ecc_harness
 
   // ENCODE THEN DECODE
   formal_zero_entry_codeword :
-  assert property (@(posedge clk) zero_entry_word == '0);
+  assert property (@(posedge clk) zero_entry_word == 39'h03_0000_0000);
 
   formal_clean_word :
   assert property (@(posedge clk) clean_entry == entry && !clean_corrected && !clean_uncorrectable);
@@ -130,5 +151,14 @@ module bss_ecc_harness
   formal_two_flips_uncorrectable :
   assert property (@(posedge clk) first_position == second_position
       || (two_flip_uncorrectable && !two_flip_corrected));
+
+  // STUCK WORDS
+  formal_zero_word_uncorrectable :
+  assert property (@(posedge clk)
+      zero_word_uncorrectable && !zero_word_corrected && zero_word_entry == '0);
+
+  formal_one_word_uncorrectable :
+  assert property (@(posedge clk)
+      one_word_uncorrectable && !one_word_corrected && one_word_entry == '1);
 
 endmodule

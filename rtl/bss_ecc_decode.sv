@@ -18,9 +18,12 @@ module bss_ecc_decode
   assign stored_check = word[TAG_WORD_W-1:TAG_ENTRY_W];
 
   // SYNDROME
+  // The inversion is a constant folded into each row's parity tree, so it
+  // adds no gate to the read path.
   always_comb begin
     for (int row = 0; row < ECC_CHECK_W; row++) begin
-      syndrome[row] = stored_check[row] ^ (^(stored_entry & ECC_DATA_MASK[row]));
+      syndrome[row] = stored_check[row] ^ ECC_CHECK_INVERT[row]
+          ^ (^(stored_entry & ECC_DATA_MASK[row]));
     end
   end
 

@@ -14,6 +14,6 @@ module bss_ecc_encode
     end
   end
 
-  assign word = {check, entry};
+  assign word = {check ^ ECC_CHECK_INVERT, entry};
 
 endmodule

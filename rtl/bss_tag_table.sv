@@ -26,6 +26,7 @@ module bss_tag_table
 
   localparam int NumMacros = NUM_BANKS * TAG_MACROS_PER_BANK;
   localparam int MacroW = $clog2(NumMacros);
+  localparam logic [TAG_WORD_W-1:0] SweepWord = {ECC_CHECK_INVERT, {TAG_ENTRY_W{1'b0}}};
 
   logic [TAG_MACRO_ADDR_W-1:0] sweep_address_q;
   logic init_done_q;
@@ -68,7 +69,7 @@ module bss_tag_table
   );
 
   assign access_word = encoded_word ^ rgs_cls_tag_access.flip;
-  assign macro_write_data = init_done_q ? access_word : '0;
+  assign macro_write_data = init_done_q ? access_word : SweepWord;
 
   // MACRO SELECT
   // A macro holds one eighth of one bank, picked by the top three index bits.

@@ -20,6 +20,8 @@ module bss_ecc_decode_checker
       32'hD5549644,
       32'hFA691888
   };
+  localparam logic [ECC_CHECK_W-1:0] CheckInvert = 7'h03;  // C0 and C1 stored inverted
+  localparam logic [TAG_WORD_W-1:0] AllOnes = '1;
 
   logic                   word_known;
   logic [TAG_ENTRY_W-1:0] stored_entry;
@@ -44,7 +46,7 @@ module bss_ecc_decode_checker
     end
   end
 
-  assign syndrome = stored_check ^ expected_check;
+  assign syndrome = stored_check ^ CheckInvert ^ expected_check;
 
   // BIT NAMED BY THE SYNDROME
   always_comb begin
@@ -69,10 +71,16 @@ module bss_ecc_decode_checker
       || (entry == stored_entry && !corrected && !uncorrectable))
   else $error("clean word %h decoded to %h", word, entry);
 
-  ecc_zero_word_clean :
+  // A macro stuck at 0 or at 1 must never read as a clean or corrected word.
+  ecc_zero_word_uncorrectable :
   assert property (@(posedge clk) !word_known || word != '0
-      || (entry == '0 && !corrected && !uncorrectable))
-  else $error("all-zero word decoded to %h with a flag", entry);
+      || (syndrome == 7'h03 && uncorrectable && !corrected))
+  else $error("all-zero word with syndrome %h decoded with corrected %b", syndrome, corrected);
+
+  ecc_one_word_uncorrectable :
+  assert property (@(posedge clk) !word_known || word != AllOnes
+      || (syndrome == 7'h75 && uncorrectable && !corrected))
+  else $error("all-one word with syndrome %h decoded with corrected %b", syndrome, corrected);
 
   ecc_one_flip_corrected :
   assert property (@(posedge clk) !word_known || !one_flip

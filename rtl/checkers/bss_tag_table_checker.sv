@@ -24,6 +24,9 @@ module bss_tag_table_checker
     input tag_ref_t                                           read_tag
 );
 
+  // Written out, so that a wrong inversion constant in the package fails
+  localparam logic [TAG_WORD_W-1:0] ResetWord = 39'h03_0000_0000;
+
   logic [TAG_WORD_W-1:0] expected_word;
   logic read_issued_q;
   logic lookup_issued_q;
@@ -44,9 +47,10 @@ module bss_tag_table_checker
     expected_read_tag_q <= '{bank: !active_bank, index: access.index};
   end
 
-  // Check bits written out from the mask rows, apart from the encoder.
+  // Check bits written out from the mask rows, apart from the encoder, with
+  // C0 and C1 inverted.
   always_comb begin
-    expected_word = {{ECC_CHECK_W{1'b0}}, access.wdata};
+    expected_word = {ECC_CHECK_INVERT, access.wdata};
     for (int row = 0; row < ECC_CHECK_W; row++) begin
       for (int column = 0; column < TAG_ENTRY_W; column++) begin
         if (ECC_DATA_MASK[row][column]) begin
@@ -65,10 +69,10 @@ module bss_tag_table_checker
     assert property (@(posedge clk) disable iff (!rst_n) !(lookup_hit[macro] && access_hit[macro]))
     else $error("macro %0d sees a lookup and an APB access in one cycle", macro);
 
-    sweep_writes_zero :
+    sweep_writes_reset_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !init_done_q |-> macro_enable[macro] && macro_write[macro] && macro_write_data == '0)
-    else $error("macro %0d is not written with the zero word during the sweep", macro);
+        !init_done_q |-> macro_enable[macro] && macro_write[macro] && macro_write_data == ResetWord)
+    else $error("macro %0d is not written with the reset word during the sweep", macro);
 
     apb_write_encoded :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,8 +96,8 @@ module bss_tag_table_checker
 
   // SWEEP
   sweep_ignores_flip :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done_q |-> macro_write_data == '0)
-  else $error("sweep word is not zero");
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done_q |-> macro_write_data == ResetWord)
+  else $error("sweep word %h is not the reset word", macro_write_data);
 
   no_apb_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) access.valid |-> init_done_q)

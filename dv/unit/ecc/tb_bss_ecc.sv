@@ -90,6 +90,7 @@ module tb_bss_ecc;
       32'hD5549644,
       32'hFA691888
   };
+  localparam logic [ECC_CHECK_W-1:0] StoredInvert = 7'h03;  // C0 and C1
 
   function automatic logic [ECC_CHECK_W-1:0] model_check(input logic [TAG_ENTRY_W-1:0] entry);
     logic [ECC_CHECK_W-1:0] sum;
@@ -104,8 +105,12 @@ module tb_bss_ecc;
     return sum;
   endfunction
 
+  function automatic logic [TAG_WORD_W-1:0] model_word(input logic [TAG_ENTRY_W-1:0] entry);
+    return {model_check(entry) ^ StoredInvert, entry};
+  endfunction
+
   function automatic bit is_codeword(input logic [TAG_WORD_W-1:0] word);
-    return word[TAG_WORD_W-1:TAG_ENTRY_W] == model_check(word[TAG_ENTRY_W-1:0]);
+    return word == model_word(word[TAG_ENTRY_W-1:0]);
   endfunction
 
   // 0 clean, 1 corrected, 2 uncorrectable
@@ -152,8 +157,8 @@ module tb_bss_ecc;
 
     apply(entry, '0);
     clean_words++;
-    check(encode_word == {model_check(entry), entry}, $sformatf(
-          "entry %h encoded to %h", entry, encode_word));
+    check(encode_word == model_word(entry), $sformatf("entry %h encoded to %h", entry, encode_word
+          ));
     check(decode_entry == entry && !decode_corrected && !decode_uncorrectable, $sformatf(
           "clean word %h of entry %h: %s", decode_word, entry, flags()));
 
@@ -205,15 +210,22 @@ module tb_bss_ecc;
   // SEQUENCE
   initial begin
     int outcome;
+    logic [TAG_ENTRY_W-1:0] model_entry;
     encode_entry = '0;
     flip_mask = '0;
     @(posedge clk);
 
-    // All-zero word
+    // Reset entry and the words of a stuck macro
     apply('0, '0);
-    check(encode_word == '0, $sformatf("entry 0 encoded to %h", encode_word));
-    check(decode_entry == '0 && !decode_corrected && !decode_uncorrectable, $sformatf(
-          "all-zero word: %s", flags()));
+    check(encode_word == 39'h03_0000_0000, $sformatf("entry 0 encoded to %h", encode_word));
+    apply('0, 39'h03_0000_0000);
+    check(decode_word == '0, $sformatf("all-zero word applied as %h", decode_word));
+    check(!decode_corrected && decode_uncorrectable, $sformatf("all-zero word: %s", flags()));
+    check(model_decode(decode_word, model_entry) == 2, "model decodes the all-zero word");
+    apply('1, ~model_word('1));
+    check(decode_word == '1, $sformatf("all-one word applied as %h", decode_word));
+    check(!decode_corrected && decode_uncorrectable, $sformatf("all-one word: %s", flags()));
+    check(model_decode(decode_word, model_entry) == 2, "model decodes the all-one word");
 
     // Corner entries
     every_flip('0);
