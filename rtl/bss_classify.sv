@@ -410,14 +410,14 @@ module bss_classify
   end
 
   // C4 ECC EVENTS
-  // The status register is updated at the end of C4, so the C4 line compares
-  // with the status that the line before it left, with no bypass.
+  // The status register is updated at the end of C4, so the C4 line checks
+  // the status that the line before it left, with no bypass. Any held
+  // UNCORRECTABLE flag stops the log entry, whatever bank and index it names.
   assign ecc_c4 = '{
           corrected: valid_c4_q && stage_c4_q.corrected,
           uncorrectable: valid_c4_q && stage_c4_q.uncorrectable
       };
-  assign held_uncorrectable_c4 = ecc_status_q.uncorrectable
-      && (ecc_status_q.uncorrectable_tag == stage_c4_q.tag);
+  assign held_uncorrectable_c4 = ecc_status_q.uncorrectable;
 
   // C4 ERROR EVENTS
   // A line with bad sideband never reads the tag table, and an uncorrectable

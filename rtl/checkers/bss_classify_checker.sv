@@ -47,7 +47,7 @@ module bss_classify_checker
   tag_ref_t tag_c5_q;
   tag_ref_t read_tag_q;
   ecc_status_t status_q;
-  logic held_c5_q;  // held UNCORRECTABLE names the line's word
+  logic held_c5_q;  // UNCORRECTABLE held before the line
 
   // LINE HISTORY
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,10 +95,10 @@ module bss_classify_checker
   end
 
   always_ff @(posedge clk) begin
-    tag_c5_q <= tag_c4;
+    tag_c5_q   <= tag_c4;
     read_tag_q <= read_tag;
-    status_q <= cls_rgs_ecc_status;
-    held_c5_q <= cls_rgs_ecc_status.uncorrectable && cls_rgs_ecc_status.uncorrectable_tag == tag_c4;
+    status_q   <= cls_rgs_ecc_status;
+    held_c5_q  <= cls_rgs_ecc_status.uncorrectable;
   end
 
   // DECISION TIMING
@@ -191,8 +191,8 @@ module bss_classify_checker
       |-> cls_rgs_ecc.uncorrectable && entry_tag == tag_c5_q)
   else $error("uncorrectable event without an uncorrectable line or with another tag");
 
-  // The log check compares with the status in the line's decision cycle,
-  // which the line before it has already updated.
+  // The log check reads the status in the line's decision cycle, which the
+  // line before it has already updated.
   uncorrectable_logged_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       cls_rgs_ecc.uncorrectable |-> entry_valid == !held_c5_q)
