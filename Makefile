@@ -394,6 +394,10 @@ GATES_FILES := $(GATES_NETLIST) $(MODEL_FILES) $(ASAP7_CELL_MODELS)
 GATES_BINARY := $(GATES_DIR)/top/obj/Vbss_top
 GATES_WALL_SECONDS ?= 3600
 
+# The RAM model asks the C++ testbench for its stuck mode, which the
+# four-state reset test does not have, so that test builds the model without.
+GATES_RESET_DEFINES := +define+BSS_RAM_NO_FAULTS
+
 pnr-gates: check-files
 	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/top $(GATES_DIR)/reset
 	@if [ ! -s $(GATES_NETLIST) ] || [ -n "$$(find $(RTL_FILES) -newer $(GATES_NETLIST))" ]; then \
@@ -420,7 +424,7 @@ pnr-gates: check-files
 	  echo "FAIL gate-level testbench build (see $(GATES_DIR)/top/build.log)" | tee $(GATES_DIR)/top/build.result; \
 	fi; \
 	log=$(GATES_DIR)/reset/reset_from_x.log; start=$$(date +%s); \
-	if timeout $(GATES_WALL_SECONDS) $(call gate_sim_sv,rtl/bss_pkg.sv dv/gates/tb_reset_from_x.sv $(GATES_FILES),tb_reset_from_x) \
+	if timeout $(GATES_WALL_SECONDS) $(call gate_sim_sv,$(GATES_RESET_DEFINES) rtl/bss_pkg.sv dv/gates/tb_reset_from_x.sv $(GATES_FILES),tb_reset_from_x) \
 	     > $$log 2>&1 < /dev/null \
 	   && grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed'; then \
 	  status=PASS; else status=FAIL; fi; \
