@@ -83,9 +83,9 @@ A burst record is allocated at the burst's first beat and set up in the next cyc
 Tag table and ECC
 -----------------
 
-Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The APB write encodes the entry and XORs the pending injection mask into the codeword. The reset sweep writes the all-zero word, a valid codeword, to one row of all sixteen macros per cycle.
+Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The encoder inverts C0 and C1 on the way into the word, and the APB write XORs the pending injection mask into that codeword. The reset sweep writes the reset entry's codeword 0x03_0000_0000 to one row of all sixteen macros per cycle.
 
-Every macro has its own decoder on its read data, ahead of the read mux. The mux after the macros and its select fan-out take a large part of the C3 path, and decoding before the mux lets the syndrome run beside them instead of after them. Because a macro serves one access per cycle, the same decoders serve lookups and APB reads. The lookup mux gives the corrected entry with its corrected and uncorrectable flags in C3, and an APB read gives the corrected entry and its uncorrectable flag in the next cycle.
+Every macro has its own decoder on its read data, ahead of the read mux. The mux after the macros and its select fan-out take a large part of the C3 path, and decoding before the mux lets the syndrome run beside them instead of after them. Each decoder inverts C0 and C1 back as a constant inside its parity trees, so the stored inversion adds no gate to the C3 path. Because a macro serves one access per cycle, the same decoders serve lookups and APB reads. The lookup mux gives the corrected entry with its corrected and uncorrectable flags in C3, and an APB read gives the corrected entry and its uncorrectable flag in the next cycle.
 
 Classify takes the flags only for a line that uses an entry (a valid TPH tag, a rule hit or a window hit):
 
@@ -93,7 +93,7 @@ Classify takes the flags only for a line that uses an entry (a valid TPH tag, a 
 - An uncorrectable word clears the line's stash and reserved bits at the end of C3, so the line goes to memory with no credit, no fallback count and no reserved-action event. The slice and mask logic never see this late flag.
 - The line's bank and tag index travel with it to C4, where its ECC event is formed and registered with the decision.
 
-``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line compares its bank and index with the status register in its own C4, which already holds the update of the line before it. Back-to-back lines on one bad word therefore need no bypass, and only the first of them is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
+``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line reads the UNCORRECTABLE flag of the status register in its own C4, which already holds the update of the line before it. The flag alone decides, whatever bank and index it holds, so back-to-back lines need no bypass and only the first uncorrectable line after a clear is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
 
 NACK and restart
 ----------------
@@ -132,4 +132,4 @@ tag table         2 banks x 1,024 x 39 (entry and    eight ``fakeram7_128x64`` m
 TCAM              2 banks x 64 rules                 flops
 ================= ================================== ==========================================================
 
-The tag-table macros come out of reset with unknown contents, so a sweep writes every word of both banks to zero (action MEMORY, with zero check bits) in 128 cycles before the AXI ports open. We use 128-word macros because the platform's only 39-bit RAM is 2,048 deep. One of those per bank would need a 1,024-cycle sweep, past the specification's limit of 300 cycles to INIT_DONE. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.
+The tag-table macros come out of reset with unknown contents, so a sweep writes every word of both banks with the codeword of the all-zero entry (action MEMORY, with C0 and C1 set by the inversion) in 128 cycles before the AXI ports open. We use 128-word macros because the platform's only 39-bit RAM is 2,048 deep. One of those per bank would need a 1,024-cycle sweep, past the specification's limit of 300 cycles to INIT_DONE. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.

@@ -32,7 +32,7 @@ bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           91 
 bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    64 s
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    434 s
 bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    104 s
-bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  6 s
+bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -101,16 +101,17 @@ bss_write_tracker. The checker keeps its own record of every entry from the pins
 
 The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
 
-bss_ecc_encode and bss_ecc_decode. The harness encodes a free entry, flips one or two bits of its word at free positions, and decodes the clean and the flipped words. A fourth decoder takes a free word of its own. Every input is free in every step, so each property below holds for all 2^32 entries, all 39 positions and all 741 pairs of distinct positions.
+bss_ecc_encode and bss_ecc_decode. The harness encodes a free entry, flips one or two bits of its word at free positions, and decodes the clean and the flipped words. A fourth decoder takes a free word of its own, and two more take the all-zero and the all-one word, which a macro stuck at 0 or at 1 reads. Every input is free in every step, so each property below holds for all 2^32 entries, all 39 positions and all 741 pairs of distinct positions.
 
-- The word of entry 0 is all zeros, so the reset sweep stores codewords.
+- The word of entry 0 is 0x03_0000_0000, the word that the reset sweep stores.
 - A clean word decodes to its entry with neither ``corrected`` nor ``uncorrectable``.
 - A word with one bit flipped, data or check, decodes to the entry with ``corrected`` set and ``uncorrectable`` clear.
 - A word with two distinct bits flipped has ``uncorrectable`` set and ``corrected`` clear.
+- The all-zero and the all-one words have ``uncorrectable`` set and ``corrected`` clear, and pass their stored entry through.
 
-These four properties sit in the harness, because they need the free entry and flips.
+These properties sit in the harness, because they need the free entry and flips or a fixed word.
 
-The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four decoders. It holds the masks of C0 to C6 typed from the specification, not the package table that the encoder and decoder share, and recomputes the syndrome. A zero syndrome must give the stored entry and no flag, a syndrome equal to one column must give the stored word with that bit flipped and ``corrected`` alone, and any other syndrome must give ``uncorrectable`` alone. On the free word this proves the decode rule of the specification for every 39-bit word, three or more flips included. On the encoder's word it proves that every encoded word is a codeword under the specification's masks, so a fault in the shared table that keeps the code consistent still fails. Simulation binds the same checker to every macro decoder of the tag table, clocked by the table, and the codec's unit testbench runs it as well.
+The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four decoders. It holds the masks of C0 to C6 and the inversion of C0 and C1 typed from the specification, not the package constants that the encoder and decoder share, and recomputes the syndrome. A zero syndrome must give the stored entry and no flag, a syndrome equal to one column must give the stored word with that bit flipped and ``corrected`` alone, and any other syndrome must give ``uncorrectable`` alone. The all-zero word must give syndrome 0x03 and the all-one word 0x75, both uncorrectable. On the free word this proves the decode rule of the specification for every 39-bit word, three or more flips included. On the encoder's word it proves that every encoded word is a codeword under the specification's masks, so a fault in the shared table that keeps the code consistent still fails. Simulation binds the same checker to every macro decoder of the tag table, clocked by the table, and the codec's unit testbench runs it as well.
 
 Assumptions
 -----------
@@ -177,7 +178,8 @@ bss_write_tracker   memory B counted in the wrong bank (earlier count, at the B)
 bss_write_tracker   ``unpark_valid`` held low, so no parked entry joins a list             landing bound fails at step 20 (c)
 bss_ecc_decode      ``uncorrectable`` raised for every nonzero syndrome                    one-flip check fails at step 1
 bss_ecc_decode      column match stops before entry bit 31                                 checker fails at step 1 (d)
-bss_pkg             bit 0 left out of the C3 mask that the encoder and decoder share       two-flip check fails at step 1 (e)
+bss_pkg             bit 0 left out of the C3 mask that the encoder and decoder share       checker fails at step 1 (e)
+bss_ecc_encode      C0 and C1 left uninverted in both the encoder and the decoder          reset word and checker fail at step 1
 =================== ====================================================================== =======================================
 
 The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
@@ -192,8 +194,8 @@ Every write tracker fault but the last was run with the same harness as a bounde
 
 (d) The loop leaves the flip of bit 31 undriven, which the proof takes as a free value. The checker's clean-word and one-flip checks fail at step 1, and the harness's one-flip check fails in the induction step.
 
-(e) The encoder and decoder still agree, so clean words and single flips pass the harness checks. A double flip of C0 and C1 now matches the column of entry bit 0 and is miscorrected, and the checker, with its own masks, fails on the encoder's words.
+(e) The encoder and decoder still agree, so clean words and single flips pass the harness checks. A double flip of C0 and C1 now matches the column of entry bit 0 and is miscorrected, and so is the all-zero word, whose syndrome is 0x03. The checker, with its own masks, fails on the encoder's words, and the harness's all-zero word check fails as well.
 
-The same three copies also fail the codec's unit testbench and its checker (Bingley-SSU verification, Codec unit testbench).
+The four codec rows were run on the codec with C0 and C1 stored inverted. The same four copies also fail the codec's unit testbench and its checker (Bingley-SSU verification, Codec unit testbench).
 
 Two faults in the tracker's unpark and redirect choice, planted for the tracker's unit testbench rather than for a proof, are described in the verification notes (Bingley-SSU verification, Planted faults in the tracker unit cases).

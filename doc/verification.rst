@@ -54,6 +54,8 @@ A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and A
 
 A tag read whose lock state is unknown may or may not have set the status. For that case the model keeps the held uncorrectable flag, bank and index as a small set of worlds, and the lookups whose log entry differs between worlds form a group whose number of entries is known as a range. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
 
+A stuck macro is planted from the C++ testbench, because no APB access can reach a macro's read data. ``set_tag_macro_stuck(bank, macro, mode)`` in ``dv/tb/ram_faults.h`` makes the read data of one of the eight tag-table macros of a bank all zeros or all ones from the next rising clock edge (``StuckMode::zero`` or ``StuckMode::one``), and ``StuckMode::none`` or ``release_tag_macros()`` releases it. The stored words are kept, and ``tag_macro_indices(bank, macro)`` lists the 128 tag indices that the macro holds, whose words the reference model must then decode as the all-zero or the all-one word.
+
 Scoreboard
 ----------
 
@@ -127,19 +129,20 @@ A missed performance target fails its test and is listed as a known issue. It is
 Codec unit testbench
 --------------------
 
-The tag-table encoder and decoder have a unit testbench of their own (``dv/unit/ecc/tb_bss_ecc.sv``), because the top-level tests flip only the few bits that they plant. It drives the encoder with an entry and the decoder with the encoded word XOR a flip mask, one word per cycle. For every entry it checks the encoded word, the clean word, each of the 39 one-bit flips and all 741 two-bit flips. The entries are 0, all ones, every entry with a single bit set or a single bit clear, and 200 random entries. It then decodes 3,000 words with three random flips and 3,000 random words against a decode of its own, which sums the check bits column by column and searches for the codeword one flip away. The decode checker samples every word on the testbench clock.
+The tag-table encoder and decoder have a unit testbench of their own (``dv/unit/ecc/tb_bss_ecc.sv``), because the top-level tests flip only the few bits that they plant. It drives the encoder with an entry and the decoder with the encoded word XOR a flip mask, one word per cycle. For every entry it checks the encoded word, the clean word, each of the 39 one-bit flips and all 741 two-bit flips. The entries are 0, all ones, every entry with a single bit set or a single bit clear, and 200 random entries. The encoded word of entry 0 must be 0x03_0000_0000, and the all-zero and the all-one words must decode as uncorrectable, in the design and in the testbench's own decode. It then decodes 3,000 words with three random flips and 3,000 random words against a decode of its own, which sums the check bits column by column and searches for the codeword one flip away. The decode checker samples every word on the testbench clock.
 
-One run at seed 1 in the four-state simulator checked 266 entries (10,374 one-bit and 197,106 two-bit flips) with 223,015 checks passed and none failed. Of the three-flip words, 1,839 were miscorrected to a neighbouring codeword and 1,161 were uncorrectable, both as the specification's rule gives. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 223,018 checks, because its random words differ there.
+One run at seed 1 in the four-state simulator checked 266 entries (10,374 one-bit and 197,106 two-bit flips) with 223,022 checks passed and none failed. Of the three-flip words, 1,839 were miscorrected to a neighbouring codeword and 1,161 were uncorrectable, both as the specification's rule gives. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 223,025 checks, because its random words differ there.
 
-Three one-line faults, each applied to a copy of ``rtl/`` outside the repository, fail the testbench, the checker and the codec proof (Formal proofs, Planted faults):
+Four faults, each applied to a copy of ``rtl/`` outside the repository, fail the testbench, the checker and the codec proof (Formal proofs, Planted faults):
 
-=============================================================== ================ ======================================================
-fault                                                           checks failed    checker failures
-=============================================================== ================ ======================================================
-``uncorrectable`` raised for every nonzero syndrome             13,156           13,156 one-flip
-column match stops before entry bit 31                          213,754          13,156 one-flip, 200,308 other, 291 clean, 3 zero word
-bit 0 left out of the C3 mask in the package                    12,354           58,873 one-flip, 11,470 other, 167 clean
-=============================================================== ================ ======================================================
+=============================================================== ============= =================================================================
+fault                                                           checks failed checker failures
+=============================================================== ============= =================================================================
+``uncorrectable`` raised for every nonzero syndrome             13,156        13,156 one-flip
+column match stops before entry bit 31                          213,755       13,156 one-flip, 200,310 other, 291 clean, 6 all-zero, 1 all-one
+bit 0 left out of the C3 mask in the package                    12,356        58,873 one-flip, 11,471 other, 167 clean, 6 all-zero
+C0 and C1 left uninverted in both the encoder and the decoder   3,709         9,487 one-flip, 4,034 other, 3,752 clean, 3 all-zero
+=============================================================== ============= =================================================================
 
 With the package fault, the C++ testbench stops the ``smoke`` test at its first clock edge, where the checker bound to the decoder of tag-table macro 2 finds that a random start word of that macro is not decoded by the specification's rule.
 

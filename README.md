@@ -29,7 +29,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - AXI4 slave with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response.
 - Steering by TPH steering tag, by 64 ternary rules on a 112-bit key, or by 16 address windows, chosen at run time, with malformed sideband logged and sent to memory.
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
-- SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, once per bad entry in a row. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
+- SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, unless an earlier uncorrectable error is still flagged. Check bits C0 and C1 are stored inverted, so a RAM macro whose read data is stuck at 0 or at 1 reads as uncorrectable. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
@@ -146,5 +146,3 @@ Equivalence is proved by `make pnr-equiv` with registers matched by function and
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - A one-line fault in the egress pick's class select (`class_found[1]` read as `class_found[0]`), tried on a copy during the egress rework and not a row of the mutant table, survived the tracker unit testbench, because no case has an old-epoch head waiting below the round-robin pointer while a new-epoch head is eligible.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
-- The tag-ECC log filter holds back only a repeat of the most recent uncorrectable bank and index. Lines that alternate between two or more uncorrectable entries are each logged, and such a stream fills the error log, so later slice and memory errors count only in LOST. The ECC counters still count every error.
-- The all-zero word is a valid codeword, so the reset sweep can write zeros. A tag-table macro whose read data is stuck at zero therefore reads as clean MEMORY entries, and its lines go to memory without an ECC event.
