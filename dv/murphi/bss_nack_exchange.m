@@ -80,6 +80,8 @@ var
   memory_outstanding: write_queue;
   committed: boolean;
   shrink: boolean;
+  drained: array [channel] of boolean;  -- NACK drain of a slice port, never memory
+  late_drain_seen: boolean;             -- a stash was decided for a drained port
   in_flight: array [epoch] of count;
   landed: array [write_index] of boolean;
   shadow_written: boolean;
@@ -185,6 +187,18 @@ begin
           | bound_elsewhere(writes[w].line_pred, writes[w].dest));
 end;
 
+-- A NACK while locked drains its port: every old-epoch stash bound for it and not yet
+-- issued is redirected, also one decided for it later.
+function nack_drained(w: write_index): boolean;
+begin
+  return old_epoch(w) & locked() & drained[writes[w].dest];
+end;
+
+function redirects(w: write_index): boolean;
+begin
+  return writes[w].blocked | drains(w) | nack_drained(w);
+end;
+
 -- LANDING AND RETIREMENT
 
 procedure land(w: write_index);
@@ -214,6 +228,11 @@ begin
     end;
   end;
   writes[w].state := W_RETIRED;
+  if committed & in_flight[0] = 0 then
+    for c: channel do
+      drained[c] := false;
+    end;
+  end;
   undefine writes[w].id;
   undefine writes[w].line;
   undefine writes[w].epoch;
@@ -258,6 +277,10 @@ begin
   memory_outstanding.fill := 0;
   committed := false;
   shrink := false;
+  for c: channel do
+    drained[c] := false;
+  end;
+  late_drain_seen := false;
   in_flight[0] := 0;
   in_flight[1] := 0;
   shadow_written := false;
@@ -315,6 +338,9 @@ ruleset target: channel do
         writes[w].dest := MEM;
       else
         credits_used[target] := credits_used[target] + 1;
+        if old_epoch(w) & locked() & drained[target] then
+          late_drain_seen := true;
+        end;
       end;
     end;
     join_or_park(w);
@@ -347,10 +373,11 @@ ruleset c: channel do
   end;
 end;
 
--- Shrink and drain redirects of parked stashes, applied only while the stash still qualifies
+-- Shrink, drain and NACK drain redirects of parked stashes, applied only while the stash
+-- still qualifies
 ruleset w: write_index do
   rule "redirect parked stash"
-    writes[w].state = W_PARKED & is_stash(w) & (writes[w].blocked | drains(w))
+    writes[w].state = W_PARKED & is_stash(w) & redirects(w)
   ==>
   begin
     to_memory(w);
@@ -359,8 +386,12 @@ ruleset w: write_index do
 end;
 
 ruleset s: slice_index do
-  rule "shrink redirect at head"
-    lists[s].fill > 0 & writes[head(lists[s])].blocked & !writes[head(lists[s])].pred_left
+  -- The design sends a blocked head back to parking and redirects it from there. Nothing
+  -- else can move it in between, so the model does both in one step.
+  rule "redirect blocked head"
+    lists[s].fill > 0
+    & (writes[head(lists[s])].blocked | nack_drained(head(lists[s])))
+    & !writes[head(lists[s])].pred_left
   ==>
   var w: write_index;
   begin
@@ -379,6 +410,7 @@ ruleset s: slice_index do
     lists[s].fill > 0
     & !writes[head(lists[s])].pred_left
     & !writes[head(lists[s])].blocked
+    & !nack_drained(head(lists[s]))
     & !ports[s].staged
     & (!ports[s].need_restart | ports[s].outstanding.fill = 0)
   ==>
@@ -483,6 +515,9 @@ ruleset s: slice_index do
     pop(ports[s].outstanding);
 
     if r.nack then
+      if locked() then
+        drained[s] := true;
+      end;
       ports[s].need_restart := true;
       mark_left(r.write);
       to_memory(r.write);
@@ -601,6 +636,14 @@ cover "old-epoch stash parked behind another channel while locked"
   exists w: write_index do
     writes[w].state = W_PARKED & is_stash(w) & drains(w)
   endexists;
+
+cover "old-epoch stash waiting for a drained port"
+  exists w: write_index do
+    (writes[w].state = W_PARKED | writes[w].state = W_LISTED) & is_stash(w) & nack_drained(w)
+  endexists;
+
+cover "old-epoch stash decided for a drained port"
+  late_drain_seen;
 
 invariant "lock covers every old-epoch line"
   committed -> ((in_flight[0] = 0) = forall w: write_index do
