@@ -83,7 +83,7 @@ A burst record is allocated at the burst's first beat and set up in the next cyc
 Tag table and ECC
 -----------------
 
-Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The encoder inverts C0 and C1 on the way into the word, and the APB write XORs the pending injection mask into that codeword. The reset sweep writes the reset entry's codeword 0x03_0000_0000 to one row of all sixteen macros per cycle.
+Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A word never spans two macros, so a macro whose read data is stuck at 0 or at 1 reads each of its words as the all-zero or the all-one word, and both are uncorrectable. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The encoder inverts C0 and C1 on the way into the word, and the APB write XORs the pending injection mask into that codeword. The reset sweep writes the reset entry's codeword 0x03_0000_0000 to one row of all sixteen macros per cycle.
 
 Every macro has its own decoder on its read data, ahead of the read mux. The mux after the macros and its select fan-out take a large part of the C3 path, and decoding before the mux lets the syndrome run beside them instead of after them. Each decoder inverts C0 and C1 back as a constant inside its parity trees, so the stored inversion adds no gate to the C3 path. Because a macro serves one access per cycle, the same decoders serve lookups and APB reads. The lookup mux gives the corrected entry with its corrected and uncorrectable flags in C3, and an APB read gives the corrected entry and its uncorrectable flag in the next cycle.
 

@@ -12,9 +12,9 @@ Both models check the same properties:
 
 A response that the receiving side does not expect (nothing outstanding, wrong tag, an entry not issued on that port, a credit return to a zero count) is an error in both models.
 
-Both models also carry two cover properties for the drain, and a run fails if either is never hit. One is an old-epoch stash parked behind another channel while the bank is locked, which the drain must redirect. The other is an old-epoch stash parked while locked whose predecessors are all bound for its own slice, which the drain must leave alone.
+Both models also carry two cover properties for the drain, and a run fails if any cover property is never hit. One is an old-epoch stash parked behind another channel while the bank is locked, which the drain must redirect. The other is an old-epoch stash parked while locked whose predecessors are all bound for its own slice, which the drain must leave alone.
 
-Neither model checks how long the drain takes. A redirect only moves a stash to a channel where it is still ordered, so it can never break a property above. A copy of the message model with no drain redirect at all, and without the cover that needs one, passes (1,034,024 states). The release time is the old bank release target of ``make test``, which these runs do not measure.
+Neither model checks how long the drain takes. A redirect only moves a stash to a channel where it is still ordered, so it can never break a property above. A copy of the message model with no drain redirect at all, and without the cover that needs one, passes (1,034,024 states). The release time is the old bank release target of ``make test``, which these runs do not measure. The message model does not count go-back-N pauses either. That a drained port sends no further old-epoch stash follows from the pick rule, which the model states rather than checks.
 
 Message model
 -------------
@@ -22,6 +22,10 @@ Message model
 ``bss_nack_exchange.m`` has the SSU, two slices and memory as agents exchanging messages over ordered channels. Three writes are accepted in order, each with a free choice of AXI ID (two), line (two) and target (slice 0, slice 1 or memory). A slice answers its oldest request with ACK or NACK, keeps the go-back-N window and returns credits on its own port at any later time. The SSU keeps the three issue lists, parking, the one-deep port output stage, the pause after a NACK, the restart bit, credit accounting with a limit of two stashes per slice, NACK reissue to memory and one commit at any point, with or without a shrink of the partition.
 
 A redirect of a parked stash is a rule of its own, enabled while the stash qualifies. It is shared by the shrink (a blocked stash) and the drain (an old-epoch stash, while the bank is locked, with a predecessor bound for another channel). Because the rule can fire at any later point, the model also covers a predecessor that lands, or is itself redirected, before the redirect reaches its successor.
+
+The NACK drain follows the design. A NACK applied in the tracker while the bank is locked marks its port as drained until the lock clears. Every old-epoch stash bound for a drained port and not yet picked is then blocked, including one decided for the port later, which takes its credit at the decision and returns it at the redirect. The pick skips a blocked head. A parked one is redirected by the redirect rule, and a listed one when it reaches its list head, where the design sends it back to parking and redirects it from there. Nothing else can move it between those two steps, so the model does both in one. A stash in the port's output stage counts as issued and is not redirected. Two more cover properties show that the drain is reached: an old-epoch stash parked or listed for a drained port, and a stash decided for a port that is already drained.
+
+The design drains nothing on a NACK in the commit cycle itself. In the model that NACK is applied either before the commit, where it drains nothing, or after it, where it drains, and both orders are explored.
 
 One extra invariant is checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired and every credit returned.
 
@@ -60,17 +64,23 @@ Three entries with both slices did not finish within the budget before the two-l
 Results
 -------
 
-These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine with a formal proof running beside it. The whole target took 9 minutes 6 s, compile steps included. Every cover property of a run that finished was hit, four in the three-entry run and two in the others. The two-entry run spends most of its time on the liveness pass, and at 244 s it is the one closest to the budget.
+These figures are from ``make -k model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose load average stayed between 35 and 40 on its eight cores. The whole target took 13 minutes 1 s, compile steps included, and it failed, because neither tracker run finished within the budget. The message model, now with the NACK drain, found no error and hit all four of its cover properties.
 
 =========================== ======= ====== ====== ========= =========== ======== ===========================
 run                         entries writes slices states    rules fired time (s) result
 =========================== ======= ====== ====== ========= =========== ======== ===========================
-bss_nack_exchange           3       3      2      1,034,720 3,408,598   47       no error
-bss_tracker_pipeline        3       3      1      3,211,446 4,996,560   198      no error
-bss_tracker_pipeline_e2     2       3      2      794,448   1,211,208   244      no error
+bss_nack_exchange           3       3      2      1,291,072 4,103,802   99       no error
+bss_tracker_pipeline        3       3      1      (a)                   301      over the budget
+bss_tracker_pipeline_e2     2       3      2      (b)                   300      over the budget
 =========================== ======= ====== ====== ========= =========== ======== ===========================
 
-Until this run the pipeline model dropped a stopped unpark choice and let both searches find their last choice again. With the kept choice and the skip, which the design has, neither tracker run found an error, so the change gave no new test. The state count fell by about 4 % in both runs. To show that the runs pass through a kept choice, we ran a copy of the three-entry model that stops with an error when it keeps one. It stopped after 93,067 states and 6 s.
+(a) About 1.65 million states had been explored when the run was stopped, about half of the previous count. A second run on the same machine stopped at the same count.
+
+(b) The state search ended after about 101 s and 790,000 states, with both cover properties hit and no error. The liveness pass was stopped with 636,852 of its constraints still to prove.
+
+The tracker pipeline model is unchanged since its previous results, which came from ``make model MODEL_THREADS=2`` on the same machine with a formal proof running beside it. There the three-entry run took 198 s (3,211,446 states, 4,996,560 rules fired) and the two-entry run 244 s (794,448 states, 1,211,208 rules fired), with no error and every cover property hit. In that run the message model, before the NACK drain, took 47 s (1,034,720 states, 3,408,598 rules fired). The NACK drain added about 25 % to its states.
+
+Until those previous results the pipeline model dropped a stopped unpark choice and let both searches find their last choice again. With the kept choice and the skip, which the design has, neither tracker run found an error, so the change gave no new test. The state count fell by about 4 % in both runs. To show that the runs pass through a kept choice, we ran a copy of the three-entry model that stops with an error when it keeps one. It stopped after 93,067 states and 6 s.
 
 Counterexamples found
 ---------------------
@@ -127,6 +137,8 @@ parked entries can still join a stopped list         no error (3,339,298 states)
 
 The last fault passes because an entry that joins in the stop cycle behind the returning head, or behind one of its successors, is marked by the late event or by the next one. The model lets a leave mark an entry that joins in the same cycle, so it needs the stop of picks for order but not the stop of unparks. The stop of unparks matters only in a design that does not mark such a join.
 
+For the NACK drain we planted one fault in a copy of the message model outside the repository. A listed stash of a drained port is redirected wherever it stands in its list, without marking the entries listed behind it. The run stopped after 272,589 states and 9 s with a write landing ahead of an older write of its AXI ID. In the trace, write 0 is NACKed on slice 1 after the commit and drains the port, and old-epoch write 1 is taken out of the slice 1 list while new-epoch write 2, with the same ID, is listed behind it. Write 2 is then picked and ACKed before write 1 reaches memory.
+
 The counterexample and the planted faults of the first runs gave these directed tests:
 
 - Case (a). Three writes with one ID and one line are stashed to slice 0. Slice 0 NACKs the first while the second is valid in C8 with ready low. Expected: the second goes out with restart 0 and is NACKed, nothing else is picked for slice 0 until its NACK has been applied, and the first two land in memory in order before the third reaches any channel.
@@ -147,6 +159,7 @@ Building the models forced these decisions:
 - A slice returns a credit only for a stash it ACKed. The SSU returns the credit of a NACKed or redirected stash itself.
 - A shrink blocks every old-epoch stash of the partition not yet picked: parked, listed, and the one leaving C4 in the commit cycle. No slice is picked in the commit cycle, and a memory pick in that cycle counts as issued.
 - While the old bank is locked, every old-epoch stash that waits for a predecessor bound for another channel is redirected to memory, including one parked before the commit. A stash whose predecessors are all bound for its own slice is left to join its list, even while one of them is still parked. The redirect is decided when it is applied, not at the commit, so a stash whose predecessor lands first joins its own slice instead. Either outcome is correct.
+- A NACK applied while the bank is locked drains its port until the lock clears. A stash decided for a drained port is blocked as one that waited at the NACK is, and a request already in the port's output stage counts as issued, so the go-back-N rule answers it.
 - The held bit is sticky and is set by a failed check at the C5 join, a NACK, a redirect or a head going back to parking. Going back to parking must count as leaving. A lookup of the predecessor's channel at pick time is not enough, because a re-parked predecessor can rejoin the same list behind its successor.
 - A join at C5, a NACK reissue or a redirect reads each predecessor's state through its index, which is valid while the wait bit is set. A predecessor that leaves in the same cycle marks the joining entry.
 - The C5 line's predecessor read is made in C4. The model reads at the start of C5, which stands for the C4 read with the NACKs, redirects, joins and retirements of that cycle forwarded into it. The late event of a head going back to parking must reach it too. Without that, a line in C4 in the late cycle sees the head as placed, the late event marks only listed entries and the line joining at C5, and the counterexample above follows. The model therefore lets the late event mark lines in C3 to C5 that wait on the head and keeps that mark into the C5 join. The design reaches the same result by reading the predecessor's state in C5.

@@ -142,7 +142,7 @@ Equivalence is proved by `make pnr-equiv` with registers matched by function and
 - Synthesis closes 480 MHz with +44.6 ps of worst setup slack (`make synth`), short of the +100 ps margin target. The path is in the write tracker's unpark logic, which the tag-table ECC did not change, and the release 1.0 design gave +126.2 ps there. The figure moves with small changes anywhere in the design: runs during the release work gave +7.5 ps (read gate, ARSIZE into the line range, before the size was decoded), +42.4 ps (write tracker, unpark choice into the link table) and +85.3 ps on designs that differed only in a few lines, and a synthesis of the ECC design before its last tidy-up commits gave +62.8 ps. No restructuring was tried in this work to win the margin back. Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine.
+- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine, and both of its runs ran past the budget on the same machine with a load average near 38 on eight cores.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - A one-line fault in the egress pick's class select (`class_found[1]` read as `class_found[0]`), tried on a copy during the egress rework and not a row of the mutant table, survived the tracker unit testbench, because no case has an old-epoch head waiting below the round-robin pointer while a new-epoch head is eligible.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
