@@ -29,7 +29,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - AXI4 slave with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response.
 - Steering by TPH steering tag, by 64 ternary rules on a 112-bit key, or by 16 address windows, chosen at run time, with malformed sideband logged and sent to memory.
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
-- SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, once per bad entry in a row. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
+- SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, unless an earlier uncorrectable error is still flagged. Check bits C0 and C1 are stored inverted, so a RAM macro whose read data is stuck at 0 or at 1 reads as uncorrectable. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
@@ -142,9 +142,7 @@ Equivalence is proved by `make pnr-equiv` with registers matched by function and
 - Synthesis closes 480 MHz with +44.6 ps of worst setup slack (`make synth`), short of the +100 ps margin target. The path is in the write tracker's unpark logic, which the tag-table ECC did not change, and the release 1.0 design gave +126.2 ps there. The figure moves with small changes anywhere in the design: runs during the release work gave +7.5 ps (read gate, ARSIZE into the line range, before the size was decoded), +42.4 ps (write tracker, unpark choice into the link table) and +85.3 ps on designs that differed only in a few lines, and a synthesis of the ECC design before its last tidy-up commits gave +62.8 ps. No restructuring was tried in this work to win the margin back. Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine.
+- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine, and both of its runs ran past the budget on the same machine with a load average near 38 on eight cores.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - A one-line fault in the egress pick's class select (`class_found[1]` read as `class_found[0]`), tried on a copy during the egress rework and not a row of the mutant table, survived the tracker unit testbench, because no case has an old-epoch head waiting below the round-robin pointer while a new-epoch head is eligible.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
-- The tag-ECC log filter holds back only a repeat of the most recent uncorrectable bank and index. Lines that alternate between two or more uncorrectable entries are each logged, and such a stream fills the error log, so later slice and memory errors count only in LOST. The ECC counters still count every error.
-- The all-zero word is a valid codeword, so the reset sweep can write zeros. A tag-table macro whose read data is stuck at zero therefore reads as clean MEMORY entries, and its lines go to memory without an ECC event.
