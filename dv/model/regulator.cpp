@@ -187,10 +187,12 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
   }
   choice.throttled = tri_of(throttled_yes, throttled_no);
   if (choice.throttled != Tri::kNo) throttled_lines_++;
+  if (choice.throttled == Tri::kYes) throttled_certain_++;
 
   // Outcomes are kept only where worlds differ in them
   bool differ = false;
   for (const Branch& branch : branches) differ |= branch.outcome != branches[0].outcome;
+  if (differ) open_decisions_++;
   worlds_.clear();
   for (Branch& branch : branches) {
     if (differ) branch.world.assumed.emplace_back(request.serial, branch.outcome);

@@ -65,7 +65,9 @@ class RegulatorTracker {
   void throttle_clear(int partition, uint64_t cycle);
 
   // COVERAGE
-  uint64_t throttled_lines() const { return throttled_lines_; }
+  uint64_t throttled_lines() const { return throttled_lines_; }  // may have been throttled
+  uint64_t throttled_certain() const { return throttled_certain_; }
+  uint64_t open_decisions() const { return open_decisions_; }  // outcome differed between worlds
   uint64_t donor_refusals() const { return donor_refusals_; }
   uint64_t switches() const { return switches_; }
   uint64_t loads() const { return loads_; }  // switches that loaded a newly enabled bucket
@@ -123,6 +125,8 @@ class RegulatorTracker {
   bool throttle_cleared_[kPartitions];
 
   uint64_t throttled_lines_ = 0;
+  uint64_t throttled_certain_ = 0;
+  uint64_t open_decisions_ = 0;
   uint64_t donor_refusals_ = 0;
   uint64_t switches_ = 0;
   uint64_t loads_ = 0;

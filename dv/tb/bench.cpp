@@ -369,7 +369,9 @@ void Bench::check_counters() {
   for (int p = 0; p < kPartitions; p++) {
     read(reg::stash_count(p));
     read(reg::fallback_count(p));
+    read(reg::throttle_count(p));
   }
+  read(reg::kRegulatorEmpty);
   read(reg::kEccCorrected);
   read(reg::kEccUncorrectable);
   read(reg::kEccStatus);

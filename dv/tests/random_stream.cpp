@@ -289,11 +289,14 @@ BSS_TEST(random_regulator) {
   for (int p = 0; p < kPartitions; p++) counted += bench.read(reg::throttle_count(p));
   bench.read(reg::kRegulatorEmpty);
   const RegulatorTracker& regulator = bench.model.regulator();
-  report().info("%llu lines may have been throttled, %llu counted since the last clears, %llu donor refusals "
-                "possible, %llu bank switches, %llu merges of the model's worlds",
-                (unsigned long long)regulator.throttled_lines(), (unsigned long long)counted,
-                (unsigned long long)regulator.donor_refusals(), (unsigned long long)regulator.switches(),
-                (unsigned long long)regulator.merges());
+  report().info("%llu lines throttled for certain and %llu maybe, %llu counted since the last clears, %llu donor "
+                "refusals possible, %llu decisions open in the model, %llu bank switches (%llu loading a bucket), "
+                "%llu merges of the model's worlds",
+                (unsigned long long)regulator.throttled_certain(),
+                (unsigned long long)(regulator.throttled_lines() - regulator.throttled_certain()),
+                (unsigned long long)counted, (unsigned long long)regulator.donor_refusals(),
+                (unsigned long long)regulator.open_decisions(), (unsigned long long)regulator.switches(),
+                (unsigned long long)regulator.loads(), (unsigned long long)regulator.merges());
   if (regulator.throttled_lines() == 0) report().error("no line was throttled, so the regulators went unchecked");
   if (regulator.loads() == 0) report().error("no bank switch of the regulator loaded a bucket");
 }

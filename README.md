@@ -86,6 +86,8 @@ All figures below were measured on the design as committed. Targets are the requ
 | acceptance over 20,000 cycles of the 95% stream (256 IDs) | at least 95% | 99.05% | `make test` (`perf_acceptance`) |
 | the same with a corrected one-bit error in every tag word used | at least 95% | 98.91% | `make test` (`perf_acceptance_ecc`) |
 | acceptance of the one-ID stream (one-line bursts, one slice) | at least 95% | 100.00% | `make test` (`perf_acceptance_one_id`) |
+| acceptance of the regulated 95% stream, every regulator on | at least 95% | 98.71% | `make test` (`perf_acceptance_regulated`) |
+| AW accepted to slice request, idle block, every regulator on | at most 8 cycles | 8 cycles | `make test` (`perf_latency_regulated`) |
 | acceptance of the 16-ID stream | none | 53.73% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
 | last old-epoch acceptance to old bank release | at most 256 cycles | 22 cycles | `make test` (`perf_release`) |
