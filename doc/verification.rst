@@ -143,6 +143,15 @@ perf_acceptance_ecc       the 95% stream with a corrected flip in every used ent
 perf_acceptance_regulated acceptance over 20,000 cycles of the regulated 95% stream                        Performance targets
 perf_latency_regulated    the latency test with every regulator on and a bucket of 16 lines                Performance targets
 random_regulator          random regulator settings changed by commits, NACKs, backpressure everywhere      Bandwidth regulators
+reg_one_partition         a regulated partition over 20,000 cycles of stashes, bucket bound, others free   Bandwidth regulators, Counters
+reg_donor_unregulated     DONOR mode, throttled lines to memory and never to an unregulated donor          Bandwidth regulators
+reg_donor_regulated       credit-refused lines stash in a regulated donor only while it has tokens         Bandwidth regulators
+reg_commit_switch         commits under traffic that change the period, RATE, BURST and enables            Bandwidth regulators
+reg_lower_burst           BURST lowered from 4095 to 16 on a full bucket, PERIOD 65535, idle and loaded    Bandwidth regulators
+reg_turn_on               a partition turned on by a commit starts full, each time, also under traffic     Bandwidth regulators
+reg_period_edges          PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
+reg_registers             regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
+reg_reset_traffic         reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
 ========================= ================================================================================ =======================================
 
 The regulated stream uses a refill period of 128 cycles. Each partition gets RATE of 1.25 times its share of the stream's tags, times 128 lines, rounded up and at least 1, and BURST of 16 or RATE if that is larger. A partition's share of tags is its share of lines, because bursts pick their tag uniformly and their length independently, and counting one line per cycle gives a RATE above the specification's minimum at any acceptance. BURST is kept at or above RATE, because a smaller bucket caps the rate at BURST lines per period.
