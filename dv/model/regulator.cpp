@@ -115,6 +115,7 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
   const int donor_token = donor_enabled ? donor : kNoToken;
   bool throttled_yes = false;
   bool throttled_no = false;
+  bool donor_refused = false;
 
   struct Branch {
     World world;
@@ -175,7 +176,7 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
         }
         if (refused) {
           choice.memory = true;
-          donor_refusals_++;
+          donor_refused = true;
           branches.push_back({split, kNoToken});
           continue;
         }
@@ -188,6 +189,7 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
   choice.throttled = tri_of(throttled_yes, throttled_no);
   if (choice.throttled != Tri::kNo) throttled_lines_++;
   if (choice.throttled == Tri::kYes) throttled_certain_++;
+  if (donor_refused) donor_refusals_++;
 
   // Outcomes are kept only where worlds differ in them
   bool differ = false;

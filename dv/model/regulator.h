@@ -68,7 +68,7 @@ class RegulatorTracker {
   uint64_t throttled_lines() const { return throttled_lines_; }  // may have been throttled
   uint64_t throttled_certain() const { return throttled_certain_; }
   uint64_t open_decisions() const { return open_decisions_; }  // outcome differed between worlds
-  uint64_t donor_refusals() const { return donor_refusals_; }
+  uint64_t donor_refusals() const { return donor_refusals_; }  // lines the donor's regulator may refuse
   uint64_t switches() const { return switches_; }
   uint64_t loads() const { return loads_; }  // switches that loaded a newly enabled bucket
   uint64_t merges() const { return merges_; }

@@ -128,8 +128,10 @@ void Bench::step_once() {
   if (on_cycle) on_cycle();
 
   // Watchdog
+  // The watchdog counts only while work is pending, so an access after a long idle step is not cut off
   bool pending = scoreboard.busy() || apb.busy() || !axi.idle();
-  uint64_t progress = std::max(scoreboard.progress_cycle(), apb_progress_);
+  if (!pending) idle_cycle_ = cycle_;
+  uint64_t progress = std::max({scoreboard.progress_cycle(), apb_progress_, idle_cycle_});
   if (pending && cycle_ > progress + watchdog_cycles) {
     report().error("no progress for %llu cycles (%zu lines in flight, %zu bursts queued)", ull(watchdog_cycles),
                    scoreboard.unlanded(), axi.queued_bursts());

@@ -121,6 +121,7 @@ class Bench {
   bool started_ = false;  // the first reset has been applied
   uint64_t release_cycle_ = 0;
   uint64_t apb_progress_ = 0;
+  uint64_t idle_cycle_ = 0;  // last cycle with no work pending
   uint64_t errlog_logged_ = 0;
   uint64_t errlog_lost_ = 0;
 };

@@ -289,9 +289,9 @@ BSS_TEST(random_regulator) {
   for (int p = 0; p < kPartitions; p++) counted += bench.read(reg::throttle_count(p));
   bench.read(reg::kRegulatorEmpty);
   const RegulatorTracker& regulator = bench.model.regulator();
-  report().info("%llu lines throttled for certain and %llu maybe, %llu counted since the last clears, %llu donor "
-                "refusals possible, %llu decisions open in the model, %llu bank switches (%llu loading a bucket), "
-                "%llu merges of the model's worlds",
+  report().info("%llu lines throttled for certain and %llu maybe, %llu counted since the last clears, %llu lines "
+                "the donor's regulator may refuse, %llu decisions open in the model, %llu bank switches (%llu "
+                "loading a bucket), %llu merges of the model's worlds",
                 (unsigned long long)regulator.throttled_certain(),
                 (unsigned long long)(regulator.throttled_lines() - regulator.throttled_certain()),
                 (unsigned long long)counted, (unsigned long long)regulator.donor_refusals(),
