@@ -74,6 +74,8 @@ The registers are checked as follows:
 - ``THROTTLE_COUNT[p]`` is a range, as the other counters are. A throttled line counts in its decision cycle and must show within 8 cycles. An event in the 8 cycles before a write may or may not be cleared by it, and a line that may be throttled raises only the upper bound until its first request settles it.
 - A throttled line and a line refused by the donor's regulator count in ``FALLBACK_COUNT`` of the entry partition, by the same rule as a credit fallback.
 
+To see that these checks catch a count that is one off, we planted two faults in a copy of the model outside the repository and ran ``random_regulator`` at seed 1 against the RTL with each. A refill that adds RATE plus one gave 39 errors, the first at cycle 2,917 (a line written to memory that the model stashes). A refill one cycle late (the counter compared with PERIOD instead of PERIOD minus one) gave 40 errors, the first at cycle 2,887 (a stash that the model throttles). The model as committed passes the same run.
+
 Scoreboard
 ----------
 
