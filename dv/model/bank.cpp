@@ -9,6 +9,7 @@ void Bank::reset() {
   cluster_lo = reg::kClusterMapLoReset;
   cluster_hi = reg::kClusterMapHiReset;
   for (int p = 0; p < kPartitions; p++) part_ways[p] = reg::kPartWaysReset;
+  for (int index = 0; index < kTags; index++) store(index, ecc_codeword(0));
 }
 
 void Bank::store(int index, uint64_t word) {

@@ -43,7 +43,7 @@ struct Bank {
   uint32_t rule_mask[kRules][4];
   uint32_t rule_ctrl[kRules];
   uint32_t tag[kTags];   // stored entry bits of each tag word
-  uint8_t check[kTags];  // stored check bits, left at 0 in tables that tests build
+  uint8_t check[kTags];  // stored check bits, as the reset sweep leaves them in tables that tests build
 
   void reset();
   uint64_t codeword(int index) const { return (uint64_t(check[index] & 0x7F) << 32) | tag[index]; }

@@ -10,6 +10,7 @@ constexpr int kWordBits = 39;
 constexpr uint64_t kWordMask = (uint64_t(1) << kWordBits) - 1;
 constexpr uint32_t kCheckDataMask[kCheckBits] = {0x00001FFF, 0x007FE00F, 0x1F81E0F0, 0x638E2311,
                                                  0xACB24D22, 0xD5549644, 0xFA691888};
+constexpr uint8_t kInvertedCheckBits = 0x03;  // C0 and C1 are stored inverted
 
 enum class EccResult { kClean, kCorrected, kUncorrectable };
 
@@ -19,7 +20,10 @@ inline uint8_t ecc_check_bits(uint32_t entry) {
   return check;
 }
 
-inline uint64_t ecc_codeword(uint32_t entry) { return (uint64_t(ecc_check_bits(entry)) << 32) | entry; }
+// Stored word of an entry, as a write or the reset sweep leaves it
+inline uint64_t ecc_codeword(uint32_t entry) {
+  return (uint64_t(ecc_check_bits(entry) ^ kInvertedCheckBits) << 32) | entry;
+}
 
 // Syndrome pattern of entry bit j
 inline uint8_t ecc_column(int bit) {
@@ -37,7 +41,7 @@ struct EccDecoded {
 inline EccDecoded ecc_decode(uint64_t word) {
   EccDecoded decoded;
   uint32_t stored = uint32_t(word);
-  uint8_t syndrome = uint8_t((word >> 32) & 0x7F) ^ ecc_check_bits(stored);
+  uint8_t syndrome = uint8_t((word >> 32) & 0x7F) ^ kInvertedCheckBits ^ ecc_check_bits(stored);
   decoded.entry = stored;
   if (syndrome == 0) return decoded;
   decoded.result = EccResult::kCorrected;

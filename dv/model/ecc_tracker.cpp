@@ -27,7 +27,7 @@ void EccTracker::reset() {
   filter_events_.clear();
   filter_base_ = 0;
   pending_.clear();
-  worlds_.assign(1, World{false, 0, 0, 0, 0});
+  worlds_.assign(1, World{false, 0, 0});
   groups_.clear();
   open_group_ = -1;
   now_ = 0;
@@ -38,12 +38,12 @@ void EccTracker::reset() {
 void EccTracker::lookup(uint64_t cycle, Kind kind, int bank, int index, size_t error) {
   add_set(kind, SetEvent{true, cycle, bank, index, true});
   counted_[kind].push_back(cycle);
-  if (kind == kUncorrectable) pending_.push_back(PendingLookup{cycle, bank, index, error});
+  if (kind == kUncorrectable) pending_.push_back(PendingLookup{cycle, error});
 }
 
 void EccTracker::apb_read(uint64_t cycle, Kind kind, int bank, int index, bool certain) {
   add_set(kind, SetEvent{false, cycle, bank, index, certain});
-  if (kind == kUncorrectable) filter_events_.push_back(FilterEvent{cycle, false, bank, index, certain});
+  if (kind == kUncorrectable) filter_events_.push_back(FilterEvent{cycle, false, certain});
 }
 
 void EccTracker::status_clear(uint64_t cycle, uint32_t mask) {
@@ -52,7 +52,7 @@ void EccTracker::status_clear(uint64_t cycle, uint32_t mask) {
     clears_[kind].push_back(int64_t(cycle));
     if (clears_[kind].size() > 4) clears_[kind].erase(clears_[kind].begin());
   }
-  if (mask & 2) filter_events_.push_back(FilterEvent{cycle, true, 0, 0, true});
+  if (mask & 2) filter_events_.push_back(FilterEvent{cycle, true, true});
 }
 
 void EccTracker::counter_clear(uint64_t cycle, Kind kind) {
@@ -192,13 +192,7 @@ void EccTracker::counter_range(Kind kind, uint64_t cycle, uint64_t* low, uint64_
 void EccTracker::apply(const FilterEvent& event, World world, std::vector<World>* out) const {
   world.applied++;
   if (!event.certain) out->push_back(world);
-  if (event.clear) {
-    world.flag = false;
-  } else {
-    world.flag = true;
-    world.bank = event.bank;
-    world.index = event.index;
-  }
+  world.flag = !event.clear;
   out->push_back(world);
 }
 
@@ -224,7 +218,7 @@ EccTracker::Resolved EccTracker::resolve(const PendingLookup& lookup) {
     std::vector<World> seen;
     expand(start, lookup.cycle + kLookupUpdate - 1, &seen);
     for (const World& world : seen) {
-      bool logged = !(world.flag && world.bank == lookup.bank && world.index == lookup.index);
+      bool logged = !world.flag;
       std::vector<World> updated;
       expand(world, lookup.cycle + kLookupUpdate, &updated);
       for (const World& after_update : updated) checked.emplace_back(after_update, logged);
@@ -246,8 +240,6 @@ EccTracker::Resolved EccTracker::resolve(const PendingLookup& lookup) {
   for (auto [world, logged] : checked) {
     if (outcome == Tri::kMaybe && logged) world.logs++;
     world.flag = true;
-    world.bank = lookup.bank;
-    world.index = lookup.index;
     if (std::find(next.begin(), next.end(), world) == next.end()) next.push_back(world);
   }
   worlds_.swap(next);

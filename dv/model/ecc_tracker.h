@@ -12,7 +12,8 @@ namespace bss {
 
 // ECC_STATUS, the two ECC counters and the log filter, as seen from the ports.
 //
-// Lookups and APB accesses update the status in a fixed order, so the log filter is exact. Reads and counter
+// An uncorrectable lookup is logged only when the UNCORRECTABLE flag that its log check sees is 0. Lookups and
+// APB accesses update the status in a fixed order, so the log filter is exact. Reads and counter
 // writes within 12 cycles after a line's W handshake may see its error or not, so a read is checked against every
 // value that some allowed set of shown lookups gives, and a counter read against a range. A tag read that meets an
 // unknown lock state may or may not have set the status, so the filter keeps a small set of worlds, and the log
@@ -65,28 +66,21 @@ class EccTracker {
   struct FilterEvent {
     uint64_t cycle;
     bool clear;
-    int bank;
-    int index;
     bool certain;
   };
 
   struct PendingLookup {
     uint64_t cycle;
-    int bank;
-    int index;
     size_t error;
   };
 
+  // UNCORRECTABLE as the log checks see it
   struct World {
     bool flag;
-    int bank;
-    int index;
     size_t applied;  // filter events applied, counted from filter_base_
     int logs;        // uncertain log entries of the open group
 
-    bool same_state(const World& other) const {
-      return flag == other.flag && bank == other.bank && index == other.index && applied == other.applied;
-    }
+    bool same_state(const World& other) const { return flag == other.flag && applied == other.applied; }
     bool operator==(const World& other) const { return same_state(other) && logs == other.logs; }
   };
 
