@@ -383,6 +383,9 @@ constexpr int kWordBits = 39;
 constexpr int kCheckBits = 7;
 constexpr uint32_t kCheckMasks[kCheckBits] = {0x00001FFF, 0x007FE00F, 0x1F81E0F0, 0x638E2311,
                                               0xACB24D22, 0xD5549644, 0xFA691888};
+constexpr uint32_t kInverted = 0x03;  // C0 and C1 as stored
+constexpr uint64_t kResetWord = uint64_t(0x03) << 32;
+constexpr uint64_t kAllOnes = (uint64_t(1) << kWordBits) - 1;
 
 // Cycles between an ECC_STATUS write and the handshake of a line whose log check must see it, with margin
 constexpr uint64_t kStatusWindow = 9;
@@ -393,7 +396,7 @@ inline uint32_t check_bits(uint32_t entry) {
   return check;
 }
 
-inline uint64_t codeword(uint32_t entry) { return (uint64_t(check_bits(entry)) << 32) | entry; }
+inline uint64_t codeword(uint32_t entry) { return (uint64_t(check_bits(entry) ^ kInverted) << 32) | entry; }
 
 // Syndrome of a single flipped bit
 inline uint32_t column(int bit) {
@@ -413,9 +416,13 @@ struct Decoded {
   uint32_t entry;
 };
 
+inline uint32_t syndrome_of(uint64_t word) {
+  return (uint32_t(word >> 32) & 0x7F) ^ kInverted ^ check_bits(uint32_t(word));
+}
+
 inline Decoded decode(uint64_t word) {
   uint32_t entry = uint32_t(word);
-  uint32_t syndrome = (uint32_t(word >> 32) & 0x7F) ^ check_bits(entry);
+  uint32_t syndrome = syndrome_of(word);
   if (syndrome == 0) return Decoded{Word::kClean, entry};
   for (int bit = 0; bit < kWordBits; bit++)
     if (column(bit) == syndrome) return Decoded{Word::kCorrected, bit < 32 ? entry ^ (1u << bit) : entry};
@@ -433,6 +440,14 @@ inline void check_code() {
     for (int other = 0; other < bit; other++)
       check(column(bit) != column(other), "code columns %d and %d are equal", other, bit);
   }
+
+  // Stuck words and the reset sweep's word
+  check(codeword(0) == kResetWord, "reset entry stored as 0x%010llx, expected 0x%010llx",
+        (unsigned long long)codeword(0), (unsigned long long)kResetWord);
+  check(syndrome_of(0) == 0x03 && decode(0).state == Word::kUncorrectable,
+        "all-zero word has syndrome 0x%02x and is not uncorrectable", syndrome_of(0));
+  check(syndrome_of(kAllOnes) == 0x75 && decode(kAllOnes).state == Word::kUncorrectable,
+        "all-one word has syndrome 0x%02x and is not uncorrectable", syndrome_of(kAllOnes));
 }
 
 // ECC_STATUS as the test expects it

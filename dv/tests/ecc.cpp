@@ -446,10 +446,13 @@ BSS_TEST(ecc_log_priority) {
     secded::plant(bench, first_index + d, stash_entry(error_slice, 1), two_bits(bench.rng, d % 3));
   int bank = commit_and_wait(bench);
 
-  // The slice error arises one cycle later on each round, so exactly one round can meet the entry's cycle
+  // The slice error arises one cycle later on each round, so exactly one round can meet the entry's cycle.
+  // UNCORRECTABLE is cleared first, because a held flag keeps every later entry out of the log.
   int collisions = 0;
   for (int d = 0; d < offsets; d++) {
     int index = first_index + d;
+    bench.write(secded::kStatus, 2);
+    bench.step(secded::kStatusWindow + 1);
     SentLine line = send_line(bench, lines, index);
     uint64_t before = bench.scoreboard.accepted_lines();
     bench.wait_until([&] { return bench.scoreboard.accepted_lines() > before; }, 400, "line accepted");
@@ -474,7 +477,7 @@ BSS_TEST(ecc_log_priority) {
   report().info("%d of %d offsets put both errors in one cycle", collisions, offsets);
   check(collisions == 1, "%d offsets put both errors in one cycle, expected exactly one", collisions);
 
-  // An uncorrectable error that finds the log full is lost, and the held status keeps later lines out of it
+  // An uncorrectable error that finds the log full is lost, and the flag it sets keeps later lines out of it
   const int full_index = first_index;
   secded::Status status;
   secded::clear(bench, status);
@@ -542,7 +545,7 @@ BSS_TEST(ecc_status_window) {
     expect_ecc_log(secded::pop_all(bench), bank, bad, line, "clear nine cycles before the handshake");
     failed++;
 
-    // Nine cycles after the handshake: never seen, so the held entry keeps the line out of the log
+    // Nine cycles after the handshake: never seen, so the held flag keeps the line out of the log
     SentLine late = send_line(bench, lines, bad);
     handshake = accepted(late);
     ApbResult after = access_at(bench, handshake + secded::kStatusWindow, true, secded::kStatus, 2);
@@ -586,15 +589,18 @@ BSS_TEST(ecc_status_window) {
       expect_no_ecc_log(secded::pop_all(bench), what);
     secded::expect_status(bench, status, what);
   }
+  // With the flag cleared, an uncorrectable shadow read sets it and holds back the line whose check sees it
   for (uint64_t offset : {3, 4, 5}) {
+    bench.write(secded::kStatus, 2);
+    bench.step(secded::kStatusWindow + 1);
     SentLine line = line_with_access(bad, offset, false, reg::tag_entry(shadow_bad), 0);
     failed++;
     std::snprintf(what, sizeof(what), "uncorrectable shadow read %llu cycles after the handshake",
                   (unsigned long long)offset);
     if (offset == 3)
-      expect_ecc_log(secded::pop_all(bench), bank, bad, line, what);
-    else
       expect_no_ecc_log(secded::pop_all(bench), what);
+    else
+      expect_ecc_log(secded::pop_all(bench), bank, bad, line, what);
     if (offset == 5)
       status.fail(shadow, shadow_bad);
     else
@@ -666,6 +672,13 @@ BSS_TEST(ecc_multi_bit) {
     }
     secded::expect_counts(bench, corrected, failed, what);
     secded::expect_status(bench, status, what);
+
+    // Re-arm the log for the next uncorrectable word
+    if (status.uncorrectable) {
+      bench.write(secded::kStatus, 2);
+      status.uncorrectable = false;
+      bench.step(secded::kStatusWindow + 1);
+    }
   }
   report().info("%d words with three or more flipped bits: %llu decoded as corrected, %llu as uncorrectable", words,
                 (unsigned long long)corrected, (unsigned long long)failed);
@@ -715,7 +728,7 @@ BSS_TEST(ecc_double_bit) {
   uint64_t failed = 0;
   uint64_t stashed = 0;
   std::vector<std::pair<int, SentLine>> expected_log;
-  int held = -1;
+  bool held = false;  // UNCORRECTABLE as the next line's log check sees it
   auto bad_then_clean = [&](int index, const char* what) {
     SentLine bad = send_line(bench, lines, index);
     settle(bench);
@@ -727,8 +740,8 @@ BSS_TEST(ecc_double_bit) {
     expect_route(bench, watch, clean, entry, secded::Word::kClean, what);
     failed++;
     stashed++;
-    if (index != held) expected_log.push_back({index, bad});
-    held = index;
+    if (!held) expected_log.push_back({index, bad});
+    held = true;
     status.fail(active, index);
     secded::expect_counts(bench, 0, failed, what);
     secded::expect_status(bench, status, what);
@@ -755,26 +768,35 @@ BSS_TEST(ecc_double_bit) {
     expected_log.clear();
   };
 
-  // Each kind of flip in turn, one line each
+  auto clear_flag = [&] {
+    bench.write(secded::kStatus, 2);
+    status.uncorrectable = false;
+    held = false;
+    bench.step(secded::kStatusWindow + 1);
+  };
+
+  // Each kind of flip in turn, one line each, and only the first logged
   for (int index : indexes) bad_then_clean(index, "two-bit flip");
   check_log("one line per bad word");
 
-  // The filter: a repeat of the held index is counted but not logged, another index is logged
+  // The filter: while the flag is set, neither the held index nor another one is logged
   int first = indexes[0];
   int second = indexes[5];
   for (int index : {first, first, second, first, first}) bad_then_clean(index, "filter");
   check_log("filter");
 
-  // A clear of UNCORRECTABLE re-arms the log for the held index
-  bench.write(secded::kStatus, 2);
-  status.uncorrectable = false;
-  held = -1;
-  bench.step(secded::kStatusWindow + 1);
+  // A clear of UNCORRECTABLE re-arms the log for one line, whatever its index
+  clear_flag();
   bad_then_clean(first, "after the clear");
   check_log("after the clear");
+  clear_flag();
+  bad_then_clean(second, "after a second clear");
+  bad_then_clean(first, "after a second clear");
+  check_log("after a second clear");
 
-  // Back to back, each line's log check sees the status left by the line before it; a corrected word
-  // between two bad ones leaves the held uncorrectable entry alone
+  // Back to back, each line's log check sees the status left by the line before it, so only the first bad
+  // line is logged. A corrected word between two bad ones leaves the flag alone.
+  clear_flag();
   int a = indexes[2];
   int b = indexes[7];
   int c = corrected_tag;
@@ -796,8 +818,8 @@ BSS_TEST(ecc_double_bit) {
     }
     expect_route(bench, watch, line, entry, secded::Word::kUncorrectable, "back to back");
     failed++;
-    if (line.tag != held) expected_log.push_back({line.tag, line});
-    held = line.tag;
+    if (!held) expected_log.push_back({line.tag, line});
+    held = true;
     status.fail(active, line.tag);
   }
   secded::expect_counts(bench, corrected, failed, "back to back");
@@ -1055,7 +1077,9 @@ BSS_TEST(ecc_apb_read) {
     secded::expect_status(bench, status, "three or more flipped bits");
   }
 
-  // An uncorrectable word held in ECC_STATUS by a read is not logged again by a lookup once active
+  // With UNCORRECTABLE cleared, a read that finds a bad word sets it again, so a later lookup is not logged
+  bench.write(secded::kStatus, 2);
+  status.uncorrectable = false;
   const int held = slice_tag(12);
   secded::plant(bench, held, stash_entry(12, 1), two_bits(bench.rng, 0));
   result = bench.access(false, reg::tag_entry(held), 0);
@@ -1392,4 +1416,131 @@ BSS_TEST(ecc_inject_locked) {
   status.correct(shadow, index);
   secded::expect_status(bench, status, "read of the word written with the kept mask");
   verdict("ecc_inject_locked");
+}
+
+// Two uncorrectable entries in turn: one log entry until software clears UNCORRECTABLE, and one after
+BSS_TEST(ecc_alternating_entries) {
+  begin(bench, "ecc_alternating_entries", 300000);
+  bench.start();
+  bench.configure(steering_bank());
+  Watch watch(bench);
+  LineSource lines;
+  const int total = 200;
+
+  // One bad word in each half of the table, so the two sit in different macros
+  const int tags[2] = {int(bench.rng.range(32, kTags / 2 - 1)), int(bench.rng.range(kTags / 2, kTags - 1))};
+  const uint32_t entries[2] = {stash_entry(4, 1), stash_entry(12, 1)};
+  for (int i = 0; i < 2; i++) {
+    uint64_t flip = two_bits(bench.rng, int(bench.rng.range(0, 2)));
+    check(secded::state_of(entries[i], flip) == secded::Word::kUncorrectable, "flip 0x%010llx of tag %d not double",
+          (unsigned long long)flip, tags[i]);
+    secded::plant(bench, tags[i], entries[i], flip);
+  }
+  int bank = commit_and_wait(bench);
+  report().info("uncorrectable words at tags %d and %d of bank %d", tags[0], tags[1], bank);
+
+  secded::Status status;
+  uint64_t failed = 0;
+  auto alternate = [&](int first, const char* what) {
+    std::vector<SentLine> sent;
+    for (int i = 0; i < total; i++) sent.push_back(send_line(bench, lines, tags[(first + i) & 1], uint8_t(i)));
+    settle(bench);
+    failed += total;
+
+    // The earliest line is the one logged, and the latest one is left in ECC_STATUS
+    const SentLine* earliest = &sent.front();
+    const SentLine* latest = &sent.front();
+    for (const SentLine& line : sent) {
+      expect_route(bench, watch, line, 0, secded::Word::kUncorrectable, what);
+      uint64_t accepted = history(bench, line.serial).accept_cycle;
+      if (accepted < history(bench, earliest->serial).accept_cycle) earliest = &line;
+      if (accepted > history(bench, latest->serial).accept_cycle) latest = &line;
+    }
+    status.fail(bank, latest->tag);
+    secded::expect_counts(bench, 0, failed, what);
+    secded::expect_status(bench, status, what);
+    uint32_t errlog_status = bench.read(reg::kErrlogStatus);
+    check((errlog_status >> 16) == 0, "%s: ERRLOG_STATUS 0x%08x, expected LOST 0", what, errlog_status);
+    std::vector<secded::Logged> logged = secded::pop_all(bench);
+    check(logged.size() == 1, "%s: %zu error log entries, expected one", what, logged.size());
+    expect_ecc_log(logged, bank, earliest->tag, *earliest, what);
+  };
+
+  alternate(0, "alternating entries");
+  alternate(1, "alternating entries, flag still set");
+  std::vector<secded::Logged> none = secded::pop_all(bench);
+  check(none.empty(), "%zu error log entries left", none.size());
+
+  // The clear keeps the bank and index and re-arms exactly one entry
+  bench.write(secded::kStatus, 2);
+  status.uncorrectable = false;
+  bench.step(secded::kStatusWindow + 1);
+  secded::expect_status(bench, status, "UNCORRECTABLE cleared");
+  alternate(1, "alternating entries after the clear");
+  verdict("ecc_alternating_entries");
+}
+
+// After reset every word of both banks holds the reset entry, found clean by reads and by lines
+BSS_TEST(ecc_reset_sweep) {
+  begin(bench, "ecc_reset_sweep", 600000);
+  secded::check_code();
+  bench.start();
+  Watch watch(bench);
+  LineSource lines;
+  const secded::Status clean;
+
+  auto check_swept = [&](const char* what) {
+    for (int round = 0; round < 2; round++) {
+      int shadow = shadow_bank(bench);
+      int bad = 0;
+      for (int index = 0; index < kTags; index++) {
+        ApbResult result = bench.access(false, reg::tag_entry(index), 0);
+        if (!result.slverr && result.data == 0) continue;
+        if (bad++ == 0)
+          report().error("%s: TAG_ENTRY[%d] of bank %d read 0x%08x with PSLVERR %d, expected the reset entry", what,
+                         index, shadow, result.data, result.slverr);
+      }
+      check(bad == 0, "%s: %d words of bank %d not read as the reset entry", what, bad, shadow);
+      secded::expect_status(bench, clean, what);
+
+      // A line on every word of the bank once it is active; only MODE is written
+      bench.write(reg::kMode, kSteerTph);
+      int active = commit_and_wait(bench);
+      check(active == shadow, "%s: bank %d active after the commit, expected %d", what, active, shadow);
+      std::vector<SentLine> sent;
+      for (int index = 0; index < kTags; index++) sent.push_back(send_line(bench, lines, index, uint8_t(index)));
+      settle(bench);
+      for (const SentLine& line : sent) expect_route(bench, watch, line, 0, secded::Word::kClean, what);
+      secded::expect_counts(bench, 0, 0, what);
+      secded::expect_status(bench, clean, what);
+      uint32_t irq_status = bench.read(reg::kIrqStatus) & (secded::kIrqCorrected | secded::kIrqUncorrectable);
+      check(irq_status == 0, "%s: IRQ_STATUS ECC bits 0x%x after lines on swept words", what, irq_status);
+      std::vector<secded::Logged> logged = secded::pop_all(bench);
+      check(logged.empty(), "%s: %zu error log entries after lines on swept words", what, logged.size());
+    }
+  };
+
+  // From the random start contents of the macros
+  check_swept("first reset");
+
+  // Bad and corrected words in every macro of both banks, and a pending mask, then reset again
+  const int macro_words = kTags / 8;
+  for (int round = 0; round < 2; round++) {
+    for (int macro = 0; macro < 8; macro++) {
+      int index = macro * macro_words + int(bench.rng.range(0, macro_words - 2));
+      secded::plant(bench, index, stash_entry(macro, 1), two_bits(bench.rng, int(bench.rng.range(0, 2))));
+      secded::plant(bench, index + 1, stash_entry(macro, 1), one_bit(bench.rng));
+    }
+    commit_and_wait(bench);
+  }
+  secded::set_mask(bench, secded::kAllOnes);
+  bench.assert_reset();
+  watch.clear();
+  bench.step(uint64_t(bench.rng.range(1, 6)));
+  bench.release_reset();
+  bench.wait_init_done();
+  check(secded::mask_clear(bench), "injection mask not reset");
+  secded::expect_counts(bench, 0, 0, "second reset");
+  check_swept("reset over bad words");
+  verdict("ecc_reset_sweep");
 }
