@@ -1441,13 +1441,13 @@ BSS_TEST(ecc_alternating_entries) {
 
   secded::Status status;
   uint64_t failed = 0;
-  auto alternate = [&](int first, const char* what) {
+  auto alternate = [&](int first, bool armed, const char* what) {
     std::vector<SentLine> sent;
     for (int i = 0; i < total; i++) sent.push_back(send_line(bench, lines, tags[(first + i) & 1], uint8_t(i)));
     settle(bench);
     failed += total;
 
-    // The earliest line is the one logged, and the latest one is left in ECC_STATUS
+    // The earliest line is logged when the flag was clear, and the latest one is left in ECC_STATUS
     const SentLine* earliest = &sent.front();
     const SentLine* latest = &sent.front();
     for (const SentLine& line : sent) {
@@ -1462,21 +1462,23 @@ BSS_TEST(ecc_alternating_entries) {
     uint32_t errlog_status = bench.read(reg::kErrlogStatus);
     check((errlog_status >> 16) == 0, "%s: ERRLOG_STATUS 0x%08x, expected LOST 0", what, errlog_status);
     std::vector<secded::Logged> logged = secded::pop_all(bench);
-    check(logged.size() == 1, "%s: %zu error log entries, expected one", what, logged.size());
-    expect_ecc_log(logged, bank, earliest->tag, *earliest, what);
+    check(logged.size() == (armed ? 1u : 0u), "%s: %zu error log entries, expected %d", what, logged.size(),
+          armed ? 1 : 0);
+    if (armed)
+      expect_ecc_log(logged, bank, earliest->tag, *earliest, what);
+    else
+      expect_no_ecc_log(logged, what);
   };
 
-  alternate(0, "alternating entries");
-  alternate(1, "alternating entries, flag still set");
-  std::vector<secded::Logged> none = secded::pop_all(bench);
-  check(none.empty(), "%zu error log entries left", none.size());
+  alternate(0, true, "alternating entries");
+  alternate(1, false, "alternating entries, flag still set");
 
   // The clear keeps the bank and index and re-arms exactly one entry
   bench.write(secded::kStatus, 2);
   status.uncorrectable = false;
   bench.step(secded::kStatusWindow + 1);
   secded::expect_status(bench, status, "UNCORRECTABLE cleared");
-  alternate(1, "alternating entries after the clear");
+  alternate(1, true, "alternating entries after the clear");
   verdict("ecc_alternating_entries");
 }
 
