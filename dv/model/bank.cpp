@@ -12,6 +12,12 @@ void Bank::reset() {
   for (int index = 0; index < kTags; index++) store(index, ecc_codeword(0));
 }
 
+uint64_t Bank::codeword(int index) const {
+  if (fault[index] == kTagStuckAtZero) return 0;
+  if (fault[index] == kTagStuckAtOne) return kWordMask;
+  return (uint64_t(check[index] & 0x7F) << 32) | tag[index];
+}
+
 void Bank::store(int index, uint64_t word) {
   tag[index] = uint32_t(word);
   check[index] = uint8_t((word >> 32) & 0x7F);

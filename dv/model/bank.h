@@ -27,6 +27,9 @@ struct Classification {
   EccResult ecc = EccResult::kClean;  // word of the tag index, for lines that use an entry
 };
 
+// Read data of a tag-table macro, which tests can hold at 0 or 1
+enum TagFault : uint8_t { kTagReadsStored = 0, kTagStuckAtZero, kTagStuckAtOne };
+
 // One bank of every banked table, as raw register words with reserved bits cleared
 struct Bank {
   uint32_t mode;
@@ -44,9 +47,10 @@ struct Bank {
   uint32_t rule_ctrl[kRules];
   uint32_t tag[kTags];   // stored entry bits of each tag word
   uint8_t check[kTags];  // stored check bits, as the reset sweep leaves them in tables that tests build
+  uint8_t fault[kTags];  // TagFault of the word's macro
 
   void reset();
-  uint64_t codeword(int index) const { return (uint64_t(check[index] & 0x7F) << 32) | tag[index]; }
+  uint64_t codeword(int index) const;  // the word a read finds
   void store(int index, uint64_t word);
   EccDecoded decode_tag(int index) const { return ecc_decode(codeword(index)); }
 

@@ -58,11 +58,18 @@ std::string Decision::describe() const {
 
 // RESET
 
-ReferenceModel::ReferenceModel() { reset(0); }
+ReferenceModel::ReferenceModel() {
+  for (Bank& bank : banks_) std::memset(bank.fault, kTagReadsStored, sizeof(bank.fault));
+  reset(0);
+}
 
 void ReferenceModel::reset(uint64_t cycle) {
-  banks_[0].reset();
-  banks_[1].reset();
+  for (Bank& bank : banks_) {
+    uint8_t fault[kTags];
+    std::memcpy(fault, bank.fault, sizeof(fault));
+    bank.reset();
+    std::memcpy(bank.fault, fault, sizeof(fault));
+  }
   active_bank_ = 0;
   lock_ = Lock();
   commit_done_ = Tri::kNo;

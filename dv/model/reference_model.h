@@ -150,6 +150,8 @@ class ReferenceModel {
   uint64_t release_max() const;  // first cycle a read must show it clear
   bool may_redirect(const ModelLine& line) const;
   const Bank& bank(int index) const { return banks_[index]; }
+  // Read data of one tag word as a faulty macro gives it, kept through reset as the RAM model keeps it
+  void set_tag_fault(int bank, int index, TagFault fault) { banks_[bank].fault[index] = fault; }
 
   // COUNTERS AND ERRORS
   // Range that a counter read in the given cycle may return

@@ -4,6 +4,7 @@
 
 #include "Vbss_top.h"
 #include "coverpoints.h"
+#include "ram_faults.h"
 #include "verilated.h"
 
 namespace bss {
@@ -305,6 +306,13 @@ void Bench::inject(uint64_t mask) {
 ApbResult Bench::write_tag(int index, uint32_t entry, uint64_t mask) {
   inject(mask);
   return write(reg::tag_entry(index), entry);
+}
+
+void Bench::stick_tag_macro(int bank, int macro, int value) {
+  StuckMode mode = value < 0 ? StuckMode::none : value == 0 ? StuckMode::zero : StuckMode::one;
+  TagFault fault = value < 0 ? kTagReadsStored : value == 0 ? kTagStuckAtZero : kTagStuckAtOne;
+  set_tag_macro_stuck(bank, macro, mode);
+  for (int index : tag_macro_indices(bank, macro)) model.set_tag_fault(bank, index, fault);
 }
 
 // ERROR LOG

@@ -100,6 +100,8 @@ class Bench {
   void inject(uint64_t mask);
   // A shadow tag write with the mask; a write refused by the lock leaves the mask pending
   ApbResult write_tag(int index, uint32_t entry, uint64_t mask);
+  // Holds the read data of a tag-table macro at 0 or 1 from the next rising edge, or releases it (-1)
+  void stick_tag_macro(int bank, int macro, int value);
 
   // ERROR LOG
   ErrlogEntry pop_errlog();      // reads the head, checks it against the model and pops it
