@@ -2,6 +2,7 @@
 #include <vector>
 
 #include "directed_support.h"
+#include "ram_faults.h"
 
 using namespace bss;
 using namespace bss::directed;
@@ -1526,10 +1527,10 @@ BSS_TEST(ecc_reset_sweep) {
   check_swept("first reset");
 
   // Bad and corrected words in every macro of both banks, and a pending mask, then reset again
-  const int macro_words = kTags / 8;
   for (int round = 0; round < 2; round++) {
-    for (int macro = 0; macro < 8; macro++) {
-      int index = macro * macro_words + int(bench.rng.range(0, macro_words - 2));
+    for (int macro = 0; macro < kTagMacrosPerBank; macro++) {
+      const std::vector<int> words = tag_macro_indices(shadow_bank(bench), macro);
+      int index = words[size_t(bench.rng.range(0, int64_t(words.size()) - 2))];
       secded::plant(bench, index, stash_entry(macro, 1), two_bits(bench.rng, int(bench.rng.range(0, 2))));
       secded::plant(bench, index + 1, stash_entry(macro, 1), one_bit(bench.rng));
     }
@@ -1546,3 +1547,110 @@ BSS_TEST(ecc_reset_sweep) {
   check_swept("reset over bad words");
   verdict("ecc_reset_sweep");
 }
+
+namespace {
+
+// A tag-table macro of one bank whose read data is stuck at 0 or at 1, hit by a stream that also uses clean
+// entries, with a slice protocol error in the middle of it
+void stuck_macro(Bench& bench, const char* name, int stuck_bank, int value) {
+  begin(bench, name, 400000);
+  bench.start();
+  Watch watch(bench);
+  LineSource lines;
+  const int error_slice = 5;
+  const int total = 600;
+
+  // Stash entries in every word of the macro, so a lookup that missed the fault would stash
+  Bank tables = steering_bank();
+  const int macro = int(bench.rng.range(1, kTagMacrosPerBank - 1));
+  const std::vector<int> stuck_tags = tag_macro_indices(stuck_bank, macro);
+  for (int index : stuck_tags) {
+    check(index > slice_tag(kSlices - 1), "tag %d of macro %d is one of the clean entries", index, macro);
+    tables.tag[index] = stash_entry(index % kSlices, 1);
+  }
+  bench.configure(tables);
+  if (bench.model.active_bank() != stuck_bank) commit_and_wait(bench);
+  bench.stick_tag_macro(stuck_bank, macro, value);
+  bench.step(2);
+  report().info("macro %d of bank %d stuck at %d, tags %d to %d", macro, stuck_bank, value, stuck_tags.front(),
+                stuck_tags.back());
+
+  // Two lines in three to the stuck macro, the rest to the clean stash entries
+  std::vector<SentLine> sent;
+  std::vector<bool> stuck_line;
+  std::set<int> stuck_hit;
+  for (int i = 0; i < total; i++) {
+    bool stuck = bench.rng.range(0, 2) != 0;
+    int tag = stuck ? bench.rng.pick(stuck_tags) : slice_tag(int(bench.rng.range(0, kSlices - 1)));
+    sent.push_back(send_line(bench, lines, tag, uint8_t(bench.rng.range(0, 255))));
+    stuck_line.push_back(stuck);
+    if (stuck) stuck_hit.insert(tag);
+  }
+  uint64_t before = bench.scoreboard.accepted_lines();
+  bench.wait_until([&] { return bench.scoreboard.accepted_lines() >= before + total / 3; }, 8000,
+                   "a third of the lines accepted");
+  bench.slices.slice[error_slice].inject(SliceFault::kRspIdle);
+  settle(bench);
+
+  // Every stuck line counted and sent to memory, the latest left in ECC_STATUS
+  uint64_t failed = 0;
+  const SentLine* earliest = nullptr;
+  const SentLine* latest = nullptr;
+  for (size_t i = 0; i < sent.size(); i++) {
+    const SentLine& line = sent[i];
+    if (!stuck_line[i]) {
+      int slice = line.tag - slice_tag(0);
+      expect_route(bench, watch, line, stash_entry(slice, 1), secded::Word::kClean, "clean entry");
+      continue;
+    }
+    expect_route(bench, watch, line, 0, secded::Word::kUncorrectable, "stuck macro");
+    failed++;
+    uint64_t accepted = history(bench, line.serial).accept_cycle;
+    if (!earliest || accepted < history(bench, earliest->serial).accept_cycle) earliest = &line;
+    if (!latest || accepted > history(bench, latest->serial).accept_cycle) latest = &line;
+  }
+  report().info("%llu lines on %zu words of the stuck macro", (unsigned long long)failed, stuck_hit.size());
+  check(stuck_hit.size() >= stuck_tags.size() / 2, "only %zu words of the stuck macro hit", stuck_hit.size());
+  secded::Status status;
+  status.fail(stuck_bank, latest->tag);
+  secded::expect_counts(bench, 0, failed, "stuck macro");
+  secded::expect_status(bench, status, "stuck macro");
+
+  // One entry for the macro, from the earliest line, and the slice error beside it
+  uint32_t lost = bench.read(reg::kErrlogStatus) >> 16;
+  check(lost == 0, "ERRLOG_STATUS.LOST %u, expected 0", lost);
+  std::vector<secded::Logged> logged = secded::pop_all(bench);
+  expect_ecc_log(logged, stuck_bank, earliest->tag, *earliest, "stuck macro");
+  int slice_errors = 0;
+  for (const secded::Logged& item : logged) {
+    if (item.cause != kCauseRspIdle) continue;
+    slice_errors++;
+    check((item.source & 0xF) == error_slice && item.line_addr == 0,
+          "SLICE_RSP_IDLE with source 0x%04x and line 0x%llx, expected slice %d and line 0", item.source,
+          (unsigned long long)item.line_addr, error_slice);
+  }
+  check(slice_errors == 1, "%d SLICE_RSP_IDLE entries, expected one", slice_errors);
+  check(logged.size() == 2, "%zu error log entries, expected two", logged.size());
+
+  // As the shadow bank the macro fails APB reads, and once released its words read as written
+  commit_and_wait(bench);
+  const int probe = bench.rng.pick(stuck_tags);
+  ApbResult result = bench.access(false, reg::tag_entry(probe), 0);
+  check(result.slverr && result.data == 0, "read of stuck TAG_ENTRY[%d]: PSLVERR %d PRDATA 0x%08x", probe,
+        result.slverr, result.data);
+  status.fail(stuck_bank, probe);
+  secded::expect_status(bench, status, "read of the stuck macro");
+  bench.stick_tag_macro(stuck_bank, macro, -1);
+  result = bench.access(false, reg::tag_entry(probe), 0);
+  check(!result.slverr && result.data == stash_entry(probe % kSlices, 1),
+        "read of released TAG_ENTRY[%d]: PSLVERR %d PRDATA 0x%08x", probe, result.slverr, result.data);
+  secded::expect_status(bench, status, "read of the released macro");
+  verdict(name);
+}
+
+}  // namespace
+
+BSS_TEST(ecc_stuck_zero_bank0) { stuck_macro(bench, "ecc_stuck_zero_bank0", 0, 0); }
+BSS_TEST(ecc_stuck_zero_bank1) { stuck_macro(bench, "ecc_stuck_zero_bank1", 1, 0); }
+BSS_TEST(ecc_stuck_one_bank0) { stuck_macro(bench, "ecc_stuck_one_bank0", 0, 1); }
+BSS_TEST(ecc_stuck_one_bank1) { stuck_macro(bench, "ecc_stuck_one_bank1", 1, 1); }
