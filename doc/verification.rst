@@ -44,17 +44,17 @@ While some old-epoch line has not yet shown its final path, the lock is certainl
 Tag-table ECC
 ~~~~~~~~~~~~~
 
-The model stores every tag word of both banks as a 39-bit codeword. A ``TAG_ENTRY`` write that takes effect stores the entry with check bits from its own encoder, built from the specification's mask table, XORed with the pending injection mask, which it then clears. A write refused by the lock leaves the mask pending. The decoder follows the specification's syndrome rule, so a word with any number of flipped bits gets the outcome the block must give. A line that uses an entry is decoded with its epoch's tables when it is accepted, because those words cannot change while the line is in flight. A corrected word gives the decision of the corrected entry, and an uncorrectable word sends the line to memory with no credit and no partition count.
+The model stores every tag word of both banks as a 39-bit codeword, with C0 and C1 inverted as the block stores them, and a reset leaves every word at 0x03_0000_0000. A ``TAG_ENTRY`` write that takes effect stores the entry with check bits from its own encoder, built from the specification's mask table, XORed with the pending injection mask, which it then clears. A write refused by the lock leaves the mask pending. The decoder follows the specification's syndrome rule, so a word with any number of flipped bits gets the outcome the block must give. A line that uses an entry is decoded with its epoch's tables when it is accepted, because those words cannot change while the line is in flight. A corrected word gives the decision of the corrected entry, and an uncorrectable word sends the line to memory with no credit and no partition count.
 
-A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed, and the model resolves each uncorrectable lookup's log check exactly, four cycles after the handshake, from the status left by the end of cycle h+3. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
+A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed, and the model resolves each uncorrectable lookup's log check exactly, four cycles after the handshake, from the status left by the end of cycle h+3. The lookup is logged only when UNCORRECTABLE is 0 there, whatever bank and index the status holds. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
 
 - ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` lie between the lookups that are certainly after the last write and certainly shown, and those that may be.
 - Each ``ECC_STATUS`` flag (and bit 2 or 3 of ``IRQ_STATUS``) is 1 when a set after the last W1C of the flag is certainly shown, 0 when no such set can be, and either otherwise. The bank and index must be those of some error that may be the most recent shown.
 - With only ECC causes enabled, ``irq`` must follow the enabled flags wherever they are known.
 
-A tag read whose lock state is unknown may or may not have set the status. For that case the model keeps the held uncorrectable flag, bank and index as a small set of worlds, and the lookups whose log entry differs between worlds form a group whose number of entries is known as a range. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
+A tag read whose lock state is unknown may or may not have set the status. For that case the model keeps the UNCORRECTABLE flag that log checks see as a small set of worlds, and the lookups whose log entry differs between worlds form a group whose number of entries is known as a range. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
 
-A stuck macro is planted from the C++ testbench, because no APB access can reach a macro's read data. ``set_tag_macro_stuck(bank, macro, mode)`` in ``dv/tb/ram_faults.h`` makes the read data of one of the eight tag-table macros of a bank all zeros or all ones from the next rising clock edge (``StuckMode::zero`` or ``StuckMode::one``), and ``StuckMode::none`` or ``release_tag_macros()`` releases it. The stored words are kept, and ``tag_macro_indices(bank, macro)`` lists the 128 tag indices that the macro holds, whose words the reference model must then decode as the all-zero or the all-one word.
+A stuck macro is planted from the C++ testbench, because no APB access can reach a macro's read data. ``set_tag_macro_stuck(bank, macro, mode)`` in ``dv/tb/ram_faults.h`` makes the read data of one of the eight tag-table macros of a bank all zeros or all ones from the next rising clock edge (``StuckMode::zero`` or ``StuckMode::one``), and ``StuckMode::none`` or ``release_tag_macros()`` releases it. The stored words are kept, and ``tag_macro_indices(bank, macro)`` lists the 128 tag indices that the macro holds, whose words the reference model must then decode as the all-zero or the all-one word. Tests call ``Bench::stick_tag_macro``, which sets the hook and marks those words in the model in one step. The model keeps the mark through a reset, as the RAM model keeps its mode.
 
 Scoreboard
 ----------
@@ -108,7 +108,7 @@ perf_release_nack         128 old-epoch stashes to one slice answering in 24 cyc
 dr3_commit_in_w_cycle     commit in a W cycle, shadow accesses and COMMIT while a memory line is looked up Reconfiguration
 ecc_single_bit_all        a one-bit flip at each of the 39 codeword bits in both banks, each corrected     Tag-table ECC
 ecc_multi_bit             3 to 39 flipped bits decoded by the syndrome rule, a mask kept through writes    Tag-table ECC, APB reads and error injection
-ecc_double_bit            two-bit flips of every kind sent to memory, counted, logged by the filter        Lookups
+ecc_double_bit            two-bit flips of every kind sent to memory, counted, only the first logged       Lookups
 ecc_miss_no_event         flipped words that misses, TPH = 0, malformed lines and STEER OFF would address  Lookups
 ecc_status_window         clears and reads three to five and nine cycles around a line's log check         Lookups, Control and status
 ecc_log_priority          an uncorrectable error against a slice error in one cycle and a full log         Error log
@@ -119,6 +119,12 @@ ecc_apb_read              APB reads of clean, one-bit and two-bit words, PSLVERR
 ecc_inject_commit_traffic an injected word made active by a commit while traffic hits it                   APB reads and error injection
 ecc_inject_locked         a TAG_ENTRY write refused by the lock keeps the mask for the next write          APB reads and error injection
 ecc_reset_traffic         reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
+ecc_reset_sweep           every word of both banks read and used by a line after reset, twice              Tag-table ECC, Clock and reset
+ecc_alternating_entries   two bad entries hit in turn, one log entry before and one after a clear          Repair and a bad hot entry
+ecc_stuck_zero_bank0      a tag macro stuck at 0 in bank 0 under a stream with a slice error               Tag-table ECC, Repair and a bad hot entry
+ecc_stuck_zero_bank1      the same in bank 1                                                               Tag-table ECC, Repair and a bad hot entry
+ecc_stuck_one_bank0       a tag macro stuck at 1 in bank 0                                                 Tag-table ECC, Repair and a bad hot entry
+ecc_stuck_one_bank1       a tag macro stuck at 1 in bank 1                                                 Tag-table ECC, Repair and a bad hot entry
 random_ecc                random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
 perf_latency_ecc          the latency test with a corrected flip in every used entry                       Performance targets
 perf_acceptance_ecc       the 95% stream with a corrected flip in every used entry                         Performance targets
