@@ -1552,7 +1552,7 @@ namespace {
 
 // A tag-table macro of one bank whose read data is stuck at 0 or at 1, hit by a stream that also uses clean
 // entries, with a slice protocol error in the middle of it
-void stuck_macro(Bench& bench, const char* name, int stuck_bank, int value) {
+void stuck_macro(Bench& bench, const char* name, int stuck_bank, int macro, int value) {
   begin(bench, name, 400000);
   bench.start();
   Watch watch(bench);
@@ -1562,7 +1562,6 @@ void stuck_macro(Bench& bench, const char* name, int stuck_bank, int value) {
 
   // Stash entries in every word of the macro, so a lookup that missed the fault would stash
   Bank tables = steering_bank();
-  const int macro = int(bench.rng.range(1, kTagMacrosPerBank - 1));
   const std::vector<int> stuck_tags = tag_macro_indices(stuck_bank, macro);
   for (int index : stuck_tags) {
     check(index > slice_tag(kSlices - 1), "tag %d of macro %d is one of the clean entries", index, macro);
@@ -1650,7 +1649,8 @@ void stuck_macro(Bench& bench, const char* name, int stuck_bank, int value) {
 
 }  // namespace
 
-BSS_TEST(ecc_stuck_zero_bank0) { stuck_macro(bench, "ecc_stuck_zero_bank0", 0, 0); }
-BSS_TEST(ecc_stuck_zero_bank1) { stuck_macro(bench, "ecc_stuck_zero_bank1", 1, 0); }
-BSS_TEST(ecc_stuck_one_bank0) { stuck_macro(bench, "ecc_stuck_one_bank0", 0, 1); }
-BSS_TEST(ecc_stuck_one_bank1) { stuck_macro(bench, "ecc_stuck_one_bank1", 1, 1); }
+// Macro 0 holds the clean entries, and the four cases take four of the others
+BSS_TEST(ecc_stuck_zero_bank0) { stuck_macro(bench, "ecc_stuck_zero_bank0", 0, 1, 0); }
+BSS_TEST(ecc_stuck_zero_bank1) { stuck_macro(bench, "ecc_stuck_zero_bank1", 1, 3, 0); }
+BSS_TEST(ecc_stuck_one_bank0) { stuck_macro(bench, "ecc_stuck_one_bank0", 0, 5, 1); }
+BSS_TEST(ecc_stuck_one_bank1) { stuck_macro(bench, "ecc_stuck_one_bank1", 1, kTagMacrosPerBank - 1, 1); }
