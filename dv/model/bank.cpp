@@ -9,6 +9,13 @@ void Bank::reset() {
   cluster_lo = reg::kClusterMapLoReset;
   cluster_hi = reg::kClusterMapHiReset;
   for (int p = 0; p < kPartitions; p++) part_ways[p] = reg::kPartWaysReset;
+  for (int index = 0; index < kTags; index++) store(index, ecc_codeword(0));
+}
+
+uint64_t Bank::codeword(int index) const {
+  if (fault[index] == kTagStuckAtZero) return 0;
+  if (fault[index] == kTagStuckAtOne) return kWordMask;
+  return (uint64_t(check[index] & 0x7F) << 32) | tag[index];
 }
 
 void Bank::store(int index, uint64_t word) {
