@@ -102,6 +102,7 @@ class Traffic {
 // OUTCOMES
 struct Landed {
   uint64_t accept_cycle;
+  uint64_t land_cycle;
   int epoch;
   bool stashed;
   int partition;  // partition on the slice request, -1 for memory
@@ -118,6 +119,7 @@ class Outcomes {
       const LineRecord& record = history(bench, sent.serial);
       Landed line;
       line.accept_cycle = record.accept_cycle;
+      line.land_cycle = record.land_cycle;
       line.epoch = record.epoch;
       line.stashed = record.channel >= 0 && record.channel != kMemoryChannel;
       auto found = request_partition.find(sent.line_addr);
@@ -155,6 +157,14 @@ int count_stashed(const std::vector<Landed>& lines) {
   int count = 0;
   for (const Landed& line : lines) count += line.stashed;
   return count;
+}
+
+// Lines that landed by the given cycle. A commit may redirect older stashes that wait behind a line on another
+// channel, so a line of an unregulated partition can reach memory unthrottled only after the next commit.
+std::vector<Landed> landed_by(std::vector<Landed> lines, uint64_t cycle) {
+  auto late = [cycle](const Landed& line) { return line.land_cycle > cycle; };
+  lines.erase(std::remove_if(lines.begin(), lines.end(), late), lines.end());
+  return lines;
 }
 
 std::vector<uint64_t> stash_cycles(const std::vector<Landed>& lines) {
@@ -227,6 +237,19 @@ void expect_throttled(const char* what, int partition, int lines, int stashed, c
 
 uint32_t empty_bits(Bench& bench) { return bench.read(reg::kRegulatorEmpty); }
 
+void expect_read(Bench& bench, uint16_t addr, uint32_t expected, const char* what) {
+  uint32_t value = bench.read(addr);
+  check(value == expected, "%s: 0x%04x reads 0x%08x, expected 0x%08x", what, addr, value, expected);
+}
+
+// Idle for the given cycles with a STATUS read now and then, which the watchdog counts as progress
+void idle(Bench& bench, uint64_t cycles) {
+  for (uint64_t done = 0; done < cycles; done += 500) {
+    bench.step(std::min<uint64_t>(500, cycles - done));
+    bench.status();
+  }
+}
+
 // Sends lines back to back and waits until they have landed
 void send_and_settle(Bench& bench, Traffic& traffic, int partition, int lines) {
   traffic.send_lines(partition, lines);
@@ -251,7 +274,7 @@ BSS_TEST(reg_one_partition) {
   bank.set_refill_period(kPeriod);
   bank.set_regulator(kPart, true, kRate, kBurst);
   bank.set_regulator(4, true, 200, 400);
-  uint64_t commit = configure_at(bench, bank);
+  configure_at(bench, bank);
 
   Traffic traffic(bench, watch);
   traffic.partitions = {1, 1, kPart, kPart, kPart, 3, 3, 4, 4, 1};
@@ -271,16 +294,16 @@ BSS_TEST(reg_one_partition) {
   check(counts.throttle > 0, "no line of partition %d was throttled", kPart);
   check_bucket(stash_cycles(lines), kRate, kBurst, kPeriod, "steady stream");
 
-  // Total against the refills since the turn-on, which loaded a full bucket
-  uint64_t last_decision = lines.empty() ? commit : lines.back().accept_cycle + kDecisionDelay;
-  int64_t periods = int64_t(last_decision - commit) / kPeriod;
+  // Total against the refills over the stream, which found the bucket full
+  uint64_t span = lines.empty() ? 0 : lines.back().accept_cycle - lines.front().accept_cycle;
+  int64_t periods = int64_t(span) / kPeriod;
   int64_t expected = kBurst + kRate * periods;
   report().info("%d of %zu lines stashed over %lld refill periods, RATE x periods + BURST = %lld", stashed,
                 lines.size(), (long long)periods, (long long)expected);
   check(stashed <= expected + kRate && stashed >= expected - kBurst - kRate,
         "%d stashes over %lld periods, expected within BURST of %lld", stashed, (long long)periods,
         (long long)expected);
-  check(empty_bits(bench) == 0, "REGULATOR_EMPTY nonzero long after the stream");
+  expect_read(bench, reg::kRegulatorEmpty, 0, "REGULATOR_EMPTY long after the stream");
   verdict("reg_one_partition");
 }
 
@@ -477,11 +500,12 @@ BSS_TEST(reg_commit_switch) {
   std::vector<Landed> part3 = in_epoch(outcomes.of(3, to_fast + 1, to_slow), fast_bank);
   std::vector<Landed> part2 = in_epoch(outcomes.of(2, to_fast + 1, to_slow), fast_bank);
   for (size_t i = 0; i < part5.size() && i < 6; i++)
-    check(part5[i].stashed,
+    check(part5[i].stashed || part5[i].land_cycle > to_slow,
           "fast epoch: line %zu of partition 5, turned on with BURST 6, accepted in cycle %llu went to memory", i,
           ull(part5[i].accept_cycle));
-  check(count_stashed(part3) == int(part3.size()), "fast epoch: %d of %zu lines of unregulated partition 3 stashed",
-        count_stashed(part3), part3.size());
+  std::vector<Landed> final3 = landed_by(part3, to_slow);
+  check(count_stashed(final3) == int(final3.size()), "fast epoch: %d of %zu lines of unregulated partition 3 that "
+        "landed before the next commit stashed", count_stashed(final3), final3.size());
   check_bucket(stash_cycles(part2), 5, 20, 100, "fast epoch, partition 2");
   check_bucket(stash_cycles(part5), 3, 6, 100, "fast epoch, partition 5");
   int fast_stashes = count_stashed(part2);
@@ -495,11 +519,12 @@ BSS_TEST(reg_commit_switch) {
   std::vector<Landed> again3 = in_epoch(outcomes.of(3, to_slow + 1, slow_end), slow_bank);
   std::vector<Landed> again5 = in_epoch(outcomes.of(5, to_slow + 1, slow_end), slow_bank);
   for (size_t i = 0; i < again3.size() && i < 10; i++)
-    check(again3[i].stashed,
+    check(again3[i].stashed || again3[i].land_cycle > slow_end,
           "slow epoch: line %zu of partition 3, turned on with BURST 10, accepted in cycle %llu went to memory", i,
           ull(again3[i].accept_cycle));
-  check(count_stashed(again5) == int(again5.size()), "slow epoch: %d of %zu lines of unregulated partition 5 stashed",
-        count_stashed(again5), again5.size());
+  std::vector<Landed> final5 = landed_by(again5, slow_end);
+  check(count_stashed(final5) == int(final5.size()), "slow epoch: %d of %zu lines of unregulated partition 5 that "
+        "landed before the next commit stashed", count_stashed(final5), final5.size());
   check_bucket(stash_cycles(in_epoch(outcomes.of(2, to_slow + 1, slow_end), slow_bank)), 10, 30, 1000,
                "slow epoch, partition 2");
 
@@ -549,8 +574,7 @@ BSS_TEST(reg_lower_burst) {
   check(spent.stash == 16 && spent.throttle == 184 && spent.fallback == 184,
         "BURST lowered to 16: 200 lines, STASH_COUNT %u THROTTLE_COUNT %u FALLBACK_COUNT %u, expected 16, 184, 184",
         spent.stash, spent.throttle, spent.fallback);
-  check(empty_bits(bench) == (1u << kPart), "REGULATOR_EMPTY 0x%08x with partition %d drained", empty_bits(bench),
-        kPart);
+  expect_read(bench, reg::kRegulatorEmpty, 1u << kPart, "REGULATOR_EMPTY with the partition drained");
 
   // Raising BURST again adds no token, because a switch only limits a count that stays enabled
   switch_to(bench, full);
@@ -644,6 +668,7 @@ BSS_TEST(reg_turn_on) {
   bench.load_shadow(twelve);
   traffic.partitions = {1, kPart, kPart};
   uint64_t traffic_start = bench.cycle();
+  Counts before = read_counts(bench, kPart);
   traffic.on = true;
   bench.step(200);
   uint64_t turned_on = bench.commit();
@@ -651,6 +676,7 @@ BSS_TEST(reg_turn_on) {
   bench.step(400);
   traffic.on = false;
   settle(bench);
+  Counts spent = read_counts(bench, kPart) - before;
   Outcomes outcomes(bench, watch, traffic);
   int old_lines = 0;
   int old_stashed = 0;
@@ -667,8 +693,13 @@ BSS_TEST(reg_turn_on) {
   }
   report().info("turned on under traffic in cycle %llu: old epoch %d of %d stashed, new epoch %d of %d",
                 ull(turned_on), old_stashed, old_lines, new_stashed, new_lines);
-  check(old_stashed == old_lines, "%d of %d old-epoch lines stashed with the regulator off", old_stashed, old_lines);
   check(new_lines > 12 && new_stashed == 12, "%d of %d new-epoch lines stashed, expected 12", new_stashed, new_lines);
+
+  // Old-epoch lines may be redirected by the commit's drain, but none is throttled
+  check(spent.throttle == uint32_t(new_lines - new_stashed), "THROTTLE_COUNT rose by %u with %d new-epoch lines "
+        "throttled", spent.throttle, new_lines - new_stashed);
+  check(old_lines - old_stashed <= int(bench.scoreboard.redirects()), "%d old-epoch lines in memory, %llu redirects",
+        old_lines - old_stashed, ull(bench.scoreboard.redirects()));
   verdict("reg_turn_on");
 }
 
@@ -752,32 +783,28 @@ BSS_TEST(reg_registers) {
   bench.start();
   Watch watch(bench);
   Traffic traffic(bench, watch);
-  check(bench.read(reg::kVersion) == 0x00010200u, "VERSION 0x%08x, expected 0x00010200", bench.read(reg::kVersion));
-  check(empty_bits(bench) == 0, "REGULATOR_EMPTY nonzero after reset");
+  expect_read(bench, reg::kVersion, 0x00010200u, "VERSION");
+  expect_read(bench, reg::kRegulatorEmpty, 0, "REGULATOR_EMPTY after reset");
 
   // Shadow read-back with reserved bits, active copies unchanged until the commit
   uint32_t written[kPartitions];
   for (int p = 0; p < kPartitions; p++) {
     written[p] = uint32_t(bench.rng.next());
     bench.write(reg::regulator(p), written[p]);
-    check(bench.read(reg::regulator(p)) == (written[p] & 0x8FFF0FFFu), "REGULATOR[%d] wrote 0x%08x, read 0x%08x", p,
-          written[p], bench.read(reg::regulator(p)));
-    check(bench.read(reg::active_regulator(p)) == 0, "ACTIVE_REGULATOR[%d] changed by a shadow write", p);
+    expect_read(bench, reg::regulator(p), written[p] & 0x8FFF0FFFu, "REGULATOR read-back");
+    expect_read(bench, reg::active_regulator(p), 0, "ACTIVE_REGULATOR before the commit");
   }
   bench.write(reg::kRefillPeriod, 0xFFFFFFFFu);
-  check(bench.read(reg::kRefillPeriod) == 0xFFFFu, "REFILL_PERIOD read 0x%08x after writing all ones",
-        bench.read(reg::kRefillPeriod));
-  check(bench.read(reg::kActiveRefillPeriod) == 0, "ACTIVE_REFILL_PERIOD changed by a shadow write");
+  expect_read(bench, reg::kRefillPeriod, 0xFFFFu, "REFILL_PERIOD after writing all ones");
+  expect_read(bench, reg::kActiveRefillPeriod, 0, "ACTIVE_REFILL_PERIOD before the commit");
   bench.commit();
   bench.wait_unlocked();
   for (int p = 0; p < kPartitions; p++) {
-    check(bench.read(reg::active_regulator(p)) == (written[p] & 0x8FFF0FFFu), "ACTIVE_REGULATOR[%d] 0x%08x after the "
-          "commit, expected 0x%08x", p, bench.read(reg::active_regulator(p)), written[p] & 0x8FFF0FFFu);
-    check(bench.read(reg::regulator(p)) == 0, "REGULATOR[%d] in the new shadow is not the old active value 0", p);
+    expect_read(bench, reg::active_regulator(p), written[p] & 0x8FFF0FFFu, "ACTIVE_REGULATOR after the commit");
+    expect_read(bench, reg::regulator(p), 0, "REGULATOR in the new shadow, the old active value");
   }
-  check(bench.read(reg::kActiveRefillPeriod) == 0xFFFFu && bench.read(reg::kRefillPeriod) == 0,
-        "ACTIVE_REFILL_PERIOD 0x%x, REFILL_PERIOD 0x%x after the commit", bench.read(reg::kActiveRefillPeriod),
-        bench.read(reg::kRefillPeriod));
+  expect_read(bench, reg::kActiveRefillPeriod, 0xFFFFu, "ACTIVE_REFILL_PERIOD after the commit");
+  expect_read(bench, reg::kRefillPeriod, 0, "REFILL_PERIOD in the new shadow");
 
   // Every regulator off, then known settings: partition 2 drains, partition 3 keeps tokens, partition 6 is
   // loaded empty. Turning them on from off loads every bucket to its BURST.
@@ -789,8 +816,7 @@ BSS_TEST(reg_registers) {
   bank.set_regulator(6, true, 9, 0);
   configure_at(bench, bank);
   bench.step(8);
-  check(empty_bits(bench) == (1u << 6), "REGULATOR_EMPTY 0x%08x, only partition 6 (BURST 0) is empty",
-        empty_bits(bench));
+  expect_read(bench, reg::kRegulatorEmpty, 1u << 6, "REGULATOR_EMPTY with only partition 6 (BURST 0) empty");
 
   send_and_settle(bench, traffic, 2, 10);
   send_and_settle(bench, traffic, 3, 10);
@@ -798,24 +824,22 @@ BSS_TEST(reg_registers) {
   check(drained.stash == 4 && drained.throttle == 6 && drained.fallback == 6,
         "BURST 4: 10 lines, STASH_COUNT %u THROTTLE_COUNT %u FALLBACK_COUNT %u", drained.stash, drained.throttle,
         drained.fallback);
-  uint32_t empty = empty_bits(bench);
-  check(empty == ((1u << 2) | (1u << 6)), "REGULATOR_EMPTY 0x%08x with partitions 2 and 6 drained", empty);
+  expect_read(bench, reg::kRegulatorEmpty, (1u << 2) | (1u << 6), "REGULATOR_EMPTY with partitions 2 and 6 drained");
 
   // THROTTLE_COUNT is cleared by any write, FALLBACK_COUNT is kept
   bench.write(reg::throttle_count(3), uint32_t(bench.rng.next()));
-  check(bench.read(reg::throttle_count(2)) == 6, "THROTTLE_COUNT[2] changed by a write to THROTTLE_COUNT[3]");
+  expect_read(bench, reg::throttle_count(2), 6, "THROTTLE_COUNT[2] after a write to THROTTLE_COUNT[3]");
   bench.write(reg::throttle_count(2), uint32_t(bench.rng.next()));
-  check(bench.read(reg::throttle_count(2)) == 0, "THROTTLE_COUNT[2] not cleared by a write");
-  check(bench.read(reg::fallback_count(2)) == 6, "FALLBACK_COUNT[2] changed by the THROTTLE_COUNT write");
+  expect_read(bench, reg::throttle_count(2), 0, "THROTTLE_COUNT[2] after a write");
+  expect_read(bench, reg::fallback_count(2), 6, "FALLBACK_COUNT[2] after the THROTTLE_COUNT write");
   send_and_settle(bench, traffic, 2, 3);
-  check(bench.read(reg::throttle_count(2)) == 3, "THROTTLE_COUNT[2] does not count again after the clear");
+  expect_read(bench, reg::throttle_count(2), 3, "THROTTLE_COUNT[2] counting again after the clear");
 
   // A refill empties the bit, the next stash sets it again
-  bench.step(3100);
-  check(empty_bits(bench) == (1u << 6), "REGULATOR_EMPTY 0x%08x after a refill", empty_bits(bench));
+  idle(bench, 3100);
+  expect_read(bench, reg::kRegulatorEmpty, 1u << 6, "REGULATOR_EMPTY after a refill");
   send_and_settle(bench, traffic, 2, 1);
-  check(empty_bits(bench) == ((1u << 2) | (1u << 6)), "REGULATOR_EMPTY 0x%08x after the refilled token was taken",
-        empty_bits(bench));
+  expect_read(bench, reg::kRegulatorEmpty, (1u << 2) | (1u << 6), "REGULATOR_EMPTY after the refilled token was taken");
 
   // Lock: old-epoch stashes held on slice 4 keep the shadow locked
   watch.ready_low[4] = true;
@@ -841,15 +865,13 @@ BSS_TEST(reg_registers) {
     ApbResult read = bench.access(false, addr, 0);
     check(!read.slverr, "read 0x%04x while locked got PSLVERR", addr);
   }
-  check(bench.read(reg::active_regulator(2)) == 0, "ACTIVE_REGULATOR[2] 0x%08x, the commit turned it off",
-        bench.read(reg::active_regulator(2)));
+  expect_read(bench, reg::active_regulator(2), 0, "ACTIVE_REGULATOR[2] of the committed bank");
   watch.ready_low[4] = false;
   settle(bench);
   bench.wait_unlocked();
-  check(bench.read(reg::regulator(2)) == bank.regulator[2] && bench.read(reg::kRefillPeriod) == 3000,
-        "a shadow write while locked took effect: REGULATOR[2] 0x%08x REFILL_PERIOD %u", bench.read(reg::regulator(2)),
-        bench.read(reg::kRefillPeriod));
-  check(empty_bits(bench) == (1u << 6), "REGULATOR_EMPTY 0x%08x with partition 2 turned off", empty_bits(bench));
+  expect_read(bench, reg::regulator(2), bank.regulator[2], "REGULATOR[2] after writes refused by the lock");
+  expect_read(bench, reg::kRefillPeriod, 3000, "REFILL_PERIOD after writes refused by the lock");
+  expect_read(bench, reg::kRegulatorEmpty, 1u << 6, "REGULATOR_EMPTY with partition 2 turned off");
   verdict("reg_registers");
 }
 
@@ -871,8 +893,8 @@ BSS_TEST(reg_reset_traffic) {
     traffic.on = true;
     bench.step(uint64_t(bench.rng.range(400, 900)));
     bench.load_shadow(regulated_bank(), 20 + round * 10);
-    check(bench.read(reg::throttle_count(2)) > 0 || bench.read(reg::throttle_count(7)) > 0, "round %d: nothing "
-          "throttled before the reset", round);
+    uint32_t throttled = bench.read(reg::throttle_count(2)) + bench.read(reg::throttle_count(7));
+    check(throttled > 0, "round %d: nothing throttled before the reset", round);
 
     // Reset under traffic, with a register read begun in reset
     report().info("round %d: reset in cycle %llu with %zu lines in flight", round, ull(bench.cycle()),
@@ -904,14 +926,14 @@ BSS_TEST(reg_reset_traffic) {
                   watch.w_cycles.empty() ? 0ull : ull(watch.w_cycles.back()));
 
     // Every regulator off, every count and setting zero
-    check(empty_bits(bench) == 0, "round %d: REGULATOR_EMPTY 0x%08x after reset", round, empty_bits(bench));
+    expect_read(bench, reg::kRegulatorEmpty, 0, "REGULATOR_EMPTY after reset");
     for (int p : {1, 2, 3, 7}) {
-      check(bench.read(reg::regulator(p)) == 0 && bench.read(reg::active_regulator(p)) == 0,
-            "round %d: partition %d regulator settings not reset", round, p);
-      check(bench.read(reg::throttle_count(p)) == 0, "round %d: THROTTLE_COUNT[%d] not reset", round, p);
+      expect_read(bench, reg::regulator(p), 0, "REGULATOR after reset");
+      expect_read(bench, reg::active_regulator(p), 0, "ACTIVE_REGULATOR after reset");
+      expect_read(bench, reg::throttle_count(p), 0, "THROTTLE_COUNT after reset");
     }
-    check(bench.read(reg::kRefillPeriod) == 0 && bench.read(reg::kActiveRefillPeriod) == 0,
-          "round %d: REFILL_PERIOD not reset", round);
+    expect_read(bench, reg::kRefillPeriod, 0, "REFILL_PERIOD after reset");
+    expect_read(bench, reg::kActiveRefillPeriod, 0, "ACTIVE_REFILL_PERIOD after reset");
 
     // The same tables without regulators: nothing is throttled
     configure_at(bench, regulated_bank());
