@@ -158,6 +158,8 @@ The regulated stream uses a refill period of 128 cycles. Each partition gets RAT
 
 ``random_regulator`` draws a period of 0 or 1, 2 to 8, 9 to 200, 1,000 to 4,000 or near 65,535, and RATE and BURST of 0, 1, small, medium, large and near 4,095. At each commit it changes up to eight partitions, toggling the enable of some, and it reads ``REGULATOR_EMPTY`` and some ``THROTTLE_COUNT`` registers under traffic and clears some of them.
 
+The directed ``reg_`` tests check the regulators against a bound of their own as well as against the model. Between two stashes of one bucket whose lines were accepted n cycles apart, the bucket can have given at most BURST tokens plus RATE for each of the n / PERIOD + 1 refills that fit, so no run of stashes may exceed that. Where a test knows the bucket exactly (a turn-on loads BURST, and PERIOD 65535 or RATE 0 adds nothing within the test), it expects the exact number of stashes, and every other line must count in both ``THROTTLE_COUNT`` and ``FALLBACK_COUNT``. A line of an unregulated partition is expected on a slice only if it landed before the next commit, because the drain of that commit may redirect it to memory.
+
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
 Codec unit testbench
