@@ -1,0 +1,115 @@
+// Formal harness for bss_bw_regulator with free lines, commits, settings and takes.
+module bss_bw_regulator_harness
+  import bss_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input regulator_cfg_t [     NUM_BANKS-1:0]          cfg,
+    input logic                                         active_bank,
+    input logic           [                2:0]         stage_valid,
+    input logic           [                2:0]         stage_epoch,
+    input logic           [   PARTITION_W-1:0]          primary_partition,
+    input logic           [   PARTITION_W-1:0]          donor_partition,
+    input logic                                         take_valid,
+    input logic                                         take_donor
+);
+
+  logic primary_allowed;
+  logic donor_allowed;
+  logic bank;
+  logic [NUM_PARTITIONS-1:0] empty;
+  logic started_q = 1'b0;
+
+  // RESET AT THE START
+  // The registers reset with the block, so the settings are zero in reset.
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    if (!rst_n) begin
+      assume (cfg == '0);
+    end
+  end
+
+  // SETTINGS OF THE REGULATOR'S BANK HOLD
+  // The harness follows the bank rule itself, so the assumption does not
+  // rest on the design's own bank output.
+  logic bank_next;
+  logic regulator_bank_q;
+  regulator_cfg_t held_q;
+
+  always_comb begin
+    bank_next = active_bank;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (stage_valid[stage]) begin
+        bank_next = stage_epoch[stage];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regulator_bank_q <= 1'b0;
+    end else begin
+      regulator_bank_q <= bank_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_q <= cfg[bank_next];
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (cfg[regulator_bank_q] == held_q);
+    end
+  end
+
+  // CLASSIFY TAKES ONLY WHAT IS ALLOWED
+`ifndef FREE_TAKES
+  always_comb begin
+    if (take_valid) begin
+      assume (take_donor ? donor_allowed : primary_allowed);
+    end
+  end
+`endif
+
+  bss_bw_regulator u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .active_bank      (active_bank),
+      .stage_valid      (stage_valid),
+      .stage_epoch      (stage_epoch),
+      .primary_partition(primary_partition),
+      .donor_partition  (donor_partition),
+      .primary_allowed  (primary_allowed),
+      .donor_allowed    (donor_allowed),
+      .take_valid       (take_valid),
+      .take_donor       (take_donor),
+      .bank             (bank),
+      .empty            (empty)
+  );
+
+  bss_bw_regulator_formal_checker u_checker (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .active_bank      (active_bank),
+      .stage_valid      (stage_valid),
+      .stage_epoch      (stage_epoch),
+      .primary_partition(primary_partition),
+      .donor_partition  (donor_partition),
+      .primary_allowed  (primary_allowed),
+      .donor_allowed    (donor_allowed),
+      .take_valid       (take_valid),
+      .take_donor       (take_donor),
+      .bank             (bank),
+      .empty            (empty)
+  );
+
+endmodule
