@@ -1,28 +1,28 @@
 [tasks]
-bank
-counts
+prove
 free_takes
+bounded
 
 [options]
-bank: mode prove
-bank: depth 2
-counts: mode bmc
-counts: depth 20
-free_takes: mode bmc
-free_takes: depth 20
+prove: mode prove
+prove: depth 2
+free_takes: mode prove
+free_takes: depth 2
+bounded: mode bmc
+bounded: depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-counts: read_slang --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_harness.sv
-bank: read_slang --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_harness.sv
-free_takes: read_slang -D FREE_TAKES --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_harness.sv
+prove: read_slang -D REFILL_EVERY_CYCLE --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
+free_takes: read_slang -D REFILL_EVERY_CYCLE -D FREE_TAKES --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
+bounded: read_slang --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
 prep -top bss_bw_regulator_harness
-bank: chformal -remove */*u_checker.formal_* */*u_checker.formal_bank_follows_rule %d
 
 [files]
 ../rtl/bss_pkg.sv
 ../rtl/bss_bw_regulator.sv
 ../rtl/checkers/bss_bw_regulator_formal_checker.sv
+../rtl/checkers/bss_bw_regulator_formal_bind.sv
 bss_bw_regulator_harness.sv

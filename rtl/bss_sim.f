@@ -61,3 +61,5 @@ rtl/checkers/bss_burst_record_formal_checker.sv
 rtl/checkers/bss_burst_record_formal_bind.sv
 rtl/checkers/bss_write_tracker_formal_checker.sv
 rtl/checkers/bss_write_tracker_formal_bind.sv
+rtl/checkers/bss_bw_regulator_formal_checker.sv
+rtl/checkers/bss_bw_regulator_formal_bind.sv

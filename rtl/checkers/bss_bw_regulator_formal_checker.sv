@@ -1,28 +1,29 @@
-// Bank and token flags of bss_bw_regulator against its own copy of the buckets, proved formally.
+// Bank, token counts and flags of bss_bw_regulator against the specified buckets, proved formally.
 module bss_bw_regulator_formal_checker
   import bss_pkg::*;
 #(
     parameter int STAGES = 3  // C1 to C3
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input regulator_cfg_t [     NUM_BANKS-1:0] cfg,
-    input logic                                active_bank,
-    input logic           [        STAGES-1:0] stage_valid,
-    input logic           [        STAGES-1:0] stage_epoch,
-    input logic           [   PARTITION_W-1:0] primary_partition,
-    input logic           [   PARTITION_W-1:0] donor_partition,
-    input logic                                primary_allowed,
-    input logic                                donor_allowed,
-    input logic                                take_valid,
-    input logic                                take_donor,
-    input logic                                bank,
-    input logic           [NUM_PARTITIONS-1:0] empty
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input regulator_cfg_t [     NUM_BANKS-1:0]              cfg,
+    input logic                                             active_bank,
+    input logic           [        STAGES-1:0]              stage_valid,
+    input logic           [        STAGES-1:0]              stage_epoch,
+    input logic           [   PARTITION_W-1:0]              primary_partition,
+    input logic           [   PARTITION_W-1:0]              donor_partition,
+    input logic                                             primary_allowed,
+    input logic                                             donor_allowed,
+    input logic                                             take_valid,
+    input logic                                             take_donor,
+    input logic                                             bank,
+    input logic           [NUM_PARTITIONS-1:0]              empty,
+    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q
 );
 
   // EXPECTED STATE
   logic bank_q;  // R of this cycle
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q;
+  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] expected_q;
   logic [PERIOD_W-1:0] period_count_q;
 
   // HISTORY FOR THE ONE-CYCLE PROPERTIES
@@ -30,16 +31,17 @@ module bss_bw_regulator_formal_checker
   logic quiet_q;  // no switch and no refill at the end of the previous cycle
   logic [NUM_PARTITIONS-1:0] taken_q;  // partition whose take applied
   logic [NUM_PARTITIONS-1:0] empty_q;
+  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_before_q;
 
   logic bank_next;
-  regulator_cfg_t current;
+  regulator_part_t [NUM_PARTITIONS-1:0] current;
   regulator_cfg_t upcoming;
   logic [PARTITION_W-1:0] take_partition;
   logic switching;
   logic refilling;
   logic [NUM_PARTITIONS-1:0] taken;
   logic [NUM_PARTITIONS-1:0] empty_expected;
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_next;
+  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] expected_next;
   logic [PERIOD_W-1:0] period_count_next;
 
   // BANK RULE
@@ -52,7 +54,7 @@ module bss_bw_regulator_formal_checker
     end
   end
 
-  assign current = cfg[bank_q];
+  assign current = cfg[bank_q].partitions;
   assign upcoming = cfg[bank_next];
   assign take_partition = take_donor ? donor_partition : primary_partition;
   assign switching = bank_next != bank_q;
@@ -68,13 +70,13 @@ module bss_bw_regulator_formal_checker
       logic [TOKEN_W-1:0] count;
       logic [  TOKEN_W:0] sum;
 
-      empty_expected[partition] = current.partitions[partition].enable && count_q[partition] == '0;
+      empty_expected[partition] = current[partition].enable && expected_q[partition] == '0;
       taken[partition] = take_valid && take_partition == PARTITION_W'(partition)
-          && current.partitions[partition].enable && count_q[partition] != '0;
+          && current[partition].enable && expected_q[partition] != '0;
 
-      count = count_q[partition] - TOKEN_W'(taken[partition]);
+      count = expected_q[partition] - TOKEN_W'(taken[partition]);
       if (switching) begin
-        if (upcoming.partitions[partition].enable && !current.partitions[partition].enable) begin
+        if (upcoming.partitions[partition].enable && !current[partition].enable) begin
           count = upcoming.partitions[partition].burst;
         end else if (count > upcoming.partitions[partition].burst) begin
           count = upcoming.partitions[partition].burst;
@@ -85,27 +87,29 @@ module bss_bw_regulator_formal_checker
         count = (sum > {1'b0, upcoming.partitions[partition].burst}) ? upcoming.partitions[partition].burst
             : sum[TOKEN_W-1:0];
       end
-      count_next[partition] = count;
+      expected_next[partition] = count;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_q <= 1'b0;
-      count_q <= '0;
+      expected_q <= '0;
       period_count_q <= '0;
       history_valid_q <= 1'b0;
       quiet_q <= 1'b0;
       taken_q <= '0;
       empty_q <= '0;
+      count_before_q <= '0;
     end else begin
       bank_q <= bank_next;
-      count_q <= count_next;
+      expected_q <= expected_next;
       period_count_q <= period_count_next;
       history_valid_q <= 1'b1;
       quiet_q <= !switching && !refilling;
       taken_q <= taken;
       empty_q <= empty;
+      count_before_q <= count_q;
     end
   end
 
@@ -128,6 +132,52 @@ module bss_bw_regulator_formal_checker
       donor_allowed == !empty_expected[donor_partition])
   else $error("donor %0d allowed %0b", donor_partition, donor_allowed);
 
+  // COUNTS
+  // The counts are the specified ones for every partition, enabled or not,
+  // which also closes the induction.
+  formal_counts_follow_spec :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == expected_q)
+  else $error("counts %h, expected %h", count_q, expected_q);
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
+    formal_count_within_burst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_q[partition] <= current[partition].burst)
+    else
+      $error(
+          "partition %0d count %0d above BURST %0d",
+          partition,
+          count_q[partition],
+          current[partition].burst
+      );
+
+    // Without a switch or a refill, only the take moves a count, by one.
+    formal_take_lowers_by_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !history_valid_q || !quiet_q
+        || count_q[partition] == count_before_q[partition] - TOKEN_W'(taken_q[partition]))
+    else
+      $error(
+          "partition %0d count %0d after %0d and take %0b",
+          partition,
+          count_q[partition],
+          count_before_q[partition],
+          taken_q[partition]
+      );
+
+    // A count only wraps by rising without a refill or a switch.
+    formal_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !history_valid_q || !quiet_q || count_q[partition] <= count_before_q[partition])
+    else
+      $error(
+          "partition %0d count rose from %0d to %0d",
+          partition,
+          count_before_q[partition],
+          count_q[partition]
+      );
+  end
+
   // ONE TAKE, ONE PARTITION, NO WRAP
   // Without a switch or a refill, only the partition that took a token can
   // turn empty, and no empty partition gains a token.
@@ -140,21 +190,5 @@ module bss_bw_regulator_formal_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !history_valid_q || !quiet_q || (empty_q & ~empty) == '0)
   else $error("empty %h fell without a refill or switch", empty_q & ~empty);
-
-  // BURST BOUND OF THE EXPECTED COUNTS
-  // This holds only while the settings of the regulator's bank stay put, so
-  // it also checks the environment.
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
-    formal_count_within_burst :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        count_q[partition] <= current.partitions[partition].burst)
-    else
-      $error(
-          "partition %0d count %0d above BURST %0d",
-          partition,
-          count_q[partition],
-          current.partitions[partition].burst
-      );
-  end
 
 endmodule

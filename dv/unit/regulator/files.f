@@ -1,3 +1,6 @@
 rtl/bss_pkg.sv
 rtl/bss_bw_regulator.sv
+rtl/checkers/bss_bw_regulator_checker.sv
+rtl/checkers/bss_bw_regulator_bind.sv
 rtl/checkers/bss_bw_regulator_formal_checker.sv
+rtl/checkers/bss_bw_regulator_formal_bind.sv

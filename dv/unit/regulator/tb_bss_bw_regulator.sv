@@ -45,23 +45,6 @@ module tb_bss_bw_regulator;
       .empty            (empty)
   );
 
-  bss_bw_regulator_formal_checker u_formal_checker (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .active_bank      (active_bank),
-      .stage_valid      (stage_valid),
-      .stage_epoch      (stage_epoch),
-      .primary_partition(primary_partition),
-      .donor_partition  (donor_partition),
-      .primary_allowed  (primary_allowed),
-      .donor_allowed    (donor_allowed),
-      .take_valid       (take_valid),
-      .take_donor       (take_donor),
-      .bank             (bank),
-      .empty            (empty)
-  );
-
   // STIMULUS OF ONE CYCLE
   typedef struct {
     bit             accept;        // a line is accepted in C0 and takes the active bank

@@ -1,0 +1,18 @@
+// Binds the formal regulator checker into bss_bw_regulator.
+bind bss_bw_regulator bss_bw_regulator_formal_checker u_bss_bw_regulator_formal_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg              (cfg),
+    .active_bank      (active_bank),
+    .stage_valid      (stage_valid),
+    .stage_epoch      (stage_epoch),
+    .primary_partition(primary_partition),
+    .donor_partition  (donor_partition),
+    .primary_allowed  (primary_allowed),
+    .donor_allowed    (donor_allowed),
+    .take_valid       (take_valid),
+    .take_donor       (take_donor),
+    .bank             (bank),
+    .empty            (empty),
+    .count_q          (count_q)
+);
