@@ -1,23 +1,23 @@
 [tasks]
 prove
-free_takes
 bounded
+free_takes
 
 [options]
 prove: mode prove
 prove: depth 2
-free_takes: mode prove
-free_takes: depth 2
 bounded: mode bmc
-bounded: depth 4
+bounded: depth 5
+free_takes: mode bmc
+free_takes: depth 5
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 prove: read_slang -D REFILL_EVERY_CYCLE --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
-free_takes: read_slang -D REFILL_EVERY_CYCLE -D FREE_TAKES --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
 bounded: read_slang --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
+free_takes: read_slang -D FREE_TAKES --top bss_bw_regulator_harness bss_pkg.sv bss_bw_regulator.sv bss_bw_regulator_formal_checker.sv bss_bw_regulator_formal_bind.sv bss_bw_regulator_harness.sv
 prep -top bss_bw_regulator_harness
 
 [files]

@@ -69,6 +69,10 @@ module bss_bw_regulator_harness
     end
   end
 
+  // The induction needs the copy tied to the unit's bank.
+  harness_bank_follows_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) regulator_bank_q == bank);
+
   // REFILL IN EVERY CYCLE
   // The period counter is not at the ports, and a counter that differs from
   // the checker's stays hidden while every bucket is full, so the induction
