@@ -527,7 +527,7 @@ module tb_bss_bw_regulator;
     value = '0;
     value.refill_period = 0;
     commit_settings(value);
-    value.refill_period = LongPeriod;
+    value.refill_period = PERIOD_W'(LongPeriod);
     value = with_partition(value, 16, 1'b1, 3, 3);
     commit_settings(value);
     take_lines(3, 16, 16, 1'b0);
