@@ -75,8 +75,8 @@ module bss_bw_regulator_harness
 
   // REFILL IN EVERY CYCLE
   // The period counter is not at the ports, and a counter that differs from
-  // the checker's stays hidden while every bucket is full, so the induction
-  // holds the period at 0 or 1, where the counter does not matter.
+  // the checker's stays hidden while no bucket can take a refill, so the
+  // induction holds the period at 0 or 1, where the counter does not matter.
 `ifdef REFILL_EVERY_CYCLE
   always_comb begin
     for (int index = 0; index < NUM_BANKS; index++) begin
