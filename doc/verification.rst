@@ -179,7 +179,7 @@ enabled counts lowered by a switch               20      12,260
 switches to a period that the counter had passed 2       645
 ================================================ ======= ======
 
-One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,661 checks with none failed, in about 12 s, with 16,649 refills. Seeds 2 to 7 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 6,619,262 checks, because its random stream differs there, and it covered 424 of 426 line points and 148 of 151 branch points of ``bss_bw_regulator``.
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,661 checks with none failed, in about 12 s, with 16,649 refills. Seeds 2 to 7 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 6,619,262 checks, because its random stream differs there, and it covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``.
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
 
