@@ -155,7 +155,7 @@ A line is decided in cycle h+4 when it was accepted in cycle h, and it is then t
 Decision
 ^^^^^^^^
 
-A line decided in cycle c sees the token counts as they stand at the start of cycle c. A stash line (one whose entry action is STASH_NEAR or STASH_HOME, with a clean or corrected word) with entry partition p is throttled when EN[p] is 1 in its epoch's bank and the token count of p is zero. This is checked whatever its credit and way mask. A throttled line:
+A line decided in cycle c sees the token counts as they stand at the start of cycle c. A stash line (one whose entry action is STASH_NEAR or STASH_HOME, with a clean or corrected word) with entry partition p is throttled when EN[p] is 1 in its epoch's bank and the token count of p is zero. This is checked whatever its credit, way mask and shrink, so a throttled line of a shrunk partition also counts as throttled. A throttled line:
 
 - goes to memory in both fallback modes, and takes no credit and no token,
 - counts in ``THROTTLE_COUNT[p]`` and in ``FALLBACK_COUNT[p]``.
@@ -330,7 +330,7 @@ Repair and a bad hot entry
 
 A corrected word is not written back, because the active bank belongs to lookups. Software repairs entry i of the active bank in three steps: it writes entry i in the shadow bank, commits, and after ``COMMIT_DONE`` writes entry i again in the new shadow bank, which is the bank that held the bad word. Without the third step the bad word becomes active again at the next commit.
 
-A bad entry that every line hits is counted once per line, and the counter stops at 0xFFFFFFFF. ``ECC_STATUS`` keeps its flag with that bank and index. An uncorrectable hot entry puts one entry in the error log, and puts in another only after software clears UNCORRECTABLE, so the log keeps room for slice and memory errors. The same holds for a stuck macro, whose every word is uncorrectable, and for lines that alternate between several bad entries. ``ECC_STATUS`` keeps the bank and index of the most recent error and ``ECC_UNCORRECTABLE`` counts every one, so software finds the rest there.
+A bad entry that every line hits is counted once per line, and the counter stops at 0xFFFFFFFF. ``ECC_STATUS`` keeps its flag with that bank and index. An uncorrectable hot entry puts one entry in the error log, and puts in another only after software clears UNCORRECTABLE, so the log keeps room for slice and memory errors. Note that a clear in cycle t is seen by no log check when an uncorrectable lookup also updates the status in cycle t, because the set wins, so under back-to-back uncorrectable lines the log re-arms only after the first cycle without such an update. The one-entry rule holds for a stuck macro, whose every word is uncorrectable, and for lines that alternate between several bad entries. ``ECC_STATUS`` keeps the bank and index of the most recent error and ``ECC_UNCORRECTABLE`` counts every one, so software finds the rest there.
 
 Registers
 ---------
@@ -423,7 +423,7 @@ A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly onc
 
 A throttled line (see Bandwidth regulators) counts in THROTTLE_COUNT of its entry partition in its decision cycle, as well as in FALLBACK_COUNT.
 
-A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]`` clears it, and an event within 8 cycles before the write may be counted before or after the clear.
+A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]`` whose access phase is in cycle a clears it. An event in cycles a-8 to a may be counted before or after the clear, an earlier event is counted before it and a later one after it.
 
 Error log
 ~~~~~~~~~
@@ -468,7 +468,7 @@ The latency, one decision per cycle, the commit stall and the release bound also
 
 The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
 
-The regulated 95% stream is the 95% stream with the regulator of every partition on. For each partition, RATE is at least 1.25 times the partition's share of the stream's stash lines over one refill period, and BURST is at least 16 lines. A smaller bucket would throttle the later lines of every burst and push the memory share past what the memory port sustains.
+The regulated 95% stream is the 95% stream with the regulator of every partition on. For each partition, RATE is at least 1.25 times the partition's share of the stream's lines times PERIOD, counted at one line per cycle, and BURST is at least 16 lines and at least RATE. A smaller bucket would throttle the later lines of every burst and push the memory share past what the memory port sustains.
 
 The one-ID stream: every burst has the same AWID and is one full line (INCR) to a random line address, every line is stashed to the same slice with ample credit, the slice is always ready and answers every request 4 cycles after it, without NACK, credits come back 8 cycles after the ACK, AW and W are always offered and BREADY is always high. Nothing in it waits on another channel, so it has the same 95% acceptance limit as the 95% stream, measured over 20,000 cycles. B responses of one AWID are sent back to back, one per cycle, once their lines have landed, so the B path never limits this stream.
 
@@ -548,7 +548,7 @@ port                       type                           dir   meaning
 ``empty``                  32                             out   registered, EN and a zero count, of the start of this cycle
 ========================== ============================== ===== ==========================================================================
 
-The bank for the next cycle is the epoch of the line in C3, else in C2, else in C1, else ``active_bank``, which gives the bank rule of Bandwidth regulators. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it.
+The bank for the next cycle is the epoch of the line in C3, else in C2, else in C1, else ``active_bank``, which gives the bank rule of Bandwidth regulators. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it.
 
 Egress and ports
 ~~~~~~~~~~~~~~~~

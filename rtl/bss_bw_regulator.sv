@@ -124,7 +124,10 @@ module bss_bw_regulator
     assign enabled = settings_q[bank_q].partitions[partition].enable;
     assign primary_ready = primary_one_hot[partition] && enabled;
     assign donor_ready = donor_one_hot[partition] && enabled;
-    assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready);
+    // A take of an empty bucket is dropped, so a count never wraps even if
+    // the decision logic takes a token it was not allowed.
+    assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready)
+        && !empty_q[partition];
 
     // Update for each bank
     for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_bank
