@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -123,7 +123,7 @@ Findings
    * - R13
      - A double-bit error in a hot tag entry logs TAG_ECC_UNCORRECTABLE for every line. The 16-entry log fills in about 17 cycles, and later slice and memory errors are only counted as lost.
      - medium
-     - An uncorrectable error is logged only when its bank and index differ from the most recent one held in ECC_STATUS, with the bank and index in the log entry (ERRLOG_TAG). ECC_UNCORRECTABLE counts every occurrence.
+     - An uncorrectable error is logged with its bank and index (ERRLOG_TAG), and ECC_UNCORRECTABLE counts every occurrence. The first fix held back only a repeat of the bank and index in ECC_STATUS. Since R28 an error is logged only while ECC_STATUS.UNCORRECTABLE is clear.
      - ``ecc_hot_entry_slice_error``; ``ecc_hot_entry_long``
    * - R14
      - A rule or window miss, or a malformed TPH tag, still reads some tag word. A flipped bit there changes counters, status or the log for a line that used no entry, which the reference model cannot predict.
@@ -153,8 +153,8 @@ Findings
    * - R19
      - Two uncorrectable entries hit in turn differ from the bank and index held each time, so every line is logged and the log fills.
      - medium
-     - None. The filter keeps each bad entry visible in the log as it appears, which a rule of one entry per clear would hide, and the ECC counters and LOST still show the rate. Listed as a known issue.
-     - ``ecc_double_bit`` (lines that alternate between bad entries are each logged); ``ecc_log_priority`` (an uncorrectable error that finds the log full)
+     - Fixed by R28: one entry per clear of UNCORRECTABLE, whatever the bank and index. ECC_STATUS and the counter show the rest.
+     - ``ecc_alternating_entries``; ``ecc_double_bit``; ``ecc_log_priority`` (an uncorrectable error that finds the log full)
    * - R20
      - A clear of UNCORRECTABLE while a hot entry is hit every cycle may or may not re-arm the log, and the effect reaches past the plan's 8-cycle window. An APB read and a lookup that find errors in one cycle leave the bank and index open.
      - medium
@@ -173,5 +173,35 @@ Findings
    * - R23
      - The all-zero word is a valid codeword, so a macro whose output is stuck at zero reads as clean MEMORY entries and raises no ECC event.
      - low
-     - None. The code keeps the zero codeword so that the reset sweep writes zeros, and such a fault sends lines to memory rather than to a wrong slice. Listed as a known issue.
-     - none
+     - Fixed by R29: check bits C0 and C1 are stored inverted, so the all-zero and the all-one words are uncorrectable, and the reset sweep writes the reset entry's codeword.
+     - ``make formal`` (``bss_ecc``); ``ecc_stuck_zero_bank0``, ``ecc_stuck_zero_bank1``; ``ecc_reset_sweep``
+   * - R24
+     - A commit shortens REFILL_PERIOD from 1000 to 100 with the period counter at 500. The refill in the next cycle uses the new settings while old-epoch lines still reach C4, so an old-epoch line stashes on a token that its own bank never granted.
+     - high
+     - The regulator runs on its own bank, which switches exactly between the last old-epoch decision and the first new-epoch one. The specification takes it from the oldest line in C2 to C4, or from the bank of a line accepted in the cycle before when those stages are empty, which is exact at the ports. The switch loads and limits the counts before the first new-epoch decision, and a refill in the switch cycle uses the new settings.
+     - ``reg_commit_switch``; ``random_regulator``; ``tb_bss_bw_regulator``; ``make formal`` (``bss_bw_regulator``, bank rule by induction)
+   * - R25
+     - Fallback mode DONOR with an unregulated donor lets every line of a throttled partition stash in the donor on the same slice, so the regulator has no effect.
+     - high
+     - A line refused by its own regulator goes to memory in both fallback modes. Only lines refused for credit or mask use the donor, which must pass its own regulator and takes its own token.
+     - ``reg_donor_unregulated``; ``reg_donor_regulated``
+   * - R26
+     - A commit lowers BURST from 4,095 to 16 with REFILL_PERIOD 65,535 and a full bucket, and the partition stashes 4,095 lines back to back before the next refill.
+     - medium
+     - At the regulator's bank switch every count is limited to the new BURST, and a partition turned on is loaded to it.
+     - ``reg_lower_burst``; ``reg_turn_on``
+   * - R27
+     - Every partition regulated with RATE 1 and BURST 1 per 40 cycles, above its share. The first line of each burst takes the only token, the memory share reaches 72% and acceptance falls near 90%.
+     - medium
+     - The specification fixes the regulated 95% stream: RATE at least 1.25 times the partition's share of the lines per period, and BURST at least 16 and at least RATE. The 95% target stands.
+     - ``perf_acceptance_regulated``; ``perf_latency_regulated``
+   * - R28
+     - With the check bits stored inverted, a tag macro stuck at 0 or 1 makes every one of its words uncorrectable. Consecutive errors differ in index, so the bank and index filter passes each one and the log fills within about 64 cycles.
+     - medium
+     - TAG_ECC_UNCORRECTABLE is offered to the log only for the first uncorrectable error after software last cleared ECC_STATUS.UNCORRECTABLE, or after reset. The status and the counter record the rest.
+     - ``ecc_stuck_zero_bank0``, ``ecc_stuck_zero_bank1``, ``ecc_stuck_one_bank0``, ``ecc_stuck_one_bank1`` (each with a slice protocol error that must be logged); ``ecc_alternating_entries``
+   * - R29
+     - A 39-bit word split over two 32-bit macros, with the data macro stuck at 0, reads as a clean MEMORY entry for about one entry in 128 and as corrected for about 39 in 128.
+     - medium
+     - Every word lies in one 128 x 64 macro, so a stuck macro turns a whole word to all zeros or all ones, and the codec proof covers both words.
+     - ``make formal`` (``bss_ecc``); the four stuck-macro tests
