@@ -69,6 +69,20 @@ module bss_bw_regulator_harness
     end
   end
 
+  // A COMMIT comes at least two cycles after the last shadow write, so the
+  // bank that the regulator moves to was not written in the cycle before.
+  regulator_cfg_t [NUM_BANKS-1:0] cfg_past_q;
+
+  always_ff @(posedge clk) begin
+    cfg_past_q <= cfg;
+  end
+
+  always_comb begin
+    if (started_q && rst_n) begin
+      assume (cfg[bank_next] == cfg_past_q[bank_next]);
+    end
+  end
+
   // The induction needs the copy tied to the unit's bank.
   harness_bank_follows_unit :
   assert property (@(posedge clk) disable iff (!rst_n) regulator_bank_q == bank);

@@ -1,4 +1,5 @@
 rtl/bss_pkg.sv
+rtl/bss_bw_bucket_next.sv
 rtl/bss_bw_regulator.sv
 rtl/checkers/bss_bw_regulator_checker.sv
 rtl/checkers/bss_bw_regulator_bind.sv

@@ -243,11 +243,12 @@ module tb_bss_bw_regulator;
     pipe_valid[0] = stimulus.accept;
     pipe_epoch[0] = model_active;
 
-    // Settings, never those of the regulator's bank
-    if (stimulus.write_random) begin
+    // Settings, only of the shadow bank while no line of it is in flight and
+    // never in a commit cycle, as the lock and the APB timing give
+    if (stimulus.write_random && !stimulus.flip && !old_epoch_in_flight()) begin
       stimulus.write = 1'b1;
-      stimulus.write_bank = !model_bank;
-      stimulus.write_value = random_settings(settings[!model_bank]);
+      stimulus.write_bank = !model_active;
+      stimulus.write_value = random_settings(settings[!model_active]);
     end
     if (stimulus.write) begin
       if (stimulus.write_bank == model_bank) begin
