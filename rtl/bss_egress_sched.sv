@@ -24,8 +24,10 @@ module bss_egress_sched
 
     // JOINS
     input logic                unpark_valid,
+    input logic                unpark_ready,    // unpark_valid before the stop check
     input logic [  IndexW-1:0] unpark_index,
     input logic [ChannelW-1:0] unpark_channel,
+    input logic [Channels-1:0] unpark_lists,    // unpark_channel, one-hot
     input logic                join_valid,      // C5 decision that joins
     input logic [  IndexW-1:0] join_index,
     input logic [ChannelW-1:0] join_channel,
@@ -249,7 +251,9 @@ module bss_egress_sched
   // A list takes at most two appends per cycle, the parked entry first and
   // then the C5 decision, beside one pop of its head. Each list also keeps
   // the entry behind its head, so a pop needs no pointer lookup after the
-  // grant, which only selects between the two outcomes.
+  // grant, which only selects between the two outcomes. The unpark stop of
+  // a list is its own parked bit, so the append is formed here from the
+  // decoded channel and the valid before the stop.
   always_comb begin
     for (int channel = 0; channel < Channels; channel++) begin
       logic appended;
@@ -275,7 +279,7 @@ module bss_egress_sched
       third[channel] = next_q[second_q[channel]];
       pop_other = nonempty_q[channel] && held_q[channel];
       pop[channel] = pop_other || (nonempty_q[channel] && grant[channel]);
-      append_unpark[channel] = unpark_valid && (unpark_channel == ChannelW'(unsigned'(channel)));
+      append_unpark[channel] = unpark_ready && unpark_lists[channel] && !parked_q[channel];
       append_join[channel] = join_valid && (join_channel == ChannelW'(unsigned'(channel)));
       appended = append_unpark[channel] || append_join[channel];
 

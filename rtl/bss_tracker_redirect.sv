@@ -26,6 +26,8 @@ module bss_tracker_redirect
     output logic [  IndexW-1:0] unpark_index,
     output logic [ChannelW-1:0] unpark_channel,
     output logic [ ENTRIES-1:0] unpark_vector,
+    output logic                unpark_ready,    // unpark_valid before the stop check
+    output logic [    SLICES:0] unpark_lists,    // channel of the choice, one-hot
 
     // REDIRECT
     output logic               redirect_valid,
@@ -74,6 +76,9 @@ module bss_tracker_redirect
   logic [IndexW-1:0] unpark_index_q;
   logic [ENTRIES-1:0] unpark_onehot;  // decoded from the registered index
   logic [ChannelW-1:0] unpark_channel_q;
+  logic [ChannelW-1:0] unpark_channel_d;
+  logic [SLICES:0] unpark_lists_q;  // unpark_channel_q decoded
+  logic [SLICES:0] unpark_lists_d;
   logic [ENTRIES-1:0] follow_open;
   logic follow_found;
   logic [IndexW-1:0] follow_index;
@@ -254,15 +259,40 @@ module bss_tracker_redirect
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unpark_chosen_q  <= 1'b0;
-      unpark_index_q   <= '0;
-      unpark_channel_q <= '0;
+      unpark_chosen_q <= 1'b0;
+      unpark_index_q  <= '0;
     end else if (!unpark_hold) begin
-      unpark_chosen_q  <= unpark_found || follow_found;
-      unpark_index_q   <= unpark_found ? unpark_found_index : follow_index;
-      unpark_channel_q <= unpark_found ? channel_d[unpark_found_index] : channel_d[follow_index];
+      unpark_chosen_q <= unpark_found || follow_found;
+      unpark_index_q  <= unpark_found ? unpark_found_index : follow_index;
+    end
+  end
+
+  // CHOICE CHANNEL
+  // The channel is loaded in every cycle, for a kept choice as well. A
+  // decoded copy goes to the stop check and the list update, because the
+  // binary register fans out to every link and a decode behind it put the
+  // stop on the longest path to the held bits.
+  always_comb begin
+    if (unpark_hold) begin
+      unpark_channel_d = channel_d[unpark_index_q];
+    end else if (unpark_found) begin
+      unpark_channel_d = channel_d[unpark_found_index];
     end else begin
-      unpark_channel_q <= channel_d[unpark_index_q];
+      unpark_channel_d = channel_d[follow_index];
+    end
+    unpark_lists_d = '0;
+    for (int channel = 0; channel <= SLICES; channel++) begin
+      unpark_lists_d[channel] = unpark_channel_d == ChannelW'(channel);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpark_channel_q <= '0;
+      unpark_lists_q   <= '0;
+    end else begin
+      unpark_channel_q <= unpark_channel_d;
+      unpark_lists_q   <= unpark_lists_d;
     end
   end
 
@@ -278,22 +308,18 @@ module bss_tracker_redirect
   // in the next cycle, and no parked entry joins that list then. A choice
   // stopped so is kept and tried again, and the search of that cycle is
   // dropped with both pointers kept, so a stop never costs an entry its turn.
-  // The channel is registered with the choice, from its value in the next
-  // cycle, and again for a kept choice.
   assign unpark_channel = unpark_channel_q;
-
-  always_comb begin
-    unpark_stop = 1'b0;
-    for (int channel = 0; channel <= SLICES; channel++) begin
-      unpark_stop |= parked_lists[channel] && (unpark_channel == ChannelW'(channel));
-    end
-  end
-
+  assign unpark_lists = unpark_lists_q;
+  assign unpark_stop = |(parked_lists & unpark_lists_q);
   assign unpark_hold = unpark_chosen_q && unpark_stop;
 
+  // The stop is applied after the candidate check, so it meets the valid in
+  // one gate rather than through the 128-entry vector. The scheduler takes
+  // the valid before the stop and applies the stop of each list itself.
+  assign unpark_ready = unpark_chosen_q && |(unpark_onehot & unpark_candidates);
+  assign unpark_valid = unpark_ready && !unpark_stop;
   assign unpark_vector = unpark_onehot & unpark_candidates
       & {ENTRIES{unpark_chosen_q && !unpark_stop}};
-  assign unpark_valid = |unpark_vector;
   assign unpark_index = unpark_index_q;
 
   // REDIRECT

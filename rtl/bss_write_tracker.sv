@@ -179,8 +179,10 @@ module bss_write_tracker
 
   // JOINS, PICK AND REDIRECT
   logic unpark_valid;
+  logic unpark_ready;
   logic [IndexW-1:0] unpark_index;
   logic [ChannelW-1:0] unpark_channel;
+  logic [Channels-1:0] unpark_lists;
   logic redirect_valid;
   logic [IndexW-1:0] redirect_index;
   logic pick_valid;
@@ -386,6 +388,8 @@ module bss_write_tracker
       .unpark_index    (unpark_index),
       .unpark_channel  (unpark_channel),
       .unpark_vector   (unpark_vector),
+      .unpark_ready    (unpark_ready),
+      .unpark_lists    (unpark_lists),
       .redirect_valid  (redirect_valid),
       .redirect_index  (redirect_index),
       .redirect_vector (redirect_vector)
@@ -417,8 +421,10 @@ module bss_write_tracker
       .entry_blocked_next(blocked_d),
       .entry_old_next    (old_d),
       .unpark_valid      (unpark_valid),
+      .unpark_ready      (unpark_ready),
       .unpark_index      (unpark_index),
       .unpark_channel    (unpark_channel),
+      .unpark_lists      (unpark_lists),
       .join_valid        (decision.valid),
       .join_index        (decision_index_q),
       .join_channel      (decision_channel),
