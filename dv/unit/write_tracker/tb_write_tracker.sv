@@ -234,6 +234,7 @@ module tb_write_tracker;
   int cover_recheck_parked;
   int cover_pick_release;
   int cover_nack_drain;
+  int cover_old_below;  // cycles with only old heads below the pointer beside a new head above it
   longint redirect_log[$];  // cycles of applied redirects
   int reuse_index;
   int unpark_wait[NUM_ENTRIES];  // unpark choices of other entries while ready
@@ -819,6 +820,17 @@ module tb_write_tracker;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_redirect.redirect_chosen_q && !u_dut.redirect_valid) begin
       cover_recheck_parked++;
+    end
+  end
+
+  // Old-epoch heads eligible only below the round-robin pointer while a
+  // new-epoch head above it is eligible, counted for coverage only
+  always @(posedge clk) begin
+    if (rst_n && |u_dut.u_egress_sched.eligible_old
+        && !(|(u_dut.u_egress_sched.eligible_old & u_dut.u_egress_sched.pick_above_q))
+        && |(u_dut.u_egress_sched.eligible & ~u_dut.u_egress_sched.eligible_old
+             & u_dut.u_egress_sched.pick_above_q)) begin
+      cover_old_below++;
     end
   end
 
@@ -1472,6 +1484,56 @@ module tb_write_tracker;
     mem_frozen = 1'b0;
     frozen[0]  = 1'b0;
     drain("redirect-groups");
+    set_defaults();
+
+    // Old epoch below the pointer: X is an old-epoch stash at the head of
+    // slice 1 when the commit comes. Y (new epoch) waits at the head of
+    // slice 5, and Z (new epoch) is picked on slice 3, which moves the round
+    // robin past slice 3. Slices 1 and 5 then turn ready in the same cycle,
+    // and X must be picked first because old-epoch heads go first while the
+    // old bank is locked.
+    nack_percent = 0;
+    ready_percent = 100;
+    force_not_ready[1] = 1'b1;
+    force_not_ready[5] = 1'b1;
+    script.push_back(item(210, 'h7000, 1'b1, 1, 18));
+    wait_cycles(20);
+    commit_shrink_request = '0;
+    commit_and_wait();
+    wait_cycles(3);
+    script.push_back(item(211, 'h7001, 1'b1, 5, 18));
+    script.push_back(item(212, 'h7002, 1'b1, 3, 18));
+    wait_cycles(40);
+    cover_old_below = 0;
+    force_not_ready[1] = 1'b0;
+    force_not_ready[5] = 1'b0;
+    drain("old-below-pointer");
+    begin
+      int line_x;
+      int line_y;
+      int line_z;
+      bit x_locked;
+      line_x = serial_of(210, 'h7000);
+      line_y = serial_of(211, 'h7001);
+      line_z = serial_of(212, 'h7002);
+      check(
+          line_x >= 0 && line_y >= 0 && line_z >= 0 && lines[line_z].pick_channel == 3
+              && lines[line_z].pick_cycle > commits[$].at
+              && lines[line_z].pick_cycle < lines[line_x].pick_cycle,
+          "old-below-pointer: Z was not picked on slice 3 between the commit and X");
+      x_locked = line_x >= 0 && locked_in(commits.size() - 1, lines[line_x].pick_cycle);
+      check(
+          line_x >= 0 && line_y >= 0 && x_locked && lines[line_x].land_channel == 1
+              && lines[line_y].land_channel == 5
+              && lines[line_x].pick_cycle < lines[line_y].pick_cycle,
+          $sformatf(
+          "old-below-pointer: old-epoch X picked in cycle %0d, new-epoch Y in cycle %0d",
+          line_x >= 0 ? lines[line_x].pick_cycle : -1,
+          line_y >= 0 ? lines[line_y].pick_cycle : -1
+          ));
+      check(cover_old_below > 0,
+            "old-below-pointer: no cycle had the old head below the pointer beside a new head");
+    end
     set_defaults();
 
     // Every line landed and was reported exactly once
