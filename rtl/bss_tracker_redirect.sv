@@ -77,6 +77,12 @@ module bss_tracker_redirect
   logic [ENTRIES-1:0] unpark_onehot;  // decoded from the registered index
   logic [ChannelW-1:0] unpark_channel_q;
   logic [ChannelW-1:0] unpark_channel_d;
+  logic [GroupSize-1:0][ChannelW-1:0] group_channels;  // channel_d of the searched group
+  logic [GroupSize-1:0][SLICES:0] group_lists;  // the same, decoded
+  logic [ChannelW-1:0] found_channel;
+  logic [SLICES:0] found_lists;
+  logic [ChannelW-1:0] other_channel;  // of a kept choice or the follower
+  logic [SLICES:0] other_lists;
   logic [SLICES:0] unpark_lists_q;  // unpark_channel_q decoded
   logic [SLICES:0] unpark_lists_d;
   logic [ENTRIES-1:0] follow_open;
@@ -271,19 +277,38 @@ module bss_tracker_redirect
   // The channel is loaded in every cycle, for a kept choice as well. A
   // decoded copy goes to the stop check and the list update, because the
   // binary register fans out to every link and a decode behind it put the
-  // stop on the longest path to the held bits.
+  // stop on the longest path to the held bits. The channels of the searched
+  // group are taken through the registered group and decoded ahead of the
+  // search, so the search result only selects between finished values.
   always_comb begin
-    if (unpark_hold) begin
-      unpark_channel_d = channel_d[unpark_index_q];
-    end else if (unpark_found) begin
-      unpark_channel_d = channel_d[unpark_found_index];
-    end else begin
-      unpark_channel_d = channel_d[follow_index];
+    group_channels = '0;
+    for (int group = 0; group < Groups; group++) begin
+      if (group_q[group]) begin
+        for (int member = 0; member < GroupSize; member++) begin
+          group_channels[member] |= channel_d[group*GroupSize+member];
+        end
+      end
     end
-    unpark_lists_d = '0;
+
+    found_channel = '0;
+    found_lists   = '0;
+    for (int member = 0; member < GroupSize; member++) begin
+      for (int channel = 0; channel <= SLICES; channel++) begin
+        group_lists[member][channel] = group_channels[member] == ChannelW'(channel);
+      end
+      if (local_onehot[member]) begin
+        found_channel |= group_channels[member];
+        found_lists |= group_lists[member];
+      end
+    end
+
+    other_channel = unpark_hold ? channel_d[unpark_index_q] : channel_d[follow_index];
     for (int channel = 0; channel <= SLICES; channel++) begin
-      unpark_lists_d[channel] = unpark_channel_d == ChannelW'(channel);
+      other_lists[channel] = other_channel == ChannelW'(channel);
     end
+
+    unpark_channel_d = (unpark_found && !unpark_hold) ? found_channel : other_channel;
+    unpark_lists_d   = (unpark_found && !unpark_hold) ? found_lists : other_lists;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
