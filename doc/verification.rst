@@ -233,10 +233,11 @@ Registers and events            3     ``bss_regs``, ``bss_event_log`` and their 
 Planted faults in the tracker unit cases
 ----------------------------------------
 
-Two faults in the tracker's unpark and redirect choice (``bss_tracker_redirect``) passed the tracker's unit testbench, so we added a case for each at the end of its case list. Like the mutants, they are deliberate test bugs, each applied to a copy of ``rtl/`` outside the repository, and they are not rows of the mutant table. Each copy was run with the unit testbench at seed 1.
+Two faults in the tracker's unpark and redirect choice (``bss_tracker_redirect``) and one in the egress pick (``bss_egress_sched``) passed the tracker's unit testbench when they were first tried, so we added a case for each at the end of its case list. Like the mutants, they are deliberate test bugs, each applied to a copy of ``rtl/`` outside the repository, and they are not rows of the mutant table. Each copy was run with the unit testbench at seed 1.
 
 - Both round-robin pointers of the unpark frozen (copy ``/tmp/planted_unpark_frozen``). The group pointer update ``if (group_found) begin`` and the pointer update inside the group ``if (group_q[group] && unpark_found && !unpark_hold) begin`` were both changed to ``if (1'b0) begin``, so the search always takes the lowest candidate. Every earlier case passes on this copy. In the ``unpark-wait`` case, 64 parked entries turn ready within a few cycles and chains of 24 AXI IDs keep more turning ready while they drain. On the copy the checker's bounded-wait assertion fires 315 times and the case's own count reaches 288 choices against the limit of 130 (``ENTRIES + 2``). The RTL passes with a longest wait of 65 choices (63 at seed 2). That is about half the limit, because every waiting entry here holds a predecessor in another entry. The case also fails when no entry waits 56 choices, so it cannot pass without building the backlog.
 - The redirect group being searched stays open like any other group (copy ``/tmp/planted_redirect_one_group``). The line ``redirect_group_open[group] = redirect_group_q[group] ? twice : seen;`` was changed to ``redirect_group_open[group] = seen;``. The earlier redirect-rate case passes on this copy, because its groups hold several candidates each. In the ``redirect-groups`` case each of the eight groups holds one parked stash behind a memory write when a commit starts the drain. The copy takes 15 cycles for the eight redirects, against a limit of 9, and the RTL takes 8.
+- The egress pick's class select reads the wrong class (copy ``build/planted/class_found``). The line ``assign pick_index = class_found[1] ? old_pick_index : any_pick_index;`` was changed to read ``class_found[0]``, so while every eligible old-epoch head sits below the round-robin pointer, the data buffer and payload are read for the first eligible head above the pointer, which can be a new-epoch head, and the grant still goes to the old-epoch channel. In the ``old-below-pointer`` case an old-epoch stash X waits at the head of slice 1 and a new-epoch stash Y at the head of slice 5, and a pick on slice 3 leaves the pointer past slice 3. Slices 1 and 5 then turn ready in the same cycle, and because old-epoch heads go first while the old bank is locked, X must be picked before Y. On the copy the pick on slice 1 carries Y's entry, and the checker's assertion that the pick index names the granted head fails in the same cycle. It survived the testbench when it was tried during the egress rework. On the current RTL the full testbench already fails on the copy in the ``commits`` case (cycle 30,650), so we also ran the new case alone, in a copy of the testbench without the earlier cases and the final coverage check. The faulty copy fails it (39,968 of 3,731,995 checks failed, the first in cycle 66) and the RTL passes it (16,085 checks).
 
 Known issues
 ------------
