@@ -278,16 +278,11 @@ module bss_tracker_redirect
   // decoded copy goes to the stop check and the list update, because the
   // binary register fans out to every link and a decode behind it put the
   // stop on the longest path to the held bits. The channels of the searched
-  // group are taken through the registered group and decoded ahead of the
-  // search, so the search result only selects between finished values.
+  // group are taken through the registered group index and decoded ahead of
+  // the search, so the search result only selects between finished values.
   always_comb begin
-    group_channels = '0;
-    for (int group = 0; group < Groups; group++) begin
-      if (group_q[group]) begin
-        for (int member = 0; member < GroupSize; member++) begin
-          group_channels[member] |= channel_d[group*GroupSize+member];
-        end
-      end
+    for (int member = 0; member < GroupSize; member++) begin
+      group_channels[member] = channel_d[{group_index_q, LocalW'(member)}];
     end
 
     found_channel = '0;
