@@ -96,29 +96,29 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 323 cycles, means 126 to 241 cycles per test | `make test` (`random_*`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,923 of 1,923) of line points, 99.8% (6,159 of 6,170) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +44.6 ps, missed (see known issues) | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 10 of 10 | `make pnr-layout` (see below) |
-| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr-equiv` (see below) |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +81.3 ps, missed (see known issues) | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-layout` (see below) |
+| routed unit netlists proved equal to their RTL | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
 
 Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| write tracker (with its 2 payload macros) | 201,605 | 27,365.3 | +44.6 | 0 |
-| classify path (tag table with 16 macros) | 201,617 | 35,510.5 | +86.4 | 0 |
-| registers | 24,339 | 4,824.8 | +153.2 | 0 |
-| ingress | 27,480 | 4,148.9 | +162.2 | 0 |
-| read gate | 11,935 | 1,548.6 | +172.5 | 0 |
-| event log | 3,230 | 621.6 | +501.4 | 0 |
-| data buffer (macros) | 9 | 2,476.7 | +515.7 | 0 |
-| memory master | 10,277 | 1,626.9 | +537.0 | 0 |
-| slice ports (16) | 153,283 | 23,787.0 | +585.7 | 0 |
-| reconfiguration | 718 | 103.4 | +680.5 | 0 |
-| top level and reset synchronizer | 44,984 | 4,114.0 | | 0 |
-| total | 679,477 | 106,127.6 | +44.6 | 0 |
+| ingress | 27,469 | 4,138.4 | +81.3 | 0 |
+| registers | 24,385 | 4,831.4 | +145.3 | 0 |
+| classify path (tag table with 16 macros) | 201,280 | 35,502.7 | +146.4 | 0 |
+| write tracker (with its 2 payload macros) | 196,320 | 27,265.8 | +148.7 | 0 |
+| read gate | 12,120 | 1,564.2 | +250.2 | 0 |
+| data buffer (macros) | 9 | 2,476.7 | +524.8 | 0 |
+| slice ports (16) | 151,134 | 23,669.0 | +539.6 | 0 |
+| event log | 4,302 | 641.0 | +550.0 | 0 |
+| memory master | 10,183 | 1,625.4 | +598.8 | 0 |
+| reconfiguration | 727 | 104.4 | +701.8 | 0 |
+| top level and reset synchronizer | 44,769 | 4,102.9 | | 0 |
+| total | 672,698 | 105,922.1 | +81.3 | 0 |
 
-The worst paths run inside the write tracker, from the unpark choice's channel register into the egress scheduler's held bits (+44.6 to +96.4 ps), and from the APB address into the TCAM's read word (+86.4 ps). The tracker's logic is unchanged since release 1.0 (its error event only gained the tag field, which it drives with zeros), when the worst paths of the same unpark logic had +126.2 ps, so the figure moved with the rest of the design (see known issues). The tag-table read to the APB read data, through the per-macro decoders, is the latest path in the synthesis layout estimate, with 57 ps to spare.
+The worst path runs from the AXI write address into the ingress beat register (+81.3 ps). The write tracker's worst path is now in its list update (+148.7 ps). Its unpark paths into the egress scheduler's held bits gave +44.6 ps before the unpark choice kept a decoded copy of its channel, and they no longer appear among the worst paths. The tag-table read to the APB read data, through the per-macro decoders, is the latest path in the synthesis layout estimate, with 54 ps to spare.
 
 Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The units that the tag-table ECC changed (the classify path, the registers and the event log) and the two units whose error event gained the tag field (the slice port and the write tracker) were laid out again on the design as committed, by two calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The five other units are unchanged since release 1.0, and their rows come from that release's call of `make pnr`.
 
@@ -139,12 +139,12 @@ Equivalence is proved by `make pnr-equiv` with registers matched by function and
 
 ## Known issues
 
-- Synthesis closes 480 MHz with +44.6 ps of worst setup slack (`make synth`), short of the +100 ps margin target. The path is in the write tracker's unpark logic, which the tag-table ECC did not change, and the release 1.0 design gave +126.2 ps there. The figure moves with small changes anywhere in the design: runs during the release work gave +7.5 ps (read gate, ARSIZE into the line range, before the size was decoded), +42.4 ps (write tracker, unpark choice into the link table) and +85.3 ps on designs that differed only in a few lines, and a synthesis of the ECC design before its last tidy-up commits gave +62.8 ps. No restructuring was tried in this work to win the margin back. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- Synthesis closes 480 MHz with +81.3 ps of worst setup slack (`make synth`), short of the +100 ps margin target. The path runs from the AXI write address into the ingress beat register. The figure moves with small changes anywhere in the design. Three runs during the tracker's unpark restructure gave +69.3 ps (classify, APB write data into the tag-table macros), +125.3 ps (read gate, ARSIZE into the line range) and +81.3 ps, with the write tracker at +89.1, +170.6 and +148.7 ps. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- The write tracker was not laid out or proved equal to its RTL again after the unpark restructure, so its layout and equivalence rows are from the RTL before it.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
 - The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
-- A one-line fault in the egress pick's class select (`class_found[1]` read as `class_found[0]`), tried on a copy during the egress rework and not a row of the mutant table, survived the tracker unit testbench, because no case has an old-epoch head waiting below the round-robin pointer while a new-epoch head is eligible.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
 - The tag-ECC log filter holds back only a repeat of the most recent uncorrectable bank and index. Lines that alternate between two or more uncorrectable entries are each logged, and such a stream fills the error log, so later slice and memory errors count only in LOST. The ECC counters still count every error.
 - The all-zero word is a valid codeword, so the reset sweep can write zeros. A tag-table macro whose read data is stuck at zero therefore reads as clean MEMORY entries, and its lines go to memory without an ECC event.
