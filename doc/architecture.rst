@@ -69,7 +69,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 - The unpark is a round robin at both levels. A group with a candidate is chosen within 8 group choices, and a candidate within 16 searches of its group, so a ready entry is chosen within 128 choices of other entries. The redirect takes the lowest candidate of the lowest group. The group being searched stays open for the next choice only while it holds a second candidate, so a group is not searched again after its last candidate was taken.
 - When the unpark search finds nothing, the unpark takes the parked ID successor of the entry that joins in this cycle, if that successor is bound for the same channel and waits for nothing else. A chain of parked lines of one AXI ID then joins one per cycle instead of one every three cycles, which the old bank release needs after a long chain has been redirected to memory. The successor is checked again when it is applied, as every unpark is, and it never takes a turn from a search candidate.
 - The links see a head that goes back to parking a cycle late, which keeps the head decode off the hold bits. Its successors still look placed in that cycle, so the scheduler does not pick that list then and no parked entry joins it. A stopped unpark is kept and tried again in the next cycle, with both round-robin pointers held, so it keeps its turn.
-- The unpark choice keeps its channel twice, as an index for the links and decoded to one bit per list. The stop reads the parked bit of the decoded list, and the scheduler forms the append of each list from its own decoded bit and parked bit and from the choice's live check without the stop, so neither a channel decode nor the stop lies between the 128-entry check and the held bits. The channel of a search winner is selected through the registered group and decoded for every entry of that group before the search inside it ends.
+- The unpark choice keeps its channel twice, as an index for the links and decoded to one bit per list. The stop reads the parked bit of the decoded list, and the scheduler forms the append of each list from its own decoded bit and parked bit and from the choice's live check without the stop, so neither a channel decode nor the stop lies between the 128-entry check and the held bits. The channel of a search winner is selected through the registered group index and decoded for every entry of that group before the search inside it ends.
 - The pick starts from flops only. Each list registers whether its head is held, whether it can otherwise be picked (not blocked, not sent back to parking in the last cycle and under the outstanding limit), and the same for an old-epoch head. The bits are formed for the next head and count before the grant is known, and the grant only selects between the two outcomes. The hold bit has its own flop, because it comes late through two entry lookups. The slice ports and the memory master register their ready from their own next state, so it keeps its value and meaning.
 - The round-robin arbiter's grant drives the list update, the counts and the port valids. The pick index that addresses the data buffer is found beside it, from its own copy of the round-robin pointer, by a tree of muxes over the head indexes for each of four request classes: old-epoch heads after the pointer, all old-epoch heads, heads after the pointer and all heads. The first class with a request gives the index, which is the arbiter's choice, so the grant's fanout stays off the buffer address. The checker asserts that both name the same head.
 - Each list keeps the entry behind its head in a register, so a pop needs no pointer lookup after the grant.
