@@ -148,7 +148,7 @@ Every partition has a token bucket that limits the rate of its stashes, so one t
 The regulator's bank
 ^^^^^^^^^^^^^^^^^^^^
 
-The regulator takes its settings from one bank at a time, which follows the decisions rather than the commit. In cycle c it is the epoch of the oldest line accepted in cycles c-4 to c-2. When no line was accepted in those cycles, it is the bank that a line accepted in cycle c-1 takes. Below, R(c) is the regulator's bank in cycle c, and EN, RATE, BURST and PERIOD are the settings of a bank named with them.
+The regulator takes its settings from one bank at a time, which follows the decisions rather than the commit. In cycle c it is the epoch of the oldest line accepted in cycles c-4 and c-3. When no line was accepted in those cycles, it is the bank that a line accepted in cycle c-2 takes. Below, R(c) is the regulator's bank in cycle c, and EN, RATE, BURST and PERIOD are the settings of a bank named with them.
 
 A line is decided in cycle h+4 when it was accepted in cycle h, and it is then the oldest line in the classify stages, so R(h+4) is always the line's own epoch. The regulator switches banks exactly once between the last old-epoch decision and the first new-epoch one. It is on the active bank whenever the shadow bank is unlocked, because an old-epoch line holds the lock at least until its decision, so shadow writes never reach the regulator's settings.
 
@@ -536,8 +536,8 @@ port                       type                           dir   meaning
 ========================== ============================== ===== ==========================================================================
 ``cfg``                    ``regulator_cfg_t [1:0]``      in    settings of both banks
 ``active_bank``            1                              in    ``rcf_all_active_bank``
-``stage_valid``            3                              in    a line is in C1, C2, C3 (bits 0, 1, 2) in this cycle
-``stage_epoch``            3                              in    the epoch of each of those lines
+``stage_valid``            2                              in    a line is in C2, C3 (bits 0, 1) in this cycle
+``stage_epoch``            2                              in    the epoch of each of those lines
 ``primary_partition``      5                              in    entry partition of the line in C4
 ``donor_partition``        5                              in    donor of the line in C4
 ``primary_allowed``        1                              out   EN of the primary is 0 in the regulator's bank, or its count is nonzero
@@ -548,7 +548,7 @@ port                       type                           dir   meaning
 ``empty``                  32                             out   registered, EN and a zero count, of the start of this cycle
 ========================== ============================== ===== ==========================================================================
 
-The bank for the next cycle is the epoch of the line in C3, else in C2, else in C1, else ``active_bank``, which gives the bank rule of Bandwidth regulators. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
+The bank for the next cycle is the epoch of the line in C3, else in C2, else ``active_bank`` of the previous cycle, which the regulator registers. That gives the bank rule of Bandwidth regulators without the C1 line, which took that same bank. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
 
 Egress and ports
 ~~~~~~~~~~~~~~~~

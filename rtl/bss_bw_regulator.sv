@@ -8,8 +8,8 @@ module bss_bw_regulator
     // SETTINGS AND BANK
     input regulator_cfg_t [NUM_BANKS-1:0] cfg,
     input logic                           active_bank,
-    input logic           [          2:0] stage_valid,  // C1, C2, C3
-    input logic           [          2:0] stage_epoch,
+    input logic           [          1:0] stage_valid,  // C2, C3
+    input logic           [          1:0] stage_epoch,
 
     // CHECK AND TAKE
     input  logic [PARTITION_W-1:0] primary_partition,
@@ -24,6 +24,7 @@ module bss_bw_regulator
 );
 
   regulator_cfg_t [NUM_BANKS-1:0] settings_q;
+  logic active_q;  // active bank of the previous cycle
   logic bank_q;
   logic bank_next;
   logic switch_bank;
@@ -52,14 +53,21 @@ module bss_bw_regulator
   end
 
   // REGULATOR BANK
-  // The oldest line still ahead of C4 decides the bank of the next cycle,
-  // so the bank moves between the last old-epoch and the first new-epoch
-  // decision.
+  // The oldest line in C2 or C3 decides the bank of the next cycle, so the
+  // bank moves between the last old-epoch and the first new-epoch decision.
+  // Without one, the active bank of the previous cycle stands in for a line
+  // in C1, which took that bank, and keeps the C1 line off the counts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= active_bank;
+    end
+  end
+
   always_comb begin
-    bank_next = active_bank;
-    if (stage_valid[2]) begin
-      bank_next = stage_epoch[2];
-    end else if (stage_valid[1]) begin
+    bank_next = active_q;
+    if (stage_valid[1]) begin
       bank_next = stage_epoch[1];
     end else if (stage_valid[0]) begin
       bank_next = stage_epoch[0];

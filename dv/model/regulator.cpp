@@ -96,11 +96,11 @@ int RegulatorTracker::bank_for(uint64_t cycle, int active_bank) const {
   return active_bank ^ (later & 1);
 }
 
-// R(c): the epoch of the oldest line accepted in cycles c-4 to c-2, else the bank of a line accepted in c-1
+// R(c): the epoch of the oldest line accepted in cycles c-4 to c-3, else the bank of a line accepted in c-2
 int RegulatorTracker::regulator_bank(uint64_t cycle, int active_bank) const {
   for (const auto& [accept, epoch] : acceptances_)
-    if (accept + 4 >= cycle && accept + 2 <= cycle) return epoch;
-  return bank_for(cycle - 1, active_bank);
+    if (accept + 4 >= cycle && accept + 3 <= cycle) return epoch;
+  return bank_for(cycle - 2, active_bank);
 }
 
 // DECISIONS

@@ -6,8 +6,8 @@ module bss_bw_regulator_checker
     input logic                                             rst_n,
     input regulator_cfg_t [     NUM_BANKS-1:0]              cfg,
     input logic                                             active_bank,
-    input logic           [               2:0]              stage_valid,
-    input logic           [               2:0]              stage_epoch,
+    input logic           [               1:0]              stage_valid,
+    input logic           [               1:0]              stage_epoch,
     input logic           [   PARTITION_W-1:0]              primary_partition,
     input logic           [   PARTITION_W-1:0]              donor_partition,
     input logic                                             primary_allowed,
@@ -23,6 +23,7 @@ module bss_bw_regulator_checker
   regulator_part_t [NUM_PARTITIONS-1:0] settings;
   logic [PARTITION_W-1:0] take_partition;
   logic next_bank;
+  logic active_past_q;
   logic expected_bank_q;
   logic c4_valid_q;  // a line left C3 last cycle
   logic c4_epoch_q;
@@ -33,21 +34,21 @@ module bss_bw_regulator_checker
   assign take_partition = take_donor ? donor_partition : primary_partition;
 
   // BANK HISTORY
-  // The expected bank is rebuilt from the stage valids, oldest line first.
-  assign next_bank = stage_valid[2] ? stage_epoch[2]
-      : stage_valid[1] ? stage_epoch[1]
-      : stage_valid[0] ? stage_epoch[0]
-      : active_bank;
+  // The expected bank is rebuilt from the stage valids, oldest line first,
+  // and from the active bank of the previous cycle.
+  assign next_bank = stage_valid[1] ? stage_epoch[1] : stage_valid[0] ? stage_epoch[0] : active_past_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_past_q <= 1'b0;
       expected_bank_q <= 1'b0;
       c4_valid_q <= 1'b0;
       c4_epoch_q <= 1'b0;
     end else begin
+      active_past_q <= active_bank;
       expected_bank_q <= next_bank;
-      c4_valid_q <= stage_valid[2];
-      c4_epoch_q <= stage_epoch[2];
+      c4_valid_q <= stage_valid[1];
+      c4_epoch_q <= stage_epoch[1];
     end
   end
 

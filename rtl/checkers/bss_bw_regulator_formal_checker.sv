@@ -2,7 +2,7 @@
 module bss_bw_regulator_formal_checker
   import bss_pkg::*;
 #(
-    parameter int STAGES = 3  // C1 to C3
+    parameter int STAGES = 2  // C2 and C3
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -34,6 +34,7 @@ module bss_bw_regulator_formal_checker
   logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_before_q;
 
   logic bank_next;
+  logic active_past_q;
   regulator_part_t [NUM_PARTITIONS-1:0] current;
   regulator_cfg_t upcoming;
   logic [PARTITION_W-1:0] take_partition;
@@ -45,8 +46,16 @@ module bss_bw_regulator_formal_checker
   logic [PERIOD_W-1:0] period_count_next;
 
   // BANK RULE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_past_q <= 1'b0;
+    end else begin
+      active_past_q <= active_bank;
+    end
+  end
+
   always_comb begin
-    bank_next = active_bank;
+    bank_next = active_past_q;
     for (int stage = 0; stage < STAGES; stage++) begin
       if (stage_valid[stage]) begin
         bank_next = stage_epoch[stage];

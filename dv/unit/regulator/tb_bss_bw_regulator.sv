@@ -2,7 +2,8 @@
 module tb_bss_bw_regulator;
   import bss_pkg::*;
 
-  localparam int Stages = 3;
+  localparam int Stages = 2;  // C2 and C3 reach the unit
+  localparam int FirstStage = 2;
   localparam int PipeDepth = 5;  // C0 to C4
   localparam int RandomPhases = 24;
   localparam int PhaseCycles = 5000;
@@ -69,6 +70,7 @@ module tb_bss_bw_regulator;
   bit pipe_valid[PipeDepth];
   bit pipe_epoch[PipeDepth];
   bit model_active;
+  bit model_active_past;  // active bank of the cycle before
   bit took;
   int took_partition;
   bit releasing;  // the next cycle is the first out of reset
@@ -150,10 +152,11 @@ module tb_bss_bw_regulator;
     int period;
     bit refill;
 
-    next_bank = model_active;
-    for (int stage = 1; stage <= Stages; stage++) begin
+    next_bank = model_active_past;
+    for (int stage = FirstStage; stage < FirstStage + Stages; stage++) begin
       if (pipe_valid[stage]) next_bank = pipe_epoch[stage];
     end
+    model_active_past = model_active;
     old_bank = settings[model_bank];
     new_bank = settings[next_bank];
     period   = int'(new_bank.refill_period);
@@ -207,6 +210,7 @@ module tb_bss_bw_regulator;
     period_count = 0;
     model_bank   = 1'b0;
     model_active = 1'b0;
+    model_active_past = 1'b0;
     for (int stage = 0; stage < PipeDepth; stage++) begin
       pipe_valid[stage] = 1'b0;
       pipe_epoch[stage] = 1'b0;
@@ -260,9 +264,9 @@ module tb_bss_bw_regulator;
     cfg[0] <= settings[0];
     cfg[1] <= settings[1];
     active_bank <= model_active;
-    for (int stage = 1; stage <= Stages; stage++) begin
-      stage_valid[stage-1] <= pipe_valid[stage];
-      stage_epoch[stage-1] <= pipe_epoch[stage];
+    for (int stage = FirstStage; stage < FirstStage + Stages; stage++) begin
+      stage_valid[stage-FirstStage] <= pipe_valid[stage];
+      stage_epoch[stage-FirstStage] <= pipe_epoch[stage];
     end
     primary_partition <= PARTITION_W'(stimulus.primary);
     donor_partition <= PARTITION_W'(stimulus.donor);
