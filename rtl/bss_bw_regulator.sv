@@ -33,8 +33,12 @@ module bss_bw_regulator
   logic [PERIOD_W:0] period_plus_one;
   logic [NUM_BANKS-1:0] refill;  // by the next bank
 
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q;
-  logic [NUM_PARTITIONS-1:0] empty_q;
+  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] base_q;  // count before the pending take
+  logic [NUM_PARTITIONS-1:0] pending_q;  // take of the last cycle, not yet in base_q
+  logic [NUM_PARTITIONS-1:0] base_empty_q;
+  logic [NUM_PARTITIONS-1:0] base_one_q;
+  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count;
+  logic [NUM_PARTITIONS-1:0] empty_now;
   logic [NUM_PARTITIONS-1:0] primary_one_hot;
   logic [NUM_PARTITIONS-1:0] donor_one_hot;
   logic [NUM_PARTITIONS-1:0] take_hit;
@@ -102,8 +106,8 @@ module bss_bw_regulator
   end
 
   // CHECK
-  assign primary_allowed = !empty_q[primary_partition];
-  assign donor_allowed   = !empty_q[donor_partition];
+  assign primary_allowed = !empty_now[primary_partition];
+  assign donor_allowed   = !empty_now[donor_partition];
 
   // TAKE DECODE
   // The take arrives late, after the credit check, so it only steers the
@@ -116,26 +120,34 @@ module bss_bw_regulator
   end
 
   // COUNTS
-  // Every count is updated for both banks as the next one, with and without
-  // a take, so the next bank and the late take only steer selects.
+  // A take is kept as a pending bit and taken off the count in the next
+  // cycle, so the late take only drives one flop per bucket. The switch and
+  // refill results are computed for both banks before the take, and a take
+  // lowers the result by one unless the limit absorbs it, as the order take,
+  // switch, refill gives.
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_count
     logic [NUM_BANKS-1:0] update_by_bank;
     logic [NUM_BANKS-1:0][TOKEN_W-1:0] idle_by_bank;
-    logic [NUM_BANKS-1:0][TOKEN_W-1:0] take_by_bank;
-    logic [NUM_BANKS-1:0] idle_empty_by_bank;
-    logic [NUM_BANKS-1:0] take_empty_by_bank;
+    logic [NUM_BANKS-1:0] empty_by_bank;
+    logic [NUM_BANKS-1:0] one_by_bank;
+    logic [NUM_BANKS-1:0] lowers_by_bank;
     logic enabled;
     logic primary_ready;
     logic donor_ready;
     logic update;
 
+    assign count[partition] = base_q[partition] - TOKEN_W'(pending_q[partition]);
+    assign empty_now[partition] = base_empty_q[partition]
+        || (base_one_q[partition] && pending_q[partition]);
+
     assign enabled = settings_q[bank_q].partitions[partition].enable;
     assign primary_ready = primary_one_hot[partition] && enabled;
     assign donor_ready = donor_one_hot[partition] && enabled;
+
     // A take of an empty bucket is dropped, so a count never wraps even if
     // the decision logic takes a token it was not allowed.
     assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready)
-        && !empty_q[partition];
+        && !empty_now[partition];
 
     // Update for each bank
     for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_bank
@@ -144,34 +156,39 @@ module bss_bw_regulator
           .switched   (bank_q != 1'(candidate)),
           .enabled_now(enabled),
           .refill     (refill[candidate]),
-          .count      (count_q[partition]),
+          .count      (count[partition]),
           .idle_count (idle_by_bank[candidate]),
-          .take_count (take_by_bank[candidate]),
-          .idle_empty (idle_empty_by_bank[candidate]),
-          .take_empty (take_empty_by_bank[candidate]),
+          .idle_empty (empty_by_bank[candidate]),
+          .idle_one   (one_by_bank[candidate]),
+          .take_lowers(lowers_by_bank[candidate]),
           .update     (update_by_bank[candidate])
       );
     end
 
-    // The enable covers both partitions of the line in C4, which keeps the
-    // take out of it. Without a take, switch or refill the update leaves the
-    // count as it is.
-    assign update = primary_ready || donor_ready || update_by_bank[bank_next];
+    assign update = pending_q[partition] || update_by_bank[bank_next];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count_q[partition] <= '0;
-        empty_q[partition] <= 1'b0;
+        base_q[partition] <= '0;
+        base_empty_q[partition] <= 1'b0;
+        base_one_q[partition] <= 1'b0;
       end else if (update) begin
-        count_q[partition] <= take_hit[partition] ? take_by_bank[bank_next]
-            : idle_by_bank[bank_next];
-        empty_q[partition] <= take_hit[partition] ? take_empty_by_bank[bank_next]
-            : idle_empty_by_bank[bank_next];
+        base_q[partition] <= idle_by_bank[bank_next];
+        base_empty_q[partition] <= empty_by_bank[bank_next];
+        base_one_q[partition] <= one_by_bank[bank_next];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[partition] <= 1'b0;
+      end else if (pending_q[partition] || primary_ready || donor_ready) begin
+        pending_q[partition] <= take_hit[partition] && lowers_by_bank[bank_next];
       end
     end
   end
 
   assign bank  = bank_q;
-  assign empty = empty_q;
+  assign empty = empty_now;
 
 endmodule

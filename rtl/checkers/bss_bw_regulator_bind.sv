@@ -14,6 +14,6 @@ bind bss_bw_regulator bss_bw_regulator_checker u_bss_bw_regulator_checker (
     .take_donor       (take_donor),
     .bank             (bank),
     .empty            (empty),
-    .count_q          (count_q),
+    .count_q          (count),
     .take_hit         (take_hit)
 );

@@ -14,5 +14,7 @@ bind bss_bw_regulator bss_bw_regulator_formal_checker u_bss_bw_regulator_formal_
     .take_donor       (take_donor),
     .bank             (bank),
     .empty            (empty),
-    .count_q          (count_q)
+    .count_q          (count),
+    .settings_q       (settings_q),
+    .active_q         (active_q)
 );

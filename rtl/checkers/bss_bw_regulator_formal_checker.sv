@@ -18,7 +18,9 @@ module bss_bw_regulator_formal_checker
     input logic                                             take_donor,
     input logic                                             bank,
     input logic           [NUM_PARTITIONS-1:0]              empty,
-    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q
+    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q,
+    input regulator_cfg_t [     NUM_BANKS-1:0]              settings_q,
+    input logic                                             active_q
 );
 
   // EXPECTED STATE
@@ -35,6 +37,7 @@ module bss_bw_regulator_formal_checker
 
   logic bank_next;
   logic active_past_q;
+  regulator_cfg_t [NUM_BANKS-1:0] cfg_past_q;
   regulator_part_t [NUM_PARTITIONS-1:0] current;
   regulator_cfg_t upcoming;
   logic [PARTITION_W-1:0] take_partition;
@@ -49,8 +52,10 @@ module bss_bw_regulator_formal_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_past_q <= 1'b0;
+      cfg_past_q <= '0;
     end else begin
       active_past_q <= active_bank;
+      cfg_past_q <= cfg;
     end
   end
 
@@ -121,6 +126,17 @@ module bss_bw_regulator_formal_checker
       count_before_q <= count_q;
     end
   end
+
+  // REGISTERED INPUTS
+  // The unit's copies of the settings and of the active bank are last
+  // cycle's inputs, which also closes the induction.
+  formal_settings_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) settings_q == cfg_past_q)
+  else $error("registered settings differ from the last cycle's");
+
+  formal_active_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) active_q == active_past_q)
+  else $error("registered active bank %0d, expected %0d", active_q, active_past_q);
 
   // OUTPUTS
   formal_bank_follows_rule :
