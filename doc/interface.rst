@@ -545,7 +545,7 @@ port                       type                           dir   meaning
 ``take_valid``             1                              in    the line in C4 is stashed in this cycle
 ``take_donor``             1                              in    the stash is in the donor partition
 ``bank``                   1                              out   R, the regulator's bank in this cycle, registered
-``empty``                  32                             out   registered, EN and a zero count, of the start of this cycle
+``empty``                  32                             out   EN and a zero count at the start of this cycle, from registered flags
 ========================== ============================== ===== ==========================================================================
 
 The bank for the next cycle is the epoch of the line in C3, else in C2, else ``active_bank`` of the previous cycle, which the regulator registers. That gives the bank rule of Bandwidth regulators without the C1 line, which took that same bank. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
