@@ -17,22 +17,56 @@ module bss_bw_bucket_next
 
   logic load;
   logic add;
-  logic [TOKEN_W:0] sum;
-  logic limit;
+  logic count_zero;
+  logic count_one;
+  logic rate_zero;
+  logic rate_one;
+  logic burst_zero;
+  logic burst_one;
+  logic signed [TOKEN_W+1:0] headroom;  // BURST minus RATE
+  logic [TOKEN_W-1:0] sum;  // used only below the limit, where it fits
+  logic limit_held;
+  logic limit_added;
+  logic empty_held;
+  logic empty_added;
+  logic one_held;
+  logic one_added;
 
   // A count never exceeds BURST of the regulator's bank, so limiting it to
   // BURST of the candidate is the switch limit and changes nothing without a
   // switch. A take of this cycle lowers the result by one unless the result
-  // is the limit, which it then still is.
+  // is the limit, which it then still is. Both results, with and without the
+  // refill, are built side by side, and the limit compares the count with
+  // BURST minus RATE rather than the sum with BURST, so the late refill only
+  // steers the last select.
   assign load = switched && settings.enable && !enabled_now;
   assign add = refill && settings.enable;
-  assign sum = {1'b0, count} + (add ? {1'b0, settings.rate} : '0);
-  assign limit = load || (sum > {1'b0, settings.burst});
 
-  assign idle_count = limit ? settings.burst : sum[TOKEN_W-1:0];
-  assign idle_empty = settings.enable && (idle_count == '0);
-  assign idle_one = settings.enable && (idle_count == TOKEN_W'(1));
-  assign take_lowers = !limit;
+  assign count_zero = (count == '0);
+  assign count_one = (count == TOKEN_W'(1));
+  assign rate_zero = (settings.rate == '0);
+  assign rate_one = (settings.rate == TOKEN_W'(1));
+  assign burst_zero = (settings.burst == '0);
+  assign burst_one = (settings.burst == TOKEN_W'(1));
+  assign headroom = $signed({2'b00, settings.burst}) - $signed({2'b00, settings.rate});
+  assign sum = count + settings.rate;
+
+  // WITHOUT REFILL
+  assign limit_held = load || (count > settings.burst);
+  assign empty_held = limit_held ? burst_zero : count_zero;
+  assign one_held = limit_held ? burst_one : count_one;
+
+  // WITH REFILL
+  assign limit_added = load || ($signed({2'b00, count}) > headroom);
+  assign empty_added = limit_added ? burst_zero : (count_zero && rate_zero);
+  assign one_added = limit_added ? burst_one
+      : ((count_zero && rate_one) || (count_one && rate_zero));
+
+  assign idle_count = add ? (limit_added ? settings.burst : sum)
+      : (limit_held ? settings.burst : count);
+  assign idle_empty = settings.enable && (add ? empty_added : empty_held);
+  assign idle_one = settings.enable && (add ? one_added : one_held);
+  assign take_lowers = add ? !limit_added : !limit_held;
   assign update = switched || add;
 
 endmodule
