@@ -16,5 +16,9 @@ bind bss_bw_regulator bss_bw_regulator_formal_checker u_bss_bw_regulator_formal_
     .empty            (empty),
     .count_q          (count),
     .settings_q       (settings_q),
-    .active_q         (active_q)
+    .active_q         (active_q),
+    .base_q           (base_q),
+    .pending_q        (pending_q),
+    .base_empty_q     (base_empty_q),
+    .base_one_q       (base_one_q)
 );

@@ -20,7 +20,11 @@ module bss_bw_regulator_formal_checker
     input logic           [NUM_PARTITIONS-1:0]              empty,
     input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q,
     input regulator_cfg_t [     NUM_BANKS-1:0]              settings_q,
-    input logic                                             active_q
+    input logic                                             active_q,
+    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] base_q,
+    input logic           [NUM_PARTITIONS-1:0]              pending_q,
+    input logic           [NUM_PARTITIONS-1:0]              base_empty_q,
+    input logic           [NUM_PARTITIONS-1:0]              base_one_q
 );
 
   // EXPECTED STATE
@@ -137,6 +141,28 @@ module bss_bw_regulator_formal_checker
   formal_active_registered :
   assert property (@(posedge clk) disable iff (!rst_n) active_q == active_past_q)
   else $error("registered active bank %0d, expected %0d", active_q, active_past_q);
+
+  // PENDING TAKE
+  // A pending take sits on a nonzero base, and the base flags follow the
+  // base and the enables of the regulator's bank.
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_base
+    formal_pending_on_tokens :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pending_q[partition] || base_q[partition] != '0)
+    else $error("partition %0d has a pending take on an empty base", partition);
+
+    formal_base_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        base_empty_q[partition] == (settings_q[bank].partitions[partition].enable
+        && base_q[partition] == '0))
+    else $error("partition %0d base empty flag %0b", partition, base_empty_q[partition]);
+
+    formal_base_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        base_one_q[partition] == (settings_q[bank].partitions[partition].enable
+        && base_q[partition] == TOKEN_W'(1)))
+    else $error("partition %0d base one flag %0b", partition, base_one_q[partition]);
+  end
 
   // OUTPUTS
   formal_bank_follows_rule :
