@@ -5,7 +5,7 @@ free_takes
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 3
 bounded: mode bmc
 bounded: depth 5
 free_takes: mode bmc

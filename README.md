@@ -1,6 +1,6 @@
 # Bingley-SSU
 
-This is release 1.0 of the block with SECDED protection of the steering-tag table added. Its known issues are listed at the end of this file.
+This is release 1.0 of the block with SECDED protection of the steering-tag table and per-partition bandwidth regulators added. Its known issues are listed at the end of this file.
 
 Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from a PCIe root port's AXI4 bridge, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
 
@@ -31,6 +31,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
 - SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, unless an earlier uncorrectable error is still flagged. Check bits C0 and C1 are stored inverted, so a RAM macro whose read data is stuck at 0 or at 1 reads as uncorrectable. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
+- A token-bucket bandwidth regulator per partition, with banked enable, RATE, BURST and refill period. A line of a partition whose bucket is empty goes to memory in the decision cycle, in both fallback modes and without stalling ingress, and a donor stash must pass the donor's own regulator. The regulator follows the decisions across a commit, so every line is decided with its own epoch's settings. Per-partition throttle counters and a live register of empty buckets come with it.
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
 - Double-banked tables with a commit at one cycle boundary. The old bank stays locked until no old-epoch line can still reach a slice or read a table (a stash until its ACK, a memory write until it is picked for the memory port), with shrink, drain and NACK drain redirects to memory.
