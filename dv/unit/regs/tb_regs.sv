@@ -767,8 +767,8 @@ module tb_regs;
                 "pslverr %0b at %h, expected %0b", apb_pslverr, mon_address, mon_error));
           if (!mon_write && mon_address == 'h001C) begin
             check(
-                apb_prdata inside {empty_history[0], empty_history[1], empty_history[2],
-                                     empty_history[3]},
+                apb_prdata === empty_history[0] || apb_prdata === empty_history[1]
+                || apb_prdata === empty_history[2] || apb_prdata === empty_history[3],
                 $sformatf(
                 "REGULATOR_EMPTY %h, inputs %h %h %h %h from the access phase back",
                 apb_prdata,
