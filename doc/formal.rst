@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1``, which took 14 minutes with a load average near 25 on the eight cores. An earlier version of the unit ran the same file in 4 minutes on a lighter load (137 s, 243 s and 90 s). The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with its pending take, which took 10 minutes while layouts and synthesis ran on the same eight cores. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -33,9 +33,9 @@ bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    64 
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    434 s
 bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    104 s
 bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
-bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 2)  610 s
-bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     832 s
-bss_bw_regulator    the same, any take            fails at step 4, BMC       171 s
+bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  589 s
+bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     39 s
+bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     40 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -116,9 +116,10 @@ These properties sit in the harness, because they need the free entry and flips 
 
 The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four decoders. It holds the masks of C0 to C6 and the inversion of C0 and C1 typed from the specification, not the package constants that the encoder and decoder share, and recomputes the syndrome. A zero syndrome must give the stored entry and no flag, a syndrome equal to one column must give the stored word with that bit flipped and ``corrected`` alone, and any other syndrome must give ``uncorrectable`` alone. The all-zero word must give syndrome 0x03 and the all-one word 0x75, both uncorrectable. On the free word this proves the decode rule of the specification for every 39-bit word, three or more flips included. On the encoder's word it proves that every encoded word is a codeword under the specification's masks, so a fault in the shared table that keeps the code consistent still fails. Simulation binds the same checker to every macro decoder of the tag table, clocked by the table, and the codec's unit testbench runs it as well.
 
-bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts and period counter, updated from the pins in the order of the specification (take, switch, refill). It reads the unit's own count register, so the counts are compared directly.
+bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts and period counter, updated from the pins in the order of the specification (take, switch, refill). It reads the unit's count (its base count less the pending take), so the counts are compared directly.
 
-- ``bank`` follows the bank rule: the epoch of the line in C3, else C2, else C1, else ``active_bank``, a cycle later.
+- ``bank`` follows the bank rule: the epoch of the line in C3, else C2, else ``active_bank`` of the previous cycle, a cycle later.
+- The unit's registered settings and active bank are last cycle's inputs, a pending take sits on a nonzero base count, and the base flags follow the base count and the enables. These close the induction.
 - Every count equals the specified count, for disabled partitions as well, and never exceeds BURST of the regulator's bank.
 - ``empty``, ``primary_allowed`` and ``donor_allowed`` follow the specified counts and the enables of the regulator's bank.
 - In a cycle with no switch and no refill, only the taken partition's count moves, and it moves down by exactly one. No count rises in such a cycle, so a count never wraps below zero and at most one token is taken per cycle. The same holds for the empty flags.
@@ -127,7 +128,7 @@ Assumptions
 -----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
-- Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, commits, partitions and the other bank's settings are free.
+- Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, commits, partitions and the other bank's settings are free.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
@@ -147,8 +148,8 @@ Limits
 - The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 - The codec has no state, so the induction closes at once. The assertions are clocked, which checks them one step after their inputs, so the proof runs to depth 2. With the yices solver the base case at step 1 took 8 minutes, and with bitwuzla the whole proof takes 6 s.
-- The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 5 cycles from reset. Its steps grow fast at full size, and step 4 alone took about 12 minutes in the run above, so the depth stays at 5. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
-- The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. It fails at step 4. In its trace, the new bank enables partition 30 with BURST 0 and RATE 0, so its count is zero, and a take of it in step 2, with ``primary_allowed`` low, wraps the count to 4,095, above its BURST, where the specified count stays at zero. The specification gives no outcome for a take whose allowed output is low, but it also says that a count never exceeds BURST of the regulator's bank, which a wrap breaks. We read it as a count that stays at zero, and the task stays in and fails until the specification or the unit settles the question. The other two tasks assume takes only when allowed, as classify must take them.
+- The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 5 cycles from reset. Its steps grow fast at full size, and step 4 alone once took about 12 minutes on a loaded machine, so the depth stays at 5. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
+- The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. The specification drops a take of an enabled partition whose count is zero, so the count stays at zero. The task failed at step 4 on the unit before that rule, where such a take wrapped the count to 4,095, and passes since.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
 - The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress takes lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
 - Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
