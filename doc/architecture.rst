@@ -31,7 +31,7 @@ Units
 unit                            modules
 =============================== ==================================================================
 Ingress                         ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
-Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``
+Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
@@ -50,7 +50,7 @@ The classify pipeline runs from C1 to C4 and never stalls:
 - C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. Each group of eight rules keeps its lowest hit and that rule's tag index. The hazard CAM compares the line's AXI ID and line address against every unretired entry.
 - C2 picks the lowest group with a hit, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
 - C3 checks and corrects the tag word, chooses the slice and forms the effective way mask.
-- C4 reads the (slice, partition) used count, compares it with the bank's limit, falls back to the donor or to memory and consumes a credit.
+- C4 reads the (slice, partition) used count, compares it with the bank's limit, checks the partition's token bucket, falls back to the donor or to memory and consumes a credit and a token.
 
 The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The line address, AWPROT, AWCACHE, partition and way mask that go with the pick are read from two payload RAMs in the same cycle, with the same index. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
 
@@ -95,6 +95,15 @@ Classify takes the flags only for a line that uses an entry (a valid TPH tag, a 
 - The line's bank and tag index travel with it to C4, where its ECC event is formed and registered with the decision.
 
 ``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line reads the UNCORRECTABLE flag of the status register in its own C4, which already holds the update of the line before it. The flag alone decides, whatever bank and index it holds, so back-to-back lines need no bypass and only the first uncorrectable line after a clear is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
+
+Bandwidth regulators
+--------------------
+
+``bss_bw_regulator`` sits in classify beside the credit tracker. It holds 32 token counts of 12 bits, a 16-bit period counter and the regulator's bank, and registers the regulator settings of both banks, which keeps the wide bank tables off the count logic. The lock and the APB timing keep a bank's settings still for at least a cycle before the regulator moves to it.
+
+The bank for the next cycle is the epoch of the line in C3, else in C2, else the active bank of the previous cycle. A line in C1 took that same bank, so the registered copy stands in for it and the C1 line, which arrives late from ingress, never reaches the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
+
+The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
 
 NACK and restart
 ----------------

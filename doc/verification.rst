@@ -197,7 +197,7 @@ Bandwidth regulator unit testbench
 
 The regulator has a unit testbench of its own (``dv/unit/regulator/tb_bss_bw_regulator.sv``), because the top-level tests see its counts only through the few lines they throttle. Its model was written from the specification alone. It holds the 32 token counts, the period counter and the regulator's bank, and it takes the bank from the acceptance cycle and epoch of every line rather than from the stage inputs. Lines move from C0 to C4 one stage per cycle in a shift register, which drives ``stage_valid`` and ``stage_epoch``.
 
-Inputs change at the rising edge. At the falling edge the testbench checks ``bank``, all 32 ``empty`` flags and both allowed outputs against the model, and checks that ``bank`` is the epoch of the line in C4. It then raises ``take_valid`` for the line in C4 only when the allowed output of the chosen partition is high, as classify does. The model applies the take, the switch and the refill at the end of the cycle. Settings are written only into the bank that is not the regulator's bank in that cycle, and the testbench stops if a case would break this rule. The settings are zero during reset, because the registers reset with the block. The formal checker is bound into the unit as well, so the counts are also compared directly.
+Inputs change at the rising edge. At the falling edge the testbench checks ``bank``, all 32 ``empty`` flags and both allowed outputs against the model, and checks that ``bank`` is the epoch of the line in C4. It then raises ``take_valid`` for the line in C4 only when the allowed output of the chosen partition is high, as classify does. The model applies the take, the switch and the refill at the end of the cycle. Settings are written only into the bank that is not the regulator's bank in that cycle, and the testbench stops if a case would break this rule. Random writes go only to the shadow bank while no line of it is in flight, and never in a commit cycle, because the unit registers its settings and relies on the lock and the APB timing for that. The settings are zero during reset, because the registers reset with the block. The formal checker is bound into the unit as well, so the counts are also compared directly.
 
 The directed cases are:
 
