@@ -87,7 +87,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | acceptance over 20,000 cycles of the 95% stream (256 IDs) | at least 95% | 99.05% | `make test` (`perf_acceptance`) |
 | the same with a corrected one-bit error in every tag word used | at least 95% | 98.91% | `make test` (`perf_acceptance_ecc`) |
 | acceptance of the one-ID stream (one-line bursts, one slice) | at least 95% | 100.00% | `make test` (`perf_acceptance_one_id`) |
-| acceptance of the regulated 95% stream, every regulator on | at least 95% | 98.71% | `make test` (`perf_acceptance_regulated`) |
+| acceptance of the regulated 95% stream, every regulator on | at least 95% | 98.76% | `make test` (`perf_acceptance_regulated`) |
 | AW accepted to slice request, idle block, every regulator on | at most 8 cycles | 8 cycles | `make test` (`perf_latency_regulated`) |
 | acceptance of the 16-ID stream | none | 53.73% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
@@ -99,7 +99,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 323 cycles, means 126 to 241 cycles per test | `make test` (`random_*`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,923 of 1,923) of line points, 99.8% (6,159 of 6,170) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +81.3 ps, missed (see known issues) | `make synth` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +48.2 ps, missed (see known issues) | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-layout` (see below) |
 | routed unit netlists proved equal to their RTL | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
@@ -108,20 +108,20 @@ Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-tabl
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| ingress | 27,469 | 4,138.4 | +81.3 | 0 |
-| registers | 24,385 | 4,831.4 | +145.3 | 0 |
-| classify path (tag table with 16 macros) | 201,280 | 35,502.7 | +146.4 | 0 |
-| write tracker (with its 2 payload macros) | 196,320 | 27,265.8 | +148.7 | 0 |
-| read gate | 12,120 | 1,564.2 | +250.2 | 0 |
-| data buffer (macros) | 9 | 2,476.7 | +524.8 | 0 |
-| slice ports (16) | 151,134 | 23,669.0 | +539.6 | 0 |
-| event log | 4,302 | 641.0 | +550.0 | 0 |
-| memory master | 10,183 | 1,625.4 | +598.8 | 0 |
-| reconfiguration | 727 | 104.4 | +701.8 | 0 |
-| top level and reset synchronizer | 44,769 | 4,102.9 | | 0 |
-| total | 672,698 | 105,922.1 | +81.3 | 0 |
+| read gate | 12,158 | 1,584.1 | +48.2 | 0 |
+| classify path (tag table with 16 macros, regulators) | 211,873 | 37,214.0 | +50.3 | 0 |
+| ingress | 27,452 | 4,138.2 | +111.5 | 0 |
+| write tracker (with its 2 payload macros) | 193,996 | 27,129.8 | +134.9 | 0 |
+| registers | 34,288 | 6,537.6 | +147.3 | 0 |
+| event log | 4,299 | 640.2 | +480.0 | 0 |
+| data buffer (macros) | 9 | 2,476.7 | +493.1 | 0 |
+| slice ports (16) | 152,002 | 23,727.1 | +587.7 | 0 |
+| memory master | 10,318 | 1,638.0 | +673.0 | 0 |
+| reconfiguration | 747 | 105.1 | +700.2 | 0 |
+| top level and reset synchronizer | 48,082 | 4,372.8 | | 0 |
+| total | 695,224 | 109,563.6 | +48.2 | 0 |
 
-The worst path runs from the AXI write address into the ingress beat register (+81.3 ps). The write tracker's worst path is now in its list update (+148.7 ps). Its unpark paths into the egress scheduler's held bits gave +44.6 ps before the unpark choice kept a decoded copy of its channel, and they no longer appear among the worst paths. The tag-table read to the APB read data, through the per-macro decoders, is the latest path in the synthesis layout estimate, with 54 ps to spare.
+The five worst path groups are AXI ARVALID into the read gate's slot requests (+48.2 ps), APB write data through the tag-table encoder into the macro write data (+50.3 ps), the AXI write address into the ingress beat register (+111.5 ps), the tracker's link table into the egress scheduler's pickable bits (+134.9 ps) and the register block's throttle counters (+147.3 ps). The first three start at block inputs, which take 30% of the period. The write tracker's unpark paths into the egress scheduler's held bits gave +44.6 ps before the unpark choice kept a decoded copy of its channel, selected by the registered group index, and they no longer appear among the worst paths. The regulator's worst path in a synthesis of the classify path alone has +378.3 ps (`make synth TOPS=bss_classify`).
 
 Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The units that the tag-table ECC changed (the classify path, the registers and the event log) and the two units whose error event gained the tag field (the slice port and the write tracker) were laid out again on the design as committed, by two calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The five other units are unchanged since release 1.0, and their rows come from that release's call of `make pnr`.
 
@@ -142,10 +142,10 @@ Equivalence is proved by `make pnr-equiv` with registers matched by function and
 
 ## Known issues
 
-- Synthesis closes 480 MHz with +81.3 ps of worst setup slack (`make synth`), short of the +100 ps margin target. The path runs from the AXI write address into the ingress beat register. The figure moves with small changes anywhere in the design. Three runs during the tracker's unpark restructure gave +69.3 ps (classify, APB write data into the tag-table macros), +125.3 ps (read gate, ARSIZE into the line range) and +81.3 ps, with the write tracker at +89.1, +170.6 and +148.7 ps. Paths between units are timed only by synthesis, because the units are laid out one by one.
-- The write tracker was not laid out or proved equal to its RTL again after the unpark restructure, so its layout and equivalence rows are from the RTL before it.
+- Synthesis closes 480 MHz with +48.2 ps of worst setup slack (`make synth`), short of the +100 ps margin target. Two restructures of the write tracker's unpark choice took its paths into the egress scheduler's held bits off the worst list (the tracker's worst path went from +44.6 ps to +134.9 ps in this run). The full design gave +69.3 ps after the first and +81.3 ps after the second, before the regulators joined it, and +48.2 ps on the design as committed. The worst paths now start at block inputs (AXI ARVALID into the read gate, APB write data into the tag-table macros, the AXI write address into the ingress), and the figure moves with small changes anywhere in the design. This miss is listed after the two attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a loaded machine, and both of its runs ran past the budget on the same machine with a load average near 38 on eight cores.
-- The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 65 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
+- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In this work both of its runs passed the budget on the same machine with a load average near 38 on eight cores, while the NACK exchange model, brought to the NACK drain, passed in 99 s, so `make model` did not pass as a whole here.
+- The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
