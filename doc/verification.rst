@@ -304,6 +304,8 @@ Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fau
 
 Where several operators apply, the line number picks one. Conditions and lines that drive valid, ready, count, pointer and similar signals are counted as control, the rest as data, and each draw keeps the table at half control and half data lines. Reset values of data registers are not drawn, because they are mostly equivalent faults.
 
+Later features add rows drawn only from the lines they added or changed (``DRAW_SINCE`` set to the commit before the feature). The tag-table ECC added M54 to M59, and the bandwidth regulators, the ECC hardening, the register changes and the tracker's unpark restructure added M60 to M67 (three from the regulator, one from the codec, two from the registers and two from the tracker), committed before their first run.
+
 The 30 rows are shared out by unit. A unit is drawn from only once its files exist and its own tests pass, and its rows join ``make mutants`` in CI from then on.
 
 =============================== ===== =============================================================

@@ -35,7 +35,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
 - Double-banked tables with a commit at one cycle boundary. The old bank stays locked until no old-epoch line can still reach a slice or read a table (a stash until its ACK, a memory write until it is picked for the memory port), with shrink, drain and NACK drain redirects to memory.
-- APB4 registers with per-partition stash and fallback counters, a 16-entry error log and an interrupt with four causes.
+- APB4 registers with per-partition stash, fallback and throttle counters, a 16-entry error log and an interrupt with four causes.
 
 What is seen at the ports and registers is specified in the [Bingley-SSU interface specification](doc/interface.rst). Software uses the C register header in `include/`.
 
@@ -97,7 +97,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 100 cycles | `make test` (`perf_release_full_memory`) |
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 323 cycles, means 126 to 241 cycles per test | `make test` (`random_*`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (1,923 of 1,923) of line points, 99.8% (6,159 of 6,170) of branch points, every cover point hit | `make coverage` |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,048 of 2,048) of line points, 99.9% (6,497 of 6,506) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +48.2 ps, missed (see known issues) | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-layout` (see below) |
@@ -123,22 +123,22 @@ Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-tabl
 
 The five worst path groups are AXI ARVALID into the read gate's slot requests (+48.2 ps), APB write data through the tag-table encoder into the macro write data (+50.3 ps), the AXI write address into the ingress beat register (+111.5 ps), the tracker's link table into the egress scheduler's pickable bits (+134.9 ps) and the register block's throttle counters (+147.3 ps). The first three start at block inputs, which take 30% of the period. The write tracker's unpark paths into the egress scheduler's held bits gave +44.6 ps before the unpark choice kept a decoded copy of its channel, selected by the registered group index, and they no longer appear among the worst paths. The regulator's worst path in a synthesis of the classify path alone has +378.3 ps (`make synth TOPS=bss_classify`).
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The units that the tag-table ECC changed (the classify path, the registers and the event log) and the two units whose error event gained the tag field (the slice port and the write tracker) were laid out again on the design as committed, by two calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The five other units are unchanged since release 1.0, and their rows come from that release's call of `make pnr`.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The units that the regulators and the ECC hardening changed (the classify path and the registers), the write tracker after its unpark restructure, and the reconfiguration manager, whose bank configuration input gained the regulator settings, were laid out again on the design as committed, by calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The event log and the slice port rows come from the tag-table ECC work, and the four other units are unchanged since release 1.0, whose call of `make pnr` gave their rows.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
 | event log | full | 8,799 | 1,089.7 | +661.5 | +20.4 | 0 | 0 | yes |
-| reconfiguration | full | 2,479 | 210.5 | +524.6 | +26.8 | 0 | 0 | yes |
+| reconfiguration | full | 2,481 | 210.7 | +527.6 | +26.9 | 0 | 0 | yes |
 | memory master | full | 17,332 | 2,166.9 | +638.2 | +23.6 | 0 | 0 | yes |
 | slice port | full, `SLICE=0` | 14,074 | 1,855.1 | +958.3 | +25.7 | 0 | 0 | yes |
 | read gate | full | 19,340 | 2,205.4 | +673.6 | +22.5 | 0 | 0 | yes |
-| registers | full | 49,204 | 6,905.6 | +119.2 | +20.9 | 0 | 0 | yes |
+| registers (with the throttle counters) | full | 82,310 | 10,532.7 | +203.7 | +19.3 | 0 | 0 | yes |
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
-| classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits) | full | 251,059 | 41,007.5 | +64.3 | +31.0 | 0 | 0 | yes |
+| classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 275,448 | 43,864.4 | +65.1 | +29.1 | 0 | 0 | yes |
 | ingress with burst records | full | 35,571 | 4,777.3 | +478.8 | +18.6 | 0 | 0 | yes |
 | write tracker (2 payload macros) | full | 293,331 | 35,221.8 | +75.1 | +31.5 | 0 | 0 | yes |
 
-Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL, the write tracker in 263 s and the classify path, with its 16 tag-table macros compared at their pins, in 296 s. The classify path's worst WC path is the window match on the C1 line (+64.3 ps), and its tag-table lookup into C4 has +168.2 ps in a timing report of the same routed unit. The write tracker now meets setup at WC (+75.1 ps), where release 1.0's layout missed by 19.1 ps with the same tracker logic, so its layout result, like synthesis, moves with small changes. The synthesized netlist of the whole design (679,477 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 498 s, the registers 33 s and the reconfiguration manager 10 s. The synthesized netlist of the whole design (695,224 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
