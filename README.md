@@ -45,7 +45,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. On an 8-core machine the three targets of the test command took 7.2 minutes with `JOBS=4`. Other targets:
+This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. A full `.ci/run` on a clean clone of this design, with all six targets, took 43 minutes on an 8-core machine while unit layouts ran beside it. Other targets:
 
 | target | what it does |
 |---|---|
@@ -98,10 +98,10 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 323 cycles, means 126 to 241 cycles per test | `make test` (`random_*`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,048 of 2,048) of line points, 99.9% (6,497 of 6,506) of branch points, every cover point hit | `make coverage` |
-| mutants killed | 30, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
+| mutants killed | 30, at most two waived | 42 of 44 killed, 2 waived as equivalent | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +48.2 ps, missed (see known issues) | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-layout` (see below) |
-| routed unit netlists proved equal to their RTL | all | 10 of 10, the write tracker before its unpark restructure | `make pnr-equiv` (see below) |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 9 of 10, the write tracker misses setup at WC by 6.0 ps (see known issues) | `make pnr-layout` (see below) |
+| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
 
 Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros):
@@ -136,16 +136,18 @@ Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is abo
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
 | classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 275,448 | 43,864.4 | +65.1 | +29.1 | 0 | 0 | yes |
 | ingress with burst records | full | 35,571 | 4,777.3 | +478.8 | +18.6 | 0 | 0 | yes |
-| write tracker (2 payload macros) | full | 293,331 | 35,221.8 | +75.1 | +31.5 | 0 | 0 | yes |
+| write tracker (2 payload macros) | full | 297,955 | 36,411.6 | -6.0 | +30.8 | 0 | 0 | yes |
 
-Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 498 s, the registers 33 s and the reconfiguration manager 10 s. The synthesized netlist of the whole design (695,224 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 498 s, the write tracker 330 s, the registers 33 s and the reconfiguration manager 10 s. The synthesized netlist of the whole design (695,224 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
 - Synthesis closes 480 MHz with +48.2 ps of worst setup slack (`make synth`), short of the +100 ps margin target. Two restructures of the write tracker's unpark choice took its paths into the egress scheduler's held bits off the worst list (the tracker's worst path went from +44.6 ps to +134.9 ps in this run). The full design gave +69.3 ps after the first and +81.3 ps after the second, before the regulators joined it, and +48.2 ps on the design as committed. The worst paths now start at block inputs (AXI ARVALID into the read gate, APB write data into the tag-table macros, the AXI write address into the ingress), and the figure moves with small changes anywhere in the design. This miss is listed after the two attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- The write tracker's layout after its unpark restructure misses setup at WC by 6.0 ps (`make pnr-layout`), with 0 DRC violations, every net routed and +30.8 ps of hold slack at BC. The failing path runs from `sp_trk_ready` through the egress pick to `trk_dbuf_read_index_c6`, an input-to-output path that the unit's port budgets give only 40% of the period. Its worst internal path, the parked bits into the egress scheduler's held bits, has +13.0 ps. Release 1.0's tracker layout had +75.1 ps before the restructure. One layout was run in this work.
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
 - The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In this work both of its runs passed the budget on the same machine with a load average near 38 on eight cores, while the NACK exchange model, brought to the NACK drain, passed in 99 s, so `make model` did not pass as a whole here.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
+- Mutant row M57 drifted onto the APB read's CORRECTED update in classify for one run, because the regulator lines moved the lookup's update further down than the read's. There the same fault (`ecc_status_next.corrected = 1'b0`) survived `random_ecc` seed 1. The row was moved back to the lookup's line, where it is killed, and the fault on the read's line was not run against the directed APB read tests.
