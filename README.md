@@ -147,7 +147,7 @@ Equivalence is proved by `make pnr-equiv` with registers matched by function and
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In this work both of its runs passed the budget on the same machine with a load average near 38 on eight cores, while the NACK exchange model, brought to the NACK drain, passed in 99 s, so `make model` did not pass as a whole here.
+- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In this work both of its runs ran past the budget on the same machine with a load average near 38 on eight cores, while the NACK exchange model, brought to the NACK drain, passed in 99 s, so `make model` did not pass as a whole here.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
 - Mutant row M57 drifted onto the APB read's CORRECTED update in classify for one run, because the regulator lines moved the lookup's update further down than the read's. There the same fault (`ecc_status_next.corrected = 1'b0`) survived `random_ecc` seed 1. The row was moved back to the lookup's line, where it is killed, and the fault on the read's line was not run against the directed APB read tests.
