@@ -110,8 +110,6 @@ module bss_bw_regulator
   assign donor_allowed   = !empty_now[donor_partition];
 
   // TAKE DECODE
-  // The take arrives late, after the credit check, so it only steers the
-  // final select of every count.
   always_comb begin
     primary_one_hot = '0;
     donor_one_hot = '0;
