@@ -1,7 +1,7 @@
 Bingley-SSU interface specification
 ===================================
 
-Bingley-SSU takes 64-byte posted writes from a PCIe root port's AXI4 bridge and sends every line exactly once to one of 16 LLC slices as a stash, or to the memory controller as an ordinary write. Each line is classified on its own through a rule TCAM, address windows and a steering-tag table, all double-banked, so software can change them while traffic runs. This document is what is seen at the ports and registers. It is the reference for the testbench and the reference model. The last section fixes the interfaces between the units inside the block.
+Bingley-SSU takes 64-byte posted writes from two PCIe root ports' AXI4 bridges, on two identical upstream ports, and sends every line exactly once to one of 16 LLC slices as a stash, or to the memory controller as an ordinary write. Each line is classified on its own through a rule TCAM, address windows and a steering-tag table, all double-banked, so software can change them while traffic runs. This document is what is seen at the ports and registers. It is the reference for the testbench and the reference model. The last section fixes the interfaces between the units inside the block.
 
 Clock and reset
 ---------------
@@ -12,16 +12,16 @@ While ``rst_n`` is low, and until the synchronizer releases it, every valid and 
 
 After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY, a valid codeword with zero check bits), which takes 128 cycles. Until the sweep is done:
 
-- ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low.
+- ``s0_axi_awready``, ``s0_axi_wready``, ``s0_axi_arready`` and the same readies of port 1 are low.
 - ``STATUS.INIT_DONE`` reads 0, and an APB access to the tag table waits with ``apb_pready`` low until the sweep is done. Every other register answers with zero wait states.
 - A write to ``COMMIT`` gets PSLVERR and has no effect.
 
-``INIT_DONE`` rises no later than 300 cycles after ``rst_n`` rises. From the cycle in which it reads 1, the AXI ready outputs may be high. An AW, W or AR offered in that first cycle is accepted normally. Every other register, table and counter has its reset value as soon as the logic leaves reset.
+``INIT_DONE`` rises no later than 300 cycles after ``rst_n`` rises. From the cycle in which it reads 1, the AXI ready outputs may be high. An AW, W or AR offered in that first cycle is accepted normally, on either port or on both. Every other register, table and counter has its reset value as soon as the logic leaves reset.
 
-Upstream AXI4 slave
--------------------
+Upstream AXI4 slave ports
+-------------------------
 
-The upstream port is an AXI4 slave with 512-bit data, 48-bit addresses and 8-bit IDs (``s_axi_*``). ``s_axi_awuser`` carries the PCIe TPH fields:
+There are two upstream ports, port 0 (``s0_axi_*``) and port 1 (``s1_axi_*``). Each is an AXI4 slave with 512-bit data, 48-bit addresses and 8-bit IDs, and the two are identical: everything in this section holds for each port on its own, and the places where the two meet are listed at its end. Below, ``s_axi_*`` stands for the signals of either port. The classify pipeline, the write tracker and the data buffer are shared, one line per cycle. ``s_axi_awuser`` carries the PCIe TPH fields:
 
 ============ ======= ==========================================
 bits         field   meaning
@@ -33,10 +33,12 @@ bits         field   meaning
 [0]          TPH     TPH present
 ============ ======= ==========================================
 
+The classification key has no port field, so rules, windows and tag entries tell the ports apart only by the requester ID. The SoC gives the two ports disjoint requester IDs, as one PCIe segment does. A rule on AWID alone matches lines of both ports.
+
 Write path
 ~~~~~~~~~~
 
-AW requests enter a queue of four. When the queue is empty, the first W beat of a burst can be accepted in the same cycle as its AW. ``s_axi_awready`` is high whenever the queue has room and the sweep is done.
+Each port has its own AW queue of four. When the queue is empty, the first W beat of a burst can be accepted in the same cycle as its AW. ``s_axi_awready`` is high whenever the queue has room and the sweep is done.
 
 Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3, and a WRAP burst whose length is not 2, 4, 8 or 16 beats, are treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned. Bursts that cross a 4 KB boundary are illegal AXI and get no special treatment.
 
@@ -44,27 +46,61 @@ A W beat is accepted (``s_axi_wready`` high) only when all of these hold:
 
 - the sweep is done,
 - an AW is queued, or is offered and accepted in the same cycle,
-- a write-tracker entry is free (the block holds 128 writes in flight),
-- for the first beat of a burst, a burst record is free (there are 128 records, and a record is held from the burst's first beat until its B is accepted).
+- the port's holding register is empty (see Ingress arbitration),
+- for the first beat of a burst, one of the port's burst records is free (each port has 128 records, because one port may hold every tracker entry, and a record is held from the burst's first beat until its B is accepted).
 
-The cycle of the W handshake is the line's acceptance cycle. Its epoch (the bank it is classified with) is the active bank in that cycle.
+No ready of a port depends on the other port's inputs, and a port alone moves one line per cycle. The cycle of the W handshake is the line's acceptance cycle. Its epoch (the bank it is classified with) is the active bank in that cycle.
+
+Ingress arbitration
+~~~~~~~~~~~~~~~~~~~
+
+The block holds 128 writes in flight in its write tracker. A line enters the shared pipeline in cycle C0, when it takes a free tracker entry, and at most one line enters per cycle. Each port has a one-line holding register for a line that has been accepted but has not entered C0.
+
+In each cycle every port offers at most one candidate: its held line, or else the line it accepts in this cycle (a port with a held line accepts none, because its WREADY is low). The candidates are ranked: a held line before a new one, the earlier of two held lines first, and of two lines accepted in the same cycle the one from the port that the round-robin pointer names. The first candidate enters C0 when a tracker entry is free. Every other candidate, and the first one when no entry is free, waits in its port's holding register, where a line keeps its epoch. The round-robin pointer names port 0 after reset and moves to the other port at the end of every cycle in which both ports accept a line.
+
+Acceptance order across ports is the order of acceptance cycles, and of two lines accepted in one cycle the one the pointer names first. Lines enter C0 in acceptance order. A line that is first and finds a free entry enters C0 in its acceptance cycle, which is the only case with one port in use and a tracker that is not full. Two saturated ports alternate: a line that loses enters C0 in the next cycle and its port accepts again in the cycle after that, so each port takes half the lines.
+
+A held line is accepted: it counts toward the old bank's lock from its acceptance, and an AR of either port waits for it. A held line enters C0 in the first cycle after its acceptance in which it is first and a tracker entry is free, and its port's WREADY can rise in the next cycle. Tracker entries are freed after their lines land, at times that the ports do not show, so the testbench knows the C0 cycle of a line that was held for a full tracker only within bounds: it is no earlier than the cycle the line would take with a free entry, no later than the cycle before its port's holding register is empty again (which WREADY shows whenever the port's other conditions hold), and at least 8 cycles before the line's first slice or memory request is valid.
+
+Below, a line's entry cycle is the cycle it enters C0. Classification timing (credits, regulators, ECC status) is counted from the entry cycle. The entry cycle equals the acceptance cycle for every line that is not held.
 
 B responses
 ~~~~~~~~~~~
 
-Each burst gets one B response, once every line of the burst has landed (see Ordering). The B response of a burst is never sent before the B responses of earlier bursts with the same AWID, counted in AW order. Responses for different IDs may come in any order. At most one B is sent per cycle.
+Each burst gets one B response on its own port, once every line of the burst has landed (see Ordering). The B response of a burst is never sent before the B responses of earlier bursts of the same port with the same AWID, counted in AW order. Responses for different IDs, and responses of the two ports, may come in any order. At most one B is sent per cycle on each port.
 
 BRESP is the worst response of the burst's lines, where DECERR is worse than SLVERR and SLVERR is worse than OKAY. A stashed line counts as OKAY. A line written to memory takes the memory B response. A line with malformed sideband is written to memory and counts with that memory response, normally OKAY. A memory error on an early line is kept in the record even while later beats of the burst are still to arrive.
 
 Read path
 ~~~~~~~~~
 
-Reads pass through to the memory port. An AR is accepted into a queue of four (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads leave the queue in AR order. An AR is held until every write line that it must wait for has landed:
+Reads pass through to the memory port. Each port has its own AR queue of four (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads of a port leave its queue in AR order, and a round-robin arbiter passes the two ports' reads to the memory port, one per cycle. An AR is held until every write line that it must wait for has landed, whichever port wrote it:
 
-- The AR waits for every unlanded line accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container). Size, burst type and WRAP length are taken as in the write path.
-- A line accepted in the same cycle as the AR may or may not be waited for. Lines accepted after the AR are never waited for.
+- The AR waits for every unlanded line, of either port, accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container). Size, burst type and WRAP length are taken as in the write path. A line waiting in a holding register is unlanded and is waited for.
+- A line accepted in the same cycle as the AR, on either port, may or may not be waited for. Lines accepted after the AR are never waited for.
 
-All AR fields are passed to ``m_axi_ar*`` unchanged. R beats pass from ``m_axi_r*`` to ``s_axi_r*`` unchanged and without delay, and ``m_axi_rready`` follows ``s_axi_rready``.
+All AR fields are passed to ``m_axi_ar*`` unchanged, except that ``m_axi_arid`` has the port number as its top bit above the 8-bit ARID. R beats go back to the port that the top bit of ``m_axi_rid`` names, unchanged and without delay, with ARID in ``s_axi_rid``. The other port's ``s_axi_rvalid`` stays low, and ``m_axi_rready`` follows ``s_axi_rready`` of the named port.
+
+R backpressure. R beats pass through without a buffer, so a port that holds RREADY low with read data pending stalls the memory port's R channel, and with it the other port's read data. The other port's reads go on being issued while the memory port takes them, and its ARREADY drops once its AR queue is full. Both ports face PCIe bridges, which sink completions without limit, so such stalls are short. The block has no per-port R buffer.
+
+Where the ports meet
+~~~~~~~~~~~~~~~~~~~~
+
+=========================================================== ====================================================================
+case                                                        outcome
+=========================================================== ====================================================================
+both ports accept a line in one cycle                       the pointer's port is earlier, the other line waits in its holding register
+W to one line on both ports in one cycle                    ordered in that acceptance order, land in it
+W to one line on both ports in consecutive cycles           the earlier cycle's line lands first
+the same AWID on both ports                                 not ordered by the ID, each port keeps its own B order per ID
+the same ARID on both ports                                 each R beat returns to its own port by the port bit of RID
+AR on one port, W to its line on the other in one cycle     free: the AR may or may not wait for the W
+AR one cycle after a W to its line on the other port        the AR waits for that line to land, held or not
+AR to a line held in the other port's holding register      the AR waits for the held line to land
+both ports' reads ready for the memory port in one cycle    round robin, one per cycle
+one port holds RREADY low                                   the other port's R beats wait (see R backpressure)
+errors of both ports                                        every log entry with a requester ID names its port
+=========================================================== ====================================================================
 
 Steering decision
 -----------------
@@ -138,7 +174,7 @@ When the pair has no credit, or the effective mask is zero, the line falls back 
 
 A credit comes back to a pair on the slice's credit port, when a stash to the pair is NACKed, and when a stash to the pair is redirected to memory (see Reconfiguration). A credit port return to a pair whose count is zero is a slice protocol error (CREDIT_UNDERFLOW). It is logged and ignored.
 
-Credit timing is exact for the credit port. Lines are decided in acceptance order. A line accepted in cycle h sees every credit taken by lines accepted before it, and every credit returned on a credit port in cycle h+2 or earlier, and no credit returned on a credit port later than that. A credit returned by a NACK seen on the slice port in cycle t is seen by lines accepted in cycle t or later, and may or may not be seen by lines accepted in cycles t-4 to t-1. A credit returned by a redirect is seen within 8 cycles of the redirect, which the ports cannot show exactly, so a check that depends on it must allow for either outcome while redirects are possible.
+Credit timing is exact for the credit port. Lines are decided in acceptance order, in cycle h+4 for entry cycle h (see Ingress arbitration). A line with entry cycle h sees every credit taken by lines accepted before it, and every credit returned on a credit port in cycle h+2 or earlier, and no credit returned on a credit port later than that. A credit returned by a NACK seen on the slice port in cycle t is seen by lines with entry cycle t or later, and may or may not be seen by lines with entry cycles t-4 to t-1. A credit returned by a redirect is seen within 8 cycles of the redirect, which the ports cannot show exactly, so a check that depends on it must allow for either outcome while redirects are possible.
 
 Bandwidth regulators
 ~~~~~~~~~~~~~~~~~~~~
@@ -148,9 +184,9 @@ Every partition has a token bucket that limits the rate of its stashes, so one t
 The regulator's bank
 ^^^^^^^^^^^^^^^^^^^^
 
-The regulator takes its settings from one bank at a time, which follows the decisions rather than the commit. In cycle c it is the epoch of the oldest line accepted in cycles c-4 and c-3. When no line was accepted in those cycles, it is the bank that a line accepted in cycle c-2 takes. Below, R(c) is the regulator's bank in cycle c, and EN, RATE, BURST and PERIOD are the settings of a bank named with them.
+The regulator takes its settings from one bank at a time, which follows the decisions rather than the commit. In cycle c it is the epoch of the oldest line that was accepted before cycle c-1 and not yet decided by the end of cycle c-1. When there is no such line, it is the bank that a line accepted in cycle c-2 takes. With every line entering C0 in its acceptance cycle, the first case covers the lines accepted in cycles c-4 to c-3, as a line accepted in c-2 takes the bank of the second case anyway. Below, R(c) is the regulator's bank in cycle c, and EN, RATE, BURST and PERIOD are the settings of a bank named with them.
 
-A line is decided in cycle h+4 when it was accepted in cycle h, and it is then the oldest line in the classify stages, so R(h+4) is always the line's own epoch. The regulator switches banks exactly once between the last old-epoch decision and the first new-epoch one. It is on the active bank whenever the shadow bank is unlocked, because an old-epoch line holds the lock at least until its decision, so shadow writes never reach the regulator's settings.
+A line is decided in cycle h+4 when its entry cycle is h, and it is then the oldest undecided line, so R(h+4) is always the line's own epoch, also for a line that waited in a holding register. The regulator switches banks exactly once between the last old-epoch decision and the first new-epoch one. It is on the active bank whenever the shadow bank is unlocked, because an old-epoch line holds the lock at least until its decision, so shadow writes never reach the regulator's settings.
 
 Decision
 ^^^^^^^^
@@ -175,7 +211,7 @@ At the end of every cycle c the counts are updated in this order:
 
 A count with EN = 0 changes only by the limit of a switch. PERIOD 0 acts as 1, which refills at the end of every cycle. The period counter is not restarted by a commit, so commits cannot starve refills, and a counter that is already past a new, shorter period refills at the end of the switch cycle. Because both banks reset with PERIOD 0, the counter stays at 0 until the regulator's bank first has a nonzero PERIOD.
 
-A line accepted in cycle h therefore sees every token taken by lines accepted before it, and every switch and refill at the end of cycle h+3 or earlier. One decision per cycle takes at most one token per cycle. A count never exceeds BURST of the regulator's bank.
+A line with entry cycle h therefore sees every token taken by lines accepted before it, and every switch and refill at the end of cycle h+3 or earlier. One decision per cycle takes at most one token per cycle. A count never exceeds BURST of the regulator's bank.
 
 The regulator raises no error and no interrupt. ``REGULATOR_EMPTY`` shows the partitions that are enabled in the regulator's bank and whose count is zero.
 
@@ -224,12 +260,12 @@ A response that has the wrong tag and is also an ACK inside a window is logged o
 Memory port
 -----------
 
-The memory port (``m_axi_*``) is an AXI4 master with 512-bit data. Every write uses AWID 0, AWLEN 0, AWSIZE 6 and AWBURST INCR, with the line-aligned address, the line's strobe, and the AWCACHE and AWPROT of the line's burst. AW and W of a write are offered in the same cycle, and the block does not wait for one handshake before offering the other. At most 64 writes are outstanding. Because all writes use one ID, the memory controller completes them in issue order, and the block takes every B as the response to its oldest outstanding write. A line written to memory lands at its B. SLVERR or DECERR is logged (MEM_WRITE) with the line's RID and address and merged into the burst's BRESP. The line is not retried. ``m_axi_bready`` is always high after reset. Reads keep their ARID (see Read path).
+The memory port (``m_axi_*``) is an AXI4 master with 512-bit data and 9-bit IDs (``m_axi_awid``, ``m_axi_bid``, ``m_axi_arid``, ``m_axi_rid``). Every write uses AWID 0, AWLEN 0, AWSIZE 6 and AWBURST INCR, with the line-aligned address, the line's strobe, and the AWCACHE and AWPROT of the line's burst. AW and W of a write are offered in the same cycle, and the block does not wait for one handshake before offering the other. At most 64 writes are outstanding. Because all writes use one ID, the memory controller completes them in issue order, and the block takes every B as the response to its oldest outstanding write. A line written to memory lands at its B. SLVERR or DECERR is logged (MEM_WRITE) with the line's RID and address and merged into the burst's BRESP on the line's own port. The line is not retried. ``m_axi_bready`` is always high after reset, and BID is not checked. Reads carry the port number above their 8-bit ARID, and R beats return by it (see Read path).
 
 Ordering
 --------
 
-There are 17 ordered channels: the 16 slice ports and the memory write port. A line lands when its slice ACKs it or when its memory write gets its B. Two lines are ordered when they have the same AWID or the same line address. Ordered lines land in acceptance order, and more than that:
+There are 17 ordered channels: the 16 slice ports and the memory write port. A line lands when its slice ACKs it or when its memory write gets its B. Two lines are ordered when they come from the same port with the same AWID, or have the same line address, whichever port they came from. Ordered lines land in acceptance order (across ports as Ingress arbitration defines it), and more than that:
 
 - If the earlier line lands on the same channel as the later one, its final request (the one that landed) is sent before the later line's final request.
 - Otherwise the later line's final request is sent only after the earlier line has landed.
@@ -241,9 +277,9 @@ Where requests meet on one address or resource, the outcome is:
 ============================================= ====================================================================
 case                                          outcome
 ============================================= ====================================================================
-W and AR to one line in one cycle             free: the AR may or may not wait for the W
-AR one cycle after a W to the same line       the AR waits for that line to land
-COMMIT access phase in a W handshake cycle    the line takes the old epoch and holds the old bank locked
+W and AR to one line in one cycle             free: the AR may or may not wait for the W, on either port
+AR one cycle after a W to the same line       the AR waits for that line to land, on either port
+COMMIT access phase in a W handshake cycle    the line takes the old epoch and holds the old bank locked, held or not
 credit taken and returned on one pair         both apply in the same cycle, none is lost
 several slices ACK one partition in one cycle every ACK is counted
 APB access to the shadow bank while locked    PSLVERR, no effect, PRDATA 0
@@ -252,7 +288,7 @@ several errors in one cycle                   the lowest source is logged, the o
 an error within two cycles of ERRLOG_POP      free: the error may find the log full or not
 an error within two cycles of a LOST clear    free: the error may count in LOST before or after the clear
 commit done in the cycle of a COMMIT_DONE W1C COMMIT_DONE stays set
-ECC register read or write near a tag error   free within 12 cycles after the line's W handshake, see below
+ECC register read or write near a tag error   free within 12 cycles after the line's entry cycle, see below
 ============================================= ====================================================================
 
 Downstream coherence. The LLC slices and the memory controller form one coherent memory behind the block. A line that landed on a slice or in memory is what every later read through the memory port returns and what every later write to the line, on any path, overwrites. The block relies on this and does not move or clean copies itself. The testbench models the downstream as one memory image.
@@ -314,7 +350,7 @@ A line uses a tag entry when it has no malformed sideband and its decision reads
 - Corrected: the line is decided with the corrected entry. ``ECC_CORRECTED`` counts it, and ``ECC_STATUS`` sets CORRECTED with the line's bank and tag index.
 - Uncorrectable: the line goes to memory as a reserved action does, takes no credit and counts in no partition counter. ``ECC_UNCORRECTABLE`` counts it. The error is logged (TAG_ECC_UNCORRECTABLE, with the line's RID and address and the bank and tag index in ``ERRLOG_TAG``) only when ``ECC_STATUS`` holds UNCORRECTABLE = 0 in the status that the line's log check sees. That is the first uncorrectable error after reset or after software last cleared the flag, whatever bank and index it has. An APB read that finds an uncorrectable word sets the flag too, and so holds back the next lookup's entry. A logged entry that finds the log full counts in LOST as any error does. ``ECC_STATUS`` then sets UNCORRECTABLE with the line's bank and tag index. The log entry is raised in the decision cycle and takes the log priority of a reserved action, which the same line cannot raise.
 
-Lines are checked in acceptance order. A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and its log check in that cycle sees the status left by the end of cycle h+3. An APB read that finds an error updates ``ECC_STATUS`` at the end of its access cycle, and so does a clearing write. When updates meet in one cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
+Lines are checked in acceptance order. A line with entry cycle h (see Ingress arbitration) updates ``ECC_STATUS`` at the end of cycle h+4, and its log check in that cycle sees the status left by the end of cycle h+3. An APB read that finds an error updates ``ECC_STATUS`` at the end of its access cycle, and so does a clearing write. When updates meet in one cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
 
 The check and correction add no cycle: the latency target and one line per cycle stand.
 
@@ -344,7 +380,7 @@ Control and status
 address  name              access reset         fields
 ======== ================= ====== ============= =====================================================
 0x0000   ID                RO     0x42535355    block identifier
-0x0004   VERSION           RO     0x00010200    [31:16] major 1, [15:8] minor 2, [7:0] 0
+0x0004   VERSION           RO     0x00010300    [31:16] major 1, [15:8] minor 3, [7:0] 0
 0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
@@ -352,7 +388,7 @@ address  name              access reset         fields
 0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
 0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
-0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [15:0] SOURCE
+0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [16] PORT, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
 0x002C   ERRLOG_ADDR_HI    RO     0             head entry line address [41:32] in [9:0]
 0x0030   ERRLOG_POP        WO     0             any write removes the head entry, no effect when empty
@@ -366,11 +402,11 @@ address  name              access reset         fields
 
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
 
-``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), and 2 adds the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage.
+``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), 2 added the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage, and 3 adds the second upstream port, with the PORT field of ``ERRLOG_INFO``.
 
 A read of ``REGULATOR_EMPTY`` whose access phase is in cycle a shows the regulator's bank and the token counts as they stood at the start of one of the cycles a-3 to a.
 
-The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's W handshake, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
+The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's entry cycle, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
 
 Shadow and active registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -444,7 +480,7 @@ cause name                   raised when                            SOURCE      
 9     TAG_ECC_UNCORRECTABLE  uncorrectable tag word, see Lookups    RID                           the line's
 ===== ====================== ====================================== ============================= ============
 
-Sources in priority order: sideband errors, the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
+Every entry whose SOURCE is a RID (causes 1, 2, 3, 8 and 9) names the upstream port of its line in PORT. The other causes have PORT 0. Sources in priority order: sideband errors, the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
 
 Performance targets
 -------------------
@@ -462,9 +498,14 @@ old bank release                 last old-epoch acceptance to SHADOW_LOCKED clea
                                  conditions of the Reconfiguration section
 regulated acceptance             W handshakes / cycles over 20,000 cycles of the regulated    >= 95%
                                  95% stream
+two-port acceptance              W handshakes of both ports / cycles over 20,000 cycles, both >= 95%
+                                 ports saturated with the 95% stream
+two-port share                   W handshakes of one port / W handshakes of both, same run    48% to 52%
 ================================ ============================================================ ========
 
-The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on.
+The acceptance, one-ID acceptance, latency, commit stall, release and regulated acceptance targets hold on each port alone, with the other port idle. The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on.
+
+Both ports saturated: each port runs its own 95% stream (AWIDs, bursts and addresses drawn independently, with disjoint requester IDs), and together they offer two lines per cycle, so the block takes one line per cycle while the tracker has room and the ports share it.
 
 The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines, random line addresses, AW and W always offered, BREADY always high, a configuration that sends about 30% of lines to memory and the rest to slices with ample credit, slices always ready and answering in 4 to 24 cycles without NACK, credits returned within 32 cycles of the ACK, memory always ready with B about 96 cycles after the write. The 16-ID stream is the same with AWID uniform over 16 IDs. It is reported beside the 95% stream without a target.
 
@@ -472,14 +513,14 @@ The regulated 95% stream is the 95% stream with the regulator of every partition
 
 The one-ID stream: every burst has the same AWID and is one full line (INCR) to a random line address, every line is stashed to the same slice with ample credit, the slice is always ready and answers every request 4 cycles after it, without NACK, credits come back 8 cycles after the ACK, AW and W are always offered and BREADY is always high. Nothing in it waits on another channel, so it has the same 95% acceptance limit as the 95% stream, measured over 20,000 cycles. B responses of one AWID are sent back to back, one per cycle, once their lines have landed, so the B path never limits this stream.
 
-The latency is measured on an idle block with the AW and its first W beat offered in the same cycle and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 8.
+The latency is measured on an idle block with the AW and its first W beat offered in the same cycle on one port and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 8, on either port.
 
-The commit stall is measured with a stream that keeps WREADY high without a commit, by committing under it and counting stalled cycles from the commit to 256 cycles after it.
+The commit stall is measured on one port with a stream that keeps WREADY high without a commit, by committing under it and counting stalled cycles from the commit to 256 cycles after it. With both ports saturated, WREADY of each port is low in every other cycle by the arbitration, so there a stalled cycle is one in which both ports offer W and neither is accepted, and the count from the commit to 256 cycles after it must equal the count over the same cycles of the same run without the commit, with both banks holding the same configuration.
 
 Unit interfaces
 ---------------
 
-The nets of ``bss_top`` connect the units as below. A name starts with its source and destination unit (``ing`` ingress, ``rgt`` read gate, ``cls`` classify, ``trk`` write tracker, ``dbuf`` data buffer, ``sp`` slice port, ``mm`` memory master, ``rcf`` reconfiguration, ``rgs`` registers, ``evt`` event log, ``all`` several). A suffix ``_cN`` names the pipeline cycle, counted from the W handshake in C0. Types are in ``bss_pkg``.
+The nets of ``bss_top`` connect the units as below. A name starts with its source and destination unit (``ing`` ingress and its arbiter, ``arb`` the ingress arbiter where both ends are ingress, ``rgt`` read gate, ``cls`` classify, ``trk`` write tracker, ``dbuf`` data buffer, ``sp`` slice port, ``mm`` memory master, ``rcf`` reconfiguration, ``rgs`` registers, ``evt`` event log, ``all`` several). A suffix ``_cN`` names the pipeline cycle, counted from the entry cycle C0. Types are in ``bss_pkg``. Per-port nets are arrays indexed by the port number, and a unit that exists once per port has a ``PORT`` parameter.
 
 Pipeline
 ~~~~~~~~
@@ -487,7 +528,7 @@ Pipeline
 ===== ======================================================================================
 cycle work
 ===== ======================================================================================
-C0    AW and W handshake, beat address, pre-selected tracker index taken, epoch sampled
+C0    entry: the held line or the W handshake's beat is selected, pre-selected tracker index taken
 C1    line register valid, TCAM and window compare, hazard compare, tracker allocate, data buffer write
 C2    TCAM priority encode, tag index select, tag-table read address, chain links set
 C3    tag word check and correction, slice select, effective mask
@@ -498,26 +539,37 @@ C7    data buffer read data and pick to the port
 C8    slice request valid
 ===== ======================================================================================
 
-Ingress and tracker
-~~~~~~~~~~~~~~~~~~~
+Ingress, arbiter and tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``trk_ing_free_valid``, ``trk_ing_free_index``: registered. The index names a free entry. When ingress takes it (``ing_all_take_valid_c0``), the tracker shows a different free index, or none, in the next cycle. Ingress raises WREADY only while ``trk_ing_free_valid`` is high.
-- ``ing_all_take_valid_c0``, ``_index_c0``, ``_epoch_c0``, ``_line_addr_c0``: combinational, high in the W handshake cycle. The tracker counts the line in flight for its epoch from here.
-- ``ing_all_line_c1`` (``line_t``): registered line, valid exactly one cycle after the handshake. ``ing_dbuf_write_*_c1`` write the line's data and strobe at its index in the same cycle.
-- ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its burst record and response. Both may name the same record. Ingress sends the B of a record once the record has seen its last beat and every line has retired.
+``bss_ingress`` is instantiated once per port (``PORT`` 0 and 1). It keeps the port's AW queue, beat address, burst records and B channel, and hands each accepted beat to ``bss_ingress_arb``, which holds the two holding registers, the round-robin pointer, the C0 select and the C1 line register.
 
-Read gate and tracker
-~~~~~~~~~~~~~~~~~~~~~
+- ``ing_arb_beat_valid[p]``: combinational, the W handshake of port p. ``ing_arb_beat[p]`` (``beat_t``: burst record, line address, AWID, AWUSER, AWPROT, AWCACHE) and ``ing_arb_word[p]`` (``buffer_word_t``, WSTRB and WDATA) are valid with it.
+- ``arb_ing_hold_empty[p]``: registered, port p's holding register is empty. Port p raises WREADY only while it is high, with the sweep, AW and burst-record conditions.
+- ``trk_ing_free_valid``, ``trk_ing_free_index``: registered. The index names a free entry. When the arbiter takes it (``ing_all_take_valid_c0``), the tracker shows a different free index, or none, in the next cycle. The arbiter enters a line into C0 only while ``trk_ing_free_valid`` is high.
+- ``ing_all_take_valid_c0``, ``ing_all_take_index_c0``: combinational, high in the entry cycle of a line, with the free index it takes.
+- ``ing_trk_accept_valid[p]``: combinational, port p accepts a line in this cycle (equal to ``ing_arb_beat_valid[p]``). The tracker counts each accepted line in flight for the active bank of this cycle from here, so a held line holds the old bank's lock.
+- ``ing_all_line_c1`` (``line_t``): registered line, valid exactly one cycle after the entry cycle, with its port, its epoch (the active bank of its acceptance cycle) and its index. ``ing_dbuf_write_*_c1`` write the line's data and strobe at its index in the same cycle.
+- ``ing_rgt_held_valid[p]``, ``ing_rgt_held_line_addr[p]``: registered, the holding register of port p and its line address.
+- ``ing_rgt_take_held[p]``: combinational, the line held by port p enters C0 in this cycle, at ``ing_all_take_index_c0``.
+- ``ing_cls_next_epoch``: combinational from registers, the epoch of the oldest held line when a holding register is full, else ``rcf_all_active_bank``.
+- ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its port, burst record and response. Both may name the same record. Each ingress takes the events of its own port and sends the B of a record once the record has seen its last beat and every line has retired.
+
+Arbiter bounds, checked by the arbiter's checker and proved at full width: lines enter C0 in acceptance order, every accepted line enters C0 exactly once, a line held while ``trk_ing_free_valid`` is high enters C0 no later than the second cycle with ``trk_ing_free_valid`` high after it was held, and a port never has a held line and a W handshake in one cycle.
+
+Read gate, tracker and memory master
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``trk_rgt_pending[i]``, ``trk_rgt_line_addr[i]``: registered. Entry i is pending from C2 of its line until the line lands, and its line address is valid while it is pending. Pending may fall before the retire pulse or with it.
 - ``trk_rgt_retire[i]``: a one-cycle pulse when the line of entry i lands. Pending is low from the next cycle until the entry is taken again.
-- The read gate captures an AR's wait vector in the cycle after the AR handshake, from the pending entries and the C1 line. The C0 take is not used there, because a line in C0 in that cycle was accepted after the AR.
-
+- ``bss_read_gate`` is instantiated once per port. It captures an AR's wait vector in the cycle after the AR handshake, from the pending entries, the C1 line and both holding registers. A held line that enters C0 in the capture cycle sets the bit of its take index directly. A line that enters C0 in the capture cycle without being held was accepted after the AR and is not waited for. Each queued AR keeps one wait bit per holding register besides its 128 entry bits, and in the cycle a held line enters C0 every set bit of that holding register moves to the line's take index.
+- ``rgt_mm_ar_valid[p]``, ``mm_rgt_ar_ready[p]`` and ``rgt_mm_ar_*[p]``: port p's next read, with its 8-bit ARID. The memory master takes at most one per cycle, round robin between the ports, and puts the port above the ARID on ``m_axi_arid``.
+- ``s_axi_r*`` of the memory master are per-port arrays. The memory master routes each R beat by the top bit of ``m_axi_rid``.
 Classify and tracker
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its handshake. ``partition`` is the partition charged (the donor for a donor stash).
-- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held UNCORRECTABLE flag. ``cls_rgs_throttle`` (``part_event_t``) is registered in the same cycle and names the entry partition of a throttled line, which also raises ``cls_rgs_fallback``.
+- ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision, with the line's port in the event's ``port`` field. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held UNCORRECTABLE flag. ``cls_rgs_throttle`` (``part_event_t``) is registered in the same cycle and names the entry partition of a throttled line, which also raises ``cls_rgs_fallback``.
 - ``cls_rgs_ecc`` (``ecc_event_t``): registered, in the cycle of the line's decision, one bit for a corrected and one for an uncorrectable word of a line that uses an entry. It feeds the two ECC counters.
 - ``cls_rgs_ecc_status`` (``ecc_status_t``): registered, the fields of ``ECC_STATUS``. Classify holds them, because the log check of a line needs the status left by the line just before it. Lookups update them at the end of C4, APB reads at the end of the read's access cycle. ``rgs_cls_ecc_clear[1:0]`` (CORRECTED, UNCORRECTABLE) are the W1C pulses, in the access cycle of the ``ECC_STATUS`` write, and a set in the same cycle wins.
 - ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition. It must come no later than the cycle after ``sp_trk_nack``.
@@ -535,7 +587,7 @@ Bandwidth regulator
 port                       type                           dir   meaning
 ========================== ============================== ===== ==========================================================================
 ``cfg``                    ``regulator_cfg_t [1:0]``      in    settings of both banks
-``active_bank``            1                              in    ``rcf_all_active_bank``
+``next_bank``              1                              in    ``ing_cls_next_epoch``
 ``stage_valid``            2                              in    a line is in C2, C3 (bits 0, 1) in this cycle
 ``stage_epoch``            2                              in    the epoch of each of those lines
 ``primary_partition``      5                              in    entry partition of the line in C4
@@ -548,7 +600,7 @@ port                       type                           dir   meaning
 ``empty``                  32                             out   EN and a zero count at the start of this cycle, from registered flags
 ========================== ============================== ===== ==========================================================================
 
-The bank for the next cycle is the epoch of the line in C3, else in C2, else ``active_bank`` of the previous cycle, which the regulator registers. That gives the bank rule of Bandwidth regulators without the C1 line, which took that same bank. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
+The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle, which the regulator registers. ``next_bank`` of cycle c-1 is the epoch of the line in C1 in cycle c, or of the oldest line held in cycle c, or else the epoch a line accepted in c-1 takes, so that gives the bank rule of Bandwidth regulators without reading the C1 line. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
 
 Egress and ports
 ~~~~~~~~~~~~~~~~
@@ -577,4 +629,4 @@ Registers and tables
 - ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``cls_rgs_tag_rdata`` is the corrected entry, and ``cls_rgs_tag_uncorrectable`` is valid with it. The ``flip`` field of a tag-table write carries the pending injection mask, and ``bss_regs`` clears its mask when it issues that write. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
 - A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory, ``cls_rgs_throttle`` for a throttled line. Each is a one-cycle pulse and all may arrive in one cycle.
-- Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order. The ``tag`` field (bank and index) is nonzero only for TAG_ECC_UNCORRECTABLE, and the log keeps it with the entry for ``ERRLOG_TAG``.
+- Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order. The ``tag`` field (bank and index) is nonzero only for TAG_ECC_UNCORRECTABLE, and the log keeps it with the entry for ``ERRLOG_TAG``. The ``port`` field names the line's upstream port for causes whose SOURCE is a RID and is 0 otherwise. The log keeps it for ``ERRLOG_INFO.PORT``.

@@ -40,6 +40,9 @@ package bss_pkg;
   localparam int TAG_WORD_W = TAG_ENTRY_W + ECC_CHECK_W;  // entry in [31:0], check bits above
   localparam int NUM_BANKS = 2;
 
+  localparam int NUM_PORTS = 2;  // upstream AXI4 slave ports
+  localparam int PORT_W = 1;
+
   localparam int AW_QUEUE_DEPTH = 4;
   localparam int AR_QUEUE_DEPTH = 4;
   localparam int ERRLOG_DEPTH = 16;
@@ -53,6 +56,7 @@ package bss_pkg;
   localparam int DATA_W = 512;
   localparam int STRB_W = DATA_W / 8;
   localparam int AXI_ID_W = 8;
+  localparam int MEM_ID_W = AXI_ID_W + PORT_W;  // memory port IDs, the port above ARID
   localparam int AXI_LEN_W = 8;
   localparam int AXI_SIZE_W = 3;
   localparam int AXI_BURST_W = 2;
@@ -151,9 +155,20 @@ package bss_pkg;
     logic [AXI_CACHE_W-1:0] awcache;
   } class_key_t;
 
+  // BEAT FROM A PORT'S INGRESS TO THE ARBITER
+  typedef struct packed {
+    logic [RECORD_W-1:0]    record;  // the port's burst record for the B response
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [AXI_ID_W-1:0]    awid;
+    awuser_t                user;
+    logic [AXI_PROT_W-1:0]  awprot;
+    logic [AXI_CACHE_W-1:0] awcache;
+  } beat_t;
+
   // LINE FROM INGRESS
   typedef struct packed {
     logic                   valid;
+    logic [PORT_W-1:0]      port;    // upstream port that accepted the line
     logic [INDEX_W-1:0]     index;   // tracker entry and data buffer slot
     logic [RECORD_W-1:0]    record;  // burst record for the B response
     logic                   epoch;   // bank sampled at the W handshake
@@ -274,6 +289,7 @@ package bss_pkg;
 
   typedef struct packed {
     logic                  valid;
+    logic [PORT_W-1:0]     port;
     logic [RECORD_W-1:0]   record;
     axi_resp_e             resp;
   } retire_event_t;
@@ -287,6 +303,7 @@ package bss_pkg;
   typedef struct packed {
     logic                   valid;
     err_cause_e             cause;
+    logic [PORT_W-1:0]      port;       // the line's port when SOURCE is a RID, else zero
     logic [15:0]            source;
     logic [LINE_ADDR_W-1:0] line_addr;
     tag_ref_t               tag;        // TAG_ECC_UNCORRECTABLE only, else zero

@@ -1,47 +1,85 @@
-// Stash steering unit top level.
+// Stash steering unit top level, with two upstream ports.
 module bss_top
   import bss_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // UPSTREAM AXI4 SLAVE
-    input  logic                   s_axi_awvalid,
-    output logic                   s_axi_awready,
-    input  logic [   AXI_ID_W-1:0] s_axi_awid,
-    input  logic [     ADDR_W-1:0] s_axi_awaddr,
-    input  logic [  AXI_LEN_W-1:0] s_axi_awlen,
-    input  logic [ AXI_SIZE_W-1:0] s_axi_awsize,
-    input  logic [AXI_BURST_W-1:0] s_axi_awburst,
-    input  logic                   s_axi_awlock,
-    input  logic [AXI_CACHE_W-1:0] s_axi_awcache,
-    input  logic [ AXI_PROT_W-1:0] s_axi_awprot,
-    input  logic [   AWUSER_W-1:0] s_axi_awuser,
-    input  logic                   s_axi_wvalid,
-    output logic                   s_axi_wready,
-    input  logic [     DATA_W-1:0] s_axi_wdata,
-    input  logic [     STRB_W-1:0] s_axi_wstrb,
-    input  logic                   s_axi_wlast,
-    output logic                   s_axi_bvalid,
-    input  logic                   s_axi_bready,
-    output logic [   AXI_ID_W-1:0] s_axi_bid,
-    output logic [ AXI_RESP_W-1:0] s_axi_bresp,
-    input  logic                   s_axi_arvalid,
-    output logic                   s_axi_arready,
-    input  logic [   AXI_ID_W-1:0] s_axi_arid,
-    input  logic [     ADDR_W-1:0] s_axi_araddr,
-    input  logic [  AXI_LEN_W-1:0] s_axi_arlen,
-    input  logic [ AXI_SIZE_W-1:0] s_axi_arsize,
-    input  logic [AXI_BURST_W-1:0] s_axi_arburst,
-    input  logic                   s_axi_arlock,
-    input  logic [AXI_CACHE_W-1:0] s_axi_arcache,
-    input  logic [ AXI_PROT_W-1:0] s_axi_arprot,
-    output logic                   s_axi_rvalid,
-    input  logic                   s_axi_rready,
-    output logic [   AXI_ID_W-1:0] s_axi_rid,
-    output logic [     DATA_W-1:0] s_axi_rdata,
-    output logic [ AXI_RESP_W-1:0] s_axi_rresp,
-    output logic                   s_axi_rlast,
+    // UPSTREAM AXI4 SLAVE, PORT 0
+    input  logic                   s0_axi_awvalid,
+    output logic                   s0_axi_awready,
+    input  logic [   AXI_ID_W-1:0] s0_axi_awid,
+    input  logic [     ADDR_W-1:0] s0_axi_awaddr,
+    input  logic [  AXI_LEN_W-1:0] s0_axi_awlen,
+    input  logic [ AXI_SIZE_W-1:0] s0_axi_awsize,
+    input  logic [AXI_BURST_W-1:0] s0_axi_awburst,
+    input  logic                   s0_axi_awlock,
+    input  logic [AXI_CACHE_W-1:0] s0_axi_awcache,
+    input  logic [ AXI_PROT_W-1:0] s0_axi_awprot,
+    input  logic [   AWUSER_W-1:0] s0_axi_awuser,
+    input  logic                   s0_axi_wvalid,
+    output logic                   s0_axi_wready,
+    input  logic [     DATA_W-1:0] s0_axi_wdata,
+    input  logic [     STRB_W-1:0] s0_axi_wstrb,
+    input  logic                   s0_axi_wlast,
+    output logic                   s0_axi_bvalid,
+    input  logic                   s0_axi_bready,
+    output logic [   AXI_ID_W-1:0] s0_axi_bid,
+    output logic [ AXI_RESP_W-1:0] s0_axi_bresp,
+    input  logic                   s0_axi_arvalid,
+    output logic                   s0_axi_arready,
+    input  logic [   AXI_ID_W-1:0] s0_axi_arid,
+    input  logic [     ADDR_W-1:0] s0_axi_araddr,
+    input  logic [  AXI_LEN_W-1:0] s0_axi_arlen,
+    input  logic [ AXI_SIZE_W-1:0] s0_axi_arsize,
+    input  logic [AXI_BURST_W-1:0] s0_axi_arburst,
+    input  logic                   s0_axi_arlock,
+    input  logic [AXI_CACHE_W-1:0] s0_axi_arcache,
+    input  logic [ AXI_PROT_W-1:0] s0_axi_arprot,
+    output logic                   s0_axi_rvalid,
+    input  logic                   s0_axi_rready,
+    output logic [   AXI_ID_W-1:0] s0_axi_rid,
+    output logic [     DATA_W-1:0] s0_axi_rdata,
+    output logic [ AXI_RESP_W-1:0] s0_axi_rresp,
+    output logic                   s0_axi_rlast,
+
+    // UPSTREAM AXI4 SLAVE, PORT 1
+    input  logic                   s1_axi_awvalid,
+    output logic                   s1_axi_awready,
+    input  logic [   AXI_ID_W-1:0] s1_axi_awid,
+    input  logic [     ADDR_W-1:0] s1_axi_awaddr,
+    input  logic [  AXI_LEN_W-1:0] s1_axi_awlen,
+    input  logic [ AXI_SIZE_W-1:0] s1_axi_awsize,
+    input  logic [AXI_BURST_W-1:0] s1_axi_awburst,
+    input  logic                   s1_axi_awlock,
+    input  logic [AXI_CACHE_W-1:0] s1_axi_awcache,
+    input  logic [ AXI_PROT_W-1:0] s1_axi_awprot,
+    input  logic [   AWUSER_W-1:0] s1_axi_awuser,
+    input  logic                   s1_axi_wvalid,
+    output logic                   s1_axi_wready,
+    input  logic [     DATA_W-1:0] s1_axi_wdata,
+    input  logic [     STRB_W-1:0] s1_axi_wstrb,
+    input  logic                   s1_axi_wlast,
+    output logic                   s1_axi_bvalid,
+    input  logic                   s1_axi_bready,
+    output logic [   AXI_ID_W-1:0] s1_axi_bid,
+    output logic [ AXI_RESP_W-1:0] s1_axi_bresp,
+    input  logic                   s1_axi_arvalid,
+    output logic                   s1_axi_arready,
+    input  logic [   AXI_ID_W-1:0] s1_axi_arid,
+    input  logic [     ADDR_W-1:0] s1_axi_araddr,
+    input  logic [  AXI_LEN_W-1:0] s1_axi_arlen,
+    input  logic [ AXI_SIZE_W-1:0] s1_axi_arsize,
+    input  logic [AXI_BURST_W-1:0] s1_axi_arburst,
+    input  logic                   s1_axi_arlock,
+    input  logic [AXI_CACHE_W-1:0] s1_axi_arcache,
+    input  logic [ AXI_PROT_W-1:0] s1_axi_arprot,
+    output logic                   s1_axi_rvalid,
+    input  logic                   s1_axi_rready,
+    output logic [   AXI_ID_W-1:0] s1_axi_rid,
+    output logic [     DATA_W-1:0] s1_axi_rdata,
+    output logic [ AXI_RESP_W-1:0] s1_axi_rresp,
+    output logic                   s1_axi_rlast,
 
     // SLICE PORTS
     output logic [NUM_SLICES-1:0]                  slice_req_valid,
@@ -62,7 +100,7 @@ module bss_top
     // MEMORY AXI4 MASTER
     output logic                   m_axi_awvalid,
     input  logic                   m_axi_awready,
-    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [   MEM_ID_W-1:0] m_axi_awid,
     output logic [     ADDR_W-1:0] m_axi_awaddr,
     output logic [  AXI_LEN_W-1:0] m_axi_awlen,
     output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
@@ -77,11 +115,11 @@ module bss_top
     output logic                   m_axi_wlast,
     input  logic                   m_axi_bvalid,
     output logic                   m_axi_bready,
-    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic [   MEM_ID_W-1:0] m_axi_bid,
     input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
     output logic                   m_axi_arvalid,
     input  logic                   m_axi_arready,
-    output logic [   AXI_ID_W-1:0] m_axi_arid,
+    output logic [   MEM_ID_W-1:0] m_axi_arid,
     output logic [     ADDR_W-1:0] m_axi_araddr,
     output logic [  AXI_LEN_W-1:0] m_axi_arlen,
     output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
@@ -91,7 +129,7 @@ module bss_top
     output logic [ AXI_PROT_W-1:0] m_axi_arprot,
     input  logic                   m_axi_rvalid,
     output logic                   m_axi_rready,
-    input  logic [   AXI_ID_W-1:0] m_axi_rid,
+    input  logic [   MEM_ID_W-1:0] m_axi_rid,
     input  logic [     DATA_W-1:0] m_axi_rdata,
     input  logic [ AXI_RESP_W-1:0] m_axi_rresp,
     input  logic                   m_axi_rlast,
@@ -130,10 +168,17 @@ module bss_top
   logic rgs_rcf_commit;
   bank_cfg_t [NUM_BANKS-1:0] rgs_all_bank_cfg;
 
+  logic [NUM_PORTS-1:0] ing_arb_beat_valid;
+  beat_t [NUM_PORTS-1:0] ing_arb_beat;
+  buffer_word_t [NUM_PORTS-1:0] ing_arb_word;
+  logic [NUM_PORTS-1:0] arb_ing_hold_empty;
+  logic [NUM_PORTS-1:0] ing_trk_accept_valid;
+  logic [NUM_PORTS-1:0] ing_rgt_held_valid;
+  logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr;
+  logic [NUM_PORTS-1:0] ing_rgt_take_held;
+  logic ing_cls_next_epoch;
   logic ing_all_take_valid_c0;
   logic [INDEX_W-1:0] ing_all_take_index_c0;
-  logic ing_all_take_epoch_c0;
-  logic [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0;
   line_t ing_all_line_c1;
   logic ing_dbuf_write_valid_c1;
   logic [INDEX_W-1:0] ing_dbuf_write_index_c1;
@@ -185,16 +230,23 @@ module bss_top
   logic [INDEX_W-1:0] mm_trk_b_index;
   axi_resp_e mm_trk_b_resp;
 
-  logic rgt_mm_ar_valid;
-  logic mm_rgt_ar_ready;
-  logic [AXI_ID_W-1:0] rgt_mm_ar_id;
-  logic [ADDR_W-1:0] rgt_mm_ar_addr;
-  logic [AXI_LEN_W-1:0] rgt_mm_ar_len;
-  logic [AXI_SIZE_W-1:0] rgt_mm_ar_size;
-  logic [AXI_BURST_W-1:0] rgt_mm_ar_burst;
-  logic rgt_mm_ar_lock;
-  logic [AXI_CACHE_W-1:0] rgt_mm_ar_cache;
-  logic [AXI_PROT_W-1:0] rgt_mm_ar_prot;
+  logic [NUM_PORTS-1:0] rgt_mm_ar_valid;
+  logic [NUM_PORTS-1:0] mm_rgt_ar_ready;
+  logic [NUM_PORTS-1:0][AXI_ID_W-1:0] rgt_mm_ar_id;
+  logic [NUM_PORTS-1:0][ADDR_W-1:0] rgt_mm_ar_addr;
+  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0] rgt_mm_ar_len;
+  logic [NUM_PORTS-1:0][AXI_SIZE_W-1:0] rgt_mm_ar_size;
+  logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] rgt_mm_ar_burst;
+  logic [NUM_PORTS-1:0] rgt_mm_ar_lock;
+  logic [NUM_PORTS-1:0][AXI_CACHE_W-1:0] rgt_mm_ar_cache;
+  logic [NUM_PORTS-1:0][AXI_PROT_W-1:0] rgt_mm_ar_prot;
+
+  logic [NUM_PORTS-1:0] mm_s_axi_rvalid;
+  logic [NUM_PORTS-1:0] mm_s_axi_rready;
+  logic [NUM_PORTS-1:0][AXI_ID_W-1:0] mm_s_axi_rid;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] mm_s_axi_rdata;
+  logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] mm_s_axi_rresp;
+  logic [NUM_PORTS-1:0] mm_s_axi_rlast;
 
   err_event_t [NUM_ERR_SOURCES-1:0] all_evt_error;
   logic rgs_evt_pop;
@@ -203,76 +255,164 @@ module bss_top
   logic [$clog2(ERRLOG_DEPTH+1)-1:0] evt_rgs_level;
   logic [15:0] evt_rgs_lost;
 
-  // INGRESS
-  bss_ingress u_ingress (
-      .clk                      (clk),
-      .rst_n                    (rst_sync_n),
-      .init_done                (init_done),
-      .s_axi_awvalid            (s_axi_awvalid),
-      .s_axi_awready            (s_axi_awready),
-      .s_axi_awid               (s_axi_awid),
-      .s_axi_awaddr             (s_axi_awaddr),
-      .s_axi_awlen              (s_axi_awlen),
-      .s_axi_awsize             (s_axi_awsize),
-      .s_axi_awburst            (s_axi_awburst),
-      .s_axi_awlock             (s_axi_awlock),
-      .s_axi_awcache            (s_axi_awcache),
-      .s_axi_awprot             (s_axi_awprot),
-      .s_axi_awuser             (s_axi_awuser),
-      .s_axi_wvalid             (s_axi_wvalid),
-      .s_axi_wready             (s_axi_wready),
-      .s_axi_wdata              (s_axi_wdata),
-      .s_axi_wstrb              (s_axi_wstrb),
-      .s_axi_wlast              (s_axi_wlast),
-      .s_axi_bvalid             (s_axi_bvalid),
-      .s_axi_bready             (s_axi_bready),
-      .s_axi_bid                (s_axi_bid),
-      .s_axi_bresp              (s_axi_bresp),
-      .rcf_ing_active_bank      (rcf_all_active_bank),
-      .trk_ing_free_valid       (trk_ing_free_valid),
-      .trk_ing_free_index       (trk_ing_free_index),
-      .trk_ing_retire           (trk_ing_retire),
-      .ing_all_take_valid_c0    (ing_all_take_valid_c0),
-      .ing_all_take_index_c0    (ing_all_take_index_c0),
-      .ing_all_take_epoch_c0    (ing_all_take_epoch_c0),
-      .ing_all_take_line_addr_c0(ing_all_take_line_addr_c0),
-      .ing_all_line_c1          (ing_all_line_c1),
-      .ing_dbuf_write_valid_c1  (ing_dbuf_write_valid_c1),
-      .ing_dbuf_write_index_c1  (ing_dbuf_write_index_c1),
-      .ing_dbuf_write_word_c1   (ing_dbuf_write_word_c1)
+  // INGRESS, ONE PER PORT
+  bss_ingress #(
+      .PORT(0)
+  ) u_ingress_0 (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .init_done         (init_done),
+      .s_axi_awvalid     (s0_axi_awvalid),
+      .s_axi_awready     (s0_axi_awready),
+      .s_axi_awid        (s0_axi_awid),
+      .s_axi_awaddr      (s0_axi_awaddr),
+      .s_axi_awlen       (s0_axi_awlen),
+      .s_axi_awsize      (s0_axi_awsize),
+      .s_axi_awburst     (s0_axi_awburst),
+      .s_axi_awlock      (s0_axi_awlock),
+      .s_axi_awcache     (s0_axi_awcache),
+      .s_axi_awprot      (s0_axi_awprot),
+      .s_axi_awuser      (s0_axi_awuser),
+      .s_axi_wvalid      (s0_axi_wvalid),
+      .s_axi_wready      (s0_axi_wready),
+      .s_axi_wdata       (s0_axi_wdata),
+      .s_axi_wstrb       (s0_axi_wstrb),
+      .s_axi_wlast       (s0_axi_wlast),
+      .s_axi_bvalid      (s0_axi_bvalid),
+      .s_axi_bready      (s0_axi_bready),
+      .s_axi_bid         (s0_axi_bid),
+      .s_axi_bresp       (s0_axi_bresp),
+      .arb_ing_hold_empty(arb_ing_hold_empty[0]),
+      .trk_ing_retire    (trk_ing_retire),
+      .ing_arb_beat_valid(ing_arb_beat_valid[0]),
+      .ing_arb_beat      (ing_arb_beat[0]),
+      .ing_arb_word      (ing_arb_word[0])
   );
 
-  // READ GATE
-  bss_read_gate u_read_gate (
-      .clk                      (clk),
-      .rst_n                    (rst_sync_n),
-      .init_done                (init_done),
-      .s_axi_arvalid            (s_axi_arvalid),
-      .s_axi_arready            (s_axi_arready),
-      .s_axi_arid               (s_axi_arid),
-      .s_axi_araddr             (s_axi_araddr),
-      .s_axi_arlen              (s_axi_arlen),
-      .s_axi_arsize             (s_axi_arsize),
-      .s_axi_arburst            (s_axi_arburst),
-      .s_axi_arlock             (s_axi_arlock),
-      .s_axi_arcache            (s_axi_arcache),
-      .s_axi_arprot             (s_axi_arprot),
-      .ing_all_take_index_c0    (ing_all_take_index_c0),
-      .ing_all_take_line_addr_c0(ing_all_take_line_addr_c0),
-      .ing_all_line_c1          (ing_all_line_c1),
-      .trk_rgt_pending          (trk_rgt_pending),
-      .trk_rgt_retire           (trk_rgt_retire),
-      .trk_rgt_line_addr        (trk_rgt_line_addr),
-      .rgt_mm_ar_valid          (rgt_mm_ar_valid),
-      .mm_rgt_ar_ready          (mm_rgt_ar_ready),
-      .rgt_mm_ar_id             (rgt_mm_ar_id),
-      .rgt_mm_ar_addr           (rgt_mm_ar_addr),
-      .rgt_mm_ar_len            (rgt_mm_ar_len),
-      .rgt_mm_ar_size           (rgt_mm_ar_size),
-      .rgt_mm_ar_burst          (rgt_mm_ar_burst),
-      .rgt_mm_ar_lock           (rgt_mm_ar_lock),
-      .rgt_mm_ar_cache          (rgt_mm_ar_cache),
-      .rgt_mm_ar_prot           (rgt_mm_ar_prot)
+  bss_ingress #(
+      .PORT(1)
+  ) u_ingress_1 (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .init_done         (init_done),
+      .s_axi_awvalid     (s1_axi_awvalid),
+      .s_axi_awready     (s1_axi_awready),
+      .s_axi_awid        (s1_axi_awid),
+      .s_axi_awaddr      (s1_axi_awaddr),
+      .s_axi_awlen       (s1_axi_awlen),
+      .s_axi_awsize      (s1_axi_awsize),
+      .s_axi_awburst     (s1_axi_awburst),
+      .s_axi_awlock      (s1_axi_awlock),
+      .s_axi_awcache     (s1_axi_awcache),
+      .s_axi_awprot      (s1_axi_awprot),
+      .s_axi_awuser      (s1_axi_awuser),
+      .s_axi_wvalid      (s1_axi_wvalid),
+      .s_axi_wready      (s1_axi_wready),
+      .s_axi_wdata       (s1_axi_wdata),
+      .s_axi_wstrb       (s1_axi_wstrb),
+      .s_axi_wlast       (s1_axi_wlast),
+      .s_axi_bvalid      (s1_axi_bvalid),
+      .s_axi_bready      (s1_axi_bready),
+      .s_axi_bid         (s1_axi_bid),
+      .s_axi_bresp       (s1_axi_bresp),
+      .arb_ing_hold_empty(arb_ing_hold_empty[1]),
+      .trk_ing_retire    (trk_ing_retire),
+      .ing_arb_beat_valid(ing_arb_beat_valid[1]),
+      .ing_arb_beat      (ing_arb_beat[1]),
+      .ing_arb_word      (ing_arb_word[1])
+  );
+
+  // INGRESS ARBITER
+  bss_ingress_arb u_ingress_arb (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .rcf_ing_active_bank    (rcf_all_active_bank),
+      .ing_arb_beat_valid     (ing_arb_beat_valid),
+      .ing_arb_beat           (ing_arb_beat),
+      .ing_arb_word           (ing_arb_word),
+      .arb_ing_hold_empty     (arb_ing_hold_empty),
+      .trk_ing_free_valid     (trk_ing_free_valid),
+      .trk_ing_free_index     (trk_ing_free_index),
+      .ing_all_take_valid_c0  (ing_all_take_valid_c0),
+      .ing_all_take_index_c0  (ing_all_take_index_c0),
+      .ing_trk_accept_valid   (ing_trk_accept_valid),
+      .ing_all_line_c1        (ing_all_line_c1),
+      .ing_dbuf_write_valid_c1(ing_dbuf_write_valid_c1),
+      .ing_dbuf_write_index_c1(ing_dbuf_write_index_c1),
+      .ing_dbuf_write_word_c1 (ing_dbuf_write_word_c1),
+      .ing_rgt_held_valid     (ing_rgt_held_valid),
+      .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
+      .ing_rgt_take_held      (ing_rgt_take_held),
+      .ing_cls_next_epoch     (ing_cls_next_epoch)
+  );
+
+  // READ GATES, ONE PER PORT
+  bss_read_gate u_read_gate_0 (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .init_done             (init_done),
+      .s_axi_arvalid         (s0_axi_arvalid),
+      .s_axi_arready         (s0_axi_arready),
+      .s_axi_arid            (s0_axi_arid),
+      .s_axi_araddr          (s0_axi_araddr),
+      .s_axi_arlen           (s0_axi_arlen),
+      .s_axi_arsize          (s0_axi_arsize),
+      .s_axi_arburst         (s0_axi_arburst),
+      .s_axi_arlock          (s0_axi_arlock),
+      .s_axi_arcache         (s0_axi_arcache),
+      .s_axi_arprot          (s0_axi_arprot),
+      .ing_all_take_index_c0 (ing_all_take_index_c0),
+      .ing_rgt_take_held     (ing_rgt_take_held),
+      .ing_rgt_held_valid    (ing_rgt_held_valid),
+      .ing_rgt_held_line_addr(ing_rgt_held_line_addr),
+      .ing_all_line_c1       (ing_all_line_c1),
+      .trk_rgt_pending       (trk_rgt_pending),
+      .trk_rgt_retire        (trk_rgt_retire),
+      .trk_rgt_line_addr     (trk_rgt_line_addr),
+      .rgt_mm_ar_valid       (rgt_mm_ar_valid[0]),
+      .mm_rgt_ar_ready       (mm_rgt_ar_ready[0]),
+      .rgt_mm_ar_id          (rgt_mm_ar_id[0]),
+      .rgt_mm_ar_addr        (rgt_mm_ar_addr[0]),
+      .rgt_mm_ar_len         (rgt_mm_ar_len[0]),
+      .rgt_mm_ar_size        (rgt_mm_ar_size[0]),
+      .rgt_mm_ar_burst       (rgt_mm_ar_burst[0]),
+      .rgt_mm_ar_lock        (rgt_mm_ar_lock[0]),
+      .rgt_mm_ar_cache       (rgt_mm_ar_cache[0]),
+      .rgt_mm_ar_prot        (rgt_mm_ar_prot[0])
+  );
+
+  bss_read_gate u_read_gate_1 (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .init_done             (init_done),
+      .s_axi_arvalid         (s1_axi_arvalid),
+      .s_axi_arready         (s1_axi_arready),
+      .s_axi_arid            (s1_axi_arid),
+      .s_axi_araddr          (s1_axi_araddr),
+      .s_axi_arlen           (s1_axi_arlen),
+      .s_axi_arsize          (s1_axi_arsize),
+      .s_axi_arburst         (s1_axi_arburst),
+      .s_axi_arlock          (s1_axi_arlock),
+      .s_axi_arcache         (s1_axi_arcache),
+      .s_axi_arprot          (s1_axi_arprot),
+      .ing_all_take_index_c0 (ing_all_take_index_c0),
+      .ing_rgt_take_held     (ing_rgt_take_held),
+      .ing_rgt_held_valid    (ing_rgt_held_valid),
+      .ing_rgt_held_line_addr(ing_rgt_held_line_addr),
+      .ing_all_line_c1       (ing_all_line_c1),
+      .trk_rgt_pending       (trk_rgt_pending),
+      .trk_rgt_retire        (trk_rgt_retire),
+      .trk_rgt_line_addr     (trk_rgt_line_addr),
+      .rgt_mm_ar_valid       (rgt_mm_ar_valid[1]),
+      .mm_rgt_ar_ready       (mm_rgt_ar_ready[1]),
+      .rgt_mm_ar_id          (rgt_mm_ar_id[1]),
+      .rgt_mm_ar_addr        (rgt_mm_ar_addr[1]),
+      .rgt_mm_ar_len         (rgt_mm_ar_len[1]),
+      .rgt_mm_ar_size        (rgt_mm_ar_size[1]),
+      .rgt_mm_ar_burst       (rgt_mm_ar_burst[1]),
+      .rgt_mm_ar_lock        (rgt_mm_ar_lock[1]),
+      .rgt_mm_ar_cache       (rgt_mm_ar_cache[1]),
+      .rgt_mm_ar_prot        (rgt_mm_ar_prot[1])
   );
 
   // CLASSIFY PATH
@@ -283,6 +423,7 @@ module bss_top
       .ing_cls_line_c1          (ing_all_line_c1),
       .rgs_cls_bank_cfg         (rgs_all_bank_cfg),
       .rcf_cls_active_bank      (rcf_all_active_bank),
+      .ing_cls_next_epoch       (ing_cls_next_epoch),
       .rcf_cls_shadow_locked    (rcf_all_shadow_locked),
       .rcf_cls_shrink           (rcf_all_shrink),
       .rgs_cls_tcam_access      (rgs_cls_tcam_access),
@@ -313,7 +454,7 @@ module bss_top
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .ing_trk_take_valid_c0    (ing_all_take_valid_c0),
-      .ing_trk_take_epoch_c0    (ing_all_take_epoch_c0),
+      .ing_trk_accept_valid     (ing_trk_accept_valid),
       .ing_trk_line_c1          (ing_all_line_c1),
       .trk_ing_free_valid       (trk_ing_free_valid),
       .trk_ing_free_index       (trk_ing_free_index),
@@ -444,13 +585,26 @@ module bss_top
       .m_axi_rdata         (m_axi_rdata),
       .m_axi_rresp         (m_axi_rresp),
       .m_axi_rlast         (m_axi_rlast),
-      .s_axi_rvalid        (s_axi_rvalid),
-      .s_axi_rready        (s_axi_rready),
-      .s_axi_rid           (s_axi_rid),
-      .s_axi_rdata         (s_axi_rdata),
-      .s_axi_rresp         (s_axi_rresp),
-      .s_axi_rlast         (s_axi_rlast)
+      .s_axi_rvalid        (mm_s_axi_rvalid),
+      .s_axi_rready        (mm_s_axi_rready),
+      .s_axi_rid           (mm_s_axi_rid),
+      .s_axi_rdata         (mm_s_axi_rdata),
+      .s_axi_rresp         (mm_s_axi_rresp),
+      .s_axi_rlast         (mm_s_axi_rlast)
   );
+
+  // READ DATA BY PORT
+  assign mm_s_axi_rready = {s1_axi_rready, s0_axi_rready};
+  assign s0_axi_rvalid = mm_s_axi_rvalid[0];
+  assign s0_axi_rid = mm_s_axi_rid[0];
+  assign s0_axi_rdata = mm_s_axi_rdata[0];
+  assign s0_axi_rresp = mm_s_axi_rresp[0];
+  assign s0_axi_rlast = mm_s_axi_rlast[0];
+  assign s1_axi_rvalid = mm_s_axi_rvalid[1];
+  assign s1_axi_rid = mm_s_axi_rid[1];
+  assign s1_axi_rdata = mm_s_axi_rdata[1];
+  assign s1_axi_rresp = mm_s_axi_rresp[1];
+  assign s1_axi_rlast = mm_s_axi_rlast[1];
 
   // RECONFIGURATION
   bss_reconfig u_reconfig (
