@@ -1,28 +1,36 @@
 Bingley-SSU microarchitecture
 =============================
 
-Bingley-SSU classifies every 64-byte line of a posted write once, in a fixed-latency pipeline that does not stall after the line is accepted, and then sends it to one LLC slice as a stash or to the memory controller. A 128-entry write tracker holds each line from acceptance until it lands. It keeps the order per AXI ID and per line across the 17 downstream channels and releases the burst's B response. The steering tables are double-banked, so a commit flips the active bank at one cycle boundary while the old bank drains.
+Bingley-SSU takes posted writes from two upstream AXI4 ports and classifies every 64-byte line once, in a fixed-latency pipeline that does not stall after the line is accepted, and then sends it to one LLC slice as a stash or to the memory controller. A 128-entry write tracker holds each line from acceptance until it lands. It keeps the order per AXI ID and per line across the 17 downstream channels and releases the burst's B response. The steering tables are double-banked, so a commit flips the active bank at one cycle boundary while the old bank drains.
 
 ::
 
-              AXI4 slave (AWUSER = TPH, RID, PASID)                  APB4
-                   |                                                  |
-              +----v------+   +------------+   +-----------+    +-----v------+
-   AW/W/B --> | ingress   |-->| classify   |-->| credit    |    | registers  |
-   AR/R  <--> | bursts,   |   | TCAM, wins |   | tracker   |    | event log  |
-              | B records |   | tag table  |   | 16 x 32   |    +-----+------+
-              | read gate |   | slice sel  |   +-----+-----+          |
-              +----+------+   +-----+------+         |          +-----v------+
-                   |                |  decision      |          | reconfig   |
-              +----v----------------v----------------v---+      | banks,     |
-              | write tracker, hazard CAM, channel lists |<---->| epochs,    |
-              | egress pick, retirement                  |      | lock       |
-              +----+---------------+---------------------+      +------------+
-                   | data buffer   |
-              +----v-----+    +----v------+
-              | slice    |    | memory    |
-              | ports x16|    | master    |
-              +----------+    +-----------+
+      port 0 AXI4 slave      port 1 AXI4 slave                          APB4
+   (AWUSER = TPH, RID, PASID)        |                                    |
+        |                            |                                    |
+   +----v------+              +------v----+                         +-----v------+
+   | ingress 0 |              | ingress 1 |                         | registers  |
+   | bursts,   |              | bursts,   |                         | event log  |
+   | B records |              | B records |                         +-----+------+
+   | read gate |              | read gate |                               |
+   +----+------+              +-----+-----+                         +-----v------+
+        |  holding registers,       |                               | reconfig   |
+   +----v---------------------------v---+   +------------+          | banks,     |
+   | ingress arbiter, C0 select, C1 line |-->| classify   |         | epochs,    |
+   +----+--------------------------------+   | TCAM, wins |         | lock       |
+        |                                    | tag table  |         +-----^------+
+        |                                    | credits,   |               |
+        |                                    | regulators |               |
+        |                                    +-----+------+               |
+   +----v------------------------------------------v-----------+         |
+   | write tracker, hazard CAM, channel lists, egress pick,    |<--------+
+   | retirement                                                 |
+   +----+---------------+---------------------------------------+
+        | data buffer   |
+   +----v-----+    +----v------+
+   | slice    |    | memory    |  reads of both ports, round robin,
+   | ports x16|    | master    |  R back by the port bit of RID
+   +----------+    +-----------+
 
 Units
 -----
@@ -30,7 +38,7 @@ Units
 =============================== ==================================================================
 unit                            modules
 =============================== ==================================================================
-Ingress                         ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
+Ingress                         ``bss_ingress`` and ``bss_read_gate`` (one of each per port), ``bss_burst_record``, ``bss_ingress_arb``
 Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
@@ -43,7 +51,7 @@ Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw`
 Write path
 ----------
 
-Ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burst is taken in its AW's cycle. Every W beat becomes a line write with its own beat address. The tracker offers a pre-selected free index every cycle, so the handshake needs no search. The line register, the data buffer write and the tracker allocation all happen in C1.
+Each port's ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burst is taken in its AW's cycle. Every W beat becomes a line write with its own beat address. The ingress arbiter takes the beats of both ports into the one pipeline. Each port has a one-line holding register, and a port's WREADY is high only while its holding register is empty, so no ready depends on the other port and a port alone still moves one line per cycle. In C0 the arbiter picks one line: a held line before a new beat, the older of two held lines, and a round robin between two new beats. The rank is worked out from registers before the handshakes arrive, so the late W handshake only chooses between prepared selects. A line that loses, or finds no free tracker entry, waits in its holding register with the epoch of its handshake, and it counts toward the old bank's lock from there. The tracker offers a pre-selected free index every cycle, so C0 needs no search. The line register, the data buffer write and the tracker allocation all happen in C1.
 
 The classify pipeline runs from C1 to C4 and never stalls:
 
@@ -57,7 +65,7 @@ The decision is written to the tracker in C5 and the line joins its channel list
 Ordering
 --------
 
-Every tracker entry keeps two predecessor bits, one for the youngest older line of the same AXI ID and one for the youngest older line of the same address. They are found by the hazard CAM in C1 and linked in C2. Events that land, free, NACK or redirect a predecessor during those two cycles are forwarded into the link, so an entry never waits on a freed or younger index.
+Every tracker entry keeps two predecessor bits, one for the youngest older line of the same port and AXI ID and one for the youngest older line of the same address from either port. The hazard CAM stores the port beside the AWID, and the retirement reports carry the port, so each port's burst records see only their own lines. They are found by the hazard CAM in C1 and linked in C2. Events that land, free, NACK or redirect a predecessor during those two cycles are forwarded into the link, so an entry never waits on a freed or younger index.
 
 Each of the 17 channels has an issue list, linked through one next pointer per entry. A parked entry joins its channel's list when every predecessor has landed or already sits on the same channel, and an event that clears the last one unparks it. A new decision joins its list in C5 without waiting for the predecessor check, which would not fit in that cycle. If the check fails, the entry is marked as held and goes back to parking when it reaches the head. The egress scheduler picks one list head per cycle by round robin over the channels whose port has room and whose outstanding count is under its limit (32 per slice, 64 for memory). Old-epoch heads go first while a commit drains. A head whose predecessor left the channel since it joined, through a NACK or a redirect, returns to parking.
 
@@ -101,7 +109,7 @@ Bandwidth regulators
 
 ``bss_bw_regulator`` sits in classify beside the credit tracker. It holds 32 token counts of 12 bits, a 16-bit period counter and the regulator's bank, and registers the regulator settings of both banks, which keeps the wide bank tables off the count logic. The lock and the APB timing keep a bank's settings still for at least a cycle before the regulator moves to it.
 
-The bank for the next cycle is the epoch of the line in C3, else in C2, else the active bank of the previous cycle. A line in C1 took that same bank, so the registered copy stands in for it and the C1 line, which arrives late from ingress, never reaches the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
+The bank for the next cycle is the epoch of the line in C3, else in C2, else the arbiter's next epoch of the previous cycle, which is the epoch of the older held line or else the active bank. The line in C1 was in C0 in that cycle, held or new, so the registered copy stands in for it and the C1 line, which arrives late from ingress, never reaches the counts. A held line therefore keeps the regulator on its own bank while it waits for a tracker entry. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
 
 The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
 
@@ -125,6 +133,11 @@ A line counts from its W handshake until its path is final. A stash is final at 
 The tracker keeps an old-epoch flag and a blocked flag of every entry in registers. An entry is blocked while it is an old-epoch stash for a partition that lost a way or for a drained port. Each port has a registered drained flag, set by a NACK event while the bank is locked and cleared with the lock. A blocked stash is never picked for a slice. A listed one goes back to parking when it reaches its list head, as a held head does, and the redirect then takes it from parking. A list of blocked stashes therefore empties at one entry a cycle. Redirecting a listed head in place would cost about three cycles per entry, because the next head is seen only after the pop, and a drained port with a long list would then miss the release target.
 
 The egress scheduler keeps registered held, pickable and old-epoch pickable bits of every list head, formed from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. Its held bit also covers a blocked head, from the cycle after the head is blocked, which keeps the late blocked flag of the next cycle off the hold. The blocked flag alone keeps the head from being picked in between. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself. A drain shows in the head bits two cycles after the NACK event, and the port is still paused then.
+
+Reads
+-----
+
+Each port has its own read gate with a queue of four ARs. In the cycle after an AR handshake the gate captures a wait vector from the pending tracker entries, the C1 line and both holding registers. A held line has no tracker index yet, so each queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to its take index (set directly for an AR captured in that cycle). A round-robin arbiter in the memory master passes the two gates' reads to the memory port, one per cycle, with the port as the top bit of the 9-bit ARID. R beats pass through unbuffered to the port that the RID names, so a port that holds RREADY low also stalls the other port's read data. Both ports face PCIe bridges, which sink completions without limit, so we accept that rather than spend about 1 KB per port on an R buffer.
 
 RAMs
 ----

@@ -18,42 +18,78 @@ module tb_reset_from_x;
   int cycle;  // rising edges since rst_n rose
 
   // UPSTREAM AXI4
-  logic                                  s_axi_awvalid;
-  logic                                  s_axi_awready;
-  logic [AXI_ID_W-1:0]                   s_axi_awid;
-  logic [ADDR_W-1:0]                     s_axi_awaddr;
-  logic [AXI_LEN_W-1:0]                  s_axi_awlen;
-  logic [AXI_SIZE_W-1:0]                 s_axi_awsize;
-  logic [AXI_BURST_W-1:0]                s_axi_awburst;
-  logic                                  s_axi_awlock;
-  logic [AXI_CACHE_W-1:0]                s_axi_awcache;
-  logic [AXI_PROT_W-1:0]                 s_axi_awprot;
-  logic [AWUSER_W-1:0]                   s_axi_awuser;
-  logic                                  s_axi_wvalid;
-  logic                                  s_axi_wready;
-  logic [DATA_W-1:0]                     s_axi_wdata;
-  logic [STRB_W-1:0]                     s_axi_wstrb;
-  logic                                  s_axi_wlast;
-  logic                                  s_axi_bvalid;
-  logic                                  s_axi_bready;
-  logic [AXI_ID_W-1:0]                   s_axi_bid;
-  logic [AXI_RESP_W-1:0]                 s_axi_bresp;
-  logic                                  s_axi_arvalid;
-  logic                                  s_axi_arready;
-  logic [AXI_ID_W-1:0]                   s_axi_arid;
-  logic [ADDR_W-1:0]                     s_axi_araddr;
-  logic [AXI_LEN_W-1:0]                  s_axi_arlen;
-  logic [AXI_SIZE_W-1:0]                 s_axi_arsize;
-  logic [AXI_BURST_W-1:0]                s_axi_arburst;
-  logic                                  s_axi_arlock;
-  logic [AXI_CACHE_W-1:0]                s_axi_arcache;
-  logic [AXI_PROT_W-1:0]                 s_axi_arprot;
-  logic                                  s_axi_rvalid;
-  logic                                  s_axi_rready;
-  logic [AXI_ID_W-1:0]                   s_axi_rid;
-  logic [DATA_W-1:0]                     s_axi_rdata;
-  logic [AXI_RESP_W-1:0]                 s_axi_rresp;
-  logic                                  s_axi_rlast;
+  logic                                  s0_axi_awvalid;
+  logic                                  s0_axi_awready;
+  logic [AXI_ID_W-1:0]                   s0_axi_awid;
+  logic [ADDR_W-1:0]                     s0_axi_awaddr;
+  logic [AXI_LEN_W-1:0]                  s0_axi_awlen;
+  logic [AXI_SIZE_W-1:0]                 s0_axi_awsize;
+  logic [AXI_BURST_W-1:0]                s0_axi_awburst;
+  logic                                  s0_axi_awlock;
+  logic [AXI_CACHE_W-1:0]                s0_axi_awcache;
+  logic [AXI_PROT_W-1:0]                 s0_axi_awprot;
+  logic [AWUSER_W-1:0]                   s0_axi_awuser;
+  logic                                  s0_axi_wvalid;
+  logic                                  s0_axi_wready;
+  logic [DATA_W-1:0]                     s0_axi_wdata;
+  logic [STRB_W-1:0]                     s0_axi_wstrb;
+  logic                                  s0_axi_wlast;
+  logic                                  s0_axi_bvalid;
+  logic                                  s0_axi_bready;
+  logic [AXI_ID_W-1:0]                   s0_axi_bid;
+  logic [AXI_RESP_W-1:0]                 s0_axi_bresp;
+  logic                                  s0_axi_arvalid;
+  logic                                  s0_axi_arready;
+  logic [AXI_ID_W-1:0]                   s0_axi_arid;
+  logic [ADDR_W-1:0]                     s0_axi_araddr;
+  logic [AXI_LEN_W-1:0]                  s0_axi_arlen;
+  logic [AXI_SIZE_W-1:0]                 s0_axi_arsize;
+  logic [AXI_BURST_W-1:0]                s0_axi_arburst;
+  logic                                  s0_axi_arlock;
+  logic [AXI_CACHE_W-1:0]                s0_axi_arcache;
+  logic [AXI_PROT_W-1:0]                 s0_axi_arprot;
+  logic                                  s0_axi_rvalid;
+  logic                                  s0_axi_rready;
+  logic [AXI_ID_W-1:0]                   s0_axi_rid;
+  logic [DATA_W-1:0]                     s0_axi_rdata;
+  logic [AXI_RESP_W-1:0]                 s0_axi_rresp;
+  logic                                  s0_axi_rlast;
+  logic                                  s1_axi_awvalid;
+  logic                                  s1_axi_awready;
+  logic [AXI_ID_W-1:0]                   s1_axi_awid;
+  logic [ADDR_W-1:0]                     s1_axi_awaddr;
+  logic [AXI_LEN_W-1:0]                  s1_axi_awlen;
+  logic [AXI_SIZE_W-1:0]                 s1_axi_awsize;
+  logic [AXI_BURST_W-1:0]                s1_axi_awburst;
+  logic                                  s1_axi_awlock;
+  logic [AXI_CACHE_W-1:0]                s1_axi_awcache;
+  logic [AXI_PROT_W-1:0]                 s1_axi_awprot;
+  logic [AWUSER_W-1:0]                   s1_axi_awuser;
+  logic                                  s1_axi_wvalid;
+  logic                                  s1_axi_wready;
+  logic [DATA_W-1:0]                     s1_axi_wdata;
+  logic [STRB_W-1:0]                     s1_axi_wstrb;
+  logic                                  s1_axi_wlast;
+  logic                                  s1_axi_bvalid;
+  logic                                  s1_axi_bready;
+  logic [AXI_ID_W-1:0]                   s1_axi_bid;
+  logic [AXI_RESP_W-1:0]                 s1_axi_bresp;
+  logic                                  s1_axi_arvalid;
+  logic                                  s1_axi_arready;
+  logic [AXI_ID_W-1:0]                   s1_axi_arid;
+  logic [ADDR_W-1:0]                     s1_axi_araddr;
+  logic [AXI_LEN_W-1:0]                  s1_axi_arlen;
+  logic [AXI_SIZE_W-1:0]                 s1_axi_arsize;
+  logic [AXI_BURST_W-1:0]                s1_axi_arburst;
+  logic                                  s1_axi_arlock;
+  logic [AXI_CACHE_W-1:0]                s1_axi_arcache;
+  logic [AXI_PROT_W-1:0]                 s1_axi_arprot;
+  logic                                  s1_axi_rvalid;
+  logic                                  s1_axi_rready;
+  logic [AXI_ID_W-1:0]                   s1_axi_rid;
+  logic [DATA_W-1:0]                     s1_axi_rdata;
+  logic [AXI_RESP_W-1:0]                 s1_axi_rresp;
+  logic                                  s1_axi_rlast;
 
   // SLICE PORTS
   logic [NUM_SLICES-1:0]                  slice_req_valid;
@@ -74,7 +110,7 @@ module tb_reset_from_x;
   // MEMORY AXI4
   logic                                  m_axi_awvalid;
   logic                                  m_axi_awready;
-  logic [AXI_ID_W-1:0]                   m_axi_awid;
+  logic [MEM_ID_W-1:0]                   m_axi_awid;
   logic [ADDR_W-1:0]                     m_axi_awaddr;
   logic [AXI_LEN_W-1:0]                  m_axi_awlen;
   logic [AXI_SIZE_W-1:0]                 m_axi_awsize;
@@ -89,11 +125,11 @@ module tb_reset_from_x;
   logic                                  m_axi_wlast;
   logic                                  m_axi_bvalid;
   logic                                  m_axi_bready;
-  logic [AXI_ID_W-1:0]                   m_axi_bid;
+  logic [MEM_ID_W-1:0]                   m_axi_bid;
   logic [AXI_RESP_W-1:0]                 m_axi_bresp;
   logic                                  m_axi_arvalid;
   logic                                  m_axi_arready;
-  logic [AXI_ID_W-1:0]                   m_axi_arid;
+  logic [MEM_ID_W-1:0]                   m_axi_arid;
   logic [ADDR_W-1:0]                     m_axi_araddr;
   logic [AXI_LEN_W-1:0]                  m_axi_arlen;
   logic [AXI_SIZE_W-1:0]                 m_axi_arsize;
@@ -103,7 +139,7 @@ module tb_reset_from_x;
   logic [AXI_PROT_W-1:0]                 m_axi_arprot;
   logic                                  m_axi_rvalid;
   logic                                  m_axi_rready;
-  logic [AXI_ID_W-1:0]                   m_axi_rid;
+  logic [MEM_ID_W-1:0]                   m_axi_rid;
   logic [DATA_W-1:0]                     m_axi_rdata;
   logic [AXI_RESP_W-1:0]                 m_axi_rresp;
   logic                                  m_axi_rlast;
@@ -125,42 +161,78 @@ module tb_reset_from_x;
   bss_top u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .s_axi_awvalid         (s_axi_awvalid),
-      .s_axi_awready         (s_axi_awready),
-      .s_axi_awid            (s_axi_awid),
-      .s_axi_awaddr          (s_axi_awaddr),
-      .s_axi_awlen           (s_axi_awlen),
-      .s_axi_awsize          (s_axi_awsize),
-      .s_axi_awburst         (s_axi_awburst),
-      .s_axi_awlock          (s_axi_awlock),
-      .s_axi_awcache         (s_axi_awcache),
-      .s_axi_awprot          (s_axi_awprot),
-      .s_axi_awuser          (s_axi_awuser),
-      .s_axi_wvalid          (s_axi_wvalid),
-      .s_axi_wready          (s_axi_wready),
-      .s_axi_wdata           (s_axi_wdata),
-      .s_axi_wstrb           (s_axi_wstrb),
-      .s_axi_wlast           (s_axi_wlast),
-      .s_axi_bvalid          (s_axi_bvalid),
-      .s_axi_bready          (s_axi_bready),
-      .s_axi_bid             (s_axi_bid),
-      .s_axi_bresp           (s_axi_bresp),
-      .s_axi_arvalid         (s_axi_arvalid),
-      .s_axi_arready         (s_axi_arready),
-      .s_axi_arid            (s_axi_arid),
-      .s_axi_araddr          (s_axi_araddr),
-      .s_axi_arlen           (s_axi_arlen),
-      .s_axi_arsize          (s_axi_arsize),
-      .s_axi_arburst         (s_axi_arburst),
-      .s_axi_arlock          (s_axi_arlock),
-      .s_axi_arcache         (s_axi_arcache),
-      .s_axi_arprot          (s_axi_arprot),
-      .s_axi_rvalid          (s_axi_rvalid),
-      .s_axi_rready          (s_axi_rready),
-      .s_axi_rid             (s_axi_rid),
-      .s_axi_rdata           (s_axi_rdata),
-      .s_axi_rresp           (s_axi_rresp),
-      .s_axi_rlast           (s_axi_rlast),
+      .s0_axi_awvalid         (s0_axi_awvalid),
+      .s0_axi_awready         (s0_axi_awready),
+      .s0_axi_awid            (s0_axi_awid),
+      .s0_axi_awaddr          (s0_axi_awaddr),
+      .s0_axi_awlen           (s0_axi_awlen),
+      .s0_axi_awsize          (s0_axi_awsize),
+      .s0_axi_awburst         (s0_axi_awburst),
+      .s0_axi_awlock          (s0_axi_awlock),
+      .s0_axi_awcache         (s0_axi_awcache),
+      .s0_axi_awprot          (s0_axi_awprot),
+      .s0_axi_awuser          (s0_axi_awuser),
+      .s0_axi_wvalid          (s0_axi_wvalid),
+      .s0_axi_wready          (s0_axi_wready),
+      .s0_axi_wdata           (s0_axi_wdata),
+      .s0_axi_wstrb           (s0_axi_wstrb),
+      .s0_axi_wlast           (s0_axi_wlast),
+      .s0_axi_bvalid          (s0_axi_bvalid),
+      .s0_axi_bready          (s0_axi_bready),
+      .s0_axi_bid             (s0_axi_bid),
+      .s0_axi_bresp           (s0_axi_bresp),
+      .s0_axi_arvalid         (s0_axi_arvalid),
+      .s0_axi_arready         (s0_axi_arready),
+      .s0_axi_arid            (s0_axi_arid),
+      .s0_axi_araddr          (s0_axi_araddr),
+      .s0_axi_arlen           (s0_axi_arlen),
+      .s0_axi_arsize          (s0_axi_arsize),
+      .s0_axi_arburst         (s0_axi_arburst),
+      .s0_axi_arlock          (s0_axi_arlock),
+      .s0_axi_arcache         (s0_axi_arcache),
+      .s0_axi_arprot          (s0_axi_arprot),
+      .s0_axi_rvalid          (s0_axi_rvalid),
+      .s0_axi_rready          (s0_axi_rready),
+      .s0_axi_rid             (s0_axi_rid),
+      .s0_axi_rdata           (s0_axi_rdata),
+      .s0_axi_rresp           (s0_axi_rresp),
+      .s0_axi_rlast           (s0_axi_rlast),
+      .s1_axi_awvalid         (s1_axi_awvalid),
+      .s1_axi_awready         (s1_axi_awready),
+      .s1_axi_awid            (s1_axi_awid),
+      .s1_axi_awaddr          (s1_axi_awaddr),
+      .s1_axi_awlen           (s1_axi_awlen),
+      .s1_axi_awsize          (s1_axi_awsize),
+      .s1_axi_awburst         (s1_axi_awburst),
+      .s1_axi_awlock          (s1_axi_awlock),
+      .s1_axi_awcache         (s1_axi_awcache),
+      .s1_axi_awprot          (s1_axi_awprot),
+      .s1_axi_awuser          (s1_axi_awuser),
+      .s1_axi_wvalid          (s1_axi_wvalid),
+      .s1_axi_wready          (s1_axi_wready),
+      .s1_axi_wdata           (s1_axi_wdata),
+      .s1_axi_wstrb           (s1_axi_wstrb),
+      .s1_axi_wlast           (s1_axi_wlast),
+      .s1_axi_bvalid          (s1_axi_bvalid),
+      .s1_axi_bready          (s1_axi_bready),
+      .s1_axi_bid             (s1_axi_bid),
+      .s1_axi_bresp           (s1_axi_bresp),
+      .s1_axi_arvalid         (s1_axi_arvalid),
+      .s1_axi_arready         (s1_axi_arready),
+      .s1_axi_arid            (s1_axi_arid),
+      .s1_axi_araddr          (s1_axi_araddr),
+      .s1_axi_arlen           (s1_axi_arlen),
+      .s1_axi_arsize          (s1_axi_arsize),
+      .s1_axi_arburst         (s1_axi_arburst),
+      .s1_axi_arlock          (s1_axi_arlock),
+      .s1_axi_arcache         (s1_axi_arcache),
+      .s1_axi_arprot          (s1_axi_arprot),
+      .s1_axi_rvalid          (s1_axi_rvalid),
+      .s1_axi_rready          (s1_axi_rready),
+      .s1_axi_rid             (s1_axi_rid),
+      .s1_axi_rdata           (s1_axi_rdata),
+      .s1_axi_rresp           (s1_axi_rresp),
+      .s1_axi_rlast           (s1_axi_rlast),
       .slice_req_valid       (slice_req_valid),
       .slice_req_ready       (slice_req_ready),
       .slice_req_tag         (slice_req_tag),
@@ -229,18 +301,23 @@ module tb_reset_from_x;
 
   // CONTROL OUTPUTS
   // Each entry is one port or one slice's valid, so a report names the bit.
-  localparam int NumNamed = 13;
+  localparam int NumNamed = 18;
   localparam int NumControls = NumNamed + NUM_SLICES;
 
   logic [NumControls-1:0] controls;
   string control_names[NumControls];
 
   assign controls = {
-    s_axi_awready,
-    s_axi_wready,
-    s_axi_bvalid,
-    s_axi_arready,
-    s_axi_rvalid,
+    s0_axi_awready,
+    s0_axi_wready,
+    s0_axi_bvalid,
+    s0_axi_arready,
+    s0_axi_rvalid,
+    s1_axi_awready,
+    s1_axi_wready,
+    s1_axi_bvalid,
+    s1_axi_arready,
+    s1_axi_rvalid,
     m_axi_awvalid,
     m_axi_wvalid,
     m_axi_bready,
@@ -253,11 +330,16 @@ module tb_reset_from_x;
   };
 
   localparam string NamedControls[NumNamed] = '{
-      "s_axi_awready",
-      "s_axi_wready",
-      "s_axi_bvalid",
-      "s_axi_arready",
-      "s_axi_rvalid",
+      "s0_axi_awready",
+      "s0_axi_wready",
+      "s0_axi_bvalid",
+      "s0_axi_arready",
+      "s0_axi_rvalid",
+      "s1_axi_awready",
+      "s1_axi_wready",
+      "s1_axi_bvalid",
+      "s1_axi_arready",
+      "s1_axi_rvalid",
       "m_axi_awvalid",
       "m_axi_wvalid",
       "m_axi_bready",
@@ -299,31 +381,56 @@ module tb_reset_from_x;
 
   // INPUTS AT REST
   task automatic drive_idle();
-    s_axi_awvalid = 1'b0;
-    s_axi_awid = '0;
-    s_axi_awaddr = '0;
-    s_axi_awlen = '0;
-    s_axi_awsize = '0;
-    s_axi_awburst = '0;
-    s_axi_awlock = 1'b0;
-    s_axi_awcache = '0;
-    s_axi_awprot = '0;
-    s_axi_awuser = '0;
-    s_axi_wvalid = 1'b0;
-    s_axi_wdata = '0;
-    s_axi_wstrb = '0;
-    s_axi_wlast = 1'b0;
-    s_axi_bready = 1'b1;
-    s_axi_arvalid = 1'b0;
-    s_axi_arid = '0;
-    s_axi_araddr = '0;
-    s_axi_arlen = '0;
-    s_axi_arsize = '0;
-    s_axi_arburst = '0;
-    s_axi_arlock = 1'b0;
-    s_axi_arcache = '0;
-    s_axi_arprot = '0;
-    s_axi_rready = 1'b1;
+    s0_axi_awvalid = 1'b0;
+    s0_axi_awid = '0;
+    s0_axi_awaddr = '0;
+    s0_axi_awlen = '0;
+    s0_axi_awsize = '0;
+    s0_axi_awburst = '0;
+    s0_axi_awlock = 1'b0;
+    s0_axi_awcache = '0;
+    s0_axi_awprot = '0;
+    s0_axi_awuser = '0;
+    s0_axi_wvalid = 1'b0;
+    s0_axi_wdata = '0;
+    s0_axi_wstrb = '0;
+    s0_axi_wlast = 1'b0;
+    s0_axi_bready = 1'b1;
+    s0_axi_arvalid = 1'b0;
+    s0_axi_arid = '0;
+    s0_axi_araddr = '0;
+    s0_axi_arlen = '0;
+    s0_axi_arsize = '0;
+    s0_axi_arburst = '0;
+    s0_axi_arlock = 1'b0;
+    s0_axi_arcache = '0;
+    s0_axi_arprot = '0;
+    s0_axi_rready = 1'b1;
+    s1_axi_awvalid = 1'b0;
+    s1_axi_awid = '0;
+    s1_axi_awaddr = '0;
+    s1_axi_awlen = '0;
+    s1_axi_awsize = '0;
+    s1_axi_awburst = '0;
+    s1_axi_awlock = 1'b0;
+    s1_axi_awcache = '0;
+    s1_axi_awprot = '0;
+    s1_axi_awuser = '0;
+    s1_axi_wvalid = 1'b0;
+    s1_axi_wdata = '0;
+    s1_axi_wstrb = '0;
+    s1_axi_wlast = 1'b0;
+    s1_axi_bready = 1'b1;
+    s1_axi_arvalid = 1'b0;
+    s1_axi_arid = '0;
+    s1_axi_araddr = '0;
+    s1_axi_arlen = '0;
+    s1_axi_arsize = '0;
+    s1_axi_arburst = '0;
+    s1_axi_arlock = 1'b0;
+    s1_axi_arcache = '0;
+    s1_axi_arprot = '0;
+    s1_axi_rready = 1'b1;
     slice_req_ready = '1;
     slice_rsp_valid = '0;
     slice_rsp_tag = '0;
