@@ -555,7 +555,7 @@ Ingress, arbiter and tracker
 - ``ing_cls_next_epoch``: combinational from registers, the epoch of the oldest held line when a holding register is full, else ``rcf_all_active_bank``.
 - ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its port, burst record and response. Both may name the same record. Each ingress takes the events of its own port and sends the B of a record once the record has seen its last beat and every line has retired.
 
-Arbiter bounds, checked by the arbiter's checker and proved at full width: lines enter C0 in acceptance order, every accepted line enters C0 exactly once, a line held while ``trk_ing_free_valid`` is high enters C0 no later than the second cycle with ``trk_ing_free_valid`` high after it was held, and a port never has a held line and a W handshake in one cycle.
+Arbiter bounds, checked by the arbiter's checker and proved at full width: lines enter C0 in acceptance order, every accepted line enters C0 exactly once, a held line enters C0 no later than the second cycle in which ``trk_ing_free_valid`` is high, counting from the cycle after its acceptance, and a port never has a held line and a W handshake in one cycle.
 
 Read gate, tracker and memory master
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -568,7 +568,7 @@ Read gate, tracker and memory master
 Classify and tracker
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its handshake. ``partition`` is the partition charged (the donor for a donor stash).
+- ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its entry cycle (four after ``ing_all_line_c1``). ``partition`` is the partition charged (the donor for a donor stash).
 - ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision, with the line's port in the event's ``port`` field. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held UNCORRECTABLE flag. ``cls_rgs_throttle`` (``part_event_t``) is registered in the same cycle and names the entry partition of a throttled line, which also raises ``cls_rgs_fallback``.
 - ``cls_rgs_ecc`` (``ecc_event_t``): registered, in the cycle of the line's decision, one bit for a corrected and one for an uncorrectable word of a line that uses an entry. It feeds the two ECC counters.
 - ``cls_rgs_ecc_status`` (``ecc_status_t``): registered, the fields of ``ECC_STATUS``. Classify holds them, because the log check of a line needs the status left by the line just before it. Lookups update them at the end of C4, APB reads at the end of the read's access cycle. ``rgs_cls_ecc_clear[1:0]`` (CORRECTED, UNCORRECTABLE) are the W1C pulses, in the access cycle of the ``ECC_STATUS`` write, and a set in the same cycle wins.

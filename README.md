@@ -1,41 +1,47 @@
 # Bingley-SSU
 
-This is release 1.0 of the block with SECDED protection of the steering-tag table and per-partition bandwidth regulators added. Its known issues are listed at the end of this file.
+This is release 1.0 of the block with SECDED protection of the steering-tag table, per-partition bandwidth regulators and a second upstream port added. Its known issues are listed at the end of this file.
 
-Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from a PCIe root port's AXI4 bridge, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
+Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from two PCIe root ports' AXI4 bridges on two identical upstream ports, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
 
 ```
-            AXI4 slave (512b, AWUSER = TPH/RID/PASID)             APB4
-                 |                                                  |
-            +----v------+   +------------+   +-----------+    +-----v------+
- AW/W/B --> | ingress   |-->| classify   |-->| credit    |    | registers  |
- AR/R  <--> | B records |   | TCAM, wins |   | tracker   |    | event log  |
-            | read gate |   | tag table  |   | 16 x 32   |    +-----+------+
-            +----+------+   +-----+------+   +-----+-----+          |
-                 |                |  decision      |          +-----v------+
-            +----v----------------v----------------v---+      | reconfig   |
-            | write tracker, hazard CAM, channel lists |<---->| banks and  |
-            | egress pick, retirement (128 entries)    |      | epochs     |
-            +----+---------------+---------------------+      +------------+
-                 | data buffer   |
-            +----v-----+    +----v------+
-            | slice    |    | memory    |
-            | ports x16|    | master    |
-            +----------+    +-----------+
+   port 0 AXI4 slave     port 1 AXI4 slave (512b, AWUSER = TPH/RID/PASID)   APB4
+        |                     |                                               |
+   +----v------+         +----v------+                                  +-----v------+
+   | ingress 0 |         | ingress 1 |                                  | registers  |
+   | B records |         | B records |                                  | event log  |
+   | read gate |         | read gate |                                  +-----+------+
+   +----+------+         +----+------+                                        |
+        |  holding registers  |                                         +-----v------+
+   +----v---------------------v----+   +------------+   +-----------+   | reconfig   |
+   | ingress arbiter, C0 select    |-->| classify   |-->| credits,  |   | banks and  |
+   +----+--------------------------+   | TCAM, wins |   | regulators|   | epochs     |
+        |                              | tag table  |   +-----+-----+   +-----^------+
+        |                              +-----+------+         |               |
+   +----v------------------------------------v----------------v---+           |
+   | write tracker, hazard CAM, channel lists, egress pick,       |<----------+
+   | retirement (128 entries)                                      |
+   +----+---------------+-------------------------------------------+
+        | data buffer   |
+   +----v-----+    +----v------+
+   | slice    |    | memory    |  reads of both ports, R back by RID
+   | ports x16|    | master    |
+   +----------+    +-----------+
 ```
 
 ## Features
 
-- AXI4 slave with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response.
+- Two identical AXI4 slave ports with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response, each port with its own 128 burst records.
+- An ingress arbiter with a one-line holding register per port: one line per cycle into the shared pipeline, older lines first and round robin between lines accepted in the same cycle, so lines enter in acceptance order across ports and two saturated ports share the pipeline evenly. No ready of one port depends on the other port's inputs, and one port alone keeps the full rate and latency. Order is kept per port and AXI ID, and per line across both ports.
 - Steering by TPH steering tag, by 64 ternary rules on a 112-bit key, or by 16 address windows, chosen at run time, with malformed sideband logged and sent to memory.
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
 - SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, unless an earlier uncorrectable error is still flagged. Check bits C0 and C1 are stored inverted, so a RAM macro whose read data is stuck at 0 or at 1 reads as uncorrectable. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
 - A token-bucket bandwidth regulator per partition, with banked enable, RATE, BURST and refill period. A line of a partition whose bucket is empty goes to memory in the decision cycle, in both fallback modes and without stalling ingress, and a donor stash must pass the donor's own regulator. The regulator follows the decisions across a commit, so every line is decided with its own epoch's settings. Per-partition throttle counters and a live register of empty buckets come with it.
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
-- Memory master with 64 writes outstanding, and reads held behind pending writes to their lines.
+- Memory master with 64 writes outstanding, and reads of both ports held behind pending writes of either port to their lines, including lines waiting in a holding register. Memory IDs are 9 bits, with the port above the ARID, and read data returns to the port the RID names.
 - Double-banked tables with a commit at one cycle boundary. The old bank stays locked until no old-epoch line can still reach a slice or read a table (a stash until its ACK, a memory write until it is picked for the memory port), with shrink, drain and NACK drain redirects to memory.
-- APB4 registers with per-partition stash, fallback and throttle counters, a 16-entry error log and an interrupt with four causes.
+- APB4 registers with per-partition stash, fallback and throttle counters, a 16-entry error log whose entries name the upstream port, and an interrupt with four causes.
 
 What is seen at the ports and registers is specified in the [Bingley-SSU interface specification](doc/interface.rst). Software uses the C register header in `include/`.
 
