@@ -11,6 +11,7 @@ module bss_hazard_cam
     // C1 LINE AND ENTRY STATE
     input logic                   line_valid_c1,
     input logic [     IndexW-1:0] line_index_c1,
+    input logic [     PORT_W-1:0] line_port_c1,
     input logic [   AXI_ID_W-1:0] line_awid_c1,
     input logic [LINE_ADDR_W-1:0] line_addr_c1,
     input logic [    ENTRIES-1:0] entry_pending,     // allocated and not landed
@@ -34,6 +35,7 @@ module bss_hazard_cam
   localparam int PredId = 0;
   localparam int PredLine = 1;
 
+  logic [ENTRIES-1:0][PORT_W-1:0] port_q;
   logic [ENTRIES-1:0][AXI_ID_W-1:0] awid_q;
   logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr_q;
   logic [ENTRIES-1:0] id_tail_q;  // youngest allocated line of its AXI ID
@@ -53,9 +55,11 @@ module bss_hazard_cam
   // Only the tail of each ID and each address can match, so a hit is one-hot
   // and no age order is needed. A predecessor that lands in this cycle is
   // dropped here, and one that lands in the link cycle is dropped below.
+  // An AXI ID orders lines of its own port only, while a line address orders
+  // lines of both ports.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      id_equal[entry]   = awid_q[entry] == line_awid_c1;
+      id_equal[entry]   = {port_q[entry], awid_q[entry]} == {line_port_c1, line_awid_c1};
       line_equal[entry] = line_addr_q[entry] == line_addr_c1;
     end
   end
@@ -71,6 +75,7 @@ module bss_hazard_cam
   // KEYS AND TAILS
   always_ff @(posedge clk) begin
     if (line_valid_c1) begin
+      port_q[line_index_c1] <= line_port_c1;
       awid_q[line_index_c1] <= line_awid_c1;
       line_addr_q[line_index_c1] <= line_addr_c1;
     end
