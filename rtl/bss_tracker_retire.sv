@@ -13,6 +13,7 @@ module bss_tracker_retire
     // ALLOCATION
     input  logic                take_valid_c0,
     input  logic                line_valid_c1,
+    input  logic [  PORT_W-1:0] line_port_c1,
     input  logic [RECORD_W-1:0] line_record_c1,
     input  logic [   RID_W-1:0] line_rid_c1,
     input  logic [ ENTRIES-1:0] alloc_vector,    // entry written by the C1 line
@@ -48,6 +49,7 @@ module bss_tracker_retire
     output err_event_t                 mem_error
 );
 
+  logic [ENTRIES-1:0][PORT_W-1:0] port_q;
   logic [ENTRIES-1:0][RECORD_W-1:0] record_q;
   logic [ENTRIES-1:0][RID_W-1:0] rid_q;
   axi_resp_e [ENTRIES-1:0] resp_q;  // B response of a memory write
@@ -132,6 +134,7 @@ module bss_tracker_retire
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (alloc_vector[entry]) begin
+        port_q[entry] <= line_port_c1;
         record_q[entry] <= line_record_c1;
         rid_q[entry] <= line_rid_c1;
         resp_q[entry] <= RESP_OKAY;
@@ -181,9 +184,11 @@ module bss_tracker_retire
       retire <= '0;
     end else begin
       retire[0].valid  <= retire_low_found;
+      retire[0].port   <= port_q[retire_low_index];
       retire[0].record <= record_q[retire_low_index];
       retire[0].resp   <= resp_q[retire_low_index];
       retire[1].valid  <= retire_high_found && (retire_high_index != retire_low_index);
+      retire[1].port   <= port_q[retire_high_index];
       retire[1].record <= record_q[retire_high_index];
       retire[1].resp   <= resp_q[retire_high_index];
     end
@@ -229,6 +234,7 @@ module bss_tracker_retire
     end else begin
       mem_error.valid <= mm_b_valid && ((mm_b_resp == RESP_SLVERR) || (mm_b_resp == RESP_DECERR));
       mem_error.cause <= ERR_MEM_WRITE;
+      mem_error.port <= port_q[mm_b_index];
       mem_error.source <= rid_q[mm_b_index];
       mem_error.line_addr <= entry_line_addr[mm_b_index];
     end
