@@ -9,8 +9,7 @@ bind bss_write_tracker bss_write_tracker_formal_checker #(
 ) u_bss_write_tracker_formal_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .take_valid_c0   (ing_trk_take_valid_c0),
-    .take_epoch_c0   (ing_trk_take_epoch_c0),
+    .accept_valid    (ing_trk_accept_valid),
     .free_valid      (trk_ing_free_valid),
     .free_index      (trk_ing_free_index),
     .line_c1         (ing_trk_line_c1),

@@ -14,12 +14,12 @@ module bss_write_tracker
     input logic rst_n,
 
     // INGRESS
-    input  logic                       ing_trk_take_valid_c0,
-    input  logic                       ing_trk_take_epoch_c0,
-    input  line_t                      ing_trk_line_c1,
-    output logic                       trk_ing_free_valid,
-    output logic          [IndexW-1:0] trk_ing_free_index,
-    output retire_event_t [       1:0] trk_ing_retire,
+    input  logic                          ing_trk_take_valid_c0,
+    input  logic          [NUM_PORTS-1:0] ing_trk_accept_valid,
+    input  line_t                         ing_trk_line_c1,
+    output logic                          trk_ing_free_valid,
+    output logic          [   IndexW-1:0] trk_ing_free_index,
+    output retire_event_t [          1:0] trk_ing_retire,
 
     // CLASSIFY
     input decision_t cls_trk_decision_c5,
@@ -64,6 +64,7 @@ module bss_write_tracker
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
   localparam int FinalLevels = $clog2(SLICES);
   localparam int FinalW = $clog2(SLICES + 2);
+  localparam int AcceptW = $clog2(NUM_PORTS + 1);
 
   // The retire report mirrors indexes by inversion, so ENTRIES must be a
   // power of two.
@@ -72,6 +73,12 @@ module bss_write_tracker
   end
   if (SLICES < 2) begin : g_slices_check
     $error("bss_write_tracker needs SLICES of at least 2");
+  end
+
+  // Held lines count before they take an entry, so the count must reach
+  // every entry plus one held line per port.
+  if ((ENTRIES + NUM_PORTS) >= (1 << (IndexW + 1))) begin : g_count_check
+    $error("bss_write_tracker in-flight count is too narrow for the held lines");
   end
 
   typedef struct packed {
@@ -132,6 +139,8 @@ module bss_write_tracker
   logic [NUM_BANKS-1:0][SLICES:0] final_bank;  // paths made final per bank, memory last
   logic [NUM_BANKS-1:0][IndexW:0] final_count;
   logic [NUM_BANKS-1:0][IndexW:0] final_count_q;
+  logic [AcceptW-1:0] accept_count;
+  logic [NUM_BANKS-1:0][NUM_PORTS:0][IndexW:0] count_next;  // by number of lines accepted
   logic [ENTRIES-1:0] epoch_vector;
   logic mem_head_epoch;
   logic mem_pick_epoch_q;  // epoch of the memory write delivered in this cycle
@@ -292,6 +301,7 @@ module bss_write_tracker
       .rst_n             (rst_n),
       .line_valid_c1     (ing_trk_line_c1.valid),
       .line_index_c1     (line_index_c1),
+      .line_port_c1      (ing_trk_line_c1.port),
       .line_awid_c1      (ing_trk_line_c1.awid),
       .line_addr_c1      (ing_trk_line_c1.line_addr),
       .entry_pending     (pending_vector),
@@ -564,6 +574,7 @@ module bss_write_tracker
       .rst_n            (rst_n),
       .take_valid_c0    (ing_trk_take_valid_c0),
       .line_valid_c1    (ing_trk_line_c1.valid),
+      .line_port_c1     (ing_trk_line_c1.port),
       .line_record_c1   (ing_trk_line_c1.record),
       .line_rid_c1      (ing_trk_line_c1.user.rid),
       .alloc_vector     (alloc_vector),
@@ -701,8 +712,10 @@ module bss_write_tracker
   end
 
   // IN-FLIGHT COUNTS
-  // A line counts from its W handshake until its path is final: a stash at
-  // its ACK event, a memory write when it is delivered to the memory port.
+  // A line counts from its W handshake, in the bank active in that cycle,
+  // until its path is final: a stash at its ACK event, a memory write when it
+  // is delivered to the memory port. A line that waits in a holding register
+  // is already counted.
   // The sum of the final paths is registered before it is taken off the
   // count, because the ACK index lookup and the sum take most of a cycle.
   // The lock then clears at the end of the third cycle after the last path
@@ -740,6 +753,24 @@ module bss_write_tracker
     end
   end
 
+  // The accepts come late from the W handshakes, so every outcome is summed
+  // from registers first and the accepts only select one.
+  always_comb begin
+    accept_count = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      accept_count += AcceptW'(ing_trk_accept_valid[port]);
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int accepted = 0; accepted <= NUM_PORTS; accepted++) begin
+        count_next[bank][accepted] = trk_rcf_inflight_count[bank] - final_count_q[bank]
+            + (IndexW + 1)'(accepted);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       final_count_q <= '0;
@@ -747,8 +778,8 @@ module bss_write_tracker
     end else begin
       final_count_q <= final_count;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        trk_rcf_inflight_count[bank] <= trk_rcf_inflight_count[bank] - final_count_q[bank]
-            + (IndexW + 1)'(ing_trk_take_valid_c0 && (ing_trk_take_epoch_c0 == bank[0]));
+        trk_rcf_inflight_count[bank] <= (rcf_trk_active_bank == bank[0])
+            ? count_next[bank][accept_count] : count_next[bank][0];
       end
     end
   end

@@ -15,15 +15,14 @@ module bss_write_tracker_formal_checker
     input logic rst_n,
 
     // INGRESS
-    input logic                       take_valid_c0,
-    input logic                       take_epoch_c0,
-    input logic                       free_valid,
-    input logic          [IndexW-1:0] free_index,
+    input logic          [NUM_PORTS-1:0] accept_valid,
+    input logic                          free_valid,
+    input logic          [   IndexW-1:0] free_index,
     // Only the fields that identify a line and its order are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input line_t                      line_c1,
+    input line_t                         line_c1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input retire_event_t [       1:0] retire,
+    input retire_event_t [          1:0] retire,
 
     // CLASSIFY AND RECONFIGURATION
     /* verilator lint_off UNUSEDSIGNAL */
@@ -126,6 +125,7 @@ module bss_write_tracker_formal_checker
   logic [ENTRIES-1:0] epoch_q;
   logic [ENTRIES-1:0][ChannelW-1:0] decided_channel_q;
   logic [ENTRIES-1:0][ChannelW-1:0] outstanding_channel_q;
+  logic [ENTRIES-1:0][PORT_W-1:0] port_q;
   logic [ENTRIES-1:0][AXI_ID_W-1:0] awid_q;
   logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_addr_q;
   logic [1:0][ENTRIES-1:0][ENTRIES-1:0] pred_kind_q;  // older unlanded, 0 by ID, 1 by line
@@ -133,11 +133,12 @@ module bss_write_tracker_formal_checker
   logic [1:0][ENTRIES-1:0] ordered_new;
   logic [NUM_BANKS-1:0][IndexW:0] inflight_q;
   logic [NUM_BANKS-1:0][IndexW:0] final_count_q;  // paths made final in the last cycle
+  logic [NUM_BANKS-1:0][IndexW:0] waiting_q;  // accepted lines not yet in C1
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       ordered_new[0][entry] = active_q[entry] && !landed_q[entry] && !land_now[entry]
-          && awid_q[entry] == line_c1.awid;
+          && port_q[entry] == line_c1.port && awid_q[entry] == line_c1.awid;
       ordered_new[1][entry] = active_q[entry] && !landed_q[entry] && !land_now[entry]
           && line_addr_q[entry] == line_c1.line_addr;
       pred_q[entry] = pred_kind_q[0][entry] | pred_kind_q[1][entry];
@@ -203,6 +204,7 @@ module bss_write_tracker_formal_checker
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (alloc_now[entry]) begin
         epoch_q[entry] <= line_c1.epoch;
+        port_q[entry] <= line_c1.port;
         awid_q[entry] <= line_c1.awid;
         line_addr_q[entry] <= line_c1.line_addr;
       end
@@ -289,7 +291,7 @@ module bss_write_tracker_formal_checker
     inflight_wrong = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       logic [IndexW:0] count;
-      count = (IndexW + 1)'(line_c1.valid && line_c1.epoch == bank[0]) + final_count_q[bank];
+      count = waiting_q[bank] + final_count_q[bank];
       for (int entry = 0; entry < ENTRIES; entry++) begin
         count += (IndexW + 1)'(active_q[entry] && !landed_q[entry] && epoch_q[entry] == bank[0]
             && !(outstanding_q[entry] && outstanding_channel_q[entry] == MemChannel));
@@ -329,7 +331,7 @@ module bss_write_tracker_formal_checker
           end
           if (other != entry && active_q[entry] && active_q[other] && !landed_q[entry]
               && !landed_q[other]) begin
-            order_record_wrong |= (awid_q[entry] == awid_q[other])
+            order_record_wrong |= (port_q[entry] == port_q[other] && awid_q[entry] == awid_q[other])
                 != (pred_kind_q[0][entry][other] || pred_kind_q[0][other][entry]);
             order_record_wrong |= (line_addr_q[entry] == line_addr_q[other])
                 != (pred_kind_q[1][entry][other] || pred_kind_q[1][other][entry]);
@@ -528,9 +530,21 @@ module bss_write_tracker_formal_checker
   else $error("old-epoch stash %0d sent to a slice after its port drained", pick_c7.tag);
 
   // IN-FLIGHT COUNT
-  // Lines count from the W handshake until the path is final, in the epoch
-  // of the line. A final path leaves the count a cycle after its event.
+  // Lines count from the W handshake until the path is final, in the bank
+  // active at the handshake, which is the epoch of the line. A final path
+  // leaves the count a cycle after its event. Lines accepted and not yet in
+  // C1 are counted apart until their C1 line names the entry and epoch.
   logic [NUM_BANKS-1:0][IndexW:0] final_count_d;
+  logic [NUM_BANKS-1:0][IndexW:0] accept_count;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      accept_count[bank] = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        accept_count[bank] += (IndexW + 1)'(accept_valid[port] && active_bank == bank[0]);
+      end
+    end
+  end
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -545,11 +559,13 @@ module bss_write_tracker_formal_checker
     if (!rst_n) begin
       final_count_q <= '0;
       inflight_q <= '0;
+      waiting_q <= '0;
     end else begin
       final_count_q <= final_count_d;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        inflight_q[bank] <= inflight_q[bank] - final_count_q[bank]
-            + (IndexW + 1)'(take_valid_c0 && take_epoch_c0 == bank[0]);
+        inflight_q[bank] <= inflight_q[bank] - final_count_q[bank] + accept_count[bank];
+        waiting_q[bank] <= waiting_q[bank] + accept_count[bank]
+            - (IndexW + 1)'(line_c1.valid && line_c1.epoch == bank[0]);
       end
     end
   end
