@@ -14,7 +14,7 @@ module tb_write_tracker;
 
   // DUT PORTS
   logic ing_trk_take_valid_c0;
-  logic ing_trk_take_epoch_c0;
+  logic [NUM_PORTS-1:0] ing_trk_accept_valid;
   line_t ing_trk_line_c1;
   logic trk_ing_free_valid;
   logic [INDEX_W-1:0] trk_ing_free_index;
@@ -51,7 +51,7 @@ module tb_write_tracker;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .ing_trk_take_valid_c0    (ing_trk_take_valid_c0),
-      .ing_trk_take_epoch_c0    (ing_trk_take_epoch_c0),
+      .ing_trk_accept_valid     (ing_trk_accept_valid),
       .ing_trk_line_c1          (ing_trk_line_c1),
       .trk_ing_free_valid       (trk_ing_free_valid),
       .trk_ing_free_index       (trk_ing_free_index),
@@ -108,6 +108,7 @@ module tb_write_tracker;
   // MODEL STATE
   typedef struct {
     int index;
+    int port;
     int awid;
     logic [LINE_ADDR_W-1:0] line_addr;
     bit epoch;
@@ -115,6 +116,7 @@ module tb_write_tracker;
     int rid;
     int awprot;
     int awcache;
+    longint accept_cycle;
     longint take_cycle;
     longint decide_cycle;
     bit stash;
@@ -133,6 +135,7 @@ module tb_write_tracker;
     int land_channel;
     axi_resp_e resp;
     bit reported;
+    int trigger_slice;  // slice whose head is ACKed in this line's C1 cycle, -1 for none
   } line_rec_t;
 
   typedef struct {
@@ -149,6 +152,7 @@ module tb_write_tracker;
     int partition;
     bit ack_trigger;  // ACK the head of ack_slice in this line's C1 cycle
     int ack_slice;
+    int port;
   } script_t;
 
   typedef struct {
@@ -164,6 +168,11 @@ module tb_write_tracker;
   int decide_at[longint];
   int c1_serial;
   script_t script[$];
+  script_t port_script[NUM_PORTS][$];  // offered whenever the port holds no line
+  line_rec_t held_line[NUM_PORTS];
+  bit held_valid[NUM_PORTS];
+  int held_order[$];  // ports with a held line, oldest first
+  int pointer;  // port that goes first when both accept in one cycle
   request_t slice_queue[NUM_SLICES][$];
   request_t mem_queue[$];
   bit window[NUM_SLICES];
@@ -220,6 +229,7 @@ module tb_write_tracker;
   int error_percent;
   int commit_percent;
   int shrink_percent;
+  int dual_percent;  // per port and cycle, offered whatever the tracker holds
 
   // Coverage of the cases the directed phases aim at
   int cover_cross_channel;
@@ -235,6 +245,10 @@ module tb_write_tracker;
   int cover_pick_release;
   int cover_nack_drain;
   int cover_old_below;  // cycles with only old heads below the pointer beside a new head above it
+  int cover_two_accepts;
+  int cover_held_entry;
+  int cover_port_retire[NUM_PORTS];
+  int cover_port_mem_error[NUM_PORTS];
   longint redirect_log[$];  // cycles of applied redirects
   int reuse_index;
   int unpark_wait[NUM_ENTRIES];  // unpark choices of other entries while ready
@@ -243,7 +257,7 @@ module tb_write_tracker;
   function automatic bit old_in_commit(input int serial, output int commit_slot);
     commit_slot = -1;
     foreach (commits[k]) begin
-      if (commits[k].at >= lines[serial].take_cycle) begin
+      if (commits[k].at >= lines[serial].accept_cycle) begin
         commit_slot = k;
         return 1'b1;
       end
@@ -365,7 +379,7 @@ module tb_write_tracker;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       expected_count[bank] -= final_last[bank];
       final_last[bank] = final_now[bank];
-      final_now[bank] = 0;
+      final_now[bank]  = 0;
       check(int'(trk_rcf_inflight_count[bank]) == expected_count[bank], $sformatf(
             "bank %0d in-flight count %0d, expected %0d",
             bank,
@@ -402,21 +416,23 @@ module tb_write_tracker;
     end
 
     // Retire reports
-    for (int port = 0; port < 2; port++) begin
-      if (trk_ing_retire[port].valid) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (trk_ing_retire[slot].valid) begin
         bit found;
         found = 1'b0;
         for (int index = 0; index < NUM_ENTRIES && !found; index++) begin
           int serial;
           serial = occupant[index];
           if (serial >= 0 && lines[serial].landed && !lines[serial].reported
-              && lines[serial].record == int'(trk_ing_retire[port].record)
-              && lines[serial].resp == trk_ing_retire[port].resp) begin
+              && lines[serial].port == int'(trk_ing_retire[slot].port)
+              && lines[serial].record == int'(trk_ing_retire[slot].record)
+              && lines[serial].resp == trk_ing_retire[slot].resp) begin
             lines[serial].reported = 1'b1;
             found = 1'b1;
+            cover_port_retire[lines[serial].port]++;
           end
         end
-        check(found, $sformatf("retire report %p matches no landed line", trk_ing_retire[port]));
+        check(found, $sformatf("retire report %p matches no landed line", trk_ing_retire[slot]));
       end
     end
 
@@ -617,10 +633,12 @@ module tb_write_tracker;
         expect_mem_error = '{
             1'b1,
             ERR_MEM_WRITE,
+            PORT_W'(lines[request.serial].port),
             16'(lines[request.serial].rid),
             lines[request.serial].line_addr,
             '0
         };
+        cover_port_mem_error[lines[request.serial].port]++;
       end
       land(request.serial, MEM_CHANNEL, resp);
     end
@@ -683,6 +701,7 @@ module tb_write_tracker;
       serial = c1_serial;
       ing_trk_line_c1.valid = 1'b1;
       ing_trk_line_c1.index = INDEX_W'(lines[serial].index);
+      ing_trk_line_c1.port = PORT_W'(lines[serial].port);
       ing_trk_line_c1.record = RECORD_W'(lines[serial].record);
       ing_trk_line_c1.epoch = lines[serial].epoch;
       ing_trk_line_c1.line_addr = lines[serial].line_addr;
@@ -717,87 +736,166 @@ module tb_write_tracker;
       cls_trk_decision_c5.way_mask = WAY_W'(lines[serial].way_mask);
     end
 
-    // C0 take
+    // Acceptance. A port offers only while it holds no line. Lines of the
+    // plain script and of one-port traffic are offered only when they can
+    // enter at once, as with one port in use.
     ing_trk_take_valid_c0 = 1'b0;
-    ing_trk_take_epoch_c0 = rcf_trk_active_bank;
-    if (trk_ing_free_valid && (script.size() > 0 || (traffic_on && $urandom_range(
-            0, 99
-        ) < take_percent))) begin
-      line_rec_t line;
-      int index;
-      index = int'(trk_ing_free_index);
-      // A report names only the record and response, so an earlier report
-      // may have been matched to another landed line with the same pair.
-      // That line takes over as unreported, and the final check still
-      // finds a report that never came.
-      if (occupant[index] >= 0 && lines[occupant[index]].landed
-          && !lines[occupant[index]].reported) begin
-        int previous;
-        previous = occupant[index];
-        foreach (occupant[other]) begin
-          int serial;
-          serial = occupant[other];
-          if (!lines[previous].reported && other != index && serial >= 0
-              && lines[serial].reported && lines[serial].record == lines[previous].record
-              && lines[serial].resp == lines[previous].resp) begin
-            lines[serial].reported   = 1'b0;
-            lines[previous].reported = 1'b1;
+    ing_trk_accept_valid  = '0;
+    begin
+      int candidates[$];
+      int accepted  [$];
+      bit dual;
+      dual = dual_percent > 0 || held_order.size() > 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        dual |= port_script[port].size() > 0;
+      end
+      foreach (held_order[k]) candidates.push_back(held_order[k]);
+      if (dual) begin
+        for (int offset = 0; offset < NUM_PORTS; offset++) begin
+          int port;
+          port = (pointer + offset) % NUM_PORTS;
+          if (!held_valid[port] && port_script[port].size() > 0) begin
+            held_line[port] = new_line(port, 1'b1, port_script[port].pop_front());
+            accepted.push_back(port);
+          end else if (!held_valid[port] && traffic_on && $urandom_range(
+                  0, 99
+              ) < dual_percent) begin
+            held_line[port] = new_line(port, 1'b0, item(0, 0, 1'b0, 0, 0));
+            accepted.push_back(port);
           end
         end
-      end
-      check(
-          occupant[index] < 0 || (lines[occupant[index]].landed && lines[occupant[index]].reported),
-          $sformatf("free index %0d still holds an unreported line", index));
-      line = '{default: 0, resp: RESP_OKAY};
-      line.index = index;
-      line.epoch = rcf_trk_active_bank;
-      line.record = $urandom_range(0, NUM_RECORDS - 1);
-      line.rid = $urandom_range(0, 65535);
-      line.awprot = $urandom_range(0, 7);
-      line.awcache = $urandom_range(0, 15);
-      line.take_cycle = cycle;
-      line.way_mask = $urandom_range(1, 65535);
-      line.id_pred = -1;
-      line.line_pred = -1;
-      if (script.size() > 0) begin
-        script_t item;
-        item = script.pop_front();
-        line.awid = item.awid;
-        line.line_addr = item.line_addr;
-        line.stash = item.stash;
-        line.slice = item.slice;
-        line.partition = item.partition;
-        if (item.ack_trigger) begin
-          forced_ack_cycle[item.ack_slice] = cycle + 1;
+      end else if (trk_ing_free_valid && (script.size() > 0 || (traffic_on && $urandom_range(
+              0, 99
+          ) < take_percent))) begin
+        if (script.size() > 0) begin
+          script_t first;
+          first = script.pop_front();
+          held_line[first.port] = new_line(first.port, 1'b1, first);
+          accepted.push_back(first.port);
+        end else begin
+          held_line[0] = new_line(0, 1'b0, item(0, 0, 1'b0, 0, 0));
+          accepted.push_back(0);
         end
-      end else begin
-        line.awid = $urandom_range(0, id_span - 1);
-        line.line_addr = LINE_ADDR_W'(64'h100 + $urandom_range(0, line_span - 1));
-        line.stash = $urandom_range(0, 99) < stash_percent;
-        line.slice = $urandom_range(0, slice_span - 1);
-        line.partition = $urandom_range(0, partition_span - 1);
       end
-      if (last_by_id.exists(line.awid)) begin
-        line.id_pred = last_by_id[line.awid];
+      foreach (accepted[k]) begin
+        ing_trk_accept_valid[accepted[k]] = 1'b1;
+        expected_count[held_line[accepted[k]].epoch]++;
+        candidates.push_back(accepted[k]);
       end
-      if (last_by_line.exists(line.line_addr)) begin
-        line.line_pred = last_by_line[line.line_addr];
+      if (accepted.size() == NUM_PORTS) begin
+        pointer = (pointer + 1) % NUM_PORTS;
+        cover_two_accepts++;
       end
-      if (occupant[index] >= 0 && reuse_index == index) begin
-        cover_reuse++;
+
+      // C0 entry of the first candidate, and the rest wait
+      if (candidates.size() > 0 && trk_ing_free_valid) begin
+        int port;
+        port = candidates.pop_front();
+        if (held_valid[port]) begin
+          held_valid[port] = 1'b0;
+          void'(held_order.pop_front());
+          cover_held_entry++;
+        end
+        take(held_line[port]);
       end
-      lines.push_back(line);
-      serial = lines.size() - 1;
-      last_by_id[line.awid] = serial;
-      last_by_line[line.line_addr] = serial;
-      occupant[index] = serial;
-      c1_serial = serial;
-      decide_at[cycle+5] = serial;
-      ing_trk_take_valid_c0 = 1'b1;
-      expected_count[line.epoch]++;
-      in_flight++;
-      last_progress = cycle;
+      foreach (candidates[k]) begin
+        if (!held_valid[candidates[k]]) begin
+          held_valid[candidates[k]] = 1'b1;
+          held_order.push_back(candidates[k]);
+        end
+      end
     end
+  endtask
+
+  // A new line in the active bank of its acceptance cycle, from a script
+  // item or at random
+  function automatic line_rec_t new_line(input int port, input bit scripted, input script_t entry);
+    line_rec_t line;
+    line = '{default: 0, resp: RESP_OKAY};
+    line.port = port;
+    line.epoch = rcf_trk_active_bank;
+    line.accept_cycle = cycle;
+    line.record = $urandom_range(0, NUM_RECORDS - 1);
+    line.rid = $urandom_range(0, 65535);
+    line.awprot = $urandom_range(0, 7);
+    line.awcache = $urandom_range(0, 15);
+    line.way_mask = $urandom_range(1, 65535);
+    line.id_pred = -1;
+    line.line_pred = -1;
+    line.trigger_slice = -1;
+    if (scripted) begin
+      line.awid = entry.awid;
+      line.line_addr = entry.line_addr;
+      line.stash = entry.stash;
+      line.slice = entry.slice;
+      line.partition = entry.partition;
+      if (entry.ack_trigger) begin
+        line.trigger_slice = entry.ack_slice;
+      end
+    end else begin
+      line.awid = $urandom_range(0, id_span - 1);
+      line.line_addr = LINE_ADDR_W'(64'h100 + $urandom_range(0, line_span - 1));
+      line.stash = $urandom_range(0, 99) < stash_percent;
+      line.slice = $urandom_range(0, slice_span - 1);
+      line.partition = $urandom_range(0, partition_span - 1);
+    end
+    return line;
+  endfunction
+
+  // C0 entry at the offered free index. Lines enter in acceptance order, and
+  // an AXI ID orders lines of its own port only.
+  task automatic take(input line_rec_t line);
+    int index;
+    int serial;
+    int id_key;
+    index = int'(trk_ing_free_index);
+    // A report names only the port, record and response, so an earlier
+    // report may have been matched to another landed line with the same
+    // triple. That line takes over as unreported, and the final check still
+    // finds a report that never came.
+    if (occupant[index] >= 0 && lines[occupant[index]].landed
+        && !lines[occupant[index]].reported) begin
+      int previous;
+      previous = occupant[index];
+      foreach (occupant[other]) begin
+        int other_serial;
+        other_serial = occupant[other];
+        if (!lines[previous].reported && other != index && other_serial >= 0
+            && lines[other_serial].reported && lines[other_serial].port == lines[previous].port
+            && lines[other_serial].record == lines[previous].record
+            && lines[other_serial].resp == lines[previous].resp) begin
+          lines[other_serial].reported = 1'b0;
+          lines[previous].reported = 1'b1;
+        end
+      end
+    end
+    check(occupant[index] < 0 || (lines[occupant[index]].landed && lines[occupant[index]].reported),
+          $sformatf("free index %0d still holds an unreported line", index));
+    line.index = index;
+    line.take_cycle = cycle;
+    if (line.trigger_slice >= 0) begin
+      forced_ack_cycle[line.trigger_slice] = cycle + 1;
+    end
+    id_key = line.port * 256 + line.awid;
+    if (last_by_id.exists(id_key)) begin
+      line.id_pred = last_by_id[id_key];
+    end
+    if (last_by_line.exists(line.line_addr)) begin
+      line.line_pred = last_by_line[line.line_addr];
+    end
+    if (occupant[index] >= 0 && reuse_index == index) begin
+      cover_reuse++;
+    end
+    lines.push_back(line);
+    serial = lines.size() - 1;
+    last_by_id[id_key] = serial;
+    last_by_line[line.line_addr] = serial;
+    occupant[index] = serial;
+    c1_serial = serial;
+    decide_at[cycle+5] = serial;
+    ing_trk_take_valid_c0 = 1'b1;
+    in_flight++;
+    last_progress = cycle;
   endtask
 
   // CYCLE LOOP
@@ -888,7 +986,10 @@ module tb_write_tracker;
     start = cycle;
     do begin
       wait_cycles(1);
-      busy = script.size() > 0 || in_flight > 0;
+      busy = script.size() > 0 || in_flight > 0 || held_order.size() > 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        busy |= port_script[port].size() > 0;
+      end
       foreach (occupant[index]) begin
         if (occupant[index] >= 0 && !lines[occupant[index]].reported) begin
           busy = 1'b1;
@@ -916,12 +1017,28 @@ module tb_write_tracker;
     error_percent = 5;
     commit_percent = 0;
     shrink_percent = 20;
+    dual_percent = 0;
     mem_release_offset = -1;
   endtask
 
   function automatic script_t item(input int awid, input int line, input bit stash, input int slice,
                                    input int partition);
-    return '{awid, LINE_ADDR_W'(line), stash, slice, partition, 1'b0, 0};
+    return '{awid, LINE_ADDR_W'(line), stash, slice, partition, 1'b0, 0, 0};
+  endfunction
+
+  function automatic script_t port_item(input int port, input int awid, input int line,
+                                        input bit stash, input int slice, input int partition);
+    return '{awid, LINE_ADDR_W'(line), stash, slice, partition, 1'b0, 0, port};
+  endfunction
+
+  function automatic int serial_on_port(input int port, input int awid, input int line);
+    for (int serial = lines.size() - 1; serial >= 0; serial--) begin
+      if (lines[serial].port == port && lines[serial].awid == awid
+          && lines[serial].line_addr == LINE_ADDR_W'(line)) begin
+        return serial;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic int serial_of(input int awid, input int line);
@@ -948,7 +1065,9 @@ module tb_write_tracker;
     foreach (nack_due[slice]) nack_due[slice] = -1;
     set_defaults();
     ing_trk_take_valid_c0 = 1'b0;
-    ing_trk_take_epoch_c0 = 1'b0;
+    ing_trk_accept_valid = '0;
+    pointer = 0;
+    foreach (held_valid[port]) held_valid[port] = 1'b0;
     ing_trk_line_c1 = '0;
     cls_trk_decision_c5 = '0;
     rcf_trk_active_bank = 1'b0;
@@ -1258,8 +1377,10 @@ module tb_write_tracker;
         end
       end
       check(chained == 23 && last_pick - first_pick <= 25, $sformatf(
-            "chain-rate: %0d lines reached memory over %0d cycles", chained,
-            last_pick - first_pick + 1));
+            "chain-rate: %0d lines reached memory over %0d cycles",
+            chained,
+            last_pick - first_pick + 1
+            ));
     end
     set_defaults();
 
@@ -1536,6 +1657,171 @@ module tb_write_tracker;
     end
     set_defaults();
 
+    // Two ports at random: few IDs and lines shared by both ports, with
+    // commits, so lines wait in the holding registers across commits
+    id_span = 6;
+    line_span = 12;
+    slice_span = 4;
+    partition_span = 4;
+    commit_percent = 10;
+    dual_percent = 70;
+    traffic_on = 1'b1;
+    wait_cycles(6000);
+    drain("two-port");
+    set_defaults();
+
+    // Same AWID on both ports: A (port 0) waits for memory and B (port 1,
+    // same AWID, another line) is a stash, which must not wait for A
+    nack_percent = 0;
+    mem_frozen   = 1'b1;
+    port_script[0].push_back(port_item(0, 30, 'h8000, 1'b0, 0, 19));
+    wait_cycles(5);
+    port_script[1].push_back(port_item(1, 30, 'h8001, 1'b1, 1, 19));
+    wait_cycles(60);
+    begin
+      int line_a;
+      int line_b;
+      line_a = serial_on_port(0, 30, 'h8000);
+      line_b = serial_on_port(1, 30, 'h8001);
+      check(
+          line_a >= 0 && line_b >= 0 && lines[line_b].id_pred < 0 && lines[line_b].landed
+                && !lines[line_a].landed,
+          "port-awid: a stash waited for a line of the same AWID on the other port");
+    end
+    mem_frozen = 1'b0;
+    drain("port-awid");
+
+    // Same AWID on one port: the same pair on port 1 is chained
+    mem_frozen = 1'b1;
+    port_script[1].push_back(port_item(1, 31, 'h8010, 1'b0, 0, 19));
+    wait_cycles(5);
+    port_script[1].push_back(port_item(1, 31, 'h8011, 1'b1, 1, 19));
+    wait_cycles(60);
+    begin
+      int line_a;
+      int line_b;
+      line_a = serial_on_port(1, 31, 'h8010);
+      line_b = serial_on_port(1, 31, 'h8011);
+      check(line_a >= 0 && line_b >= 0 && lines[line_b].id_pred == line_a && !lines[line_b].landed,
+            "same-port-awid: a stash did not wait for the older line of its port and AWID");
+      mem_frozen = 1'b0;
+      drain("same-port-awid");
+      check(lines[line_a].land_cycle < lines[line_b].land_cycle,
+            "same-port-awid: the later line landed first");
+    end
+
+    // One line address on both ports, with different AWIDs, one after the
+    // other and then in one cycle: each pair lands in acceptance order
+    mem_frozen = 1'b1;
+    port_script[0].push_back(port_item(0, 32, 'h8100, 1'b0, 0, 19));
+    wait_cycles(5);
+    port_script[1].push_back(port_item(1, 33, 'h8100, 1'b1, 2, 19));
+    wait_cycles(5);
+    port_script[0].push_back(port_item(0, 34, 'h8101, 1'b1, 3, 19));
+    port_script[1].push_back(port_item(1, 35, 'h8101, 1'b0, 0, 19));
+    wait_cycles(60);
+    begin
+      int line_a;
+      int line_b;
+      int line_c;
+      int line_d;
+      int first;
+      int second;
+      line_a = serial_on_port(0, 32, 'h8100);
+      line_b = serial_on_port(1, 33, 'h8100);
+      line_c = serial_on_port(0, 34, 'h8101);
+      line_d = serial_on_port(1, 35, 'h8101);
+      check(
+          line_a >= 0 && line_b >= 0 && lines[line_b].line_pred == line_a && !lines[line_b].landed,
+          "port-line: a stash did not wait for the older line of its address on the other port");
+      check(line_c >= 0 && line_d >= 0 && lines[line_c].accept_cycle == lines[line_d].accept_cycle,
+            "port-line: the two ports did not accept in one cycle");
+      first  = (line_c < line_d) ? line_c : line_d;
+      second = (line_c < line_d) ? line_d : line_c;
+      check(lines[second].line_pred == first && !lines[second].landed,
+            "port-line: the second line of one cycle did not wait for the first");
+      mem_frozen = 1'b0;
+      drain("port-line");
+      check(
+          lines[line_a].land_cycle < lines[line_b].land_cycle
+                && lines[first].land_cycle < lines[second].land_cycle,
+          "port-line: lines of one address landed out of acceptance order");
+    end
+    set_defaults();
+
+    // Retire events and memory errors name the port
+    error_percent = 100;
+    begin
+      script_t first;
+      script_t second;
+      first  = port_item(0, 36, 'h8200, 1'b0, 0, 19);
+      second = port_item(1, 36, 'h8201, 1'b0, 0, 19);
+      port_script[0].push_back(first);
+      port_script[1].push_back(second);
+    end
+    drain("port-errors");
+    check(
+        cover_port_mem_error[0] > 0 && cover_port_mem_error[1] > 0
+              && cover_port_retire[0] > 0 && cover_port_retire[1] > 0,
+        "port-errors: a port never saw its memory error or retire event");
+    set_defaults();
+
+    // Tracker full with a line held on each port: the count holds every
+    // entry and both held lines. A commit then leaves the held lines in the
+    // old bank, which stays locked until they are final. Every line is a
+    // stash to one slice, so no path is final before the slice answers.
+    frozen = '1;
+    mem_frozen = 1'b1;
+    stash_percent = 100;
+    slice_span = 1;
+    dual_percent = 100;
+    traffic_on = 1'b1;
+    wait_cycles(400);
+    traffic_on = 1'b0;
+    check(
+        in_flight == NUM_ENTRIES && held_order.size() == NUM_PORTS
+              && int'(trk_rcf_inflight_count[rcf_trk_active_bank]) == NUM_ENTRIES + NUM_PORTS,
+        $sformatf(
+        "full-held: %0d lines in the tracker, %0d held, count %0d",
+        in_flight,
+        held_order.size(),
+        trk_rcf_inflight_count[rcf_trk_active_bank]
+        ));
+    commit_shrink_request = '0;
+    commit_and_wait();
+    wait_cycles(5);
+    check(
+        rcf_trk_shadow_locked
+              && int'(trk_rcf_inflight_count[!rcf_trk_active_bank]) == NUM_ENTRIES + NUM_PORTS
+              && trk_rcf_inflight_count[rcf_trk_active_bank] == 0,
+        "full-held: the held lines did not stay in the old bank's count");
+    frozen = '0;
+    mem_frozen = 1'b0;
+    drain("full-held");
+    begin
+      longint last_final;
+      int old_lines;
+      last_final = -1;
+      old_lines  = 0;
+      foreach (lines[serial]) begin
+        if (lines[serial].accept_cycle <= commits[$].at && lines[serial].take_cycle > commits[$].at)
+        begin
+          longint final_cycle;
+          old_lines++;
+          final_cycle = (lines[serial].land_channel == MEM_CHANNEL) ? lines[serial].pick_cycle
+              : lines[serial].land_cycle;
+          if (final_cycle > last_final) last_final = final_cycle;
+        end
+      end
+      check(old_lines == NUM_PORTS && commits[$].unlock > last_final, $sformatf(
+            "full-held: %0d held old-epoch lines, last final in %0d, unlocked in %0d",
+            old_lines,
+            last_final,
+            commits[$].unlock
+            ));
+    end
+    set_defaults();
+
     // Every line landed and was reported exactly once
     foreach (lines[serial]) begin
       check(lines[serial].landed && lines[serial].reported, $sformatf(
@@ -1546,6 +1832,7 @@ module tb_write_tracker;
           && cover_redirect > 0 && cover_full > 0 && cover_reuse > 0 && cover_commit > 0
           && cover_recheck_parked > 0
           && cover_pick_release > 0 && cover_nack_drain > 0
+          && cover_two_accepts > 0 && cover_held_entry > 0
           && slice_peak[2] == SLICE_OUTSTANDING && mem_peak == MEM_OUTSTANDING,
         "a planned case was never reached");
     $display("lines %0d, chains across channels %0d, on one channel %0d, NACKs %0d", lines.size(),
@@ -1555,6 +1842,8 @@ module tb_write_tracker;
              cover_reuse);
     $display("redirect re-checks that dropped the choice: %0d", cover_recheck_parked);
     $display("peak outstanding: slice 2 %0d, memory %0d", slice_peak[2], mem_peak);
+    $display("two accepts in one cycle %0d, held lines entered %0d", cover_two_accepts,
+             cover_held_entry);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "%0d checks failed", failed);
