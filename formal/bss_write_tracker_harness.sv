@@ -9,13 +9,14 @@ module bss_write_tracker_harness
     parameter bit PROGRESS = 1'b0,  // ready ports, bounded answers, no NACK and no commit
     parameter bit PROGRESS_EVENTS = 1'b0,  // with PROGRESS, NACKs and one commit are allowed
     parameter int RESPONSE_BOUND = 4,
-    parameter int TAKE_CYCLES = 0,  // cycles after reset in which lines are taken, 0 for no limit
+    parameter int TAKE_CYCLES = 0,  // cycles after reset in which lines are accepted, 0 for no limit
     localparam int IndexW = $clog2(ENTRIES),
     localparam int ChannelW = $clog2(SLICES + 1)
 ) (
     input logic                           clk,
     input logic                           rst_n,
-    input logic                           take_request,
+    input logic      [NUM_PORTS-1:0]      accept_request,
+    input logic                           line_port,
     input logic                           line_awid,
     input logic                           line_addr,
     input logic                           decision_stash,
@@ -69,13 +70,13 @@ module bss_write_tracker_harness
       assume (!commit_request);
     end
     if (TAKE_CYCLES > 0 && int'(cycle_q) >= TAKE_CYCLES) begin
-      assume (!take_request);
+      assume (accept_request == '0);
     end
   end
 
   // TRACKER PINS
   logic take_valid_c0;
-  logic take_epoch_c0;
+  logic [NUM_PORTS-1:0] accept_valid;
   line_t line_c1;
   logic free_valid;
   logic [IndexW-1:0] free_index;
@@ -98,24 +99,62 @@ module bss_write_tracker_harness
   axi_resp_e mm_b_resp;
 
   // INGRESS
-  // A line is taken only on an offered index, in the active bank of its
-  // cycle, and shows up in C1 with two AXI IDs and two line addresses.
+  // Each port accepts a line only while it holds none. Accepted lines wait
+  // in acceptance order, each with the active bank of its acceptance cycle,
+  // and the oldest enters C0 whenever an index is offered. The line shows up
+  // in C1 with a free port, two AXI IDs and two line addresses, which the
+  // tracker orders whatever port accepted the line.
+  localparam int HeldW = $clog2(NUM_PORTS + 1);
+
+  logic [HeldW-1:0] held_count_q;
+  logic [NUM_PORTS-1:0] held_epoch_q;  // oldest first
+  logic [HeldW-1:0] accept_count;
+  logic [HeldW-1:0] waiting_count;
+  logic [NUM_PORTS:0] waiting_epoch;
+  logic take_epoch_c0;
   logic line_valid_q;
   logic [IndexW-1:0] line_index_q;
   logic line_epoch_q;
 
-  assign take_valid_c0 = take_request && free_valid;
-  assign take_epoch_c0 = active_bank;
+  always_comb begin
+    accept_count = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      accept_valid[port] = accept_request[port] && (int'(held_count_q) + port < NUM_PORTS);
+      accept_count += HeldW'(accept_valid[port]);
+    end
+    waiting_count = held_count_q + accept_count;
+    waiting_epoch = '0;
+    for (int slot = 0; slot <= NUM_PORTS; slot++) begin
+      waiting_epoch[slot] = (slot < int'(held_count_q)) ? held_epoch_q[slot] : active_bank;
+    end
+  end
+
+  assign take_valid_c0 = free_valid && waiting_count != '0;
+  assign take_epoch_c0 = waiting_epoch[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_count_q <= '0;
+      held_epoch_q <= '0;
       line_valid_q <= 1'b0;
       line_index_q <= '0;
       line_epoch_q <= 1'b0;
     end else begin
+      held_count_q <= waiting_count - HeldW'(take_valid_c0);
+      held_epoch_q <= take_valid_c0 ? waiting_epoch[NUM_PORTS:1] : waiting_epoch[NUM_PORTS-1:0];
       line_valid_q <= take_valid_c0;
       line_index_q <= free_index;
       line_epoch_q <= take_epoch_c0;
+    end
+  end
+
+  // A run with a limited number of lines takes each line in its acceptance
+  // cycle, so the landing bound counts the same lines as with one port.
+  always_comb begin
+    assume (int'(held_count_q) <= NUM_PORTS);
+    if (TAKE_CYCLES > 0) begin
+      assume ($countones(accept_request) <= 1);
+      assume (accept_request == '0 || (free_valid && held_count_q == '0));
     end
   end
 
@@ -125,6 +164,7 @@ module bss_write_tracker_harness
     line_c1.index = INDEX_W'(line_index_q);
     line_c1.record = RECORD_W'(line_index_q);
     line_c1.epoch = line_epoch_q;
+    line_c1.port = PORT_W'(line_port);
     line_c1.line_addr = LINE_ADDR_W'(line_addr);
     line_c1.awid = AXI_ID_W'(line_awid);
   end
@@ -511,6 +551,8 @@ module bss_write_tracker_harness
         end
         links_wrong |= u_dut.u_hazard_cam.id_tail_q[entry] == younger_id;
         links_wrong |= u_dut.u_hazard_cam.line_tail_q[entry] == younger_line;
+        links_wrong |= u_dut.u_hazard_cam.port_q[entry]
+            != u_dut.u_bss_write_tracker_formal_checker.port_q[entry];
         links_wrong |= u_dut.u_hazard_cam.awid_q[entry]
             != u_dut.u_bss_write_tracker_formal_checker.awid_q[entry];
         links_wrong |= u_dut.u_hazard_cam.line_addr_q[entry]
@@ -638,6 +680,14 @@ module bss_write_tracker_harness
     internals_wrong |= mm_pick_valid_c7 && u_dut.mem_pick_epoch_q != epoch[pick_c7.tag[IndexW-1:0]];
     internals_wrong |= u_dut.final_count_q
         != u_dut.u_bss_write_tracker_formal_checker.final_count_q;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [IndexW:0] waiting;
+      waiting = (IndexW + 1)'(line_c1.valid && line_c1.epoch == bank[0]);
+      for (int slot = 0; slot < NUM_PORTS; slot++) begin
+        waiting += (IndexW + 1)'(slot < int'(held_count_q) && held_epoch_q[slot] == bank[0]);
+      end
+      internals_wrong |= u_dut.u_bss_write_tracker_formal_checker.waiting_q[bank] != waiting;
+    end
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic old;
       internals_wrong |= active[entry] && u_dut.info_q[entry].epoch != epoch[entry];
@@ -755,6 +805,13 @@ module bss_write_tracker_harness
   formal_cover_full :
   cover property (@(posedge clk) disable iff (!rst_n) !free_valid && &active);
 
+  formal_cover_two_accepts :
+  cover property (@(posedge clk) disable iff (!rst_n) &accept_valid);
+
+  formal_cover_held_old_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_valid_c0 && held_count_q != '0 && held_epoch_q[0] != active_bank);
+
   // DESIGN
   /* verilator lint_off PINCONNECTEMPTY */
   bss_write_tracker #(
@@ -766,7 +823,7 @@ module bss_write_tracker_harness
       .clk                      (clk),
       .rst_n                    (rst_n),
       .ing_trk_take_valid_c0    (take_valid_c0),
-      .ing_trk_take_epoch_c0    (take_epoch_c0),
+      .ing_trk_accept_valid     (accept_valid),
       .ing_trk_line_c1          (line_c1),
       .trk_ing_free_valid       (free_valid),
       .trk_ing_free_index       (free_index),
