@@ -26,6 +26,7 @@ bind bss_write_tracker bss_write_tracker_checker #(
     .mm_trk_b_index       (mm_trk_b_index),
     .mem_pick_epoch       (mem_pick_epoch_q),
     .mem_pick_expected    (epoch_vector[trk_all_pick_c7.tag[IndexW-1:0]]),
+    .inflight_count       (trk_rcf_inflight_count),
     .state_q              (state_q),
     .channel_q            (channel_q),
     .link_bits            ((ENTRIES * 2 * (IndexW + 4))'(u_links.link_q)),

@@ -15,25 +15,26 @@ module bss_write_tracker_checker
     input logic rst_n,
 
     // PORTS
-    input logic                      ing_trk_take_valid_c0,
-    input logic                      line_valid_c1,
-    input logic         [IndexW-1:0] line_index_c1,
-    input logic                      trk_ing_free_valid,
-    input logic         [IndexW-1:0] trk_ing_free_index,
-    input logic                      decision_valid_c5,
-    input logic         [IndexW-1:0] decision_index_c5,
-    input logic         [IndexW-1:0] expected_index_c5,
-    input logic         [SLICES-1:0] sp_trk_ready,
-    input logic                      mm_trk_ready,
-    input logic         [SLICES-1:0] trk_sp_pick_valid_c7,
-    input logic                      trk_mm_pick_valid_c7,
-    input logic         [IndexW-1:0] pick_tag_c7,
-    input index_event_t [SLICES-1:0] sp_trk_ack,
-    input index_event_t [SLICES-1:0] sp_trk_nack,
-    input logic                      mm_trk_b_valid,
-    input logic         [IndexW-1:0] mm_trk_b_index,
-    input logic                      mem_pick_epoch,
-    input logic                      mem_pick_expected,
+    input logic                                   ing_trk_take_valid_c0,
+    input logic                                   line_valid_c1,
+    input logic         [   IndexW-1:0]           line_index_c1,
+    input logic                                   trk_ing_free_valid,
+    input logic         [   IndexW-1:0]           trk_ing_free_index,
+    input logic                                   decision_valid_c5,
+    input logic         [   IndexW-1:0]           decision_index_c5,
+    input logic         [   IndexW-1:0]           expected_index_c5,
+    input logic         [   SLICES-1:0]           sp_trk_ready,
+    input logic                                   mm_trk_ready,
+    input logic         [   SLICES-1:0]           trk_sp_pick_valid_c7,
+    input logic                                   trk_mm_pick_valid_c7,
+    input logic         [   IndexW-1:0]           pick_tag_c7,
+    input index_event_t [   SLICES-1:0]           sp_trk_ack,
+    input index_event_t [   SLICES-1:0]           sp_trk_nack,
+    input logic                                   mm_trk_b_valid,
+    input logic         [   IndexW-1:0]           mm_trk_b_index,
+    input logic                                   mem_pick_epoch,
+    input logic                                   mem_pick_expected,
+    input logic         [NUM_BANKS-1:0][IndexW:0] inflight_count,
 
     // ENTRY STATE
     input entry_state_e [        ENTRIES-1:0]               state_q,
@@ -264,6 +265,22 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_mm_pick_valid_c7 |-> mem_pick_epoch == mem_pick_expected)
   else $error("memory pick of entry %0d carries the wrong epoch", pick_tag_c7);
+
+  // IN-FLIGHT RANGE
+  // A counted line holds an entry or waits in its port's holding register,
+  // so both banks together never count more than that.
+  logic [IndexW+1:0] inflight_total;
+
+  always_comb begin
+    inflight_total = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      inflight_total += (IndexW + 2)'(inflight_count[bank]);
+    end
+  end
+
+  inflight_within_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(inflight_total) <= ENTRIES + NUM_PORTS)
+  else $error("%0d lines counted in flight, more than the entries and held lines", inflight_total);
 
   // OUTSTANDING LIMITS
   always_ff @(posedge clk or negedge rst_n) begin

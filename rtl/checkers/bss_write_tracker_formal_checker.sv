@@ -436,6 +436,37 @@ module bss_write_tracker_formal_checker
       && retire[0].valid == reported_q[0] && retire[1].valid == reported_q[1])
   else $error("retire events do not match the entries reported");
 
+  // Each retire event goes to the port of a reported entry, in either order.
+  logic [NUM_PORTS-1:0][1:0] reported_ports_d;
+  logic [NUM_PORTS-1:0][1:0] reported_ports_q;
+  logic [NUM_PORTS-1:0][1:0] retire_ports;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      reported_ports_d[port] = '0;
+      retire_ports[port] = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        reported_ports_d[port] += 2'(report[entry] && port_q[entry] == PORT_W'(port));
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        retire_ports[port] += 2'(retire[slot].valid && retire[slot].port == PORT_W'(port));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_ports_q <= '0;
+    end else begin
+      reported_ports_q <= reported_ports_d;
+    end
+  end
+
+  formal_retire_port :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_ports == reported_ports_q)
+  else
+    $error("retire events name ports %p, the reported entries %p", retire_ports, reported_ports_q);
+
   // ORDER
   // A pick finds every unlanded older entry of its ID or line already sent
   // on its own channel, and a landing finds none unlanded.
