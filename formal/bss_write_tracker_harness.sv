@@ -691,6 +691,8 @@ module bss_write_tracker_harness
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic old;
       internals_wrong |= active[entry] && u_dut.info_q[entry].epoch != epoch[entry];
+      internals_wrong |= active[entry]
+          && u_dut.u_retire.port_q[entry] != u_dut.u_bss_write_tracker_formal_checker.port_q[entry];
       old = u_dut.u_bss_write_tracker_formal_checker.locked_q
           && epoch[entry] != u_dut.u_bss_write_tracker_formal_checker.active_bank_q;
       if (u_dut.u_bss_write_tracker_formal_checker.decided_q[entry] && !landed[entry]) begin
