@@ -14,22 +14,22 @@ module bss_mem_master
     output logic         [INDEX_W-1:0] mm_trk_b_index,
     output axi_resp_e                  mm_trk_b_resp,
 
-    // READS FROM THE READ GATE
-    input  logic                   rgt_mm_ar_valid,
-    output logic                   mm_rgt_ar_ready,
-    input  logic [   AXI_ID_W-1:0] rgt_mm_ar_id,
-    input  logic [     ADDR_W-1:0] rgt_mm_ar_addr,
-    input  logic [  AXI_LEN_W-1:0] rgt_mm_ar_len,
-    input  logic [ AXI_SIZE_W-1:0] rgt_mm_ar_size,
-    input  logic [AXI_BURST_W-1:0] rgt_mm_ar_burst,
-    input  logic                   rgt_mm_ar_lock,
-    input  logic [AXI_CACHE_W-1:0] rgt_mm_ar_cache,
-    input  logic [ AXI_PROT_W-1:0] rgt_mm_ar_prot,
+    // READS FROM THE READ GATES
+    input  logic [NUM_PORTS-1:0]                  rgt_mm_ar_valid,
+    output logic [NUM_PORTS-1:0]                  mm_rgt_ar_ready,
+    input  logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] rgt_mm_ar_id,
+    input  logic [NUM_PORTS-1:0][     ADDR_W-1:0] rgt_mm_ar_addr,
+    input  logic [NUM_PORTS-1:0][  AXI_LEN_W-1:0] rgt_mm_ar_len,
+    input  logic [NUM_PORTS-1:0][ AXI_SIZE_W-1:0] rgt_mm_ar_size,
+    input  logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] rgt_mm_ar_burst,
+    input  logic [NUM_PORTS-1:0]                  rgt_mm_ar_lock,
+    input  logic [NUM_PORTS-1:0][AXI_CACHE_W-1:0] rgt_mm_ar_cache,
+    input  logic [NUM_PORTS-1:0][ AXI_PROT_W-1:0] rgt_mm_ar_prot,
 
     // MEMORY AXI4 MASTER
     output logic                   m_axi_awvalid,
     input  logic                   m_axi_awready,
-    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [   MEM_ID_W-1:0] m_axi_awid,
     output logic [     ADDR_W-1:0] m_axi_awaddr,
     output logic [  AXI_LEN_W-1:0] m_axi_awlen,
     output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
@@ -47,13 +47,13 @@ module bss_mem_master
 
     // All writes use ID 0, so BID carries nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *) input logic [AXI_ID_W-1:0] m_axi_bid,
+    (* unused *) input logic [MEM_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
     output logic                   m_axi_arvalid,
     input  logic                   m_axi_arready,
-    output logic [   AXI_ID_W-1:0] m_axi_arid,
+    output logic [   MEM_ID_W-1:0] m_axi_arid,
     output logic [     ADDR_W-1:0] m_axi_araddr,
     output logic [  AXI_LEN_W-1:0] m_axi_arlen,
     output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
@@ -63,18 +63,18 @@ module bss_mem_master
     output logic [ AXI_PROT_W-1:0] m_axi_arprot,
     input  logic                   m_axi_rvalid,
     output logic                   m_axi_rready,
-    input  logic [   AXI_ID_W-1:0] m_axi_rid,
+    input  logic [   MEM_ID_W-1:0] m_axi_rid,
     input  logic [     DATA_W-1:0] m_axi_rdata,
     input  logic [ AXI_RESP_W-1:0] m_axi_rresp,
     input  logic                   m_axi_rlast,
 
     // UPSTREAM READ DATA
-    output logic                  s_axi_rvalid,
-    input  logic                  s_axi_rready,
-    output logic [  AXI_ID_W-1:0] s_axi_rid,
-    output logic [    DATA_W-1:0] s_axi_rdata,
-    output logic [AXI_RESP_W-1:0] s_axi_rresp,
-    output logic                  s_axi_rlast
+    output logic [NUM_PORTS-1:0]                 s_axi_rvalid,
+    input  logic [NUM_PORTS-1:0]                 s_axi_rready,
+    output logic [NUM_PORTS-1:0][  AXI_ID_W-1:0] s_axi_rid,
+    output logic [NUM_PORTS-1:0][    DATA_W-1:0] s_axi_rdata,
+    output logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] s_axi_rresp,
+    output logic [NUM_PORTS-1:0]                 s_axi_rlast
 );
 
   localparam int QueueDepth = 3;  // behind the output register, four in all
@@ -87,7 +87,7 @@ module bss_mem_master
   } mem_write_t;
 
   typedef struct packed {
-    logic [AXI_ID_W-1:0]    id;
+    logic [MEM_ID_W-1:0]    id;
     logic [ADDR_W-1:0]      addr;
     logic [AXI_LEN_W-1:0]   len;
     logic [AXI_SIZE_W-1:0]  size;
@@ -262,26 +262,56 @@ module bss_mem_master
     end
   end
 
-  // READ ADDRESS
+  // READ ARBITRATION
+  if (NUM_PORTS != 2) begin : g_port_check
+    $error("bss_mem_master arbitrates exactly two read gates");
+  end
+
+  // The grant is registered, so a gate's ready stays a flop term and the
+  // gate's issue path is as short as with one port. A port that becomes valid
+  // while the grant names an idle port loses one cycle.
+  logic [PORT_W-1:0] read_grant_q;
+  logic [PORT_W-1:0] read_other;
+  logic skid_in_ready;
+  logic read_taken;
+  logic grant_waiting;
   read_request_t read_in;
   read_request_t read_out;
 
-  assign read_in.id = rgt_mm_ar_id;
-  assign read_in.addr = rgt_mm_ar_addr;
-  assign read_in.len = rgt_mm_ar_len;
-  assign read_in.size = rgt_mm_ar_size;
-  assign read_in.burst = rgt_mm_ar_burst;
-  assign read_in.lock = rgt_mm_ar_lock;
-  assign read_in.cache = rgt_mm_ar_cache;
-  assign read_in.prot = rgt_mm_ar_prot;
+  assign read_other = ~read_grant_q;
+  assign read_taken = rgt_mm_ar_valid[read_grant_q] && skid_in_ready;
+  assign grant_waiting = rgt_mm_ar_valid[read_grant_q] && !skid_in_ready;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_read_ready
+    assign mm_rgt_ar_ready[p] = skid_in_ready && (read_grant_q == PORT_W'($unsigned(p)));
+  end
+
+  // The grant moves to the other port when that port is waiting and the
+  // granted one was just served or has nothing to send.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_grant_q <= '0;
+    end else if (rgt_mm_ar_valid[read_other] && !grant_waiting) begin
+      read_grant_q <= read_other;
+    end
+  end
+
+  assign read_in.id = {read_grant_q, rgt_mm_ar_id[read_grant_q]};
+  assign read_in.addr = rgt_mm_ar_addr[read_grant_q];
+  assign read_in.len = rgt_mm_ar_len[read_grant_q];
+  assign read_in.size = rgt_mm_ar_size[read_grant_q];
+  assign read_in.burst = rgt_mm_ar_burst[read_grant_q];
+  assign read_in.lock = rgt_mm_ar_lock[read_grant_q];
+  assign read_in.cache = rgt_mm_ar_cache[read_grant_q];
+  assign read_in.prot = rgt_mm_ar_prot[read_grant_q];
 
   bss_skid #(
       .WIDTH($bits(read_request_t))
   ) u_read_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rgt_mm_ar_valid),
-      .in_ready (mm_rgt_ar_ready),
+      .in_valid (read_taken),
+      .in_ready (skid_in_ready),
       .in_data  (read_in),
       .out_valid(m_axi_arvalid),
       .out_ready(m_axi_arready),
@@ -297,12 +327,18 @@ module bss_mem_master
   assign m_axi_arcache = read_out.cache;
   assign m_axi_arprot = read_out.prot;
 
-  // READ DATA
-  assign s_axi_rvalid = m_axi_rvalid && active_q;
-  assign m_axi_rready = s_axi_rready && active_q;
-  assign s_axi_rid = m_axi_rid;
-  assign s_axi_rdata = m_axi_rdata;
-  assign s_axi_rresp = m_axi_rresp;
-  assign s_axi_rlast = m_axi_rlast;
+  // READ DATA BY PORT
+  logic [PORT_W-1:0] read_port;
+
+  assign read_port = m_axi_rid[MEM_ID_W-1-:PORT_W];
+  assign m_axi_rready = s_axi_rready[read_port] && active_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_read_data
+    assign s_axi_rvalid[p] = m_axi_rvalid && active_q && (read_port == PORT_W'($unsigned(p)));
+    assign s_axi_rid[p] = m_axi_rid[AXI_ID_W-1:0];
+    assign s_axi_rdata[p] = m_axi_rdata;
+    assign s_axi_rresp[p] = m_axi_rresp;
+    assign s_axi_rlast[p] = m_axi_rlast;
+  end
 
 endmodule

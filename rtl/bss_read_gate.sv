@@ -18,14 +18,11 @@ module bss_read_gate
     input  logic [AXI_CACHE_W-1:0] s_axi_arcache,
     input  logic [ AXI_PROT_W-1:0] s_axi_arprot,
 
-    // C0 TAKE
-    // A line in C0 in the capture cycle was accepted after the AR, so the C0
-    // take is not read. Its index and address stay as ports only because the
-    // read gate is their last reader at the top level.
-    /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *) input logic [INDEX_W-1:0] ing_all_take_index_c0,
-    (* unused *) input logic [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // C0 TAKE AND HOLDING REGISTERS
+    input logic [NUM_PORTS-1:0]                  ing_rgt_take_held,
+    input logic [  INDEX_W-1:0]                  ing_all_take_index_c0,
+    input logic [NUM_PORTS-1:0]                  ing_rgt_held_valid,
+    input logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr,
 
     // WRITE LINES IN FLIGHT
     // Of the C1 line only its valid bit, index and address are read.
@@ -73,6 +70,7 @@ module bss_read_gate
   logic [AR_QUEUE_DEPTH-1:0] slot_armed_q;  // wait vector captured
   logic [AR_QUEUE_DEPTH-1:0] slot_clear_q;  // armed and waiting for nothing
   logic [AR_QUEUE_DEPTH-1:0][NUM_ENTRIES-1:0] slot_wait_q;
+  logic [AR_QUEUE_DEPTH-1:0][NUM_PORTS-1:0] slot_hold_q;  // waits on a holding register
   logic [SlotW-1:0] write_slot_q;
   logic [SlotW-1:0] read_slot_q;
   logic [CountW-1:0] count_q;
@@ -98,6 +96,9 @@ module bss_read_gate
   logic [NUM_ENTRIES-1:0] line_match;
   logic [NUM_ENTRIES-1:0] c1_hit;
   logic [NUM_ENTRIES-1:0] capture_wait;
+  logic [NUM_PORTS-1:0] held_in_range;
+  logic [NUM_PORTS-1:0] capture_hold;
+  logic [NUM_ENTRIES-1:0] take_onehot;
 
   // HANDSHAKES
   assign s_axi_arready = init_done && (count_q != FullCount);
@@ -228,8 +229,9 @@ module bss_read_gate
 
   // WAIT VECTOR CAPTURE
   // Tracker entries are pending from C2, so in the cycle after the AR they
-  // cover every line accepted before it. The C1 line was accepted with the AR
-  // and is waited for too, which the ordering rules allow.
+  // cover every line that entered C0 before it. The C1 line entered with the
+  // AR and is waited for too, which the ordering rules allow. A line in C0 now
+  // that was not held was accepted after the AR and is left out.
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
     logic [LINE_ADDR_W-1:0] entry_line;
 
@@ -238,15 +240,32 @@ module bss_read_gate
         && (entry_line[PAGE_LINE_W-1:0] >= lowest_line_q)
         && (entry_line[PAGE_LINE_W-1:0] <= highest_line_q);
     assign c1_hit[i] = ing_all_line_c1.valid && (ing_all_line_c1.index == INDEX_W'($unsigned(i)));
+    assign take_onehot[i] = (ing_all_take_index_c0 == INDEX_W'($unsigned(i)));
+  end
+
+  // Held lines have no tracker index yet. One that enters C0 in the capture
+  // cycle is waited for at its take index, any other by its holding register.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_held
+    logic [LINE_ADDR_W-1:0] held_line;
+
+    assign held_line = ing_rgt_held_line_addr[p];
+    assign held_in_range[p] = ing_rgt_held_valid[p]
+        && (held_line[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page_q)
+        && (held_line[PAGE_LINE_W-1:0] >= lowest_line_q)
+        && (held_line[PAGE_LINE_W-1:0] <= highest_line_q);
+    assign capture_hold[p] = held_in_range[p] && !ing_rgt_take_held[p];
   end
 
   always_comb begin
     logic c1_in_range;
+    logic take_in_range;
 
     c1_in_range = (ing_all_line_c1.line_addr[LINE_ADDR_W-1:PAGE_LINE_W] == capture_page_q)
         && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] >= lowest_line_q)
         && (ing_all_line_c1.line_addr[PAGE_LINE_W-1:0] <= highest_line_q);
-    capture_wait = ((trk_rgt_pending & line_match) | (c1_in_range ? c1_hit : '0)) & ~trk_rgt_retire;
+    take_in_range = |(held_in_range & ing_rgt_take_held);
+    capture_wait = (((trk_rgt_pending & line_match) | (c1_in_range ? c1_hit : '0)) & ~trk_rgt_retire)
+        | (take_in_range ? take_onehot : '0);
   end
 
   // SLOTS
@@ -254,10 +273,12 @@ module bss_read_gate
     logic fill;
     logic capture_here;
     logic leave;
+    logic hold_moves;
 
     assign fill = ar_handshake && (write_slot_q == SlotW'($unsigned(s)));
     assign capture_here = capture_valid_q && (capture_slot_q == SlotW'($unsigned(s)));
     assign leave = issue && (read_slot_q == SlotW'($unsigned(s)));
+    assign hold_moves = |(slot_hold_q[s] & ing_rgt_take_held);
 
     always_ff @(posedge clk) begin
       if (fill) begin
@@ -281,13 +302,26 @@ module bss_read_gate
       end
     end
 
+    // A held line that enters C0 hands its wait over to its new index. The
+    // index was free, so a retire pulse on it belongs to the old line and must
+    // not clear the new bit.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_wait_q[s] <= '0;
       end else if (capture_here) begin
         slot_wait_q[s] <= capture_wait;
       end else if (slot_armed_q[s]) begin
-        slot_wait_q[s] <= slot_wait_q[s] & ~trk_rgt_retire;
+        slot_wait_q[s] <= (slot_wait_q[s] & ~trk_rgt_retire) | (hold_moves ? take_onehot : '0);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_hold_q[s] <= '0;
+      end else if (capture_here) begin
+        slot_hold_q[s] <= capture_hold;
+      end else if (slot_armed_q[s]) begin
+        slot_hold_q[s] <= slot_hold_q[s] & ~ing_rgt_take_held;
       end
     end
 
@@ -295,7 +329,8 @@ module bss_read_gate
       if (!rst_n) begin
         slot_clear_q[s] <= 1'b0;
       end else begin
-        slot_clear_q[s] <= slot_armed_q[s] && !leave && ((slot_wait_q[s] & ~trk_rgt_retire) == '0);
+        slot_clear_q[s] <= slot_armed_q[s] && !leave && (slot_hold_q[s] == '0)
+            && ((slot_wait_q[s] & ~trk_rgt_retire) == '0);
       end
     end
   end

@@ -2,39 +2,56 @@
 module bss_mem_master_checker
   import bss_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         trk_mm_pick_valid_c7,
-    input logic                         mm_trk_ready,
-    input logic                         mm_trk_b_valid,
-    input logic [          INDEX_W-1:0] mm_trk_b_index,
-    input logic                         m_axi_awvalid,
-    input logic                         m_axi_awready,
-    input logic [           ADDR_W-1:0] m_axi_awaddr,
-    input logic [         AXI_ID_W-1:0] m_axi_awid,
-    input logic [        AXI_LEN_W-1:0] m_axi_awlen,
-    input logic [       AXI_SIZE_W-1:0] m_axi_awsize,
-    input logic [      AXI_BURST_W-1:0] m_axi_awburst,
-    input logic [      AXI_CACHE_W-1:0] m_axi_awcache,
-    input logic [       AXI_PROT_W-1:0] m_axi_awprot,
-    input logic                         m_axi_wvalid,
-    input logic                         m_axi_wready,
-    input logic [           DATA_W-1:0] m_axi_wdata,
-    input logic [           STRB_W-1:0] m_axi_wstrb,
-    input logic                         m_axi_wlast,
-    input logic                         m_axi_bvalid,
-    input logic                         m_axi_bready,
-    input logic                         m_axi_arvalid,
-    input logic                         m_axi_arready,
-    input logic [           ADDR_W-1:0] m_axi_araddr,
-    input logic [         AXI_ID_W-1:0] m_axi_arid,
-    input logic [        AXI_LEN_W-1:0] m_axi_arlen,
-    input logic                         write_load,
-    input logic                         queue_valid,
-    input logic                         write_done,
-    input logic [          INDEX_W-1:0] write_index,
-    input logic [                  2:0] occupancy,
-    input logic [MEM_OUTSTANDING_W-1:0] outstanding_count
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         trk_mm_pick_valid_c7,
+    input logic                                         mm_trk_ready,
+    input logic                                         mm_trk_b_valid,
+    input logic [          INDEX_W-1:0]                 mm_trk_b_index,
+    input logic                                         m_axi_awvalid,
+    input logic                                         m_axi_awready,
+    input logic [           ADDR_W-1:0]                 m_axi_awaddr,
+    input logic [         MEM_ID_W-1:0]                 m_axi_awid,
+    input logic [        AXI_LEN_W-1:0]                 m_axi_awlen,
+    input logic [       AXI_SIZE_W-1:0]                 m_axi_awsize,
+    input logic [      AXI_BURST_W-1:0]                 m_axi_awburst,
+    input logic [      AXI_CACHE_W-1:0]                 m_axi_awcache,
+    input logic [       AXI_PROT_W-1:0]                 m_axi_awprot,
+    input logic                                         m_axi_wvalid,
+    input logic                                         m_axi_wready,
+    input logic [           DATA_W-1:0]                 m_axi_wdata,
+    input logic [           STRB_W-1:0]                 m_axi_wstrb,
+    input logic                                         m_axi_wlast,
+    input logic                                         m_axi_bvalid,
+    input logic                                         m_axi_bready,
+    input logic                                         m_axi_arvalid,
+    input logic                                         m_axi_arready,
+    input logic [           ADDR_W-1:0]                 m_axi_araddr,
+    input logic [         MEM_ID_W-1:0]                 m_axi_arid,
+    input logic [        AXI_LEN_W-1:0]                 m_axi_arlen,
+    input logic [        NUM_PORTS-1:0]                 rgt_mm_ar_valid,
+    input logic [        NUM_PORTS-1:0]                 mm_rgt_ar_ready,
+    input logic [        NUM_PORTS-1:0][  AXI_ID_W-1:0] rgt_mm_ar_id,
+    input logic [        NUM_PORTS-1:0][    ADDR_W-1:0] rgt_mm_ar_addr,
+    input logic [        NUM_PORTS-1:0][ AXI_LEN_W-1:0] rgt_mm_ar_len,
+    input logic                                         m_axi_rvalid,
+    input logic                                         m_axi_rready,
+    input logic [         MEM_ID_W-1:0]                 m_axi_rid,
+    input logic [           DATA_W-1:0]                 m_axi_rdata,
+    input logic [       AXI_RESP_W-1:0]                 m_axi_rresp,
+    input logic                                         m_axi_rlast,
+    input logic [        NUM_PORTS-1:0]                 s_axi_rvalid,
+    input logic [        NUM_PORTS-1:0]                 s_axi_rready,
+    input logic [        NUM_PORTS-1:0][  AXI_ID_W-1:0] s_axi_rid,
+    input logic [        NUM_PORTS-1:0][    DATA_W-1:0] s_axi_rdata,
+    input logic [        NUM_PORTS-1:0][AXI_RESP_W-1:0] s_axi_rresp,
+    input logic [        NUM_PORTS-1:0]                 s_axi_rlast,
+    input logic                                         write_load,
+    input logic                                         queue_valid,
+    input logic                                         write_done,
+    input logic [          INDEX_W-1:0]                 write_index,
+    input logic [                  2:0]                 occupancy,
+    input logic [MEM_OUTSTANDING_W-1:0]                 outstanding_count
 );
 
   localparam int PointerWidth = $clog2(MEM_OUTSTANDING);
@@ -50,7 +67,7 @@ module bss_mem_master_checker
   logic ar_stalled_q;
   logic [ADDR_W+AXI_CACHE_W+AXI_PROT_W-1:0] aw_payload_q;
   logic [DATA_W+STRB_W-1:0] w_payload_q;
-  logic [ADDR_W+AXI_ID_W+AXI_LEN_W-1:0] ar_payload_q;
+  logic [ADDR_W+MEM_ID_W+AXI_LEN_W-1:0] ar_payload_q;
   logic b_taken;
 
   assign b_taken = m_axi_bvalid && m_axi_bready;
@@ -170,6 +187,105 @@ module bss_mem_master_checker
       && {m_axi_araddr, m_axi_arid, m_axi_arlen} == ar_payload_q)
   else $error("AR changed while stalled");
 
+  // READS IN ORDER WITH THE PORT ON TOP
+  // The reads taken from the gates are kept in order and each memory AR must
+  // be the oldest of them, with its port above ARID.
+  localparam int ReadDepth = 4;
+  localparam int ReadPointerWidth = $clog2(ReadDepth);
+  localparam int ReadW = ADDR_W + MEM_ID_W + AXI_LEN_W;
+
+  logic [NUM_PORTS-1:0] read_taken;
+  logic ar_taken;
+  logic [ReadDepth-1:0][ReadW-1:0] read_expected_q;
+  logic [ReadPointerWidth-1:0] read_write_q;
+  logic [ReadPointerWidth-1:0] read_read_q;
+  logic [ReadPointerWidth:0] read_count_q;
+  logic [ReadW-1:0] read_taken_payload;
+  logic [NUM_PORTS-1:0] read_owed_q;  // the other port was passed over once
+  logic [PORT_W-1:0] r_port;
+
+  assign read_taken = rgt_mm_ar_valid & mm_rgt_ar_ready;
+  assign ar_taken   = m_axi_arvalid && m_axi_arready;
+
+  always_comb begin
+    read_taken_payload = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (read_taken[p]) begin
+        read_taken_payload = {
+          rgt_mm_ar_addr[p], PORT_W'($unsigned(p)), rgt_mm_ar_id[p], rgt_mm_ar_len[p]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_write_q <= '0;
+      read_read_q  <= '0;
+      read_count_q <= '0;
+    end else begin
+      if (read_taken != '0) begin
+        read_write_q <= read_write_q + 1'b1;
+      end
+      if (ar_taken) begin
+        read_read_q <= read_read_q + 1'b1;
+      end
+      read_count_q <= read_count_q + (ReadPointerWidth + 1)'(read_taken != '0)
+          - (ReadPointerWidth + 1)'(ar_taken);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_taken != '0) begin
+      read_expected_q[read_write_q] <= read_taken_payload;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_owed_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (read_taken[p]) begin
+          read_owed_q[p] <= 1'b0;
+        end else if (rgt_mm_ar_valid[p] && read_taken != '0) begin
+          read_owed_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  read_one_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_taken))
+  else $error("reads taken from ports %b in one cycle", read_taken);
+
+  read_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_owed_q & ~rgt_mm_ar_valid) == '0 && (read_taken & ~read_owed_q) == '0
+      || read_owed_q == '0)
+  else $error("read of ports %b taken while ports %b were owed a turn", read_taken, read_owed_q);
+
+  ar_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_taken |-> read_count_q != '0 && {m_axi_araddr, m_axi_arid, m_axi_arlen}
+      == read_expected_q[read_read_q])
+  else $error("memory AR id %h addr %h is not the oldest read taken", m_axi_arid, m_axi_araddr);
+
+  // READ DATA
+  assign r_port = m_axi_rid[MEM_ID_W-1-:PORT_W];
+
+  r_routed_by_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> s_axi_rvalid == (m_axi_rvalid ? NUM_PORTS'(1) << r_port : '0)
+      && s_axi_rid[r_port] == m_axi_rid[AXI_ID_W-1:0] && s_axi_rdata[r_port] == m_axi_rdata
+      && s_axi_rresp[r_port] == m_axi_rresp && s_axi_rlast[r_port] == m_axi_rlast)
+  else $error("R beat with RID %h not routed to its port", m_axi_rid);
+
+  rready_follows_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> m_axi_rready == s_axi_rready[r_port])
+  else $error("RREADY does not follow port %0d", r_port);
+
   // KNOWN CONTROLS
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -184,7 +300,13 @@ module bss_mem_master_checker
         m_axi_bvalid,
         m_axi_bready,
         m_axi_arvalid,
-        m_axi_arready
+        m_axi_arready,
+        m_axi_rvalid,
+        m_axi_rready,
+        rgt_mm_ar_valid,
+        mm_rgt_ar_ready,
+        s_axi_rvalid,
+        s_axi_rready
       }
   ))
   else $error("memory port handshake signal is unknown");
