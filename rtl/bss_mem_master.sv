@@ -331,7 +331,9 @@ module bss_mem_master
   logic [PORT_W-1:0] read_port;
 
   assign read_port = m_axi_rid[MEM_ID_W-1-:PORT_W];
-  assign m_axi_rready = s_axi_rready[read_port] && active_q;
+  // RREADY is gated by RVALID, so an unknown RID between beats cannot make it
+  // unknown.
+  assign m_axi_rready = m_axi_rvalid && s_axi_rready[read_port] && active_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_read_data
     assign s_axi_rvalid[p] = m_axi_rvalid && active_q && (read_port == PORT_W'($unsigned(p)));

@@ -276,14 +276,18 @@ module bss_mem_master_checker
 
   r_routed_by_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q |-> s_axi_rvalid == (m_axi_rvalid ? NUM_PORTS'(1) << r_port : '0)
+      armed_q && m_axi_rvalid |-> s_axi_rvalid == NUM_PORTS'(1) << r_port
       && s_axi_rid[r_port] == m_axi_rid[AXI_ID_W-1:0] && s_axi_rdata[r_port] == m_axi_rdata
       && s_axi_rresp[r_port] == m_axi_rresp && s_axi_rlast[r_port] == m_axi_rlast)
   else $error("R beat with RID %h not routed to its port", m_axi_rid);
 
+  r_only_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_rvalid |-> s_axi_rvalid == '0)
+  else $error("RVALID %b on the ports with no beat from memory", s_axi_rvalid);
+
   rready_follows_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q |-> m_axi_rready == s_axi_rready[r_port])
+      armed_q && m_axi_rvalid |-> m_axi_rready == s_axi_rready[r_port])
   else $error("RREADY does not follow port %0d", r_port);
 
   // KNOWN CONTROLS
