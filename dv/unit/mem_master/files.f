@@ -1,0 +1,10 @@
+rtl/bss_pkg.sv
+rtl/bss_fifo.sv
+rtl/bss_skid.sv
+rtl/bss_mem_master.sv
+rtl/checkers/bss_fifo_checker.sv
+rtl/checkers/bss_fifo_bind.sv
+rtl/checkers/bss_skid_checker.sv
+rtl/checkers/bss_skid_bind.sv
+rtl/checkers/bss_mem_master_checker.sv
+rtl/checkers/bss_mem_master_bind.sv
