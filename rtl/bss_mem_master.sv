@@ -267,32 +267,49 @@ module bss_mem_master
     $error("bss_mem_master arbitrates exactly two read gates");
   end
 
-  // The grant is registered, so a gate's ready stays a flop term and the
-  // gate's issue path is as short as with one port. A port that becomes valid
-  // while the grant names an idle port loses one cycle.
+  // The grant is registered, and so is each gate's ready, which is the skid's
+  // next room ANDed with the next grant. A gate then sees a flop as it did with
+  // one port, and the select's fanout stays off its issue path. A port that
+  // becomes valid while the grant names an idle port loses one cycle.
   logic [PORT_W-1:0] read_grant_q;
+  logic [NUM_PORTS-1:0] read_ready_q;
   logic [PORT_W-1:0] read_other;
+  logic [PORT_W-1:0] grant_next;
   logic skid_in_ready;
+  logic skid_room_next;
   logic read_taken;
   logic grant_waiting;
   read_request_t read_in;
   read_request_t read_out;
 
+  assign mm_rgt_ar_ready = read_ready_q;
   assign read_other = ~read_grant_q;
-  assign read_taken = rgt_mm_ar_valid[read_grant_q] && skid_in_ready;
-  assign grant_waiting = rgt_mm_ar_valid[read_grant_q] && !skid_in_ready;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_read_ready
-    assign mm_rgt_ar_ready[p] = skid_in_ready && (read_grant_q == PORT_W'($unsigned(p)));
-  end
+  assign read_taken = |(rgt_mm_ar_valid & read_ready_q);
+  assign grant_waiting = rgt_mm_ar_valid[read_grant_q] && !read_ready_q[read_grant_q];
 
   // The grant moves to the other port when that port is waiting and the
   // granted one was just served or has nothing to send.
+  assign grant_next = (rgt_mm_ar_valid[read_other] && !grant_waiting) ? read_other : read_grant_q;
+
+  // The skid has room next cycle when its output moves or its spare entry
+  // stays empty, as in bss_skid.
+  assign skid_room_next = !m_axi_arvalid || m_axi_arready || (skid_in_ready && !read_taken);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_grant_q <= '0;
-    end else if (rgt_mm_ar_valid[read_other] && !grant_waiting) begin
-      read_grant_q <= read_other;
+    end else begin
+      read_grant_q <= grant_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ready_q <= NUM_PORTS'(1);
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        read_ready_q[p] <= skid_room_next && (grant_next == PORT_W'($unsigned(p)));
+      end
     end
   end
 

@@ -44,6 +44,8 @@ bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .s_axi_rdata         (s_axi_rdata),
     .s_axi_rresp         (s_axi_rresp),
     .s_axi_rlast         (s_axi_rlast),
+    .skid_in_ready       (skid_in_ready),
+    .read_grant          (read_grant_q),
     .write_load          (write_load),
     .queue_valid         (queue_valid),
     .write_done          (write_done),

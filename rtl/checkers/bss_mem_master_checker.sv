@@ -46,6 +46,8 @@ module bss_mem_master_checker
     input logic [        NUM_PORTS-1:0][    DATA_W-1:0] s_axi_rdata,
     input logic [        NUM_PORTS-1:0][AXI_RESP_W-1:0] s_axi_rresp,
     input logic [        NUM_PORTS-1:0]                 s_axi_rlast,
+    input logic                                         skid_in_ready,
+    input logic [           PORT_W-1:0]                 read_grant,
     input logic                                         write_load,
     input logic                                         queue_valid,
     input logic                                         write_done,
@@ -254,6 +256,18 @@ module bss_mem_master_checker
       end
     end
   end
+
+  // The registered readies repeat the skid's room rule, so they must match it.
+  read_ready_is_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_rgt_ar_ready == (skid_in_ready ? NUM_PORTS'(1) << read_grant : '0))
+  else
+    $error(
+        "read readies %b with skid room %b and grant %0d",
+        mm_rgt_ar_ready,
+        skid_in_ready,
+        read_grant
+    );
 
   read_one_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_taken))
