@@ -232,6 +232,76 @@ One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
 
+Read gate unit testbench
+------------------------
+
+The read gate has a unit testbench of its own (``dv/unit/read_gate/tb_read_gate.sv``), because at the top level a write is held only while the tracker is full, and the ports do not show when a held line enters C0. The testbench stands in for the ingress arbiter and the write tracker. It accepts writes on both ports at random and ranks them as Ingress arbitration says: held lines first, the older first, and two new lines by the round-robin pointer. The first enters C0 when an entry is free, and every other one waits in its port's holding register. The number of entries in use is limited to 6 and to 128 in turns of 1,500 cycles, and in about one cycle of eight no entry is offered, so lines are held often. A line is pending from C2 and lands 0 to 300 cycles later with its retire pulse. In about 30% of landings pending falls in the retire cycle, otherwise in the next one.
+
+Lines are drawn from three pages, two of which differ only in the top address bit, and mostly from the first eight lines of a page. ARs use every burst type, size and length that stays inside its page, including sizes above 6, burst type 3 and WRAP lengths that count as INCR.
+
+For every AR the scoreboard lists the writes that it must wait for (accepted in an earlier cycle, not landed, in the AR's page and line range) and the writes that it may wait for (accepted in the AR's cycle). The range is worked out beat by beat from the AXI burst formulas. The checks are:
+
+- The AR is not offered to the memory master before every write it must wait for has landed.
+- Once every write of both lists has landed, the AR is offered within two cycles. The count starts no earlier than three cycles after its handshake and one cycle after the previous AR left. These are the gate's own latencies, because the specification gives none for reads.
+- ARs leave in order with every field unchanged, and ARREADY follows the number of queued ARs.
+
+The memory master's ready is high in about 70% of cycles, and a reset falls in mid-traffic at cycle 14,000. At the end, eight directed cases each take an AR to a line that is held with no entry free, once for each port, with the held line entering C0 in the AR's handshake cycle, in the capture cycle, two cycles after the handshake and 20 cycles after it. The line lands 40 cycles after its entry, and the AR must leave after that.
+
+One run at seed 1 in the four-state simulator (``make test-unit``) gave:
+
+=============================================== =======
+count                                           seed 1
+=============================================== =======
+checks passed                                   66,365
+checks failed                                   0
+ARs sent                                        1,149
+ARs with a write to wait for                    491
+ARs with a held write to wait for               64
+held lines that entered C0 in a capture cycle   18
+held lines that entered C0                      7,675
+=============================================== =======
+
+Seeds 2 to 8 passed as well. Mutant M53 is run against this testbench.
+
+Four faults, each applied to a copy of ``bss_read_gate.sv`` outside the repository, fail the testbench at seed 1:
+
+=========================================================================== ============= ================ ================
+fault                                                                       checks failed first failure    checker failures
+=========================================================================== ============= ================ ================
+wait bit not moved to the take index when the held line enters C0           40            cycle 2,625      97
+held line entering C0 in the capture cycle not waited for                   5             cycle 5,803      0
+holding registers not read at capture                                       43            cycle 2,614      0
+every line entering C0 in the capture cycle waited for                      23,635        cycle 28         0
+=========================================================================== ============= ================ ================
+
+With the first fault, the directed cases whose held line enters C0 two and 20 cycles after the handshake fail on both ports, and the checker's rule that a holding-register bit moves to the take index fails. The testbench alone, without the checker bound, gives the same 40 failures.
+
+Memory master unit testbench
+----------------------------
+
+The memory master's read side has a unit testbench of its own (``dv/unit/mem_master/tb_mem_master.sv``). It drives both read gate channels with random ARs, which stay valid and unchanged until taken, the memory AR ready, and R beats with random 9-bit RIDs, random data and each port's RREADY. The write path is left idle, because the top-level tests cover it. The traffic changes every 500 cycles between four patterns: both ports at random with memory ready at random, port 0 alone with memory always ready, both ports always valid with memory always ready, and port 1 holding RREADY low for 50 cycles at a time. A reset falls at cycle 9,000. The checks are:
+
+- At most one read is taken from the gates per cycle, and a port whose read waited while the other port was served is served before that port again.
+- Memory ARs come in the order the reads were taken, with the port above ARID and every other field unchanged, and stay unchanged while stalled.
+- While memory takes every AR, a read is taken in every cycle in which a port offers one.
+- An R beat goes only to the port that the top bit of RID names, with ARID and the beat's data, response and last bit, and beats reach each port in the order memory sent them. ``m_axi_rready`` follows RREADY of the named port.
+
+One run at seed 1 in the four-state simulator passed 133,124 checks with none failed. It took 12,411 reads from port 0 and 6,502 from port 1 and delivered 6,147 and 6,041 R beats, and 6,527 beats waited on their own port's RREADY. Seeds 2 to 5 passed as well.
+
+Five faults, each applied to a copy of ``bss_mem_master.sv`` outside the repository, fail the testbench at seed 1:
+
+=================================================================== =============
+fault                                                               checks failed
+=================================================================== =============
+R beats routed by RID bit 7                                         25,671
+ARID sent without the port bit                                      6,501
+grant moved only while the granted port has no read                 10,752
+``m_axi_rready`` taken from port 0 whatever the RID                 9,902
+gate readies raised whatever the skid's room                        18,154
+=================================================================== =============
+
+The first four were run without the memory master checker bound. The last one was run with it, and its rule that the readies match the skid's room fails as well.
+
 Coverage
 --------
 
