@@ -149,9 +149,7 @@ module bss_read_gate
       capture_slot_q  <= '0;
     end else begin
       capture_valid_q <= ar_handshake;
-      if (ar_handshake) begin
-        capture_slot_q <= write_slot_q;
-      end
+      capture_slot_q  <= write_slot_q;
     end
   end
 
@@ -219,12 +217,12 @@ module bss_read_gate
     assign size_wrap_lines[s] = size_wrap_lines[LINE_SIZE_CODE];
   end
 
+  // The range is registered in every cycle and read only in the cycle after a
+  // handshake, so ARVALID does not reach the enables of these flops.
   always_ff @(posedge clk) begin
-    if (ar_handshake) begin
-      capture_page_q <= incoming_page;
-      lowest_line_q  <= incoming_lowest;
-      highest_line_q <= incoming_highest;
-    end
+    capture_page_q <= incoming_page;
+    lowest_line_q  <= incoming_lowest;
+    highest_line_q <= incoming_highest;
   end
 
   // WAIT VECTOR CAPTURE
