@@ -5,7 +5,7 @@ module bss_bw_regulator_harness
     input logic                             clk,
     input logic                             rst_n,
     input regulator_cfg_t [  NUM_BANKS-1:0] cfg,
-    input logic                             active_bank,
+    input logic                             next_bank,
     input logic           [            1:0] stage_valid,
     input logic           [            1:0] stage_epoch,
     input logic           [PARTITION_W-1:0] primary_partition,
@@ -39,20 +39,20 @@ module bss_bw_regulator_harness
   // The harness follows the bank rule itself, so the assumption does not
   // rest on the design's own bank output.
   logic bank_next;
-  logic active_past_q;
+  logic next_past_q;
   logic regulator_bank_q;
   regulator_cfg_t held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_past_q <= 1'b0;
+      next_past_q <= 1'b0;
     end else begin
-      active_past_q <= active_bank;
+      next_past_q <= next_bank;
     end
   end
 
   always_comb begin
-    bank_next = active_past_q;
+    bank_next = next_past_q;
     for (int stage = 0; stage < 2; stage++) begin
       if (stage_valid[stage]) begin
         bank_next = stage_epoch[stage];
@@ -121,7 +121,7 @@ module bss_bw_regulator_harness
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
-      .active_bank      (active_bank),
+      .next_bank        (next_bank),
       .stage_valid      (stage_valid),
       .stage_epoch      (stage_epoch),
       .primary_partition(primary_partition),

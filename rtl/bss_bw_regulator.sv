@@ -7,7 +7,7 @@ module bss_bw_regulator
 
     // SETTINGS AND BANK
     input regulator_cfg_t [NUM_BANKS-1:0] cfg,
-    input logic                           active_bank,
+    input logic                           next_bank,
     input logic           [          1:0] stage_valid,  // C2, C3
     input logic           [          1:0] stage_epoch,
 
@@ -24,7 +24,7 @@ module bss_bw_regulator
 );
 
   regulator_cfg_t [NUM_BANKS-1:0] settings_q;
-  logic active_q;  // active bank of the previous cycle
+  logic next_q;  // next_bank of the previous cycle
   logic bank_q;
   logic bank_next;
   logic switch_bank;
@@ -59,18 +59,19 @@ module bss_bw_regulator
   // REGULATOR BANK
   // The oldest line in C2 or C3 decides the bank of the next cycle, so the
   // bank moves between the last old-epoch and the first new-epoch decision.
-  // Without one, the active bank of the previous cycle stands in for a line
-  // in C1, which took that bank, and keeps the C1 line off the counts.
+  // Without one, last cycle's next_bank gives the epoch of the line now in
+  // C1, of the oldest held line, or of a line accepted last cycle, so the C1
+  // line register and the holding registers stay off the count update.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
+      next_q <= 1'b0;
     end else begin
-      active_q <= active_bank;
+      next_q <= next_bank;
     end
   end
 
   always_comb begin
-    bank_next = active_q;
+    bank_next = next_q;
     if (stage_valid[1]) begin
       bank_next = stage_epoch[1];
     end else if (stage_valid[0]) begin

@@ -3,7 +3,7 @@ bind bss_bw_regulator bss_bw_regulator_checker u_bss_bw_regulator_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .cfg              (cfg),
-    .active_bank      (active_bank),
+    .next_bank        (next_bank),
     .stage_valid      (stage_valid),
     .stage_epoch      (stage_epoch),
     .primary_partition(primary_partition),

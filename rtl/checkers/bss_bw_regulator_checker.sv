@@ -5,7 +5,7 @@ module bss_bw_regulator_checker
     input logic                                             clk,
     input logic                                             rst_n,
     input regulator_cfg_t [     NUM_BANKS-1:0]              cfg,
-    input logic                                             active_bank,
+    input logic                                             next_bank,
     input logic           [               1:0]              stage_valid,
     input logic           [               1:0]              stage_epoch,
     input logic           [   PARTITION_W-1:0]              primary_partition,
@@ -22,8 +22,8 @@ module bss_bw_regulator_checker
 
   regulator_part_t [NUM_PARTITIONS-1:0] settings;
   logic [PARTITION_W-1:0] take_partition;
-  logic next_bank;
-  logic active_past_q;
+  logic bank_next;
+  logic next_past_q;
   logic expected_bank_q;
   logic c4_valid_q;  // a line left C3 last cycle
   logic c4_epoch_q;
@@ -35,18 +35,18 @@ module bss_bw_regulator_checker
 
   // BANK HISTORY
   // The expected bank is rebuilt from the stage valids, oldest line first,
-  // and from the active bank of the previous cycle.
-  assign next_bank = stage_valid[1] ? stage_epoch[1] : stage_valid[0] ? stage_epoch[0] : active_past_q;
+  // and from next_bank of the previous cycle.
+  assign bank_next = stage_valid[1] ? stage_epoch[1] : stage_valid[0] ? stage_epoch[0] : next_past_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_past_q <= 1'b0;
+      next_past_q <= 1'b0;
       expected_bank_q <= 1'b0;
       c4_valid_q <= 1'b0;
       c4_epoch_q <= 1'b0;
     end else begin
-      active_past_q <= active_bank;
-      expected_bank_q <= next_bank;
+      next_past_q <= next_bank;
+      expected_bank_q <= bank_next;
       c4_valid_q <= stage_valid[1];
       c4_epoch_q <= stage_epoch[1];
     end
@@ -62,7 +62,7 @@ module bss_bw_regulator_checker
       idle_q <= '0;
     end else begin
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
-        idle_q[partition] <= !settings[partition].enable && (next_bank == bank);
+        idle_q[partition] <= !settings[partition].enable && (bank_next == bank);
       end
     end
   end

@@ -7,7 +7,7 @@ module bss_bw_regulator_formal_checker
     input logic                                             clk,
     input logic                                             rst_n,
     input regulator_cfg_t [     NUM_BANKS-1:0]              cfg,
-    input logic                                             active_bank,
+    input logic                                             next_bank,
     input logic           [        STAGES-1:0]              stage_valid,
     input logic           [        STAGES-1:0]              stage_epoch,
     input logic           [   PARTITION_W-1:0]              primary_partition,
@@ -20,7 +20,7 @@ module bss_bw_regulator_formal_checker
     input logic           [NUM_PARTITIONS-1:0]              empty,
     input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q,
     input regulator_cfg_t [     NUM_BANKS-1:0]              settings_q,
-    input logic                                             active_q,
+    input logic                                             next_q,
     input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] base_q,
     input logic           [NUM_PARTITIONS-1:0]              pending_q,
     input logic           [NUM_PARTITIONS-1:0]              base_empty_q,
@@ -40,7 +40,7 @@ module bss_bw_regulator_formal_checker
   logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_before_q;
 
   logic bank_next;
-  logic active_past_q;
+  logic next_past_q;
   regulator_cfg_t [NUM_BANKS-1:0] cfg_past_q;
   regulator_part_t [NUM_PARTITIONS-1:0] current;
   regulator_cfg_t upcoming;
@@ -55,16 +55,16 @@ module bss_bw_regulator_formal_checker
   // BANK RULE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_past_q <= 1'b0;
-      cfg_past_q <= '0;
+      next_past_q <= 1'b0;
+      cfg_past_q  <= '0;
     end else begin
-      active_past_q <= active_bank;
-      cfg_past_q <= cfg;
+      next_past_q <= next_bank;
+      cfg_past_q  <= cfg;
     end
   end
 
   always_comb begin
-    bank_next = active_past_q;
+    bank_next = next_past_q;
     for (int stage = 0; stage < STAGES; stage++) begin
       if (stage_valid[stage]) begin
         bank_next = stage_epoch[stage];
@@ -132,15 +132,15 @@ module bss_bw_regulator_formal_checker
   end
 
   // REGISTERED INPUTS
-  // The unit's copies of the settings and of the active bank are last
+  // The unit's copies of the settings and of next_bank are last
   // cycle's inputs, which also closes the induction.
   formal_settings_registered :
   assert property (@(posedge clk) disable iff (!rst_n) settings_q == cfg_past_q)
   else $error("registered settings differ from the last cycle's");
 
-  formal_active_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q == active_past_q)
-  else $error("registered active bank %0d, expected %0d", active_q, active_past_q);
+  formal_next_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) next_q == next_past_q)
+  else $error("registered next bank %0d, expected %0d", next_q, next_past_q);
 
   // PENDING TAKE
   // A pending take sits on a nonzero base, and the base flags follow the

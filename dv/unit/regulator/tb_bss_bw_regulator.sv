@@ -17,7 +17,7 @@ module tb_bss_bw_regulator;
   int cycle;
 
   regulator_cfg_t [NUM_BANKS-1:0] cfg;
-  logic active_bank;
+  logic next_bank;
   logic [Stages-1:0] stage_valid;
   logic [Stages-1:0] stage_epoch;
   logic [PARTITION_W-1:0] primary_partition;
@@ -33,7 +33,7 @@ module tb_bss_bw_regulator;
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
-      .active_bank      (active_bank),
+      .next_bank        (next_bank),
       .stage_valid      (stage_valid),
       .stage_epoch      (stage_epoch),
       .primary_partition(primary_partition),
@@ -49,7 +49,7 @@ module tb_bss_bw_regulator;
   // STIMULUS OF ONE CYCLE
   typedef struct {
     bit             accept;        // a line is accepted in C0 and takes the active bank
-    bit             flip;          // active_bank changes at the start of the cycle
+    bit             flip;          // the active bank changes at the start of the cycle
     bit             write;
     bit             write_bank;
     regulator_cfg_t write_value;
@@ -146,19 +146,19 @@ module tb_bss_bw_regulator;
   // END OF A CYCLE
   // Take, then switch, then refill, all with the settings seen in the cycle.
   function automatic void model_advance();
-    bit next_bank;
+    bit upcoming_bank;
     regulator_cfg_t old_bank;
     regulator_cfg_t new_bank;
     int period;
     bit refill;
 
-    next_bank = model_active_past;
+    upcoming_bank = model_active_past;
     for (int stage = FirstStage; stage < FirstStage + Stages; stage++) begin
-      if (pipe_valid[stage]) next_bank = pipe_epoch[stage];
+      if (pipe_valid[stage]) upcoming_bank = pipe_epoch[stage];
     end
     model_active_past = model_active;
     old_bank = settings[model_bank];
-    new_bank = settings[next_bank];
+    new_bank = settings[upcoming_bank];
     period   = int'(new_bank.refill_period);
     refill   = period_count + 1 >= period;
 
@@ -172,7 +172,7 @@ module tb_bss_bw_regulator;
     end
 
     // Switch
-    if (next_bank != model_bank) begin
+    if (upcoming_bank != model_bank) begin
       switches++;
       if (refill && period_count > 0 && period <= period_count) late_refills++;
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
@@ -202,7 +202,7 @@ module tb_bss_bw_regulator;
       period_count++;
     end
 
-    model_bank = next_bank;
+    model_bank = upcoming_bank;
   endfunction
 
   function automatic void model_reset();
@@ -263,7 +263,7 @@ module tb_bss_bw_regulator;
 
     cfg[0] <= settings[0];
     cfg[1] <= settings[1];
-    active_bank <= model_active;
+    next_bank <= model_active;
     for (int stage = FirstStage; stage < FirstStage + Stages; stage++) begin
       stage_valid[stage-FirstStage] <= pipe_valid[stage];
       stage_epoch[stage-FirstStage] <= pipe_epoch[stage];
@@ -362,7 +362,7 @@ module tb_bss_bw_regulator;
     rst_n <= 1'b0;
     model_reset();
     cfg <= '0;
-    active_bank <= 1'b0;
+    next_bank <= 1'b0;
     stage_valid <= '0;
     stage_epoch <= '0;
     take_valid <= 1'b0;
@@ -439,7 +439,7 @@ module tb_bss_bw_regulator;
     releasing = 1'b0;
     rst_n = 1'b0;
     cfg = '0;
-    active_bank = 1'b0;
+    next_bank = 1'b0;
     stage_valid = '0;
     stage_epoch = '0;
     primary_partition = '0;
