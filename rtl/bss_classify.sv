@@ -11,6 +11,7 @@ module bss_classify
     /* verilator lint_on UNUSEDSIGNAL */
     input bank_cfg_t [     NUM_BANKS-1:0] rgs_cls_bank_cfg,
     input logic                           rcf_cls_active_bank,
+    input logic                           ing_cls_next_epoch,
     input logic                           rcf_cls_shadow_locked,
     input logic      [NUM_PARTITIONS-1:0] rcf_cls_shrink,
 
@@ -44,6 +45,7 @@ module bss_classify
 
   typedef struct packed {
     logic [INDEX_W-1:0]     index;
+    logic [PORT_W-1:0]      port;
     logic                   epoch;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
@@ -54,6 +56,7 @@ module bss_classify
 
   typedef struct packed {
     logic [INDEX_W-1:0]     index;
+    logic [PORT_W-1:0]      port;
     logic                   epoch;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
@@ -64,6 +67,7 @@ module bss_classify
 
   typedef struct packed {
     logic [INDEX_W-1:0]     index;
+    logic [PORT_W-1:0]      port;
     logic                   epoch;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
@@ -207,6 +211,7 @@ module bss_classify
     end else if (ing_cls_line_c1.valid) begin
       stage_c2_q <= '{
           index: ing_cls_line_c1.index,
+          port: ing_cls_line_c1.port,
           epoch: ing_cls_line_c1.epoch,
           line_addr: ing_cls_line_c1.line_addr,
           rid: user_c1.rid,
@@ -274,6 +279,7 @@ module bss_classify
     end else if (valid_c2_q) begin
       stage_c3_q <= '{
           index: stage_c2_q.index,
+          port: stage_c2_q.port,
           epoch: stage_c2_q.epoch,
           line_addr: stage_c2_q.line_addr,
           rid: stage_c2_q.rid,
@@ -312,6 +318,7 @@ module bss_classify
   always_comb begin
     stage_c4_next = '{
         index: stage_c3_q.index,
+        port: stage_c3_q.port,
         epoch: stage_c3_q.epoch,
         line_addr: stage_c3_q.line_addr,
         rid: stage_c3_q.rid,
@@ -382,7 +389,7 @@ module bss_classify
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              ({rgs_cls_bank_cfg[1].regulator, rgs_cls_bank_cfg[0].regulator}),
-      .active_bank      (rcf_cls_active_bank),
+      .next_bank        (ing_cls_next_epoch),
       .stage_valid      ({valid_c3_q, valid_c2_q}),
       .stage_epoch      ({stage_c3_q.epoch, stage_c2_q.epoch}),
       .primary_partition(stage_c4_q.partition),
@@ -467,18 +474,21 @@ module bss_classify
     if (valid_c4_q && stage_c4_q.sideband != ERR_NONE) begin
       sideband_event_c4.valid = 1'b1;
       sideband_event_c4.cause = stage_c4_q.sideband;
+      sideband_event_c4.port = stage_c4_q.port;
       sideband_event_c4.source = stage_c4_q.rid;
       sideband_event_c4.line_addr = stage_c4_q.line_addr;
     end
     if (valid_c4_q && stage_c4_q.reserved) begin
       entry_event_c4.valid = 1'b1;
       entry_event_c4.cause = ERR_RESERVED_ACTION;
+      entry_event_c4.port = stage_c4_q.port;
       entry_event_c4.source = stage_c4_q.rid;
       entry_event_c4.line_addr = stage_c4_q.line_addr;
     end
     if (ecc_c4.uncorrectable && !held_uncorrectable_c4) begin
       entry_event_c4.valid = 1'b1;
       entry_event_c4.cause = ERR_TAG_ECC_UNCORRECTABLE;
+      entry_event_c4.port = stage_c4_q.port;
       entry_event_c4.source = stage_c4_q.rid;
       entry_event_c4.line_addr = stage_c4_q.line_addr;
       entry_event_c4.tag = stage_c4_q.tag;

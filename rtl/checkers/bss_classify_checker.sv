@@ -7,6 +7,7 @@ module bss_classify_checker
     input logic                             line_valid_c1,
     input logic        [       INDEX_W-1:0] line_index_c1,
     input logic                             line_epoch_c1,
+    input logic        [        PORT_W-1:0] line_port_c1,
     input logic                             rcf_cls_shadow_locked,
     input logic                             rcf_cls_active_bank,
     input logic        [NUM_PARTITIONS-1:0] rcf_cls_shrink,
@@ -19,8 +20,10 @@ module bss_classify_checker
     input part_event_t                      throttle,
     input logic                             sideband_valid,
     input err_cause_e                       sideband_cause,
+    input logic        [        PORT_W-1:0] sideband_port,
     input logic                             entry_valid,
     input err_cause_e                       entry_cause,
+    input logic        [        PORT_W-1:0] entry_port,
     input tag_ref_t                         entry_tag,
     input logic                             lookup_c2,
     input tag_ref_t                         tag_c4,
@@ -38,6 +41,7 @@ module bss_classify_checker
   logic [Depth-1:0] valid_q;
   logic [Depth-1:0][INDEX_W-1:0] index_q;
   logic [Depth-1:0] epoch_q;
+  logic [Depth-1:0][PORT_W-1:0] port_q;
   logic [2:0] lookup_q;  // C3 to C5
   logic lookup_corrected_q;
   logic lookup_uncorrectable_q;
@@ -63,6 +67,7 @@ module bss_classify_checker
   always_ff @(posedge clk) begin
     index_q <= {index_q[Depth-2:0], line_index_c1};
     epoch_q <= {epoch_q[Depth-2:0], line_epoch_c1};
+    port_q  <= {port_q[Depth-2:0], line_port_c1};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,6 +159,16 @@ module bss_classify_checker
   one_error_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !(sideband_valid && entry_valid))
   else $error("sideband and tag-entry events in one cycle");
+
+  sideband_names_its_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sideband_valid |-> sideband_port == port_q[Depth-1])
+  else $error("sideband event names port %0d, line from port %0d", sideband_port, port_q[Depth-1]);
+
+  entry_names_its_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid |-> entry_port == port_q[Depth-1])
+  else $error("tag-entry event names port %0d, line from port %0d", entry_port, port_q[Depth-1]);
 
   sideband_cause_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
