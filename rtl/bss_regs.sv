@@ -84,7 +84,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0200;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0300;
 
   // FIELDS
   localparam int IrqErrlogBit = 0;
@@ -96,6 +96,7 @@ module bss_regs
   localparam int LostLsb = 16;
   localparam int InfoValidBit = 31;
   localparam int InfoCauseLsb = 24;
+  localparam int InfoPortBit = 16;
   localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
   localparam int TagBankBit = 16;
   localparam int EccCorrIndexLsb = 4;
@@ -499,6 +500,7 @@ module bss_regs
       WordErrlogInfo: begin
         control_rdata[InfoValidBit] = evt_rgs_head.valid;
         control_rdata[InfoCauseLsb+:4] = evt_rgs_head.cause;
+        control_rdata[InfoPortBit+:PORT_W] = evt_rgs_head.port;
         control_rdata[15:0] = evt_rgs_head.source;
       end
       WordErrlogAddrLo: control_rdata = evt_rgs_head.line_addr[APB_DATA_W-1:0];

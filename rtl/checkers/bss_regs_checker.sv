@@ -32,7 +32,7 @@ module bss_regs_checker
     input logic        [   PARTITION_W-1:0] throttle_clear_partition
 );
 
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0200;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0300;
   localparam int EmptyHistory = 4;  // a read shows one of the cycles a-3 to a
 
   logic armed_q;

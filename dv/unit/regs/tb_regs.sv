@@ -13,7 +13,7 @@ module tb_regs;
   localparam int NumControl = 19;  // registers below 0x80, mode, cluster map and period aside
   localparam int NumBankWords = 4;  // MODE, CLUSTER_MAP_LO, CLUSTER_MAP_HI, REFILL_PERIOD
   localparam int NumPartitionWords = 9;  // mapped addresses of each partition
-  localparam logic [31:0] VersionValue = 32'h0001_0200;
+  localparam logic [31:0] VersionValue = 32'h0001_0300;
   localparam logic [31:0] RegulatorMask = 32'h8FFF_0FFF;
   localparam logic [TAG_WORD_W-1:0] NoFlip = '0;
 
@@ -342,6 +342,7 @@ module tb_regs;
 
   typedef struct {
     logic [3:0] cause;
+    logic [PORT_W-1:0] port;
     logic [15:0] source;
     logic [LINE_ADDR_W-1:0] line_addr;
     tag_ref_t tag;
@@ -596,7 +597,10 @@ module tb_regs;
       K_OLD_INFLIGHT: data = m_locked ? 32'(inflight_count[!m_active]) : '0;
       K_ERRLOG_STATUS: data = {16'(m_lost), 11'b0, 5'(m_log.size())};
       K_ERRLOG_INFO: begin
-        if (m_log.size() != 0) data = {1'b1, 3'b0, m_log[0].cause, 8'b0, m_log[0].source};
+        if (m_log.size() != 0) begin
+          data = {1'b1, 3'b0, m_log[0].cause, 8'b0, m_log[0].source};
+          data[16] = m_log[0].port;
+        end
       end
       K_ERRLOG_ADDR_LO: if (m_log.size() != 0) data = m_log[0].line_addr[31:0];
       K_ERRLOG_ADDR_HI: if (m_log.size() != 0) data = {22'b0, m_log[0].line_addr[41:32]};
@@ -838,14 +842,16 @@ module tb_regs;
         end
       end
       if (first >= 0 && log_free) begin
-        free_candidates.push_back('{all_evt_error[first].cause, all_evt_error[first].source,
-                                  all_evt_error[first].line_addr, all_evt_error[first].tag});
+        free_candidates.push_back('{all_evt_error[first].cause, all_evt_error[first].port,
+                                  all_evt_error[first].source, all_evt_error[first].line_addr,
+                                  all_evt_error[first].tag});
         free_arrivals += arrivals;
       end
       if (first >= 0) begin
         if (m_log.size() < ERRLOG_DEPTH) begin
-          m_log.push_back('{all_evt_error[first].cause, all_evt_error[first].source,
-                          all_evt_error[first].line_addr, all_evt_error[first].tag});
+          m_log.push_back('{all_evt_error[first].cause, all_evt_error[first].port,
+                          all_evt_error[first].source, all_evt_error[first].line_addr,
+                          all_evt_error[first].tag});
           arrivals--;
         end
         m_lost = (m_lost + arrivals > 'hFFFF) ? 'hFFFF : m_lost + arrivals;
@@ -935,6 +941,9 @@ module tb_regs;
     err_event_t event_value;
     event_value.valid = 1'b1;
     event_value.cause = err_cause_e'($urandom_range(9, 1));
+    // Only causes whose SOURCE is a requester ID name a port
+    event_value.port = (event_value.cause inside {ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH,
+        ERR_RESERVED_ACTION, ERR_MEM_WRITE, ERR_TAG_ECC_UNCORRECTABLE}) ? PORT_W'($urandom) : '0;
     event_value.source = 16'(source * 'h101 + $urandom_range('hFF));
     event_value.line_addr = {10'($urandom), 32'($urandom)};
     // Other causes carry a tag too, which ERRLOG_TAG must not show
@@ -1115,6 +1124,7 @@ module tb_regs;
       apb_write('h0030, '0);
       while (position < free_candidates.size()
              && !(info[31] && info[27:24] == free_candidates[position].cause
+                  && info[16] == free_candidates[position].port
                   && info[15:0] == free_candidates[position].source
                   && {address_high[9:0], address_low} == free_candidates[position].line_addr)) begin
         position++;
@@ -1138,6 +1148,27 @@ module tb_regs;
     apb_write('h0014, 32'h1);
     idle(QuietCycles);
     check(!irq, "irq with an empty log");
+
+    // PORT of the head entry
+    apb_read('h0024, rdata);
+    check(rdata == '0, "ERRLOG_INFO not zero with an empty log");
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      #1;
+      all_evt_error[ERR_SRC_MEM] = random_error(ERR_SRC_MEM);
+      all_evt_error[ERR_SRC_MEM].cause = ERR_MEM_WRITE;
+      all_evt_error[ERR_SRC_MEM].port = PORT_W'(port);
+      @(posedge clk);
+      #1 all_evt_error = '0;
+    end
+    idle(QuietCycles);
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      apb_read('h0024, rdata);
+      check(rdata[31] && rdata[27:24] == ERR_MEM_WRITE && rdata[16] == 1'(port), $sformatf(
+            "ERRLOG_INFO %h for a memory error of port %0d", rdata, port));
+      apb_write('h0030, '0);
+    end
+    apb_read('h0024, rdata);
+    check(rdata == '0, "ERRLOG_INFO not zero after the port entries were popped");
 
     // Priority: one cycle with several sources
     sources = '0;
