@@ -1409,11 +1409,19 @@ module tb_regs;
     all_evt_error[ERR_SRC_RESERVED] = '{
         1'b1,
         ERR_TAG_ECC_UNCORRECTABLE,
+        1'b1,
         16'h1234,
         42'h155,
         '{1'b1, 10'h2A5}
     };
-    all_evt_error[ERR_SRC_MEM] = '{1'b1, ERR_MEM_WRITE, 16'h5678, 42'h2AA, '{1'b1, 10'h3FF}};
+    all_evt_error[ERR_SRC_MEM] = '{
+        1'b1,
+        ERR_MEM_WRITE,
+        1'b0,
+        16'h5678,
+        42'h2AA,
+        '{1'b1, 10'h3FF}
+    };
     @(posedge clk);
     clear_events();
     idle(QuietCycles);
@@ -1428,6 +1436,7 @@ module tb_regs;
     all_evt_error[ERR_SRC_RESERVED] = '{
         1'b1,
         ERR_RESERVED_ACTION,
+        1'b1,
         16'h4321,
         42'h77,
         '{1'b1, 10'h155}
