@@ -48,7 +48,9 @@ module tb_bss_bw_regulator;
 
   // STIMULUS OF ONE CYCLE
   typedef struct {
-    bit             accept;        // a line is accepted in C0 and takes the active bank
+    bit             accept;        // a line is accepted and takes the active bank
+    bit             second;        // the other port accepts a line too
+    bit             full;          // no tracker entry is free, so no line enters C0
     bit             flip;          // the active bank changes at the start of the cycle
     bit             write;
     bit             write_bank;
@@ -62,7 +64,14 @@ module tb_bss_bw_regulator;
 
   // MODEL
   // The state is that of the start of the current cycle. Lines sit in pipe[k]
-  // while in Ck, and their epoch is the active bank of their C0 cycle.
+  // while in Ck, and their epoch is the active bank of their acceptance
+  // cycle. A line that is not first, or finds no free entry, waits in a
+  // holding register, and a port with a held line accepts none.
+  typedef struct {
+    int accepted;  // cycle of the W handshake
+    bit epoch;
+  } line_record_t;
+
   int count[NUM_PARTITIONS];
   int period_count;
   bit model_bank;
@@ -71,6 +80,8 @@ module tb_bss_bw_regulator;
   bit pipe_epoch[PipeDepth];
   bit model_active;
   bit model_active_past;  // active bank of the cycle before
+  line_record_t undecided[$];  // accepted lines not yet decided, oldest first
+  bit held_epoch[$];  // lines in the holding registers, oldest first
   bit took;
   int took_partition;
   bit releasing;  // the next cycle is the first out of reset
@@ -86,6 +97,8 @@ module tb_bss_bw_regulator;
   int late_refills;  // a switch to a period that the counter had already passed
   int refused;  // a line in C4 whose primary was not allowed
   int emptied;  // a take that emptied its partition
+  int held_lines;  // lines that waited in a holding register
+  int held_old;  // cycles in which next_bank named a held line of the old epoch
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -122,6 +135,8 @@ module tb_bss_bw_regulator;
   function automatic stimulus_t quiet();
     stimulus_t stimulus;
     stimulus.accept = 1'b0;
+    stimulus.second = 1'b0;
+    stimulus.full = 1'b0;
     stimulus.flip = 1'b0;
     stimulus.write = 1'b0;
     stimulus.write_bank = 1'b0;
@@ -152,9 +167,11 @@ module tb_bss_bw_regulator;
     int period;
     bit refill;
 
+    // The oldest line accepted two or more cycles ago and not yet decided,
+    // else the bank of a line accepted two cycles ago
     upcoming_bank = model_active_past;
-    for (int stage = FirstStage; stage < FirstStage + Stages; stage++) begin
-      if (pipe_valid[stage]) upcoming_bank = pipe_epoch[stage];
+    if (undecided.size() != 0 && undecided[0].accepted <= cycle - 2) begin
+      upcoming_bank = undecided[0].epoch;
     end
     model_active_past = model_active;
     old_bank = settings[model_bank];
@@ -219,6 +236,8 @@ module tb_bss_bw_regulator;
     settings[1] = '0;
     took = 1'b0;
     took_partition = 0;
+    undecided.delete();
+    held_epoch.delete();
   endfunction
 
   // ONE CYCLE
@@ -228,6 +247,8 @@ module tb_bss_bw_regulator;
   task automatic step(input stimulus_t stimulus);
     bit allowed;
     int take_partition;
+    bit next_value;
+    int new_lines;
 
     @(posedge clk);
     cycle++;
@@ -238,14 +259,27 @@ module tb_bss_bw_regulator;
       model_advance();
     end
 
-    // Pipeline shift and acceptance
+    // Pipeline shift, acceptance and entry
     for (int stage = PipeDepth - 1; stage > 0; stage--) begin
       pipe_valid[stage] = pipe_valid[stage-1];
       pipe_epoch[stage] = pipe_epoch[stage-1];
     end
     if (stimulus.flip) model_active = !model_active;
-    pipe_valid[0] = stimulus.accept;
+    next_value = (held_epoch.size() != 0) ? held_epoch[0] : model_active;
+    if (next_value != model_active) held_old++;
+    new_lines = int'(stimulus.accept) + int'(stimulus.second);
+    if (new_lines > NUM_PORTS - held_epoch.size()) new_lines = NUM_PORTS - held_epoch.size();
+    for (int line = 0; line < new_lines; line++) begin
+      held_epoch.push_back(model_active);
+      undecided.push_back('{cycle, model_active});
+    end
+    pipe_valid[0] = 1'b0;
     pipe_epoch[0] = model_active;
+    if (!stimulus.full && held_epoch.size() != 0) begin
+      pipe_valid[0] = 1'b1;
+      pipe_epoch[0] = held_epoch.pop_front();
+    end
+    held_lines += held_epoch.size();
 
     // Settings, only of the shadow bank while no line of it is in flight and
     // never in a commit cycle, as the lock and the APB timing give
@@ -263,7 +297,7 @@ module tb_bss_bw_regulator;
 
     cfg[0] <= settings[0];
     cfg[1] <= settings[1];
-    next_bank <= model_active;
+    next_bank <= next_value;
     for (int stage = FirstStage; stage < FirstStage + Stages; stage++) begin
       stage_valid[stage-FirstStage] <= pipe_valid[stage];
       stage_epoch[stage-FirstStage] <= pipe_epoch[stage];
@@ -305,6 +339,7 @@ module tb_bss_bw_regulator;
           "donor %0d allowed %0b, count %0d", stimulus.donor, donor_allowed, count[stimulus.donor]
           ));
     if (pipe_valid[PipeDepth-1] && expected_empty(stimulus.primary)) refused++;
+    if (pipe_valid[PipeDepth-1]) void'(undecided.pop_front());
 
     // Take of the line in C4
     allowed = stimulus.use_donor ? donor_allowed : primary_allowed;
@@ -373,6 +408,8 @@ module tb_bss_bw_regulator;
 
   // RANDOM TRAFFIC
   int accept_percent;
+  int second_percent;
+  int full_percent;
   int commit_percent;
   int write_percent;
   int take_percent;
@@ -407,8 +444,8 @@ module tb_bss_bw_regulator;
   endfunction
 
   function automatic bit old_epoch_in_flight();
-    for (int stage = 0; stage < PipeDepth; stage++) begin
-      if (pipe_valid[stage] && pipe_epoch[stage] != model_active) return 1'b1;
+    foreach (undecided[line]) begin
+      if (undecided[line].epoch != model_active) return 1'b1;
     end
     return model_bank != model_active;
   endfunction
@@ -417,6 +454,8 @@ module tb_bss_bw_regulator;
     stimulus_t stimulus;
     stimulus = quiet();
     stimulus.accept = $urandom_range(99) < accept_percent;
+    stimulus.second = $urandom_range(99) < second_percent;
+    stimulus.full = $urandom_range(99) < full_percent;
     if ($urandom_range(99) < commit_percent) begin
       stimulus.flip = !locked_commits || !old_epoch_in_flight();
     end
@@ -432,6 +471,8 @@ module tb_bss_bw_regulator;
   initial begin
     regulator_cfg_t value;
     stimulus_t stimulus;
+    int takes_before;
+    int held_before;
 
     passed = 0;
     failed = 0;
@@ -456,6 +497,10 @@ module tb_bss_bw_regulator;
     late_refills = 0;
     refused = 0;
     emptied = 0;
+    held_lines = 0;
+    held_old = 0;
+    second_percent = 0;
+    full_percent = 0;
     reset_block(3);
 
     // FIRST CYCLE OUT OF RESET
@@ -564,7 +609,45 @@ module tb_bss_bw_regulator;
     end
     quiet_steps(8);
 
+    // HELD LINES ACROSS A COMMIT
+    // Two old-epoch lines wait for a tracker entry while the commit turns
+    // partition 22 off. They still take its last two tokens on the old bank,
+    // and the new-epoch lines behind them are not regulated.
+    value = '0;
+    value.refill_period = PERIOD_W'(LongPeriod);
+    value = with_partition(value, 22, 1'b1, 0, 2);
+    commit_settings(value);
+    value = with_partition(value, 22, 1'b0, 0, 2);
+    takes_before = takes;
+    held_before = held_old;
+    stimulus = quiet();
+    stimulus.write = 1'b1;
+    stimulus.write_bank = !model_active;
+    stimulus.write_value = value;
+    step(stimulus);
+    stimulus = quiet();
+    stimulus.accept = 1'b1;
+    stimulus.second = 1'b1;
+    stimulus.full = 1'b1;
+    stimulus.primary = 22;
+    stimulus.donor = 22;
+    stimulus.want = 1'b1;
+    step(stimulus);
+    stimulus.flip = 1'b1;
+    step(stimulus);
+    stimulus.flip = 1'b0;
+    repeat (3) step(stimulus);
+    check(held_old - held_before == 4, $sformatf(
+          "next_bank named the old held lines in %0d cycles", held_old - held_before));
+    stimulus.full = 1'b0;
+    repeat (8) step(stimulus);
+    check(!empty[22] && takes - takes_before == 2, $sformatf(
+          "%0d tokens of partition 22 taken across the commit", takes - takes_before));
+    quiet_steps(8);
+
     // RESET IN MID-TRAFFIC
+    second_percent = 30;
+    full_percent = 20;
     accept_percent = 90;
     commit_percent = 2;
     write_percent = 20;
@@ -583,6 +666,8 @@ module tb_bss_bw_regulator;
     // pipeline with commits at any time, and small buckets with any size.
     for (int phase = 0; phase < RandomPhases; phase++) begin
       accept_percent = 30 + $urandom_range(70);
+      second_percent = (phase % 3 == 1) ? 0 : $urandom_range(80);
+      full_percent = (phase % 3 == 1) ? 0 : $urandom_range(40);
       commit_percent = (phase % 3 == 0) ? 10 : 1;
       write_percent  = 5 + $urandom_range(30);
       take_percent   = 60 + $urandom_range(40);
@@ -625,11 +710,14 @@ module tb_bss_bw_regulator;
     check(turn_ons > 100, $sformatf("only %0d turn-ons", turn_ons));
     check(clamps > 20, $sformatf("only %0d clamps", clamps));
     check(late_refills > 2, $sformatf("only %0d late refills", late_refills));
+    check(held_lines > 1000, $sformatf("only %0d line-cycles in a holding register", held_lines));
+    check(held_old > 100, $sformatf("only %0d cycles named an old-epoch held line", held_old));
     $display(
         "takes %0d, donor takes %0d, take with refill %0d, emptied %0d, refused %0d, refills %0d",
         takes, donor_takes, take_refills, emptied, refused, refills);
     $display("switches %0d, turn-ons %0d, clamps %0d, late refills %0d", switches, turn_ons,
              clamps, late_refills);
+    $display("held line-cycles %0d, cycles naming an old held line %0d", held_lines, held_old);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_bss_bw_regulator failed");
