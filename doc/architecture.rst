@@ -101,7 +101,7 @@ Bandwidth regulators
 
 ``bss_bw_regulator`` sits in classify beside the credit tracker. It holds 32 token counts of 12 bits, a 16-bit period counter and the regulator's bank, and registers the regulator settings of both banks, which keeps the wide bank tables off the count logic. The lock and the APB timing keep a bank's settings still for at least a cycle before the regulator moves to it.
 
-The bank for the next cycle is the epoch of the line in C3, else in C2, else the active bank of the previous cycle. A line in C1 took that same bank, so the registered copy stands in for it and the C1 line, which arrives late from ingress, never reaches the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
+The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle. The ingress arbiter drives ``next_bank`` from registers with the epoch of the oldest held line, or else the active bank. That is the epoch of the line in C1 in the next cycle, or of the oldest line still held then, or of a line accepted in this cycle, so the registered copy stands in for all of them and neither the C1 line nor the holding registers, which arrive late from ingress, reach the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
 
 The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
 

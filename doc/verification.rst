@@ -195,7 +195,7 @@ With the package fault, the C++ testbench stops the ``smoke`` test at its first 
 Bandwidth regulator unit testbench
 ----------------------------------
 
-The regulator has a unit testbench of its own (``dv/unit/regulator/tb_bss_bw_regulator.sv``), because the top-level tests see its counts only through the few lines they throttle. Its model was written from the specification alone. It holds the 32 token counts, the period counter and the regulator's bank, and it takes the bank from the acceptance cycle and epoch of every line rather than from the stage inputs. Lines move from C0 to C4 one stage per cycle in a shift register, which drives ``stage_valid`` and ``stage_epoch``.
+The regulator has a unit testbench of its own (``dv/unit/regulator/tb_bss_bw_regulator.sv``), because the top-level tests see its counts only through the few lines they throttle. Its model was written from the specification alone. It holds the 32 token counts, the period counter and the regulator's bank, and it takes the bank from the acceptance cycle and epoch of every undecided line rather than from the stage inputs. Up to two lines are accepted per cycle, one per port, and a cycle may have no free tracker entry. A line that is not first, or finds no entry, waits in a holding register, and a port with a held line accepts none, as in Ingress arbitration. Lines move from C0 to C4 one stage per cycle in a shift register, which drives ``stage_valid`` and ``stage_epoch``. ``next_bank`` is driven as the arbiter drives it, with the epoch of the oldest held line, or else the active bank.
 
 Inputs change at the rising edge. At the falling edge the testbench checks ``bank``, all 32 ``empty`` flags and both allowed outputs against the model, and checks that ``bank`` is the epoch of the line in C4. It then raises ``take_valid`` for the line in C4 only when the allowed output of the chosen partition is high, as classify does. The model applies the take, the switch and the refill at the end of the cycle. Settings are written only into the bank that is not the regulator's bank in that cycle, and the testbench stops if a case would break this rule. Random writes go only to the shadow bank while no line of it is in flight, and never in a commit cycle, because the unit registers its settings and relies on the lock and the APB timing for that. The settings are zero during reset, because the registers reset with the block. The formal checker is bound into the unit as well, so the counts are also compared directly.
 
@@ -210,25 +210,28 @@ The directed cases are:
 - PERIOD shortened from 65,535 to 10 with the counter already past 10, which refills in the switch cycle
 - PERIOD 65,535, with the refill checked to the cycle
 - a commit with lines of both epochs in flight, whose new bank turns one partition on and another off
+- two old-epoch lines held for a full tracker across a commit that turns their partition off, which still take its last two tokens on the old bank, while the new-epoch lines behind them are not regulated
 - a reset in mid-traffic, with lines accepted from the first cycle out of reset
 
-The random part runs 24 phases of 5,000 cycles. Each phase draws its acceptance, take and settings-write rates. Every third phase commits in 10% of cycles, the others in 1%. Even phases commit only when no old-epoch line is left in C0 to C4 and the regulator is on the active bank, as the lock allows, and odd phases commit at any time, so the bank can switch several times within a few cycles. Settings cycle through four ranges: small buckets (BURST up to 4, RATE up to 2, PERIOD up to 8), medium ones (20, 6 and 40), tiny buckets with long periods (3, 1 and 300), and any value. Three partitions carry three quarters of the lines, and ``take_donor`` is random. The run fails unless every case below occurs a minimum number of times.
+The random part runs 24 phases of 5,000 cycles. Each phase draws its acceptance, take and settings-write rates, and two phases in three also draw a rate for the second port and for cycles without a free tracker entry. Every third phase commits in 10% of cycles, the others in 1%. Even phases commit only when no old-epoch line is left in C0 to C4 or in a holding register and the regulator is on the active bank, as the lock allows, and odd phases commit at any time, so the bank can switch several times within a few cycles. Settings cycle through four ranges: small buckets (BURST up to 4, RATE up to 2, PERIOD up to 8), medium ones (20, 6 and 40), tiny buckets with long periods (3, 1 and 300), and any value. Three partitions carry three quarters of the lines, and ``take_donor`` is random. The run fails unless every case below occurs a minimum number of times.
 
 ================================================ ======= ======
 case                                             minimum seed 1
 ================================================ ======= ======
-takes of a regulated partition                   1,000   27,063
-donor takes of a regulated partition             200     13,421
-take and refill of one partition in one cycle    100     3,367
-takes that empty a partition                     200     3,784
-lines in C4 whose primary partition is empty     500     19,508
-bank switches                                    100     4,087
-partitions turned on by a switch                 100     27,374
-enabled counts lowered by a switch               20      12,260
-switches to a period that the counter had passed 2       645
+takes of a regulated partition                   1,000   31,326
+donor takes of a regulated partition             200     15,578
+take and refill of one partition in one cycle    100     4,200
+takes that empty a partition                     200     4,298
+lines in C4 whose primary partition is empty     500     22,499
+bank switches                                    100     3,879
+partitions turned on by a switch                 100     25,725
+enabled counts lowered by a switch               20      11,564
+switches to a period that the counter had passed 2       619
+line-cycles in a holding register                1,000   68,871
+cycles in which next_bank names an old held line 100     3,936
 ================================================ ======= ======
 
-One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,661 checks with none failed, in about 12 s, with 16,649 refills. Seeds 2 to 7 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 6,619,262 checks, because its random stream differs there, and it covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``.
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,622,095 checks with none failed, with 17,058 refills. When the testbench drives ``next_bank`` with the active bank instead, the same run fails 7,374 checks, from the held-line case on. Built under Verilator as ``make coverage`` builds it, the testbench as it stood before held lines were added passed at seed 1 with 6,619,262 checks and covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``. That build has not been repeated since.
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
 
