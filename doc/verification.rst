@@ -231,7 +231,7 @@ line-cycles in a holding register                1,000   68,871
 cycles in which next_bank names an old held line 100     3,936
 ================================================ ======= ======
 
-One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,622,095 checks with none failed, with 17,058 refills. When the testbench drives ``next_bank`` with the active bank instead, the same run fails 7,374 checks, from the held-line case on. Built under Verilator as ``make coverage`` builds it, the testbench as it stood before held lines were added passed at seed 1 with 6,619,262 checks and covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``. That build has not been repeated since.
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,622,095 checks with none failed, with 17,058 refills. Seeds 2 to 7 passed as well. When the testbench drives ``next_bank`` with the active bank instead, the same run fails 7,374 checks, from the held-line case on. Built under Verilator as ``make coverage`` builds it, the testbench as it stood before held lines were added passed at seed 1 with 6,619,262 checks and covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``. That build has not been repeated since.
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
 
