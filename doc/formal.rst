@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with its pending take, which took 10 minutes while layouts and synthesis ran on the same eight cores. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches of other work ran on the same eight cores. The event log passed in that run in 84 s, where the machine was more loaded than for its row. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -33,9 +33,9 @@ bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    64 
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    434 s
 bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    104 s
 bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
-bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  589 s
-bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     39 s
-bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     40 s
+bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  802 s
+bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     52 s
+bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     49 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -118,8 +118,8 @@ The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four
 
 bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts and period counter, updated from the pins in the order of the specification (take, switch, refill). It reads the unit's count (its base count less the pending take), so the counts are compared directly.
 
-- ``bank`` follows the bank rule: the epoch of the line in C3, else C2, else ``active_bank`` of the previous cycle, a cycle later.
-- The unit's registered settings and active bank are last cycle's inputs, a pending take sits on a nonzero base count, and the base flags follow the base count and the enables. These close the induction.
+- ``bank`` follows the bank rule: the epoch of the line in C3, else C2, else ``next_bank`` of the previous cycle, a cycle later.
+- The unit's registered settings and ``next_bank`` are last cycle's inputs, a pending take sits on a nonzero base count, and the base flags follow the base count and the enables. These close the induction.
 - Every count equals the specified count, for disabled partitions as well, and never exceeds BURST of the regulator's bank.
 - ``empty``, ``primary_allowed`` and ``donor_allowed`` follow the specified counts and the enables of the regulator's bank.
 - In a cycle with no switch and no refill, only the taken partition's count moves, and it moves down by exactly one. No count rises in such a cycle, so a count never wraps below zero and at most one token is taken per cycle. The same holds for the empty flags.
@@ -128,7 +128,7 @@ Assumptions
 -----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
-- Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, commits, partitions and the other bank's settings are free.
+- Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
