@@ -1414,14 +1414,7 @@ module tb_regs;
         42'h155,
         '{1'b1, 10'h2A5}
     };
-    all_evt_error[ERR_SRC_MEM] = '{
-        1'b1,
-        ERR_MEM_WRITE,
-        1'b0,
-        16'h5678,
-        42'h2AA,
-        '{1'b1, 10'h3FF}
-    };
+    all_evt_error[ERR_SRC_MEM] = '{1'b1, ERR_MEM_WRITE, 1'b0, 16'h5678, 42'h2AA, '{1'b1, 10'h3FF}};
     @(posedge clk);
     clear_events();
     idle(QuietCycles);

@@ -176,8 +176,8 @@ module tb_bss_bw_regulator;
     model_active_past = model_active;
     old_bank = settings[model_bank];
     new_bank = settings[upcoming_bank];
-    period   = int'(new_bank.refill_period);
-    refill   = period_count + 1 >= period;
+    period = int'(new_bank.refill_period);
+    refill = period_count + 1 >= period;
 
     // Take
     if (took && old_bank.partitions[took_partition].enable) begin
@@ -225,7 +225,7 @@ module tb_bss_bw_regulator;
   function automatic void model_reset();
     for (int partition = 0; partition < NUM_PARTITIONS; partition++) count[partition] = 0;
     period_count = 0;
-    model_bank   = 1'b0;
+    model_bank = 1'b0;
     model_active = 1'b0;
     model_active_past = 1'b0;
     for (int stage = 0; stage < PipeDepth; stage++) begin
@@ -667,7 +667,7 @@ module tb_bss_bw_regulator;
     for (int phase = 0; phase < RandomPhases; phase++) begin
       accept_percent = 30 + $urandom_range(70);
       second_percent = (phase % 3 == 1) ? 0 : $urandom_range(80);
-      full_percent = (phase % 3 == 1) ? 0 : $urandom_range(40);
+      full_percent   = (phase % 3 == 1) ? 0 : $urandom_range(40);
       commit_percent = (phase % 3 == 0) ? 10 : 1;
       write_percent  = 5 + $urandom_range(30);
       take_percent   = 60 + $urandom_range(40);
