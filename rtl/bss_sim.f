@@ -13,6 +13,9 @@ rtl/checkers/bss_ram_1r1w_checker.sv
 rtl/checkers/bss_ram_1r1w_bind.sv
 rtl/checkers/bss_ingress_checker.sv
 rtl/checkers/bss_ingress_bind.sv
+rtl/checkers/bss_ingress_arb_shadow.sv
+rtl/checkers/bss_ingress_arb_checker.sv
+rtl/checkers/bss_ingress_arb_bind.sv
 rtl/checkers/bss_burst_record_checker.sv
 rtl/checkers/bss_burst_record_bind.sv
 rtl/checkers/bss_read_gate_checker.sv
@@ -63,3 +66,5 @@ rtl/checkers/bss_write_tracker_formal_checker.sv
 rtl/checkers/bss_write_tracker_formal_bind.sv
 rtl/checkers/bss_bw_regulator_formal_checker.sv
 rtl/checkers/bss_bw_regulator_formal_bind.sv
+rtl/checkers/bss_ingress_arb_formal_checker.sv
+rtl/checkers/bss_ingress_arb_formal_bind.sv
