@@ -8,6 +8,7 @@ rtl/bss_ram_1rw.sv
 rtl/bss_ram_1r1w.sv
 rtl/bss_data_buffer.sv
 rtl/bss_ingress.sv
+rtl/bss_ingress_arb.sv
 rtl/bss_burst_record.sv
 rtl/bss_read_gate.sv
 rtl/bss_rule_tcam.sv

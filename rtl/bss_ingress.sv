@@ -1,7 +1,9 @@
 // Upstream AXI4 write slave that turns every W beat into one line write.
 module bss_ingress
   import bss_pkg::*;
-(
+#(
+    parameter int PORT = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -30,19 +32,12 @@ module bss_ingress
                  output logic [   AXI_ID_W-1:0] s_axi_bid,
                  output logic [ AXI_RESP_W-1:0] s_axi_bresp,
 
-    // BANK, TRACKER AND PIPELINE
-    input  logic                            rcf_ing_active_bank,
-    input  logic                            trk_ing_free_valid,
-    input  logic          [    INDEX_W-1:0] trk_ing_free_index,
-    input  retire_event_t [            1:0] trk_ing_retire,
-    output logic                            ing_all_take_valid_c0,
-    output logic          [    INDEX_W-1:0] ing_all_take_index_c0,
-    output logic                            ing_all_take_epoch_c0,
-    output logic          [LINE_ADDR_W-1:0] ing_all_take_line_addr_c0,
-    output line_t                           ing_all_line_c1,
-    output logic                            ing_dbuf_write_valid_c1,
-    output logic          [    INDEX_W-1:0] ing_dbuf_write_index_c1,
-    output buffer_word_t                    ing_dbuf_write_word_c1
+    // ARBITER AND RETIREMENT
+    input  logic                arb_ing_hold_empty,
+    input  retire_event_t [1:0] trk_ing_retire,
+    output logic                ing_arb_beat_valid,
+    output beat_t               ing_arb_beat,
+    output buffer_word_t        ing_arb_word
 );
 
   localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
@@ -111,10 +106,7 @@ module bss_ingress
   logic record_free_valid;
   logic [RECORD_W-1:0] record_free_index;
   logic record_alloc;
-
-  logic line_valid_q;
-  line_t line_q;
-  buffer_word_t word_q;
+  retire_event_t [1:0] port_retire;  // retirements of this port only
 
   // AW QUEUE
   // The W channel works on the queue head, or on the AW port itself while the
@@ -159,7 +151,7 @@ module bss_ingress
   // W ACCEPTANCE
   assign first_beat = (beat_count_q == '0);
   assign last_beat = (beat_count_q == burst.len);
-  assign s_axi_wready = init_done && burst_available && trk_ing_free_valid
+  assign s_axi_wready = init_done && burst_available && arb_ing_hold_empty
       && (!first_beat || record_free_valid);
   assign w_handshake = s_axi_wvalid && s_axi_wready;
   assign record_alloc = w_handshake && first_beat;
@@ -253,46 +245,25 @@ module bss_ingress
     end
   end
 
-  // C0 TAKE
-  assign ing_all_take_valid_c0 = w_handshake;
-  assign ing_all_take_index_c0 = trk_ing_free_index;
-  assign ing_all_take_epoch_c0 = rcf_ing_active_bank;
-  assign ing_all_take_line_addr_c0 = beat_addr[ADDR_W-1:LINE_OFFSET_W];
-
-  // C1 LINE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_valid_q <= 1'b0;
-    end else begin
-      line_valid_q <= w_handshake;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w_handshake) begin
-      line_q <= '{
-          valid: 1'b1,
-          index: trk_ing_free_index,
+  // BEAT TO THE ARBITER
+  assign ing_arb_beat_valid = w_handshake;
+  assign ing_arb_beat = '{
           record: beat_record,
-          epoch: rcf_ing_active_bank,
           line_addr: beat_addr[ADDR_W-1:LINE_OFFSET_W],
           awid: burst.id,
           user: burst.user,
           awprot: burst.prot,
           awcache: burst.cache
       };
-      word_q <= '{strobe: s_axi_wstrb, data: s_axi_wdata};
+  assign ing_arb_word = '{strobe: s_axi_wstrb, data: s_axi_wdata};
+
+  // RETIREMENT FILTER
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      port_retire[i] = trk_ing_retire[i];
+      port_retire[i].valid = trk_ing_retire[i].valid && trk_ing_retire[i].port == PORT_W'(PORT);
     end
   end
-
-  always_comb begin
-    ing_all_line_c1 = line_q;
-    ing_all_line_c1.valid = line_valid_q;
-  end
-
-  assign ing_dbuf_write_valid_c1 = line_valid_q;
-  assign ing_dbuf_write_index_c1 = line_q.index;
-  assign ing_dbuf_write_word_c1  = word_q;
 
   // BURST RECORDS AND B RESPONSES
   bss_burst_record u_burst_record (
@@ -303,7 +274,7 @@ module bss_ingress
       .alloc_awlen   (burst.len),
       .free_valid    (record_free_valid),
       .free_index    (record_free_index),
-      .trk_ing_retire(trk_ing_retire),
+      .trk_ing_retire(port_retire),
       .s_axi_bvalid  (s_axi_bvalid),
       .s_axi_bready  (s_axi_bready),
       .s_axi_bid     (s_axi_bid),

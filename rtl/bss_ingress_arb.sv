@@ -1,0 +1,202 @@
+// Line arbiter between the two ingress ports in front of the shared C0 entry.
+module bss_ingress_arb
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rcf_ing_active_bank,
+
+    // BEATS FROM THE PORTS
+    input  beat_t        [NUM_PORTS-1:0] ing_arb_beat,
+    input  logic         [NUM_PORTS-1:0] ing_arb_beat_valid,
+    input  buffer_word_t [NUM_PORTS-1:0] ing_arb_word,
+    output logic         [NUM_PORTS-1:0] arb_ing_hold_empty,
+
+    // TRACKER AND PIPELINE
+    input  logic                         trk_ing_free_valid,
+    input  logic         [  INDEX_W-1:0] trk_ing_free_index,
+    output logic                         ing_all_take_valid_c0,
+    output logic         [  INDEX_W-1:0] ing_all_take_index_c0,
+    output logic         [NUM_PORTS-1:0] ing_trk_accept_valid,
+    output line_t                        ing_all_line_c1,
+    output logic                         ing_dbuf_write_valid_c1,
+    output logic         [  INDEX_W-1:0] ing_dbuf_write_index_c1,
+    output buffer_word_t                 ing_dbuf_write_word_c1,
+
+    // READ GATES AND CLASSIFY
+    output logic [NUM_PORTS-1:0]                  ing_rgt_held_valid,
+    output logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr,
+    output logic [NUM_PORTS-1:0]                  ing_rgt_take_held,
+    output logic                                  ing_cls_next_epoch
+);
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic              epoch;
+    beat_t             beat;
+    buffer_word_t      word;
+  } candidate_t;
+
+  logic [NUM_PORTS-1:0] hold_valid_q;
+  logic [NUM_PORTS-1:0] hold_epoch_q;
+  beat_t [NUM_PORTS-1:0] hold_beat_q;
+  buffer_word_t [NUM_PORTS-1:0] hold_word_q;
+  logic [PORT_W-1:0] pointer_q;  // round-robin pointer, the port that goes first
+  logic [PORT_W-1:0] older_q;  // older held line while both ports hold one
+  logic [NUM_PORTS-1:0] hold_load;
+  logic [NUM_PORTS-1:0] hold_take;
+
+  logic held_any;
+  logic [PORT_W-1:0] held_port;  // port of the first held line
+  logic [PORT_W-1:0] new_port;  // port of the first new beat
+  logic take_new;
+  candidate_t held_candidate;
+  candidate_t new_candidate;
+
+  logic line_valid_q;
+  candidate_t line_q;
+  logic [INDEX_W-1:0] line_index_q;
+
+  // HELD PRIORITY
+  assign held_any = |hold_valid_q;
+  assign held_port = (hold_valid_q[0] && hold_valid_q[1]) ? older_q : hold_valid_q[1];
+  assign held_candidate = '{
+          port: held_port,
+          epoch: hold_epoch_q[held_port],
+          beat: hold_beat_q[held_port],
+          word: hold_word_q[held_port]
+      };
+
+  // NEW BEAT PRIORITY
+  // Only the two W handshakes arrive late. They pick the new beat's port and
+  // gate the take, and everything they choose between comes from flops or
+  // from the ports' beat fields.
+  assign new_port = ing_arb_beat_valid[pointer_q] ? pointer_q : ~pointer_q;
+  assign new_candidate = '{
+          port: new_port,
+          epoch: rcf_ing_active_bank,
+          beat: ing_arb_beat[new_port],
+          word: ing_arb_word[new_port]
+      };
+
+  // C0 TAKE
+  assign take_new = !held_any && (|ing_arb_beat_valid);
+  assign ing_all_take_valid_c0 = trk_ing_free_valid && (held_any || take_new);
+  assign ing_all_take_index_c0 = trk_ing_free_index;
+  assign ing_trk_accept_valid = ing_arb_beat_valid;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hold_take[p] = trk_ing_free_valid && held_any && held_port == PORT_W'(p);
+      hold_load[p] = ing_arb_beat_valid[p]
+          && !(trk_ing_free_valid && take_new && new_port == PORT_W'(p));
+    end
+  end
+
+  assign ing_rgt_take_held = hold_take;
+
+  // HOLDING REGISTERS
+  // A port accepts no beat while its register is full, so a load and a take
+  // of the same register never meet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (hold_load[p] || hold_take[p]) begin
+          hold_valid_q[p] <= hold_load[p];
+        end
+      end
+    end
+  end
+
+  // An empty register captures its port's beat fields in every cycle, so the
+  // late W handshake sets only the valid bit and never enables the wide flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_epoch_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!hold_valid_q[p]) begin
+          hold_epoch_q[p] <= rcf_ing_active_bank;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!hold_valid_q[p]) begin
+        hold_beat_q[p] <= ing_arb_beat[p];
+        hold_word_q[p] <= ing_arb_word[p];
+      end
+    end
+  end
+
+  // AGE AND ROUND ROBIN
+  // While both registers are full the older one keeps its place. Otherwise a
+  // line held now is older than any beat accepted now, and of two beats
+  // accepted together the pointer's goes first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (!(hold_valid_q[0] && hold_valid_q[1])) begin
+      older_q <= held_any ? held_port : pointer_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (&ing_arb_beat_valid) begin
+      pointer_q <= ~pointer_q;
+    end
+  end
+
+  // C1 LINE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= ing_all_take_valid_c0;
+    end
+  end
+
+  // Loaded whenever an entry is offered, taken or not, to keep the handshake
+  // off the enable. The valid flop above marks the cycles that carry a line.
+  always_ff @(posedge clk) begin
+    if (trk_ing_free_valid) begin
+      line_q <= held_any ? held_candidate : new_candidate;
+      line_index_q <= trk_ing_free_index;
+    end
+  end
+
+  assign ing_all_line_c1 = '{
+          valid: line_valid_q,
+          port: line_q.port,
+          index: line_index_q,
+          record: line_q.beat.record,
+          epoch: line_q.epoch,
+          line_addr: line_q.beat.line_addr,
+          awid: line_q.beat.awid,
+          user: line_q.beat.user,
+          awprot: line_q.beat.awprot,
+          awcache: line_q.beat.awcache
+      };
+
+  assign ing_dbuf_write_valid_c1 = line_valid_q;
+  assign ing_dbuf_write_index_c1 = line_index_q;
+  assign ing_dbuf_write_word_c1 = line_q.word;
+
+  // PORTS AND CLASSIFY
+  assign arb_ing_hold_empty = ~hold_valid_q;
+  assign ing_rgt_held_valid = hold_valid_q;
+  assign ing_cls_next_epoch = held_any ? hold_epoch_q[held_port] : rcf_ing_active_bank;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ing_rgt_held_line_addr[p] = hold_beat_q[p].line_addr;
+    end
+  end
+
+endmodule
