@@ -23,14 +23,8 @@ module bss_ingress_checker
     input logic                   s_axi_bready,
     input logic [   AXI_ID_W-1:0] s_axi_bid,
     input logic [ AXI_RESP_W-1:0] s_axi_bresp,
-    input logic                   trk_ing_free_valid,
-    input logic [    INDEX_W-1:0] trk_ing_free_index,
-    input logic                   ing_all_take_valid_c0,
-    input logic [    INDEX_W-1:0] ing_all_take_index_c0,
-    input logic                   line_c1_valid,
-    input logic [    INDEX_W-1:0] line_c1_index,
-    input logic                   ing_dbuf_write_valid_c1,
-    input logic [    INDEX_W-1:0] ing_dbuf_write_index_c1
+    input logic                   arb_ing_hold_empty,
+    input logic                   ing_arb_beat_valid
 );
 
   localparam int BeatsW = AXI_LEN_W + 4;  // beats owed by up to four queued bursts
@@ -41,8 +35,6 @@ module bss_ingress_checker
   logic aw_stalled_q;
   logic w_stalled_q;
   logic b_stalled_q;
-  logic take_valid_q;
-  logic [INDEX_W-1:0] take_index_q;
   logic [AXI_ID_W + ADDR_W + AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W + AXI_CACHE_W + AXI_PROT_W
       + AWUSER_W-1:0] aw_payload;
   logic [$bits(aw_payload)-1:0] aw_payload_q;
@@ -83,8 +75,6 @@ module bss_ingress_checker
     aw_payload_q <= aw_payload;
     w_payload_q  <= {s_axi_wstrb, s_axi_wdata};
     b_payload_q  <= {s_axi_bid, s_axi_bresp};
-    take_valid_q <= ing_all_take_valid_c0;
-    take_index_q <= ing_all_take_index_c0;
   end
 
   // UPSTREAM STABILITY
@@ -113,27 +103,13 @@ module bss_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n) w_handshake |-> beats_offered != '0)
   else $error("W beat accepted with no AW beat left to fill");
 
-  w_needs_tracker_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> trk_ing_free_valid)
-  else $error("WREADY without a free tracker entry");
+  w_needs_empty_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> arb_ing_hold_empty)
+  else $error("WREADY while the holding register is full");
 
-  // PIPELINE HAND-OFF
-  take_is_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ing_all_take_valid_c0 == w_handshake
-      && (!w_handshake || ing_all_take_index_c0 == trk_ing_free_index))
-  else $error("C0 take does not match the W handshake");
-
-  line_follows_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q |-> line_c1_valid == take_valid_q
-      && (!take_valid_q || line_c1_index == take_index_q))
-  else $error("C1 line does not follow the C0 take");
-
-  buffer_write_with_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ing_dbuf_write_valid_c1 == line_c1_valid
-      && (!line_c1_valid || ing_dbuf_write_index_c1 == line_c1_index))
-  else $error("data buffer write differs from the C1 line");
+  // HAND-OFF TO THE ARBITER
+  beat_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_arb_beat_valid == w_handshake)
+  else $error("beat valid differs from the W handshake");
 
 endmodule
