@@ -3,6 +3,7 @@ rtl/bss_fifo.sv
 rtl/bss_skid.sv
 rtl/bss_burst_record.sv
 rtl/bss_ingress.sv
+rtl/bss_ingress_arb.sv
 rtl/bss_read_gate.sv
 rtl/checkers/bss_fifo_checker.sv
 rtl/checkers/bss_fifo_bind.sv

@@ -1,4 +1,4 @@
-// Random-traffic testbench for the ingress and the read gate against a transaction model.
+// Random-traffic testbench for one port's ingress, the arbiter and the read gate against a transaction model.
 module tb_ingress;
   import bss_pkg::*;
 
@@ -41,6 +41,13 @@ module tb_ingress;
     int b_wait;  // cycles the B could have gone out
     int landed_cycle;  // cycle of the last retirement, or -1
   } burst_t;
+
+  typedef struct {
+    int line;  // line number
+    int burst;
+    line_t expected;  // without its tracker index
+    buffer_word_t word;
+  } accepted_t;
 
   typedef struct {
     request_t request;
@@ -91,9 +98,21 @@ module tb_ingress;
   logic free_valid;
   logic [INDEX_W-1:0] free_index;
   retire_event_t [1:0] retire;
+  logic hold_empty;
+  logic beat_valid;
+  beat_t beat;
+  buffer_word_t word;
+  logic [NUM_PORTS-1:0] arb_beat_valid;
+  beat_t [NUM_PORTS-1:0] arb_beat;
+  buffer_word_t [NUM_PORTS-1:0] arb_word;
+  logic [NUM_PORTS-1:0] arb_hold_empty;
+  logic [NUM_PORTS-1:0] accept_valid;
+  logic [NUM_PORTS-1:0] held_valid;
+  logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] held_line_addr;
+  logic [NUM_PORTS-1:0] take_held;
+  logic next_epoch;
   logic take_valid_c0;
   logic [INDEX_W-1:0] take_index_c0;
-  logic take_epoch_c0;
   logic [LINE_ADDR_W-1:0] take_line_addr_c0;
   line_t line_c1;
   logic dbuf_write_valid_c1;
@@ -113,42 +132,67 @@ module tb_ingress;
   logic [AXI_CACHE_W-1:0] mm_ar_cache;
   logic [AXI_PROT_W-1:0] mm_ar_prot;
 
-  bss_ingress u_ingress (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .init_done                (init_done),
-      .s_axi_awvalid            (s_axi_awvalid),
-      .s_axi_awready            (s_axi_awready),
-      .s_axi_awid               (s_axi_awid),
-      .s_axi_awaddr             (s_axi_awaddr),
-      .s_axi_awlen              (s_axi_awlen),
-      .s_axi_awsize             (s_axi_awsize),
-      .s_axi_awburst            (s_axi_awburst),
-      .s_axi_awlock             (s_axi_awlock),
-      .s_axi_awcache            (s_axi_awcache),
-      .s_axi_awprot             (s_axi_awprot),
-      .s_axi_awuser             (s_axi_awuser),
-      .s_axi_wvalid             (s_axi_wvalid),
-      .s_axi_wready             (s_axi_wready),
-      .s_axi_wdata              (s_axi_wdata),
-      .s_axi_wstrb              (s_axi_wstrb),
-      .s_axi_wlast              (s_axi_wlast),
-      .s_axi_bvalid             (s_axi_bvalid),
-      .s_axi_bready             (s_axi_bready),
-      .s_axi_bid                (s_axi_bid),
-      .s_axi_bresp              (s_axi_bresp),
-      .rcf_ing_active_bank      (active_bank),
-      .trk_ing_free_valid       (free_valid),
-      .trk_ing_free_index       (free_index),
-      .trk_ing_retire           (retire),
-      .ing_all_take_valid_c0    (take_valid_c0),
-      .ing_all_take_index_c0    (take_index_c0),
-      .ing_all_take_epoch_c0    (take_epoch_c0),
-      .ing_all_take_line_addr_c0(take_line_addr_c0),
-      .ing_all_line_c1          (line_c1),
-      .ing_dbuf_write_valid_c1  (dbuf_write_valid_c1),
-      .ing_dbuf_write_index_c1  (dbuf_write_index_c1),
-      .ing_dbuf_write_word_c1   (dbuf_write_word_c1)
+  bss_ingress #(
+      .PORT(0)
+  ) u_ingress (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .s_axi_awvalid     (s_axi_awvalid),
+      .s_axi_awready     (s_axi_awready),
+      .s_axi_awid        (s_axi_awid),
+      .s_axi_awaddr      (s_axi_awaddr),
+      .s_axi_awlen       (s_axi_awlen),
+      .s_axi_awsize      (s_axi_awsize),
+      .s_axi_awburst     (s_axi_awburst),
+      .s_axi_awlock      (s_axi_awlock),
+      .s_axi_awcache     (s_axi_awcache),
+      .s_axi_awprot      (s_axi_awprot),
+      .s_axi_awuser      (s_axi_awuser),
+      .s_axi_wvalid      (s_axi_wvalid),
+      .s_axi_wready      (s_axi_wready),
+      .s_axi_wdata       (s_axi_wdata),
+      .s_axi_wstrb       (s_axi_wstrb),
+      .s_axi_wlast       (s_axi_wlast),
+      .s_axi_bvalid      (s_axi_bvalid),
+      .s_axi_bready      (s_axi_bready),
+      .s_axi_bid         (s_axi_bid),
+      .s_axi_bresp       (s_axi_bresp),
+      .arb_ing_hold_empty(hold_empty),
+      .trk_ing_retire    (retire),
+      .ing_arb_beat_valid(beat_valid),
+      .ing_arb_beat      (beat),
+      .ing_arb_word      (word)
+  );
+
+  // Port 1 stays idle, so the arbiter passes port 0's lines in order.
+  assign arb_beat_valid = {1'b0, beat_valid};
+  assign arb_beat = {beat_t'('0), beat};
+  assign arb_word = {buffer_word_t'('0), word};
+  assign hold_empty = arb_hold_empty[0];
+  assign take_line_addr_c0 = '0;
+
+  bss_ingress_arb u_ingress_arb (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rcf_ing_active_bank    (active_bank),
+      .ing_arb_beat_valid     (arb_beat_valid),
+      .ing_arb_beat           (arb_beat),
+      .ing_arb_word           (arb_word),
+      .arb_ing_hold_empty     (arb_hold_empty),
+      .trk_ing_free_valid     (free_valid),
+      .trk_ing_free_index     (free_index),
+      .ing_all_take_valid_c0  (take_valid_c0),
+      .ing_all_take_index_c0  (take_index_c0),
+      .ing_trk_accept_valid   (accept_valid),
+      .ing_all_line_c1        (line_c1),
+      .ing_dbuf_write_valid_c1(dbuf_write_valid_c1),
+      .ing_dbuf_write_index_c1(dbuf_write_index_c1),
+      .ing_dbuf_write_word_c1 (dbuf_write_word_c1),
+      .ing_rgt_held_valid     (held_valid),
+      .ing_rgt_held_line_addr (held_line_addr),
+      .ing_rgt_take_held      (take_held),
+      .ing_cls_next_epoch     (next_epoch)
   );
 
   bss_read_gate u_read_gate (
@@ -336,7 +380,9 @@ module tb_ingress;
 
   // Lines, indexed by line number.
   longint unsigned line_address[$];
-  int line_take_cycle[$];
+  int line_take_cycle[$];  // acceptance cycle
+  int line_entry_cycle[$];  // C0 cycle, or -1
+  accepted_t waiting[$];  // accepted lines not yet in C0
   int line_landed[$];  // cycle of the retire pulse, or -1
 
   int record_owner[NUM_RECORDS];
@@ -355,7 +401,9 @@ module tb_ingress;
   int reads_waited;
   int reads_issued;
   int same_record_retires;
+  int other_port_retires;
   int bypass_takes;
+  int held_takes;  // lines that waited in the holding register
   int narrow_beats;
   int wrap_beats;
 
@@ -381,6 +429,7 @@ module tb_ingress;
     w_beats_left = 0;
     reads.delete();
     ar_plan.delete();
+    waiting.delete();
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       entry_busy[i] = 0;
       entry_held[i] = 0;
@@ -441,6 +490,7 @@ module tb_ingress;
   task automatic take_w(input bit bypassed);
     int k;
     int line;
+    accepted_t item;
     longint unsigned address;
     k = first_unfinished;
     if (k >= bursts.size()) begin
@@ -448,16 +498,35 @@ module tb_ingress;
       return;
     end
     address = beat_address(bursts[k].request, beat_in_burst);
-    check(take_line_addr_c0 == LINE_ADDR_W'(address >> 6), $sformatf(
+    check(beat.line_addr == LINE_ADDR_W'(address >> 6), $sformatf(
           "beat %0d of burst %0d: line %h, expected %h",
           beat_in_burst,
           k,
-          take_line_addr_c0,
+          beat.line_addr,
           address >> 6
           ));
-    check(take_index_c0 == free_index && take_epoch_c0 == active_bank,
-          "C0 take index or epoch differs from the tracker offer and the bank");
-    check(!entry_busy[take_index_c0], "take of a busy tracker entry");
+    check(word.data == s_axi_wdata && word.strobe == s_axi_wstrb,
+          "beat word differs from WDATA and WSTRB");
+    // The record is the design's choice at the first beat, checked for reuse.
+    if (beat_in_burst == 0) begin
+      check(record_owner[beat.record] < 0, $sformatf(
+            "record %0d given to burst %0d while burst %0d holds it",
+            beat.record,
+            k,
+            record_owner[beat.record]
+            ));
+      bursts[k].record = beat.record;
+      record_owner[beat.record] = k;
+      records_held++;
+    end else begin
+      check(int'(beat.record) == bursts[k].record, $sformatf(
+            "beat %0d of burst %0d names record %0d, expected %0d",
+            beat_in_burst,
+            k,
+            beat.record,
+            bursts[k].record
+            ));
+    end
     if (bursts[k].request.size < 6) narrow_beats++;
     if (wrap_legal(bursts[k].request)) wrap_beats++;
     if (bypassed) bypass_takes++;
@@ -465,10 +534,54 @@ module tb_ingress;
     line = line_address.size();
     line_address.push_back(address >> 6);
     line_take_cycle.push_back(cycle);
+    line_entry_cycle.push_back(-1);
     line_landed.push_back(-1);
+
+    item.line = line;
+    item.burst = k;
+    item.expected.valid = 1'b1;
+    item.expected.port = '0;
+    item.expected.index = '0;
+    item.expected.record = RECORD_W'(bursts[k].record);
+    item.expected.epoch = active_bank;
+    item.expected.line_addr = LINE_ADDR_W'(address >> 6);
+    item.expected.awid = AXI_ID_W'(bursts[k].request.id);
+    item.expected.user = awuser_t'(bursts[k].request.user);
+    item.expected.awprot = AXI_PROT_W'(bursts[k].request.prot);
+    item.expected.awcache = AXI_CACHE_W'(bursts[k].request.cache);
+    item.word.data = s_axi_wdata;
+    item.word.strobe = s_axi_wstrb;
+    waiting.push_back(item);
+
+    bursts[k].lines_taken++;
+    if (beat_in_burst == int'(bursts[k].request.len)) begin
+      beat_in_burst = 0;
+      first_unfinished++;
+    end else begin
+      beat_in_burst++;
+    end
+  endtask
+
+  // The oldest waiting line enters C0 whenever an entry is offered.
+  task automatic take_c0();
+    accepted_t item;
+    int line;
+    check(take_valid_c0 == (free_valid && waiting.size() > 0), $sformatf(
+          "C0 take %0b with %0d lines waiting and free valid %0b",
+          take_valid_c0,
+          waiting.size(),
+          free_valid
+          ));
+    if (!take_valid_c0 || waiting.size() == 0) return;
+    item = waiting.pop_front();
+    line = item.line;
+    if (line_take_cycle[line] != cycle) held_takes++;
+    check(take_index_c0 == free_index, "C0 take index differs from the tracker offer");
+    check(!entry_busy[take_index_c0], "take of a busy tracker entry");
+    line_entry_cycle[line] = cycle;
     entry_busy[take_index_c0] = 1;
     entry_line[take_index_c0] = line;
-    entry_burst[take_index_c0] = k;
+    entry_burst[take_index_c0] = item.burst;
     entry_c1_seen[take_index_c0] = 0;
     begin
       int choice;
@@ -491,51 +604,20 @@ module tb_ingress;
     end
 
     c1_expected = 1;
-    c1_line.valid = 1'b1;
+    c1_line = item.expected;
     c1_line.index = take_index_c0;
-    c1_line.record = (bursts[k].record < 0) ? '0 : RECORD_W'(bursts[k].record);
-    c1_line.epoch = active_bank;
-    c1_line.line_addr = LINE_ADDR_W'(address >> 6);
-    c1_line.awid = AXI_ID_W'(bursts[k].request.id);
-    c1_line.user = awuser_t'(bursts[k].request.user);
-    c1_line.awprot = AXI_PROT_W'(bursts[k].request.prot);
-    c1_line.awcache = AXI_CACHE_W'(bursts[k].request.cache);
-    c1_word.data = s_axi_wdata;
-    c1_word.strobe = s_axi_wstrb;
-
-    bursts[k].lines_taken++;
-    if (beat_in_burst == int'(bursts[k].request.len)) begin
-      beat_in_burst = 0;
-      first_unfinished++;
-    end else begin
-      beat_in_burst++;
-    end
+    c1_word = item.word;
   endtask
 
   task automatic check_c1();
-    int k;
     if (!c1_expected) begin
       check(!line_c1.valid && !dbuf_write_valid_c1, "C1 line without a take");
       return;
     end
     c1_expected = 0;
-    k = entry_burst[c1_line.index];
     check(line_c1.valid && dbuf_write_valid_c1 && dbuf_write_index_c1 == c1_line.index,
           "C1 line or buffer write missing");
     check(dbuf_write_word_c1 == c1_word, "data buffer word differs from the W beat");
-    // The record is the design's choice at the first beat, checked for reuse.
-    if (bursts[k].record < 0) begin
-      check(record_owner[line_c1.record] < 0, $sformatf(
-            "record %0d given to burst %0d while burst %0d holds it",
-            line_c1.record,
-            k,
-            record_owner[line_c1.record]
-            ));
-      bursts[k].record = line_c1.record;
-      record_owner[line_c1.record] = k;
-      records_held++;
-    end
-    c1_line.record = RECORD_W'(bursts[k].record);
     check(line_c1 == c1_line, $sformatf("C1 line %p, expected %p", line_c1, c1_line));
     entry_c1_seen[line_c1.index] = 1;
   endtask
@@ -746,7 +828,8 @@ module tb_ingress;
         directed_step = 1;
       end
       1: begin
-        if (held_line >= 0 && cycle >= line_take_cycle[held_line] + 4) begin
+        if (held_line >= 0 && line_entry_cycle[held_line] >= 0
+            && cycle >= line_entry_cycle[held_line] + 4) begin
           ar_plan.push_back(directed_read);
           directed_step = 2;
         end
@@ -811,9 +894,9 @@ module tb_ingress;
             "ARREADY %0b with %0d reads queued", s_axi_arready, reads.size()));
       first = (beat_in_burst == 0);
       if (s_axi_wready) begin
-        check(free_valid && (unfinished > 0 || aw_hs) && (!first || records_held < NUM_RECORDS),
-              "WREADY without an AW, a tracker entry or a record");
-      end else if (init_done && free_valid && (unfinished > 0 || aw_hs)
+        check(hold_empty && (unfinished > 0 || aw_hs) && (!first || records_held < NUM_RECORDS),
+              "WREADY without an AW, an empty holding register or a record");
+      end else if (init_done && hold_empty && (unfinished > 0 || aw_hs)
                    && (!first || records_held < NUM_RECORDS - 3)) begin
         check(0, $sformatf("WREADY low with %0d records held", records_held));
       end
@@ -822,10 +905,13 @@ module tb_ingress;
       end
 
       // Write path.
+      check(hold_empty == (waiting.size() == 0), $sformatf(
+            "hold empty %0b with %0d lines waiting", hold_empty, waiting.size()));
       check_c1();
       if (aw_hs) take_aw();
       if (w_hs) take_w(aw_hs && unfinished == 0);
-      if (!w_hs) check(!take_valid_c0, "C0 take without a W handshake");
+      take_c0();
+      check(waiting.size() <= 1, $sformatf("%0d accepted lines wait for C0", waiting.size()));
       check_b_cadence();
       if (s_axi_bvalid && s_axi_bready) take_b();
       check_b_progress();
@@ -833,7 +919,7 @@ module tb_ingress;
 
       // Retirements driven in this cycle.
       for (int e = 0; e < 2; e++) begin
-        if (retire[e].valid) begin
+        if (retire[e].valid && retire[e].port == '0) begin
           int k;
           k = record_owner[retire[e].record];
           if (k >= 0) begin
@@ -973,8 +1059,20 @@ module tb_ingress;
       if (chosen.size() == 2 && entry_burst[chosen[0]] == entry_burst[chosen[1]]) begin
         same_record_retires++;
       end
+      // The other port's retirements name records of port 0 that are in use.
+      for (int j = chosen.size(); j < 2; j++) begin
+        if ($urandom_range(99) < 30) begin
+          retire[j].valid <= 1'b1;
+          retire[j].port <= PORT_W'(1);
+          retire[j].record <= RECORD_W'(bursts.size() > 0 ? bursts[$urandom_range(
+              bursts.size()-1
+          )].record : 0);
+          retire[j].resp <= RESP_SLVERR;
+          other_port_retires++;
+        end
+      end
 
-      if (w_hs || !free_valid) begin
+      if (take_valid_c0 || !free_valid) begin
         candidates.delete();
         for (int i = 0; i < NUM_ENTRIES; i++) begin
           if (!entry_busy[i] && !clear_next[i]) candidates.push_back(i);
@@ -1008,10 +1106,13 @@ module tb_ingress;
           "only %0d reads waited of %0d", reads_waited, reads_issued));
     check(directed_case == DirectedCases, $sformatf(
           "only %0d of %0d directed reads finished", directed_case, DirectedCases));
-    check(same_record_retires > 0 && bypass_takes > 0 && narrow_beats > 0 && wrap_beats > 0,
-          "a traffic case was never seen");
+    check(
+        same_record_retires > 0 && bypass_takes > 0 && narrow_beats > 0 && wrap_beats > 0
+          && other_port_retires > 0 && held_takes > 0,
+        "a traffic case was never seen");
     $display("bursts %0d, reads %0d (%0d waited), record stall cycles %0d, bypass takes %0d",
              bursts.size(), reads_issued, reads_waited, records_exhausted_cycles, bypass_takes);
+    $display("held lines %0d, other port's retirements %0d", held_takes, other_port_retires);
     $display("one-ID stream: %0d takes in %0d cycles, %0d back-to-back B responses checked",
              one_id_takes, OneIdEnd - OneIdStart, one_id_back_to_back);
     $display("%0d passed, %0d failed", passed, failed);
