@@ -11,9 +11,14 @@ rtl/checkers/bss_skid_checker.sv
 rtl/checkers/bss_skid_bind.sv
 rtl/checkers/bss_ingress_checker.sv
 rtl/checkers/bss_ingress_bind.sv
+rtl/checkers/bss_ingress_arb_shadow.sv
+rtl/checkers/bss_ingress_arb_checker.sv
+rtl/checkers/bss_ingress_arb_bind.sv
 rtl/checkers/bss_burst_record_checker.sv
 rtl/checkers/bss_burst_record_bind.sv
 rtl/checkers/bss_read_gate_checker.sv
 rtl/checkers/bss_read_gate_bind.sv
 rtl/checkers/bss_burst_record_formal_checker.sv
 rtl/checkers/bss_burst_record_formal_bind.sv
+rtl/checkers/bss_ingress_arb_formal_checker.sv
+rtl/checkers/bss_ingress_arb_formal_bind.sv
