@@ -1,0 +1,140 @@
+// Formal harness for bss_ingress_arb with free beats, free entries and a free active bank.
+module bss_ingress_arb_harness
+  import bss_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         rcf_ing_active_bank,
+    input logic         [NUM_PORTS-1:0] ing_arb_beat_valid,
+    input beat_t        [NUM_PORTS-1:0] ing_arb_beat,
+    input buffer_word_t [NUM_PORTS-1:0] ing_arb_word,
+    input logic                         trk_ing_free_valid,
+    input logic         [  INDEX_W-1:0] trk_ing_free_index
+);
+
+  logic [NUM_PORTS-1:0] arb_ing_hold_empty;
+  logic ing_all_take_valid_c0;
+  logic [INDEX_W-1:0] ing_all_take_index_c0;
+  logic [NUM_PORTS-1:0] ing_trk_accept_valid;
+  line_t ing_all_line_c1;
+  logic ing_dbuf_write_valid_c1;
+  logic [INDEX_W-1:0] ing_dbuf_write_index_c1;
+  buffer_word_t ing_dbuf_write_word_c1;
+  logic [NUM_PORTS-1:0] ing_rgt_held_valid;
+  logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr;
+  logic [NUM_PORTS-1:0] ing_rgt_take_held;
+  logic ing_cls_next_epoch;
+  logic started_q = 1'b0;
+
+  // RESET AT THE START
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    if (!rst_n) begin
+      assume (ing_arb_beat_valid == '0 && !trk_ing_free_valid);
+    end
+  end
+
+  // INGRESS
+  // A port raises WREADY only while its holding register is empty.
+  always_comb begin
+    assume ((ing_arb_beat_valid & ~arb_ing_hold_empty) == '0);
+  end
+
+  // TRACKER
+  // The free index changes after the arbiter takes it.
+  logic take_q;
+  logic [INDEX_W-1:0] take_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= ing_all_take_valid_c0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    take_index_q <= ing_all_take_index_c0;
+  end
+
+  always_comb begin
+    if (take_q && trk_ing_free_valid) begin
+      assume (trk_ing_free_index != take_index_q);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The holding registers, their age order and the round-robin pointer agree
+  // with the checker's shadow.
+  logic shadow_wrong;
+
+  always_comb begin
+    shadow_wrong = u_dut.pointer_q != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.pointer_q;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (u_dut.hold_valid_q[port]) begin
+        shadow_wrong |= u_dut.hold_beat_q[port]
+            != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.held_beat_q[port];
+        shadow_wrong |= u_dut.hold_word_q[port]
+            != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.held_word_q[port];
+        shadow_wrong |= u_dut.hold_epoch_q[port]
+            != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.held_epoch_q[port];
+      end
+    end
+    if (&u_dut.hold_valid_q) begin
+      shadow_wrong |= u_dut.u_bss_ingress_arb_formal_checker.u_shadow.held_sequence_q[u_dut.older_q]
+          != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.enter_sequence_q;
+    end
+  end
+
+  formal_shadow_invariant :
+  assert property (@(posedge clk) disable iff (!rst_n) !shadow_wrong);
+
+  // REACHED SCENARIOS
+  formal_cover_both_held_port_1_older :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_rgt_held_valid == 2'b11 && ing_rgt_take_held == 2'b10);
+
+  formal_cover_same_cycle_pointer_at_port_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      &ing_arb_beat_valid && trk_ing_free_valid
+      && u_dut.u_bss_ingress_arb_formal_checker.u_shadow.pointer_q);
+
+  formal_cover_held_enters_on_second_free_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_bss_ingress_arb_formal_checker.g_port[1].free_passed_q == 2'd1
+      && ing_rgt_take_held[1]);
+
+  formal_cover_held_epoch_differs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_rgt_held_valid != '0 && ing_cls_next_epoch != rcf_ing_active_bank);
+
+  bss_ingress_arb u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rcf_ing_active_bank    (rcf_ing_active_bank),
+      .ing_arb_beat_valid     (ing_arb_beat_valid),
+      .ing_arb_beat           (ing_arb_beat),
+      .ing_arb_word           (ing_arb_word),
+      .arb_ing_hold_empty     (arb_ing_hold_empty),
+      .trk_ing_free_valid     (trk_ing_free_valid),
+      .trk_ing_free_index     (trk_ing_free_index),
+      .ing_all_take_valid_c0  (ing_all_take_valid_c0),
+      .ing_all_take_index_c0  (ing_all_take_index_c0),
+      .ing_trk_accept_valid   (ing_trk_accept_valid),
+      .ing_all_line_c1        (ing_all_line_c1),
+      .ing_dbuf_write_valid_c1(ing_dbuf_write_valid_c1),
+      .ing_dbuf_write_index_c1(ing_dbuf_write_index_c1),
+      .ing_dbuf_write_word_c1 (ing_dbuf_write_word_c1),
+      .ing_rgt_held_valid     (ing_rgt_held_valid),
+      .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
+      .ing_rgt_take_held      (ing_rgt_take_held),
+      .ing_cls_next_epoch     (ing_cls_next_epoch)
+  );
+
+endmodule
