@@ -74,29 +74,23 @@ module bss_ingress_arb_checker
 
   take_when_line_waits :
   assert property (@(posedge clk) disable iff (!rst_n) ing_all_take_valid_c0 == enter_expected)
-  else
-    $error(
-        "C0 take %b, expected %b (free %b, candidates %b)",
-        ing_all_take_valid_c0,
-        enter_expected,
-        trk_ing_free_valid,
-        candidate_valid
-    );
+  else $error("C0 take %b, expected %b", $sampled(ing_all_take_valid_c0), $sampled(enter_expected));
 
   take_index_is_free_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_all_take_valid_c0 |-> ing_all_take_index_c0 == trk_ing_free_index)
-  else $error("take index %0d, free index %0d", ing_all_take_index_c0, trk_ing_free_index);
+  else $error("take index %0d is not the free index", $sampled(ing_all_take_index_c0));
 
   take_held_names_port :
   assert property (@(posedge clk) disable iff (!rst_n) ing_rgt_take_held == take_held_expected)
-  else $error("take_held %b, expected %b", ing_rgt_take_held, take_held_expected);
+  else
+    $error("take_held %b, expected %b", $sampled(ing_rgt_take_held), $sampled(take_held_expected));
 
   one_first_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) |candidate_valid |-> $onehot(
       candidate_first
   ))
-  else $error("shadow lost acceptance order (first %b of %b)", candidate_first, candidate_valid);
+  else $error("shadow first lines %b", $sampled(candidate_first));
 
   // Lines waiting for C0 hold the sequence numbers just past the entered ones.
   logic [SequenceW-1:0] held_count;
@@ -122,74 +116,57 @@ module bss_ingress_arb_checker
   // C1 LINE AGAINST THE SHADOW
   line_c1_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ing_all_line_c1.valid == expect_valid_q)
-  else $error("C1 line valid %b, expected %b", ing_all_line_c1.valid, expect_valid_q);
+  else $error("C1 line valid is %b", $sampled(ing_all_line_c1.valid));
 
   line_c1_in_acceptance_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q |-> ing_all_line_c1.port == expect_line_q.port)
-  else
-    $error(
-        "C1 line from port %0d, acceptance order names port %0d",
-        ing_all_line_c1.port,
-        expect_line_q.port
-    );
+  else $error("C1 line from port %0d out of acceptance order", $sampled(ing_all_line_c1.port));
 
   line_c1_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q |-> ing_all_line_c1.index == expect_line_q.index)
-  else $error("C1 line index %0d, taken index %0d", ing_all_line_c1.index, expect_line_q.index);
+  else $error("C1 line index %0d is not the taken index", $sampled(ing_all_line_c1.index));
 
   line_c1_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q |-> ing_all_line_c1.epoch == expect_line_q.epoch)
-  else $error("C1 line epoch %b, accepted in bank %b", ing_all_line_c1.epoch, expect_line_q.epoch);
+  else $error("C1 line epoch %b is not its acceptance bank", $sampled(ing_all_line_c1.epoch));
 
   line_c1_beat_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q |-> ing_all_line_c1 == expect_line_q)
-  else $error("C1 line %h, expected %h", ing_all_line_c1, expect_line_q);
+  else $error("C1 line %h, expected %h", $sampled(ing_all_line_c1), $sampled(expect_line_q));
 
   dbuf_write_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_write_valid_c1 == expect_valid_q)
-  else $error("data buffer write %b, expected %b", ing_dbuf_write_valid_c1, expect_valid_q);
+  else $error("data buffer write valid is %b", $sampled(ing_dbuf_write_valid_c1));
 
   dbuf_write_slot_and_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q |-> ing_dbuf_write_index_c1 == expect_line_q.index
       && ing_dbuf_write_word_c1 == expect_word_q)
-  else
-    $error("data buffer write at %0d does not carry the line's own word", ing_dbuf_write_index_c1);
+  else $error("data buffer write at %0d is not the line's", $sampled(ing_dbuf_write_index_c1));
 
   // HOLDING REGISTERS
   hold_empty_matches :
   assert property (@(posedge clk) disable iff (!rst_n) arb_ing_hold_empty == ~held_q)
-  else $error("hold_empty %b, shadow holds %b", arb_ing_hold_empty, held_q);
+  else $error("hold_empty %b, shadow holds %b", $sampled(arb_ing_hold_empty), $sampled(held_q));
 
   held_valid_matches :
   assert property (@(posedge clk) disable iff (!rst_n) ing_rgt_held_valid == held_q)
-  else $error("held_valid %b, shadow holds %b", ing_rgt_held_valid, held_q);
+  else $error("held_valid %b, shadow holds %b", $sampled(ing_rgt_held_valid), $sampled(held_q));
 
   no_beat_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ing_arb_beat_valid & ~arb_ing_hold_empty) == '0)
-  else
-    $error(
-        "W handshake on a port that holds a line (beats %b, hold_empty %b)",
-        ing_arb_beat_valid,
-        arb_ing_hold_empty
-    );
+  else $error("W handshake on a port that holds a line, beats %b", $sampled(ing_arb_beat_valid));
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     held_line_addr_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
         held_q[port] |-> ing_rgt_held_line_addr[port] == held_beat_q[port].line_addr)
-    else
-      $error(
-          "port %0d held line address %h, shadow %h",
-          port,
-          ing_rgt_held_line_addr[port],
-          held_beat_q[port].line_addr
-      );
+    else $error("port %0d held line address %h", port, $sampled(ing_rgt_held_line_addr[port]));
 
     // Count the cycles with a free entry that the held line has let pass.
     logic [1:0] free_passed_q;
@@ -208,17 +185,23 @@ module bss_ingress_arb_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_rgt_held_valid[port] && trk_ing_free_valid && free_passed_q != '0
         |-> ing_rgt_take_held[port])
-    else $error("port %0d held line let %0d free cycles pass", port, free_passed_q + 1'b1);
+    else $error("port %0d held line passed a second free entry", port);
   end
 
   // CLASSIFY AND TRACKER OUTPUTS
   next_epoch_matches :
   assert property (@(posedge clk) disable iff (!rst_n) ing_cls_next_epoch == next_epoch_expected)
-  else $error("next epoch %b, expected %b", ing_cls_next_epoch, next_epoch_expected);
+  else
+    $error(
+        "next epoch %b, expected %b", $sampled(ing_cls_next_epoch), $sampled(next_epoch_expected)
+    );
 
   accept_valid_matches :
   assert property (@(posedge clk) disable iff (!rst_n) ing_trk_accept_valid == ing_arb_beat_valid)
-  else $error("accept_valid %b, beats %b", ing_trk_accept_valid, ing_arb_beat_valid);
+  else
+    $error(
+        "accept_valid %b, beats %b", $sampled(ing_trk_accept_valid), $sampled(ing_arb_beat_valid)
+    );
 
   // KNOWN CONTROLS
   controls_known :
