@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, and the regulator's bank and token counts. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, and the order in which the ingress arbiter lets the two ports' lines into C0. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
 
 The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``.
 
@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with its pending take, which took 10 minutes while layouts and synthesis ran on the same eight cores. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with its pending take, which took 10 minutes while layouts and synthesis ran on the same eight cores. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -36,6 +36,8 @@ bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 
 bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  589 s
 bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     39 s
 bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     40 s
+bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  9 s
+bss_ingress_arb     two ports, full width         cover, 6 cycles            4 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -116,6 +118,17 @@ These properties sit in the harness, because they need the free entry and flips 
 
 The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four decoders. It holds the masks of C0 to C6 and the inversion of C0 and C1 typed from the specification, not the package constants that the encoder and decoder share, and recomputes the syndrome. A zero syndrome must give the stored entry and no flag, a syndrome equal to one column must give the stored word with that bit flipped and ``corrected`` alone, and any other syndrome must give ``uncorrectable`` alone. The all-zero word must give syndrome 0x03 and the all-one word 0x75, both uncorrectable. On the free word this proves the decode rule of the specification for every 39-bit word, three or more flips included. On the encoder's word it proves that every encoded word is a codeword under the specification's masks, so a fault in the shared table that keeps the code consistent still fails. Simulation binds the same checker to every macro decoder of the tag table, clocked by the table, and the codec's unit testbench runs it as well.
 
+bss_ingress_arb. The checker keeps a shadow of acceptance order (``rtl/checkers/bss_ingress_arb_shadow.sv``), which the simulation checker shares. Every accepted line gets a sequence number from a count of accepted lines, and of two lines accepted in one cycle the one of the shadow's own round-robin pointer gets the lower number. A second count holds the number of lines that have entered C0, so the next line to enter is the one whose sequence number equals it. The shadow keeps each held line's beat, word and epoch, and the line it expects in C1.
+
+- ``ing_all_take_valid_c0`` is high exactly when ``trk_ing_free_valid`` is high and a line waits or is accepted, and the take index is the free index.
+- The C1 line and the data buffer write come exactly one cycle after the take, with the port that acceptance order names, the taken index, the beat's own fields, the epoch of the acceptance cycle and the beat's own word. Each accepted line therefore enters C0 once, in acceptance order.
+- ``arb_ing_hold_empty`` and ``ing_rgt_held_valid`` equal the shadow's held lines, and ``ing_rgt_held_line_addr`` is the held line's address.
+- ``ing_rgt_take_held`` names the port whose held line enters, and is zero when a new line enters.
+- A held line enters C0 no later than the second cycle with ``trk_ing_free_valid`` high, counted from its first held cycle. A held line that has let one such cycle pass is the oldest line left.
+- No port has a held line and a W handshake in one cycle.
+- ``ing_cls_next_epoch`` is the epoch of the older held line, else the active bank, and ``ing_trk_accept_valid`` equals the beat valids.
+- The shadow's two counts differ by the number of held lines, and exactly one candidate is next whenever any line waits.
+
 bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts and period counter, updated from the pins in the order of the specification (take, switch, refill). It reads the unit's count (its base count less the pending take), so the counts are compared directly.
 
 - ``bank`` follows the bank rule: the epoch of the line in C3, else C2, else ``active_bank`` of the previous cycle, a cycle later.
@@ -128,6 +141,7 @@ Assumptions
 -----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
+- Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat and no free entry come during reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle.
 - Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, commits, partitions and the other bank's settings are free.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
@@ -159,6 +173,7 @@ Limits
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
 - The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - At four entries the tracker's payload RAMs are flops inside the RAM wrapper, which read like the macro model. The harness proves that the partition in the decision payload RAM equals the entry's for every decided entry, and so does the partition delivered with a pick. The line payload RAM and the way mask are not checked by the proof, because no property reads them. The unit testbench compares the line address, AWPROT and AWCACHE of every pick, and the partition and way mask of every slice pick, with its own record of each line.
+- The ingress arbiter is proved at full size, with both 576-bit words and every beat field free, so no data abstraction is used. The induction closes with one invariant in the harness, which names the arbiter's holding registers, its older-line flag and its round-robin pointer and ties them to the shadow. Without it the induction at depth 3 fails on the take-held check. With it the induction fails at depth 1 and passes at depth 2, and the task runs at depth 3. The cover task shows that 6 cycles reach two held lines of which port 1's is older, two lines accepted in one cycle with the pointer on port 1, a held line that enters on its second free cycle, and a held epoch that differs from the active bank.
 
 Planted faults
 --------------
@@ -194,6 +209,9 @@ bss_ecc_decode      ``uncorrectable`` raised for every nonzero syndrome         
 bss_ecc_decode      column match stops before entry bit 31                                 checker fails at step 1 (d)
 bss_pkg             bit 0 left out of the C3 mask that the encoder and decoder share       checker fails at step 1 (e)
 bss_ecc_encode      C0 and C1 left uninverted in both the encoder and the decoder          reset word and checker fail at step 1
+bss_ingress_arb     round-robin pointer never moves                                        harness invariant fails at step 2 (f)
+bss_ingress_arb     the younger of two held lines goes first                               take-held check fails at step 3 (g)
+bss_ingress_arb     a held line enters and clears the other port's holding register        hold check fails at step 4 (g)
 =================== ====================================================================== =======================================
 
 The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
@@ -209,6 +227,10 @@ Every write tracker fault but the last was run with the same harness as a bounde
 (d) The loop leaves the flip of bit 31 undriven, which the proof takes as a free value. The checker's clean-word and one-flip checks fail at step 1, and the harness's one-flip check fails in the induction step.
 
 (e) The encoder and decoder still agree, so clean words and single flips pass the harness checks. A double flip of C0 and C1 now matches the column of entry bit 0 and is miscorrected, and so is the all-zero word, whose syndrome is 0x03. The checker, with its own masks, fails on the encoder's words, and the harness's all-zero word check fails as well.
+
+(f) In the ``prove`` task. Without the harness invariant, a BMC run fails the hold, take and take-held checks at step 3.
+
+(g) In a BMC run to 12 steps with the same harness. The ``prove`` task fails its induction on both copies, while its base case of 3 steps passes. In the third row the take and take-held checks fail at step 4 as well.
 
 The four codec rows were run on the codec with C0 and C1 stored inverted. The same four copies also fail the codec's unit testbench and its checker (Bingley-SSU verification, Codec unit testbench).
 
