@@ -299,6 +299,7 @@ module tb_ingress_arb;
              both_held, second_held_takes);
     $display("entries on the second free cycle %0d, resets with a held line %0d",
              second_free_takes, resets_under_traffic);
+    $display("cycles whose oldest held line is not in the active bank %0d", held_epoch_differs);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_ingress_arb failed");
