@@ -232,6 +232,47 @@ One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
 
+Ingress arbiter
+---------------
+
+``bss_ingress_arb_checker`` is bound into the arbiter wherever it is simulated, through ``rtl/bss_sim.f`` and the ingress unit file list. It shares the shadow of acceptance order with the arbiter's formal checker and asserts the same properties (Formal proofs, bss_ingress_arb), with messages that name the values seen. Both checkers run in every simulation of the arbiter.
+
+The arbiter has a testbench of its own (``dv/unit/ingress/tb_ingress_arb.sv``), because the ingress testbench is built around one port's ingress. At seed 1 it had no cycle with two new lines and none with two held lines, so the round-robin pointer and the age order of held lines were never used there. The arbiter testbench drives the arbiter's pins alone. A port offers a beat only while its holding register is empty, as the ingress does, and the tracker side offers a free index that moves after every take. Its reference is a queue of accepted lines in acceptance order, with its own round-robin pointer, from which the first line enters whenever an entry is free. It checks every C1 line and data buffer write, the held lines, ``ing_rgt_take_held``, the next epoch and the held-line bound against the queue.
+
+The run has 20 phases of 2,000 cycles, which repeat in groups of five:
+
+- both ports always offering, with an entry free in 75% of cycles,
+- the same with an entry free in 50% of cycles,
+- one port idle,
+- both ports offering in 85% of cycles, with an entry free in 90% of cycles,
+- random offer and free rates.
+
+Besides these rates, a stretch of 20 to 200 cycles with the tracker full starts in about one cycle in 1,000, and the active bank flips in 2% of cycles. Reset comes once in each group of five phases, in the second phase, while lines are held. The testbench fails unless each case below occurs a minimum number of times.
+
+================================================== ======= ======
+case                                               minimum seed 1
+================================================== ======= ======
+cycles with a new line on both ports               401     843
+cycles with two held lines                         1,001   13,253
+held lines that enter on their second free cycle   101     4,162
+cycles whose oldest held line is in the other bank 101     4,310
+resets while a line is held                        1       4
+================================================== ======= ======
+
+One run at seed 1 in the four-state simulator passed 414,568 checks with none failed, and seeds 2 to 4 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 409,164 checks, because its random stream differs there. Neither checker raised an assertion in these runs.
+
+Three faults, each applied to a copy of the arbiter in the build folder, fail the testbench and both checkers at seed 1. They also fail the proof (Formal proofs, Planted faults).
+
+=================================================== ============== =========== =================
+fault                                               checks failed  first cycle checker failures
+=================================================== ============== =========== =================
+round-robin pointer never moves                     3,800          6,009       33,151
+the younger of two held lines goes first            41,659         2           83,925
+a held line enters and clears the other port's line 9,147,411      3           48,766
+=================================================== ============== =========== =================
+
+The checker failures count the simulation checker's messages, and the first of them comes in the same cycle as the testbench's first failure. With the pointer fault the first failure comes in the fourth phase. While both ports always offer, one of them holds a line in every cycle but the first after a reset, and for that first pair the stuck pointer names the right port. The ingress testbench gives the same result on the three copies as on the unchanged arbiter, since it does not reach these cases.
+
 Coverage
 --------
 
