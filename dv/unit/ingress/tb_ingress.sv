@@ -113,7 +113,6 @@ module tb_ingress;
   logic next_epoch;
   logic take_valid_c0;
   logic [INDEX_W-1:0] take_index_c0;
-  logic [LINE_ADDR_W-1:0] take_line_addr_c0;
   line_t line_c1;
   logic dbuf_write_valid_c1;
   logic [INDEX_W-1:0] dbuf_write_index_c1;
@@ -170,7 +169,6 @@ module tb_ingress;
   assign arb_beat = {beat_t'('0), beat};
   assign arb_word = {buffer_word_t'('0), word};
   assign hold_empty = arb_hold_empty[0];
-  assign take_line_addr_c0 = '0;
 
   bss_ingress_arb u_ingress_arb (
       .clk                    (clk),
@@ -196,35 +194,37 @@ module tb_ingress;
   );
 
   bss_read_gate u_read_gate (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .init_done                (init_done),
-      .s_axi_arvalid            (s_axi_arvalid),
-      .s_axi_arready            (s_axi_arready),
-      .s_axi_arid               (s_axi_arid),
-      .s_axi_araddr             (s_axi_araddr),
-      .s_axi_arlen              (s_axi_arlen),
-      .s_axi_arsize             (s_axi_arsize),
-      .s_axi_arburst            (s_axi_arburst),
-      .s_axi_arlock             (s_axi_arlock),
-      .s_axi_arcache            (s_axi_arcache),
-      .s_axi_arprot             (s_axi_arprot),
-      .ing_all_take_index_c0    (take_index_c0),
-      .ing_all_take_line_addr_c0(take_line_addr_c0),
-      .ing_all_line_c1          (line_c1),
-      .trk_rgt_pending          (pending),
-      .trk_rgt_retire           (retire_pulse),
-      .trk_rgt_line_addr        (pending_line_addr),
-      .rgt_mm_ar_valid          (mm_ar_valid),
-      .mm_rgt_ar_ready          (mm_ar_ready),
-      .rgt_mm_ar_id             (mm_ar_id),
-      .rgt_mm_ar_addr           (mm_ar_addr),
-      .rgt_mm_ar_len            (mm_ar_len),
-      .rgt_mm_ar_size           (mm_ar_size),
-      .rgt_mm_ar_burst          (mm_ar_burst),
-      .rgt_mm_ar_lock           (mm_ar_lock),
-      .rgt_mm_ar_cache          (mm_ar_cache),
-      .rgt_mm_ar_prot           (mm_ar_prot)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .s_axi_arvalid         (s_axi_arvalid),
+      .s_axi_arready         (s_axi_arready),
+      .s_axi_arid            (s_axi_arid),
+      .s_axi_araddr          (s_axi_araddr),
+      .s_axi_arlen           (s_axi_arlen),
+      .s_axi_arsize          (s_axi_arsize),
+      .s_axi_arburst         (s_axi_arburst),
+      .s_axi_arlock          (s_axi_arlock),
+      .s_axi_arcache         (s_axi_arcache),
+      .s_axi_arprot          (s_axi_arprot),
+      .ing_rgt_take_held     (take_held),
+      .ing_all_take_index_c0 (take_index_c0),
+      .ing_rgt_held_valid    (held_valid),
+      .ing_rgt_held_line_addr(held_line_addr),
+      .ing_all_line_c1       (line_c1),
+      .trk_rgt_pending       (pending),
+      .trk_rgt_retire        (retire_pulse),
+      .trk_rgt_line_addr     (pending_line_addr),
+      .rgt_mm_ar_valid       (mm_ar_valid),
+      .mm_rgt_ar_ready       (mm_ar_ready),
+      .rgt_mm_ar_id          (mm_ar_id),
+      .rgt_mm_ar_addr        (mm_ar_addr),
+      .rgt_mm_ar_len         (mm_ar_len),
+      .rgt_mm_ar_size        (mm_ar_size),
+      .rgt_mm_ar_burst       (mm_ar_burst),
+      .rgt_mm_ar_lock        (mm_ar_lock),
+      .rgt_mm_ar_cache       (mm_ar_cache),
+      .rgt_mm_ar_prot        (mm_ar_prot)
   );
 
   // CLOCK, RESET AND WATCHDOG
