@@ -30,7 +30,7 @@ Units
 =============================== ==================================================================
 unit                            modules
 =============================== ==================================================================
-Ingress                         ``bss_ingress``, ``bss_burst_record``, ``bss_read_gate``
+Ingress                         ``bss_ingress`` (one per port), ``bss_ingress_arb``, ``bss_burst_record``, ``bss_read_gate`` (one per port)
 Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
@@ -44,6 +44,15 @@ Write path
 ----------
 
 Ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burst is taken in its AW's cycle. Every W beat becomes a line write with its own beat address. The tracker offers a pre-selected free index every cycle, so the handshake needs no search. The line register, the data buffer write and the tracker allocation all happen in C1.
+
+Each upstream port has its own ingress, and ``bss_ingress_arb`` puts at most one of their lines into C0 per cycle. It keeps a one-line holding register per port, a round-robin pointer for two lines accepted in one cycle and a flag naming the older of two held lines. The W handshakes arrive late, so we keep them off every wide enable:
+
+- The held candidate (the older held line when both ports hold one) and its epoch are picked from flops only.
+- The new candidate's port is the pointer's port when that port handshakes, else the other port, which is one 2:1 select behind the handshake.
+- The C1 line register loads whenever an entry is offered and an empty holding register loads in every cycle. Only their valid flops take the handshake.
+- The older-line flag, ``ing_cls_next_epoch`` and ``ing_rgt_take_held`` depend on no handshake.
+
+A winning new beat is in the C1 register at the end of its handshake cycle, so the arbiter adds no cycle to the 8-cycle latency.
 
 The classify pipeline runs from C1 to C4 and never stalls:
 

@@ -302,6 +302,48 @@ gate readies raised whatever the skid's room                        18,154
 
 The first four were run without the memory master checker bound. The last one was run with it, and its rule that the readies match the skid's room fails as well.
 
+Ingress unit testbenches
+------------------------
+
+The ingress testbench (``dv/unit/ingress/tb_ingress.sv``) runs one port's ingress, with ``PORT`` 0, through the arbiter to a read gate, with the arbiter's port 1 idle. It checks the beat address, record and word of every beat on ``ing_arb_*`` at its W handshake, and then the C0 take and the C1 line of the same line once an entry is offered. WREADY must follow the AW, record and holding-register conditions. The tracker offers no entry in short random gaps, so lines wait in the holding register (275 at seed 1) and the read gate sees them held. About 30% of the retire slots that no line of port 0 uses carry an event of port 1 with SLVERR and a record that port 0 has in use, and the B responses of port 0 must not change.
+
+The arbiter has a testbench of its own (``dv/unit/ingress/tb_ingress_arb.sv``), because at the top level both holding registers are full only while the tracker is. Its scoreboard keeps the accepted lines in acceptance order. The lines of one cycle are queued with the round-robin pointer's port first, and the pointer moves after every cycle in which both ports accept. Lines must enter C0 in that order, so the scoreboard never ranks candidates itself.
+
+Inputs change at the falling edge, and a port offers a beat only while its ``arb_ing_hold_empty`` is high. At the rising edge the testbench checks:
+
+- a take in exactly the cycles with ``trk_ing_free_valid`` high and a line waiting, at the offered index, and then the C1 line and the data buffer write of the oldest waiting line with its own beat fields, word, port and acceptance-cycle epoch,
+- ``arb_ing_hold_empty``, ``ing_rgt_held_valid`` and ``ing_rgt_held_line_addr`` against the lines waiting from earlier cycles, at most one per port,
+- ``ing_rgt_take_held`` for the take of a line accepted in an earlier cycle,
+- ``ing_cls_next_epoch`` against the epoch of the oldest waiting line, or the active bank when none waits,
+- ``ing_trk_accept_valid`` against the beat valids,
+- that no line is still waiting after two cycles with an entry offered, and none at the end.
+
+The tracker offers a random free index while fewer than 24 entries are in use, and an entry in use frees up with a chance of 15% per cycle. The active bank flips in 5% of cycles. Phases of 2,500 cycles offer beats on each port in 55% of cycles and an entry in 75%, except three: both ports saturated with an entry in every cycle, both saturated with an entry in 10% of cycles, and port 0 saturated with port 1 idle. A reset falls at cycle 21,000 after 50 cycles without beats, and the phases start again after it. In the first saturated phase of each run a line must enter C0 in all but at most four cycles, and each port must take 48% to 52% of the lines.
+
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 657,562 checks with none failed, with the arbiter's checkers bound. Seeds 2 to 5 passed as well.
+
+=================================================== ============= ================
+count                                               minimum       seed 1
+=================================================== ============= ================
+lines accepted on port 0 and port 1                                16,355, 11,289
+lines of port 0 and port 1 in the saturated phases  48% to 52%    2,500, 2,501
+takes in the 5,000 saturated cycles                 4,996         4,999
+cycles in which both ports accept                   100           2,894
+cycles with both holding registers full             100           7,869
+held lines that entered C0                          1,000         17,132
+of them beside a beat of the other port             100           10,152
+=================================================== ============= ================
+
+Three faults, each applied to a copy of ``bss_ingress_arb.sv`` outside the repository, fail the testbench at seed 1, and the arbiter's checkers fail with each of them:
+
+=================================================== ============= ==============
+fault                                               checks failed first failure
+=================================================== ============= ==============
+round-robin pointer never moves                     14,670        cycle 14
+older of two held lines taken second                41,556        cycle 18
+``ing_cls_next_epoch`` always the active bank       3,179         cycle 61
+=================================================== ============= ==============
+
 Coverage
 --------
 
