@@ -232,46 +232,134 @@ One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
 
-Ingress arbiter
----------------
+Read gate unit testbench
+------------------------
 
-``bss_ingress_arb_checker`` is bound into the arbiter wherever it is simulated, through ``rtl/bss_sim.f`` and the ingress unit file list. It shares the shadow of acceptance order with the arbiter's formal checker and asserts the same properties (Formal proofs, bss_ingress_arb), with messages that name the values seen. Both checkers run in every simulation of the arbiter.
+The read gate has a unit testbench of its own (``dv/unit/read_gate/tb_read_gate.sv``), because at the top level a write is held only while the tracker is full, and the ports do not show when a held line enters C0. The testbench stands in for the ingress arbiter and the write tracker. It accepts writes on both ports at random and ranks them as Ingress arbitration says: held lines first, the older first, and two new lines by the round-robin pointer. The first enters C0 when an entry is free, and every other one waits in its port's holding register. The number of entries in use is limited to 6 and to 128 in turns of 1,500 cycles, and in about one cycle of eight no entry is offered, so lines are held often. A line is pending from C2 and lands 0 to 300 cycles later with its retire pulse. In about 30% of landings pending falls in the retire cycle, otherwise in the next one.
 
-The arbiter has a testbench of its own (``dv/unit/ingress/tb_ingress_arb.sv``), because the ingress testbench is built around one port's ingress. At seed 1 it had no cycle with two new lines and none with two held lines, so the round-robin pointer and the age order of held lines were never used there. The arbiter testbench drives the arbiter's pins alone. A port offers a beat only while its holding register is empty, as the ingress does, and the tracker side offers a free index that moves after every take. Its reference is a queue of accepted lines in acceptance order, with its own round-robin pointer, from which the first line enters whenever an entry is free. It checks every C1 line and data buffer write, the held lines, ``ing_rgt_take_held``, the next epoch and the held-line bound against the queue.
+Lines are drawn from three pages, two of which differ only in the top address bit, and mostly from the first eight lines of a page. ARs use every burst type, size and length that stays inside its page, including sizes above 6, burst type 3 and WRAP lengths that count as INCR.
 
-The run has 20 phases of 2,000 cycles, which repeat in groups of five:
+For every AR the scoreboard lists the writes that it must wait for (accepted in an earlier cycle, not landed, in the AR's page and line range) and the writes that it may wait for (accepted in the AR's cycle). The range is worked out beat by beat from the AXI burst formulas. The checks are:
 
-- both ports always offering, with an entry free in 75% of cycles,
-- the same with an entry free in 50% of cycles,
-- one port idle,
-- both ports offering in 85% of cycles, with an entry free in 90% of cycles,
-- random offer and free rates.
+- The AR is not offered to the memory master before every write it must wait for has landed.
+- Once every write of both lists has landed, the AR is offered within two cycles. The count starts no earlier than three cycles after its handshake and one cycle after the previous AR left. These are the gate's own latencies, because the specification gives none for reads.
+- ARs leave in order with every field unchanged, and ARREADY follows the number of queued ARs.
 
-Besides these rates, a stretch of 20 to 200 cycles with the tracker full starts in about one cycle in 1,000, and the active bank flips in 2% of cycles. Reset comes once in each group of five phases, in the second phase, while lines are held. The testbench fails unless each case below occurs a minimum number of times.
+The memory master's ready is high in about 70% of cycles, and a reset falls in mid-traffic at cycle 14,000. At the end, eight directed cases each take an AR to a line that is held with no entry free, once for each port, with the held line entering C0 in the AR's handshake cycle, in the capture cycle, two cycles after the handshake and 20 cycles after it. The line lands 40 cycles after its entry, and the AR must leave after that.
 
-================================================== ======= ======
-case                                               minimum seed 1
-================================================== ======= ======
-cycles with a new line on both ports               401     843
-cycles with two held lines                         1,001   13,253
-held lines that enter on their second free cycle   101     4,162
-cycles whose oldest held line is in the other bank 101     4,310
-resets while a line is held                        1       4
-================================================== ======= ======
+One run at seed 1 in the four-state simulator (``make test-unit``) gave:
 
-One run at seed 1 in the four-state simulator passed 414,568 checks with none failed, and seeds 2 to 4 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 409,164 checks, because its random stream differs there. Neither checker raised an assertion in these runs.
+=============================================== =======
+count                                           seed 1
+=============================================== =======
+checks passed                                   66,365
+checks failed                                   0
+ARs sent                                        1,149
+ARs with a write to wait for                    491
+ARs with a held write to wait for               64
+held lines that entered C0 in a capture cycle   18
+held lines that entered C0                      7,675
+=============================================== =======
 
-Three faults, each applied to a copy of the arbiter in the build folder, fail the testbench and both checkers at seed 1. They also fail the proof (Formal proofs, Planted faults).
+Seeds 2 to 8 passed as well. Mutant M53 is run against this testbench.
 
-=================================================== ============== =========== =================
-fault                                               checks failed  first cycle checker failures
-=================================================== ============== =========== =================
-round-robin pointer never moves                     3,800          6,009       33,151
-the younger of two held lines goes first            41,659         2           83,925
-a held line enters and clears the other port's line 9,147,411      3           48,766
-=================================================== ============== =========== =================
+Four faults, each applied to a copy of ``bss_read_gate.sv`` outside the repository, fail the testbench at seed 1:
 
-The checker failures count the simulation checker's messages, and the first of them comes in the same cycle as the testbench's first failure. With the pointer fault the first failure comes in the fourth phase. While both ports always offer, one of them holds a line in every cycle but the first after a reset, and for that first pair the stuck pointer names the right port. The ingress testbench gives the same result on the three copies as on the unchanged arbiter, since it does not reach these cases.
+=========================================================================== ============= ================ ================
+fault                                                                       checks failed first failure    checker failures
+=========================================================================== ============= ================ ================
+wait bit not moved to the take index when the held line enters C0           40            cycle 2,625      97
+held line entering C0 in the capture cycle not waited for                   5             cycle 5,803      0
+holding registers not read at capture                                       43            cycle 2,614      0
+every line entering C0 in the capture cycle waited for                      23,635        cycle 28         0
+=========================================================================== ============= ================ ================
+
+With the first fault, the directed cases whose held line enters C0 two and 20 cycles after the handshake fail on both ports, and the checker's rule that a holding-register bit moves to the take index fails. The testbench alone, without the checker bound, gives the same 40 failures.
+
+Memory master unit testbench
+----------------------------
+
+The memory master's read side has a unit testbench of its own (``dv/unit/mem_master/tb_mem_master.sv``). It drives both read gate channels with random ARs, which stay valid and unchanged until taken, the memory AR ready, and R beats with random 9-bit RIDs, random data and each port's RREADY. The write path is left idle, because the top-level tests cover it. The traffic changes every 500 cycles between four patterns: both ports at random with memory ready at random, port 0 alone with memory always ready, both ports always valid with memory always ready, and port 1 holding RREADY low for 50 cycles at a time. A reset falls at cycle 9,000. The checks are:
+
+- At most one read is taken from the gates per cycle, and a port whose read waited while the other port was served is served before that port again.
+- Memory ARs come in the order the reads were taken, with the port above ARID and every other field unchanged, and stay unchanged while stalled.
+- While memory takes every AR, a read is taken in every cycle in which a port offers one.
+- An R beat goes only to the port that the top bit of RID names, with ARID and the beat's data, response and last bit, and beats reach each port in the order memory sent them. ``m_axi_rready`` follows RREADY of the named port.
+
+One run at seed 1 in the four-state simulator passed 133,124 checks with none failed. It took 12,411 reads from port 0 and 6,502 from port 1 and delivered 6,147 and 6,041 R beats, and 6,527 beats waited on their own port's RREADY. Seeds 2 to 5 passed as well.
+
+Five faults, each applied to a copy of ``bss_mem_master.sv`` outside the repository, fail the testbench at seed 1:
+
+=================================================================== =============
+fault                                                               checks failed
+=================================================================== =============
+R beats routed by RID bit 7                                         25,671
+ARID sent without the port bit                                      6,501
+grant moved only while the granted port has no read                 10,752
+``m_axi_rready`` taken from port 0 whatever the RID                 9,902
+gate readies raised whatever the skid's room                        18,154
+=================================================================== =============
+
+The first four were run without the memory master checker bound. The last one was run with it, and its rule that the readies match the skid's room fails as well.
+
+Ingress unit testbenches
+------------------------
+
+The ingress testbench (``dv/unit/ingress/tb_ingress.sv``) runs one port's ingress, with ``PORT`` 0, through the arbiter to a read gate, with the arbiter's port 1 idle. It checks the beat address, record and word of every beat on ``ing_arb_*`` at its W handshake, and then the C0 take and the C1 line of the same line once an entry is offered. WREADY must follow the AW, record and holding-register conditions. The tracker offers no entry in short random gaps, so lines wait in the holding register (275 at seed 1) and the read gate sees them held. About 30% of the retire slots that no line of port 0 uses carry an event of port 1 with SLVERR and a record that port 0 has in use, and the B responses of port 0 must not change.
+
+The arbiter has a testbench of its own (``dv/unit/ingress/tb_ingress_arb.sv``), because at the top level both holding registers are full only while the tracker is. Its scoreboard keeps the accepted lines in acceptance order. The lines of one cycle are queued with the round-robin pointer's port first, and the pointer moves after every cycle in which both ports accept. Lines must enter C0 in that order, so the scoreboard never ranks candidates itself.
+
+Inputs change at the falling edge, and a port offers a beat only while its ``arb_ing_hold_empty`` is high. At the rising edge the testbench checks:
+
+- a take in exactly the cycles with ``trk_ing_free_valid`` high and a line waiting, at the offered index, and then the C1 line and the data buffer write of the oldest waiting line with its own beat fields, word, port and acceptance-cycle epoch,
+- ``arb_ing_hold_empty``, ``ing_rgt_held_valid`` and ``ing_rgt_held_line_addr`` against the lines waiting from earlier cycles, at most one per port,
+- ``ing_rgt_take_held`` for the take of a line accepted in an earlier cycle,
+- ``ing_cls_next_epoch`` against the epoch of the oldest waiting line, or the active bank when none waits,
+- ``ing_trk_accept_valid`` against the beat valids,
+- that no line is still waiting after two cycles with an entry offered, and none at the end.
+
+The tracker offers a random free index while fewer than 24 entries are in use, and an entry in use frees up with a chance of 15% per cycle. The active bank flips in 5% of cycles. Phases of 2,500 cycles offer beats on each port in 55% of cycles and an entry in 75%, except three: both ports saturated with an entry in every cycle, both saturated with an entry in 10% of cycles, and port 0 saturated with port 1 idle. A reset falls at cycle 21,000 after 50 cycles without beats, and the phases start again after it. In the first saturated phase of each run a line must enter C0 in all but at most four cycles, and each port must take 48% to 52% of the lines.
+
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 657,562 checks with none failed, with the arbiter's checkers bound. Seeds 2 to 5 passed as well.
+
+=================================================== ============= ================
+count                                               minimum       seed 1
+=================================================== ============= ================
+lines accepted on port 0 and port 1                                16,355, 11,289
+lines of port 0 and port 1 in the saturated phases  48% to 52%    2,500, 2,501
+takes in the 5,000 saturated cycles                 4,996         4,999
+cycles in which both ports accept                   100           2,894
+cycles with both holding registers full             100           7,869
+held lines that entered C0                          1,000         17,132
+of them beside a beat of the other port             100           10,152
+=================================================== ============= ================
+
+Three faults, each applied to a copy of ``bss_ingress_arb.sv`` outside the repository, fail the testbench at seed 1, and the arbiter's checkers fail with each of them:
+
+=================================================== ============= ==============
+fault                                               checks failed first failure
+=================================================== ============= ==============
+round-robin pointer never moves                     14,670        cycle 14
+older of two held lines taken second                41,556        cycle 18
+``ing_cls_next_epoch`` always the active bank       3,179         cycle 61
+=================================================== ============= ==============
+
+Ingress arbiter checker
+-----------------------
+
+``bss_ingress_arb_checker`` is bound into the arbiter wherever it is simulated, through ``rtl/bss_sim.f`` and the ingress unit file list, beside the arbiter's formal checker. Both keep the same shadow of acceptance order and check the properties listed with the proof (Formal proofs, bss_ingress_arb), and the simulation checker's messages name the values seen. Neither checker failed in the ingress and arbiter testbenches at seed 1.
+
+Three faults, each applied to a copy of ``bss_ingress_arb.sv`` in the build folder, were run in the arbiter testbench at seed 1. Each fails the testbench and both checkers, and the checkers fail first in the same cycle as the testbench. The same copies fail the proof (Formal proofs, Planted faults). The first two faults are also rows of the arbiter testbench's own table above.
+
+=============================================================== ============= ============= ================
+fault                                                           checks failed first failure checker failures
+=============================================================== ============= ============= ================
+round-robin pointer never moves                                 14,670        cycle 14      37,349
+the younger of two held lines goes first                        41,556        cycle 18      46,217
+a held line enters and clears the other port's holding register 28,291,382    cycle 19      30,397
+=============================================================== ============= ============= ================
+
+The checker failures count the messages of the simulation checker.
 
 Coverage
 --------
