@@ -100,17 +100,23 @@ unit-build:
 	$(call sim_sv_build,dv/unit/$$group/files.f,dv/unit/$(TEST).sv,$$top)
 
 # TOP-LEVEL TESTS
-# Each line of dv/tests/list.txt is "<name> <seed> [known]". The harness is
-# built once, then the tests run up to JOBS at a time as "<binary>
-# +test=<name> +seed=<seed>", each passing by exiting 0, with its log and
-# result in $(TOP_DIR)/results/<name>.<seed>.
+# Each line of dv/tests/list.txt is "<name> <seed> [port=<p>] [known]". The
+# harness is built once, then the tests run up to JOBS at a time as "<binary>
+# +test=<name> +seed=<seed> +port=<p>", each passing by exiting 0, with its log
+# and result in $(TOP_DIR)/results/<run>, where the run is <name>.<seed>, or
+# <name>_port<p>.<seed> for a test that drives port p with the other port idle.
+TEST_RUN_FIELDS := port = 0; known = ""; \
+  for (i = 3; i <= NF; i++) { if ($$i ~ /^port=/) port = substr($$i, 6); if ($$i == "known") known = "known" } \
+  run = $$1 (port ? "_port" port : "") "." $$2
+test_line = awk -v wanted=$(1) 'NF && $$1 !~ /^\#/ { $(TEST_RUN_FIELDS); \
+  if (run == wanted) print $$1, $$2, port, known }' $(TEST_LIST)
 TOP_DIR := $(BUILD)/top
 TOP_BINARY := $(TOP_DIR)/obj/Vbss_top
 TEST_LIST := dv/tests/list.txt
 TOP_WALL_SECONDS ?= 1800
 HARNESS_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp)
 HARNESS_CFLAGS := -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
-TOP_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 "." $$2 }' $(TEST_LIST) 2> /dev/null)
+TOP_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { $(TEST_RUN_FIELDS); print run }' $(TEST_LIST) 2> /dev/null)
 TOP_RESULTS := $(addprefix $(TOP_DIR)/results/,$(addsuffix .result,$(TOP_RUNS)))
 
 top-results:
@@ -128,14 +134,14 @@ top-results:
 	fi
 
 $(TOP_DIR)/results/%.result:
-	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); log=$(@:.result=.log); \
-	known=$$(awk -v name=$$name -v seed=$$seed '$$1 == name && $$2 == seed { print $$3 }' $(TEST_LIST)); \
-	if timeout $(TOP_WALL_SECONDS) $(TOP_BINARY) +test=$$name +seed=$$seed > $$log 2>&1 < /dev/null; then \
+	@set -- $$($(call test_line,$*)); name=$$1; seed=$$2; port=$$3; known=$$4; log=$(@:.result=.log); \
+	if timeout $(TOP_WALL_SECONDS) $(TOP_BINARY) +test=$$name +seed=$$seed +port=$$port > $$log 2>&1 < /dev/null; then \
 	  status=PASS; [ "$$known" = known ] && status=FIXED; \
 	else \
 	  status=FAIL; [ "$$known" = known ] && status=KNOWN; \
 	fi; \
-	echo "$$status $$name seed $$seed" | tee $@
+	[ "$$port" = 0 ] && where= || where=" port $$port"; \
+	echo "$$status $$name seed $$seed$$where" | tee $@
 
 # SUMMARY
 # $(call summary,RESULT_FILES): one line of counts, failing on any FAIL.
@@ -179,7 +185,7 @@ COVERAGE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_CFLAGS := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
 COVERAGE_TOP := $(COVERAGE_DIR)/top/Vbss_top
 COVERAGE_UNITS := $(subst /,.,$(UNIT_TESTS))
-COVERAGE_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 "." $$2 }' $(TEST_LIST) 2> /dev/null)
+COVERAGE_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { $(TEST_RUN_FIELDS); print run }' $(TEST_LIST) 2> /dev/null)
 COVERAGE_RESULTS := $(addprefix $(COVERAGE_DIR)/results/unit.,$(addsuffix .result,$(COVERAGE_UNITS))) \
 	$(addprefix $(COVERAGE_DIR)/results/top.,$(addsuffix .result,$(COVERAGE_RUNS)))
 
@@ -225,16 +231,16 @@ $(COVERAGE_DIR)/results/unit.%.result: $(COVERAGE_DIR)/unit/%/Vtb
 	fi
 
 $(COVERAGE_DIR)/results/top.%.result: $(COVERAGE_TOP)
-	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); log=$(@:.result=.log); \
-	known=$$(awk -v name=$$name -v seed=$$seed '$$1 == name && $$2 == seed { print $$3 }' $(TEST_LIST)); \
-	if timeout $(TOP_WALL_SECONDS) $< +test=$$name +seed=$$seed \
+	@set -- $$($(call test_line,$*)); name=$$1; seed=$$2; port=$$3; known=$$4; log=$(@:.result=.log); \
+	if timeout $(TOP_WALL_SECONDS) $< +test=$$name +seed=$$seed +port=$$port \
 	     +verilator+coverage+file+$(COVERAGE_DIR)/data/top.$*.dat \
 	     +coverpoints+file+$(COVERAGE_DIR)/data/top.$*.points > $$log 2>&1 < /dev/null; then \
 	  status=PASS; [ "$$known" = known ] && status=FIXED; \
 	else \
 	  status=FAIL; [ "$$known" = known ] && status=KNOWN; \
 	fi; \
-	echo "$$status $$name seed $$seed" | tee $@
+	[ "$$port" = 0 ] && where= || where=" port $$port"; \
+	echo "$$status $$name seed $$seed$$where" | tee $@
 
 # MODEL CHECKING
 ifeq ($(wildcard dv/murphi/model.mk),)

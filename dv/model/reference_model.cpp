@@ -90,6 +90,16 @@ void ReferenceModel::reset(uint64_t cycle) {
   init_seen_any_ = false;
   lines_.clear();
   undecided_.clear();
+  pointer_ = 0;
+  pointer_cycle_ = UINT64_MAX;
+  ports_in_cycle_ = 0;
+  any_line_ = false;
+  last_entry_low_ = last_entry_high_ = 0;
+  for (int port = 0; port < 2; port++) port_has_last_[port] = false;
+  accepted_total_ = landed_total_ = 0;
+  recent_landings_.clear();
+  recent_decided_.clear();
+  have_decided_last_ = false;
   std::memset(certain_, 0, sizeof(certain_));
   std::memset(maybe_, 0, sizeof(maybe_));
   events_.clear();
@@ -134,7 +144,7 @@ uint64_t ReferenceModel::release_max() const {
 bool ReferenceModel::memory_candidate(const ModelLine& line, uint64_t* earliest) const {
   if (line.landed || line.on_memory) return false;
   if (line.on_slice && !line.nacked) return false;
-  *earliest = line.accept_cycle + kDecisionLag;
+  *earliest = line.entry_low + kDecisionLag;
   if (line.nacked) {
     *earliest = std::max(*earliest, line.nack_cycle);
     return true;
@@ -384,7 +394,7 @@ FinalWindow ReferenceModel::memory_write_line(uint64_t serial, uint64_t number) 
   uint64_t high = entry.aw_cycle >= 2 ? entry.aw_cycle - 2 : 0;
   if (found != lines_.end()) {
     const ModelLine& line = found->second;
-    low = std::max(low, line.accept_cycle + kDecisionLag);
+    low = std::max(low, line.entry_low + kDecisionLag);
     if (line.nacked) low = std::max(low, line.nack_cycle);
   }
   if (low > high) {
@@ -444,6 +454,25 @@ Tri ReferenceModel::has_credit(int slice, int partition, int limit) const {
   return Tri::kMaybe;
 }
 
+// With an entry cycle anywhere from low to high, a line sees the returns that become visible by high at the
+// latest and those visible by low at the earliest. Events only lower the bounds, so the used count lies between
+// the lower bound at high and the upper bound at low. Events up to low are already applied.
+Tri ReferenceModel::has_credit_window(int slice, int partition, int limit, uint64_t low, uint64_t high) const {
+  if (high <= low) return has_credit(slice, partition, limit);
+  int certain = certain_[slice][partition];
+  int maybe = std::max(0, maybe_[slice][partition]);
+  int least = certain;
+  for (auto it = events_.upper_bound(low); it != events_.end() && it->first <= high; ++it) {
+    const CreditEvent& event = it->second;
+    if (event.slice != slice || event.partition != partition) continue;
+    least += event.port_return ? -1 : std::min(0, event.certain);
+  }
+  least = std::max(0, least);
+  if (certain + maybe < limit) return Tri::kYes;
+  if (least >= limit) return Tri::kNo;
+  return Tri::kMaybe;
+}
+
 void ReferenceModel::take_token(ModelLine& line) {
   const Decision& decision = line.decision;
   line.pairs.clear();
@@ -479,15 +508,134 @@ void ReferenceModel::drop_maybe(ModelLine& line, uint64_t visible_from) {
 
 // LINES
 
-int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& key) {
+// INGRESS ARBITRATION
+
+uint64_t ReferenceModel::landed_by(uint64_t cycle) const {
+  uint64_t later = 0;
+  for (auto it = recent_landings_.rbegin(); it != recent_landings_.rend() && *it > cycle; ++it) later++;
+  return landed_total_ - later;
+}
+
+void ReferenceModel::observe_wready(int port, uint64_t cycle, bool wready, bool other_conditions) {
+  if (!port_has_last_[port]) return;
+  auto found = lines_.find(port_last_[port]);
+  if (found == lines_.end() || found->second.accept_cycle >= cycle) return;
+  ModelLine& line = found->second;
+  if (wready)
+    bound_entry_high(line, cycle - 1, "its port's WREADY was high in the next cycle");
+  else if (other_conditions)
+    raise_entry_low(line, cycle);
+}
+
+void ReferenceModel::first_request(uint64_t serial, uint64_t cycle) {
+  auto found = lines_.find(serial);
+  if (found == lines_.end() || cycle < uint64_t(kRequestLag)) return;
+  bound_entry_high(found->second, cycle - kRequestLag, "its first request came 8 cycles later");
+}
+
+void ReferenceModel::bound_entry_high(ModelLine& line, uint64_t high, const char* why) {
+  if (line.decided || high >= line.entry_high) return;
+  if (high < line.entry_low) {
+    report().error("line %llu of port %d (accepted in cycle %llu) entered C0 no later than cycle %llu, because %s, but "
+                   "the arbitration lets it enter no earlier than cycle %llu",
+                   (unsigned long long)line.serial, line.port, (unsigned long long)line.accept_cycle,
+                   (unsigned long long)high, why, (unsigned long long)line.entry_low);
+    high = line.entry_low;
+  }
+  line.entry_high = high;
+  propagate_entries();
+}
+
+// WREADY low with every other condition met shows the port's line still held
+void ReferenceModel::raise_entry_low(ModelLine& line, uint64_t low) {
+  if (low <= line.entry_low) return;
+  if (line.decided || (line.entry_high != kEntryUnknown && low > line.entry_high)) {
+    report().error("port %d: WREADY low in cycle %llu with an AW queued, a burst record free and WVALID high, but its "
+                   "line %llu (accepted in cycle %llu) had entered C0 by cycle %llu%s",
+                   line.port, (unsigned long long)low, (unsigned long long)line.serial,
+                   (unsigned long long)line.accept_cycle, (unsigned long long)line.entry_high,
+                   line.free_entry ? " with a tracker entry free" : "");
+    return;
+  }
+  line.entry_low = low;
+  propagate_entries();
+}
+
+// Lines enter C0 one per cycle in acceptance order, and with a free tracker entry a line enters in its
+// acceptance cycle or in the cycle after the line before it
+void ReferenceModel::propagate_entries() {
+  bool have = have_decided_last_;
+  uint64_t low = decided_last_low_;
+  uint64_t high = decided_last_high_;
+  std::vector<ModelLine*> open;
+  for (uint64_t serial : undecided_) {
+    auto found = lines_.find(serial);
+    if (found == lines_.end() || found->second.decided) continue;
+    ModelLine& line = found->second;
+    if (have) {
+      line.entry_low = std::max(line.entry_low, low + 1);
+      if (line.free_entry && high != kEntryUnknown)
+        line.entry_high = std::min(line.entry_high, std::max(line.accept_cycle, high + 1));
+    }
+    low = line.entry_low;
+    high = line.entry_high;
+    have = true;
+    open.push_back(&line);
+  }
+  uint64_t next_high = kEntryUnknown;
+  for (auto it = open.rbegin(); it != open.rend(); ++it) {
+    ModelLine& line = **it;
+    if (next_high != kEntryUnknown) line.entry_high = std::min(line.entry_high, next_high - 1);
+    if (line.entry_high < line.entry_low) {
+      report().error("line %llu of port %d (accepted in cycle %llu) must enter C0 before a later line, by cycle %llu, "
+                     "but the arbitration lets it enter no earlier than cycle %llu",
+                     (unsigned long long)line.serial, line.port, (unsigned long long)line.accept_cycle,
+                     (unsigned long long)line.entry_high, (unsigned long long)line.entry_low);
+      line.entry_high = line.entry_low;
+    }
+    next_high = line.entry_high;
+  }
+  if (!open.empty()) {
+    last_entry_low_ = open.back()->entry_low;
+    last_entry_high_ = open.back()->entry_high;
+  }
+}
+
+bool ReferenceModel::decidable(const ModelLine& line) const {
+  return line.entry_high != kEntryUnknown && line.entry_high + kDecisionLag <= last_cycle_;
+}
+
+// LINES
+
+int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& key, int port) {
   ModelLine& line = lines_[serial];
   line.serial = serial;
+  line.port = port;
   line.accept_cycle = cycle;
   line.key = key;
   line.epoch = active_bank_;
   line.table = banks_[line.epoch].classify(key);
   undecided_.push_back(serial);
-  regulator_.accepted(cycle, line.epoch);
+
+  // Entry window, exact while the tracker surely has a free entry
+  line.entry_low = any_line_ ? std::max(cycle, last_entry_low_ + 1) : cycle;
+  uint64_t in_flight =
+      accepted_total_ - (line.entry_low >= uint64_t(kFreeLag) ? landed_by(line.entry_low - kFreeLag) : 0);
+  line.free_entry = in_flight < uint64_t(kTrackerEntries);
+  line.entry_high = kEntryUnknown;
+  if (line.free_entry && (!any_line_ || last_entry_high_ != kEntryUnknown))
+    line.entry_high = any_line_ ? std::max(cycle, last_entry_high_ + 1) : cycle;
+  last_entry_low_ = line.entry_low;
+  last_entry_high_ = line.entry_high;
+  any_line_ = true;
+  accepted_total_++;
+  port_last_[port] = serial;
+  port_has_last_[port] = true;
+  if (pointer_cycle_ != cycle) {
+    pointer_cycle_ = cycle;
+    ports_in_cycle_ = 0;
+  }
+  ports_in_cycle_++;
 
   // ECC events of a line that uses an entry, and its log entry until the filter is resolved
   const Classification& table = line.table;
@@ -495,13 +643,13 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
     bool uncorrectable = table.ecc == EccResult::kUncorrectable;
     size_t error = SIZE_MAX;
     if (uncorrectable) {
-      add_error(kCauseTagEccUncorrectable, key.user.rid, key.line_addr, cycle + kDecisionLag, false);
+      add_error(kCauseTagEccUncorrectable, key.user.rid, key.line_addr, line.entry_low + kDecisionLag, false);
       errors_.back().tag = reg::errlog_tag_word(line.epoch, table.tag_index);
       errors_.back().pending = true;
       error = errors_.size() - 1;
     }
     EccTracker::Kind kind = uncorrectable ? EccTracker::kUncorrectable : EccTracker::kCorrected;
-    ecc_.lookup(cycle, kind, line.epoch, table.tag_index, error);
+    ecc_.lookup(line.entry_low, kind, line.epoch, table.tag_index, error);
     ecc_observed_.lookups[kind][line.epoch]++;
     if (!uncorrectable && banks_[line.epoch].decode_tag(table.tag_index).flipped_bit >= 32)
       ecc_observed_.check_bit_corrected++;
@@ -524,31 +672,37 @@ Decision ReferenceModel::decision_for(int bank_index, const Classification& tabl
 }
 
 void ReferenceModel::decide(ModelLine& line) {
-  apply_events(line.accept_cycle);
+  if (line.entry_high == kEntryUnknown)
+    line.entry_high = std::max(line.entry_low, last_cycle_ >= uint64_t(kDecisionLag) ? last_cycle_ - kDecisionLag : 0);
+  apply_events(line.entry_low);
   Decision decision = decision_for(line.epoch, line.table);
   const Bank& bank = banks_[line.epoch];
+  uint64_t low = line.entry_low;
+  uint64_t high = line.entry_high;
 
   if (decision.table.error != kCauseNone)
-    add_error(decision.table.error, line.key.user.rid, line.key.line_addr, line.accept_cycle, true);
+    add_error(decision.table.error, line.key.user.rid, line.key.line_addr, low + kDecisionLag, true);
 
   if (decision.table.stash) {
     int slice = decision.table.slice;
     int partition = decision.entry_partition;
     int donor_partition = bank.donor();
     bool shrink_applies =
-        lock_.engaged && line.epoch == lock_.old_bank && line.accept_cycle + kDecisionLag > lock_.commit_cycle;
+        lock_.engaged && line.epoch == lock_.old_bank && high + kDecisionLag > lock_.commit_cycle;
 
     // Credits, then the regulators of the entry partition and the donor
     RegulatorTracker::Request request;
     request.serial = line.serial;
-    request.cycle = line.accept_cycle + kDecisionLag;
+    request.cycle = high + kDecisionLag;
+    request.window_open = high > low;
     request.partition = partition;
     request.donor = donor_partition;
     request.primary_credit =
-        decision.table.effective_mask == 0 ? Tri::kNo : has_credit(slice, partition, bank.limit(partition));
+        decision.table.effective_mask == 0 ? Tri::kNo
+                                           : has_credit_window(slice, partition, bank.limit(partition), low, high);
     request.donor_path = bank.donor_mode() && bank.ways(donor_partition) != 0;
     if (request.donor_path && request.primary_credit != Tri::kYes)
-      request.donor_credit = has_credit(slice, donor_partition, bank.limit(donor_partition));
+      request.donor_credit = has_credit_window(slice, donor_partition, bank.limit(donor_partition), low, high);
     request.primary_shrunk = shrink_applies && lock_.shrunk[partition];
     request.donor_shrunk = shrink_applies && lock_.shrunk[donor_partition];
     RegulatorTracker::Choice choice = regulator_.decide(request, bank);
@@ -573,9 +727,14 @@ void ReferenceModel::decide(ModelLine& line) {
   line.decision = decision;
   line.decided = true;
   take_token(line);
+  recent_decided_.push_back(Decided{line.accept_cycle, low + kDecisionLag, high + kDecisionLag, line.epoch});
+  while (recent_decided_.size() > 16) recent_decided_.pop_front();
+  have_decided_last_ = true;
+  decided_last_low_ = low;
+  decided_last_high_ = high;
 
   // FALLBACK_COUNT at the decision, certain or pending
-  uint64_t decided = line.accept_cycle + kDecisionLag;
+  uint64_t decided = high + kDecisionLag;
   if (decision.stash_action && decision.options.empty()) {
     fallback_certain_[decision.entry_partition].push_back(decided);
   } else if (decision.stash_action && decision.memory_allowed) {
@@ -587,32 +746,78 @@ void ReferenceModel::decide(ModelLine& line) {
                  decision.describe().c_str());
 }
 
-void ReferenceModel::decide_due(uint64_t cycle) {
+// Decides the lines that may be decided in this cycle. False when one of them still has an open entry window,
+// which holds the regulator at this cycle until the ports bound it.
+bool ReferenceModel::decide_due(uint64_t cycle) {
   while (!undecided_.empty()) {
     auto found = lines_.find(undecided_.front());
     if (found == lines_.end() || found->second.decided) {
       undecided_.pop_front();
       continue;
     }
-    if (found->second.accept_cycle + kDecisionLag > cycle) break;
+    if (found->second.entry_low + kDecisionLag > cycle) break;
+    if (!decidable(found->second)) return false;
     decide(found->second);
     undecided_.pop_front();
+  }
+  return true;
+}
+
+// R(c): the epoch of the oldest line accepted before c - 1 and not decided by the end of c - 1, else the bank of
+// a line accepted in c - 2. A line decided somewhere in a window that covers c - 1 leaves it open.
+int ReferenceModel::regulator_bank(uint64_t cycle, bool* uncertain) const {
+  *uncertain = false;
+  int maybe = -1;
+  auto consider = [&](uint64_t accept, uint64_t low, uint64_t high, int epoch, int* result) {
+    if (accept + 2 > cycle) return true;
+    if (high < cycle) return false;
+    if (low >= cycle) {
+      *result = epoch;
+      return true;
+    }
+    if (maybe < 0) maybe = epoch;
+    if (maybe != epoch) *uncertain = true;
+    return false;
+  };
+  int result = -1;
+  bool stop = false;
+  for (const Decided& decided : recent_decided_) {
+    if ((stop = consider(decided.accept, decided.low, decided.high, decided.epoch, &result))) break;
+  }
+  if (!stop) {
+    for (uint64_t serial : undecided_) {
+      auto found = lines_.find(serial);
+      if (found == lines_.end() || found->second.decided) continue;
+      const ModelLine& line = found->second;
+      uint64_t high = line.entry_high == kEntryUnknown ? kEntryUnknown : line.entry_high + kDecisionLag;
+      if ((stop = consider(line.accept_cycle, line.entry_low + kDecisionLag, high, line.epoch, &result))) break;
+    }
+  }
+  if (result < 0) result = regulator_.bank_for(cycle - 2, active_bank_);
+  if (maybe >= 0 && maybe != result) *uncertain = true;
+  return result;
+}
+
+// A line decided in cycle c sees the token counts of the start of c, and its take comes before the switch
+// and refill at the end of c
+void ReferenceModel::catch_up(uint64_t cycle) {
+  for (; regulator_cycle_ <= cycle; regulator_cycle_++) {
+    if (!decide_due(regulator_cycle_)) return;
+    bool uncertain = false;
+    int next = regulator_bank(regulator_cycle_ + 1, &uncertain);
+    regulator_.end_cycle(regulator_cycle_, banks_, next, uncertain);
   }
 }
 
 void ReferenceModel::advance(uint64_t cycle) {
   last_cycle_ = cycle;
+  if (pointer_cycle_ == cycle && ports_in_cycle_ > 1) pointer_ ^= 1;
+  while (!recent_landings_.empty() && recent_landings_.front() + 2 * kFreeLag < cycle) recent_landings_.pop_front();
   update_lock(cycle);
   for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
-
-  // A line decided in cycle c sees the token counts of the start of c, and its take comes before the switch
-  // and refill at the end of c
-  for (; regulator_cycle_ <= cycle; regulator_cycle_++) {
-    decide_due(regulator_cycle_);
-    regulator_.end_cycle(regulator_cycle_, banks_, active_bank_);
-  }
+  catch_up(cycle);
   if (cycle >= 3 && (undecided_.empty() || lines_.count(undecided_.front()) == 0 ||
-                     lines_[undecided_.front()].accept_cycle > cycle - 3))
+                     lines_[undecided_.front()].entry_low > cycle - 3))
     apply_events(cycle - 3);
 
   InflightRange range{cycle, 0, 0};
@@ -625,6 +830,9 @@ const Decision& ReferenceModel::decision(uint64_t serial) {
   auto found = lines_.find(serial);
   static Decision none;
   if (found == lines_.end()) return none;
+  if (!found->second.decided) catch_up(last_cycle_);
+
+  // Only a line whose window the ports never closed is decided out of step
   while (!found->second.decided && !undecided_.empty()) {
     auto front = lines_.find(undecided_.front());
     undecided_.pop_front();
@@ -723,13 +931,15 @@ void ReferenceModel::landed(uint64_t serial, uint64_t cycle, bool in_memory, int
   ModelLine& line = found->second;
   if (!line.decided) decision(serial);
   line.landed = true;
+  landed_total_++;
+  recent_landings_.push_back(cycle);
 
   // STASH_COUNT at the ACK
   if (line.decision.stash_action && !in_memory) stash_cycles_[ack_partition].push_back(cycle);
 
   // Lock bound of a stash at its ACK, and of a memory write never offered
   if (in_memory)
-    bound_final(line, line.accept_cycle + kDecisionLag, cycle);
+    bound_final(line, line.entry_low + kDecisionLag, cycle);
   else
     bound_final(line, cycle, cycle);
   lines_.erase(found);
@@ -836,7 +1046,28 @@ void ReferenceModel::counter_range(bool stash, int partition, uint64_t cycle, ui
           line.count_partitions.end())
         (*high)++;
     }
+    *high += uint64_t(undecided_events(partition, cycle, false));
   }
+}
+
+// Stash lines that the model has not decided yet, because their entry window is open, but that the block may
+// have decided by this cycle: fallbacks of their entry or donor partition, or throttles of the entry partition
+int ReferenceModel::undecided_events(int partition, uint64_t cycle, bool throttle) const {
+  int count = 0;
+  for (uint64_t serial : undecided_) {
+    auto found = lines_.find(serial);
+    if (found == lines_.end() || found->second.decided) continue;
+    const ModelLine& line = found->second;
+    if (line.entry_low + kDecisionLag > cycle) break;
+    if (!line.table.stash) continue;
+    const Bank& bank = banks_[line.epoch];
+    int entry = line.table.entry.partition;
+    if (throttle)
+      count += entry == partition && bank.regulated(entry);
+    else
+      count += entry == partition || (bank.donor_mode() && bank.donor() == partition);
+  }
+  return count;
 }
 
 // APB
@@ -956,7 +1187,8 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       known_bits = 0xFFFFFF00;
     }
   } else if (addr == reg::kRegulatorEmpty) {
-    if (!write) {
+    // Not checked while an open entry window holds the regulator behind the read
+    if (!write && regulator_cycle_ >= cycle) {
       if (!regulator_.empty_allows(cycle, prdata))
         report().error("REGULATOR_EMPTY 0x%08x, expected %s", prdata, regulator_.describe_empty(cycle).c_str());
       known_bits = 0;
@@ -968,6 +1200,7 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
     } else {
       uint64_t low, high;
       regulator_.throttle_range(partition, cycle, &low, &high);
+      high += uint64_t(undecided_events(partition, cycle, true));
       if (prdata < low || prdata > high)
         report().error("THROTTLE_COUNT[%d] %u, expected %llu to %llu", partition, prdata, (unsigned long long)low,
                        (unsigned long long)high);

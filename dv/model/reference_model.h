@@ -38,9 +38,18 @@ struct Decision {
 
 enum class Token { kNone, kCertain, kMaybe };
 
+constexpr uint64_t kEntryUnknown = UINT64_MAX;
+
 struct ModelLine {
   uint64_t serial = 0;
+  int port = 0;
   uint64_t accept_cycle = 0;
+
+  // Entry cycle (C0) bounds: entry_low from the arbitration with a free tracker entry, entry_high from the
+  // ports once a line may have been held for a full tracker. free_entry: the tracker surely had an entry.
+  uint64_t entry_low = 0;
+  uint64_t entry_high = kEntryUnknown;
+  bool free_entry = true;
   LineKey key;
   int epoch = 0;
   Classification table;  // from the epoch's tables, which cannot change while the line uses them
@@ -119,8 +128,15 @@ class ReferenceModel {
   bool tag_access_may_wait(uint64_t cycle) const;
   Tri init_done_at(uint64_t cycle) const;
 
+  // INGRESS ARBITRATION
+  // The port whose line is earlier when both ports accept one in this cycle
+  int pointer() const { return pointer_; }
+  // WREADY of a port before the handshakes are sampled. other_conditions: an AW is queued, a burst record
+  // is free for a first beat and WVALID is high, so a low WREADY means the holding register is full.
+  void observe_wready(int port, uint64_t cycle, bool wready, bool other_conditions);
+
   // LINES
-  int accept_line(uint64_t serial, uint64_t cycle, const LineKey& key);
+  int accept_line(uint64_t serial, uint64_t cycle, const LineKey& key, int port);
   void advance(uint64_t cycle);  // decide lines accepted four or more cycles ago
   const Decision& decision(uint64_t serial);
   const ModelLine* line(uint64_t serial) const;
@@ -132,6 +148,7 @@ class ReferenceModel {
   void memory_offered(uint64_t number, uint64_t cycle);    // first AWVALID of memory write number
   void memory_completed(uint64_t number, uint64_t cycle);  // its AW and W handshakes both done
   FinalWindow memory_write_line(uint64_t serial, uint64_t number);
+  void first_request(uint64_t serial, uint64_t cycle);  // first cycle a slice or memory request of the line is valid
   void allow_redirect(uint64_t serial);
   void irq_sample(uint64_t cycle, bool irq);
   void nack(uint64_t serial, uint64_t cycle);
@@ -177,6 +194,10 @@ class ReferenceModel {
 
   static constexpr int kCounterLag = 8;
   static constexpr int kDecisionLag = 4;
+  static constexpr int kRequestLag = 8;  // the entry cycle is at least this long before the first request
+  // A landed line is taken to have freed its tracker entry after this many cycles, so that a line accepted
+  // with fewer lines than entries in flight surely finds a free entry
+  static constexpr int kFreeLag = 32;
 
  private:
   struct CreditEvent {
@@ -188,7 +209,15 @@ class ReferenceModel {
   };
 
   void decide(ModelLine& line);
-  void decide_due(uint64_t cycle);
+  bool decide_due(uint64_t cycle);
+  void catch_up(uint64_t cycle);
+  bool decidable(const ModelLine& line) const;
+  void bound_entry_high(ModelLine& line, uint64_t high, const char* why);
+  void raise_entry_low(ModelLine& line, uint64_t low);
+  void propagate_entries();
+  uint64_t landed_by(uint64_t cycle) const;
+  int regulator_bank(uint64_t cycle, bool* uncertain) const;
+  Tri has_credit_window(int slice, int partition, int limit, uint64_t low, uint64_t high) const;
   Decision decision_for(int bank, const Classification& table) const;
   void resolve_ecc(const EccTracker::Resolved& resolved);
   void apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata, uint32_t prdata,
@@ -208,6 +237,7 @@ class ReferenceModel {
   void inflight_range(uint64_t cycle, int* low, int* high) const;
   void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain);
   void add_pending_partition(ModelLine& line, int partition, uint64_t from);
+  int undecided_events(int partition, uint64_t cycle, bool throttle) const;
 
   Bank banks_[2];
   int active_bank_ = 0;
@@ -258,6 +288,31 @@ class ReferenceModel {
   std::unordered_map<uint64_t, ModelLine> lines_;
   std::deque<uint64_t> undecided_;
   uint64_t last_cycle_ = 0;
+
+  // Arbitration: the pointer, the last line of each port, and the lines in flight for the tracker bound
+  int pointer_ = 0;
+  uint64_t pointer_cycle_ = UINT64_MAX;  // cycle of the latest acceptance
+  int ports_in_cycle_ = 0;               // ports that accepted a line in that cycle
+  bool any_line_ = false;
+  uint64_t last_entry_low_ = 0;
+  uint64_t last_entry_high_ = 0;
+  uint64_t port_last_[2] = {0, 0};
+  bool port_has_last_[2] = {false, false};
+  uint64_t accepted_total_ = 0;
+  uint64_t landed_total_ = 0;
+  std::deque<uint64_t> recent_landings_;  // landing cycles, oldest first
+
+  // Decided lines that may still name the regulator's bank: acceptance, decision window, epoch
+  struct Decided {
+    uint64_t accept;
+    uint64_t low;
+    uint64_t high;
+    int epoch;
+  };
+  std::deque<Decided> recent_decided_;
+  bool have_decided_last_ = false;  // window of the latest decided line
+  uint64_t decided_last_low_ = 0;
+  uint64_t decided_last_high_ = 0;
 
   int certain_[kSlices][kPartitions];
   int maybe_[kSlices][kPartitions];

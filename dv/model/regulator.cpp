@@ -38,8 +38,8 @@ void RegulatorTracker::reset() {
   worlds_.assign(1, World());
   counter_ = 0;
   bank_ = 0;
-  acceptances_.clear();
   commits_.clear();
+  counter_known_ = true;
   pending_.clear();
   empty_history_.clear();
   for (int p = 0; p < kPartitions; p++) {
@@ -79,14 +79,9 @@ void RegulatorTracker::tidy() {
 
 // BANK
 
-void RegulatorTracker::accepted(uint64_t cycle, int epoch) {
-  acceptances_.emplace_back(cycle, epoch);
-  while (acceptances_.size() > 8) acceptances_.pop_front();
-}
-
 void RegulatorTracker::committed(uint64_t cycle) {
   commits_.push_back(cycle);
-  while (commits_.size() > 8) commits_.pop_front();
+  while (commits_.size() > 64) commits_.pop_front();
 }
 
 // The bank that a line accepted in the given cycle takes: a commit in cycle t changes it from t + 1
@@ -94,13 +89,6 @@ int RegulatorTracker::bank_for(uint64_t cycle, int active_bank) const {
   int later = 0;
   for (uint64_t commit : commits_) later += commit >= cycle;
   return active_bank ^ (later & 1);
-}
-
-// R(c): the epoch of the oldest line accepted in cycles c-4 to c-3, else the bank of a line accepted in c-2
-int RegulatorTracker::regulator_bank(uint64_t cycle, int active_bank) const {
-  for (const auto& [accept, epoch] : acceptances_)
-    if (accept + 4 >= cycle && accept + 3 <= cycle) return epoch;
-  return bank_for(cycle - 2, active_bank);
 }
 
 // DECISIONS
@@ -122,8 +110,13 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
     int outcome;
   };
   std::vector<Branch> branches;
-  auto take = [](World world, int token) {
-    if (token >= 0) {
+  // A take somewhere in an open window leaves the count between zero and what it would be without the take,
+  // because refills before the take may be clipped at BURST
+  const bool window = request.window_open;
+  auto take = [window](World world, int token) {
+    if (token >= 0 && window) {
+      world.low[token] = 0;
+    } else if (token >= 0) {
       world.low[token]--;
       world.high[token]--;
     }
@@ -138,8 +131,9 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
         if (base.low[primary] > 0) continue;
         base.high[primary] = 0;
       } else if (primary_enabled) {
-        if (base.high[primary] == 0) continue;
-        base.low[primary] = std::max<uint16_t>(base.low[primary], 1);
+        // In an open window a refill before the decision may fill an empty bucket
+        if (base.high[primary] == 0 && !window) continue;
+        if (!window) base.low[primary] = std::max<uint16_t>(base.low[primary], 1);
       } else if (throttled) {
         continue;
       }
@@ -169,8 +163,8 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
           if (split.low[donor] > 0) continue;
           split.high[donor] = 0;
         } else if (donor_enabled) {
-          if (split.high[donor] == 0) continue;
-          split.low[donor] = std::max<uint16_t>(split.low[donor], 1);
+          if (split.high[donor] == 0 && !window) continue;
+          if (!window) split.low[donor] = std::max<uint16_t>(split.low[donor], 1);
         } else if (refused) {
           continue;
         }
@@ -218,8 +212,21 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
   return choice;
 }
 
-void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int active_bank) {
-  int next = regulator_bank(cycle + 1, active_bank);
+// Every enabled count may lie anywhere up to its BURST, and a refill period taken from either bank leaves the
+// period counter unknown from here on
+void RegulatorTracker::blur(const Bank banks[2]) {
+  blurs_++;
+  for (World& world : worlds_) {
+    for (int p = 0; p < kPartitions; p++) {
+      if (!banks[0].regulated(p) && !banks[1].regulated(p)) continue;
+      world.low[p] = 0;
+      world.high[p] = uint16_t(std::max({int(world.high[p]), banks[0].burst(p), banks[1].burst(p)}));
+    }
+  }
+  if (banks[0].period() != banks[1].period()) counter_known_ = false;
+}
+
+void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int next, bool uncertain) {
   const Bank& now = banks[bank_];
   const Bank& after = banks[next];
 
@@ -247,8 +254,17 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int active
   }
   bank_ = next;
 
-  // Refill
-  if (counter_ + 1 >= uint32_t(after.period())) {
+  if (uncertain) blur(banks);
+
+  // Refill, which may or may not come while the period counter is unknown
+  if (!counter_known_) {
+    for (World& world : worlds_) {
+      for (int p = 0; p < kPartitions; p++) {
+        if (!after.regulated(p)) continue;
+        world.high[p] = uint16_t(std::min(world.high[p] + after.rate(p), after.burst(p)));
+      }
+    }
+  } else if (counter_ + 1 >= uint32_t(after.period())) {
     counter_ = 0;
     for (World& world : worlds_) {
       for (int p = 0; p < kPartitions; p++) {
@@ -262,15 +278,17 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int active
     counter_++;
   }
   if (switched || worlds_.size() > 1) tidy();
-  record_empty(cycle + 1, after);
+  record_empty(cycle + 1, after, uncertain ? &banks[next ^ 1] : nullptr);
 }
 
-void RegulatorTracker::record_empty(uint64_t cycle, const Bank& bank) {
+void RegulatorTracker::record_empty(uint64_t cycle, const Bank& bank, const Bank* other) {
   Empty entry{cycle, {}};
   for (int p = 0; p < kPartitions; p++) {
     bool yes = false, no = false;
+    bool enabled = bank.regulated(p) || (other && other->regulated(p));
+    bool maybe_off = !bank.regulated(p) || (other && !other->regulated(p));
     for (const World& world : worlds_) {
-      if (!bank.regulated(p) || world.low[p] > 0) {
+      if (!enabled || world.low[p] > 0) {
         no = true;
       } else if (world.high[p] == 0) {
         yes = true;
@@ -278,6 +296,7 @@ void RegulatorTracker::record_empty(uint64_t cycle, const Bank& bank) {
         yes = no = true;
       }
     }
+    if (maybe_off) no = true;
     entry.state[p] = tri_of(yes, no);
   }
   empty_history_.push_back(entry);

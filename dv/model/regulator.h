@@ -40,21 +40,23 @@ class RegulatorTracker {
     Tri donor_credit = Tri::kNo;
     bool primary_shrunk = false;  // held back by a shrink, so memory without a token is allowed too
     bool donor_shrunk = false;
+    bool window_open = false;  // the entry cycle is known only within a window, so the decision cycle too
   };
 
   RegulatorTracker() { reset(); }
   void reset();
 
   // BANK
-  void accepted(uint64_t cycle, int epoch);
   void committed(uint64_t cycle);
   int bank() const { return bank_; }
+  // The bank that a line accepted in the given cycle takes
+  int bank_for(uint64_t cycle, int active_bank) const;
 
   // DECISIONS
   // The decision of a stash line, with its token taken in every world
   Choice decide(const Request& request, const Bank& bank);
-  // End of a cycle: switch and refill
-  void end_cycle(uint64_t cycle, const Bank banks[2], int active_bank);
+  // End of a cycle: switch to R(c+1) and refill. uncertain: R(c+1) may also be the other bank.
+  void end_cycle(uint64_t cycle, const Bank banks[2], int next_bank, bool uncertain);
   void resolve_slice(uint64_t serial, int partition);
   void resolve_memory(uint64_t serial, bool redirected);
 
@@ -73,6 +75,7 @@ class RegulatorTracker {
   uint64_t loads() const { return loads_; }  // switches that loaded a newly enabled bucket
   uint64_t merges() const { return merges_; }
   size_t worlds() const { return worlds_.size(); }
+  uint64_t blurs() const { return blurs_; }  // the bank or a decision cycle was open
 
   static constexpr size_t kMaxWorlds = 64;
   static constexpr int kThrottled = -2;  // outcome of a throttled line
@@ -100,17 +103,16 @@ class RegulatorTracker {
     Tri state;
   };
 
-  int bank_for(uint64_t cycle, int active_bank) const;
-  int regulator_bank(uint64_t cycle, int active_bank) const;
+  void blur(const Bank banks[2]);
   void resolve(uint64_t serial, bool (*allowed)(int outcome, int token), int token);
   void tidy();
-  void record_empty(uint64_t cycle, const Bank& bank);
+  void record_empty(uint64_t cycle, const Bank& bank, const Bank* other);
 
   std::vector<World> worlds_;
   uint32_t counter_ = 0;
   int bank_ = 0;
-  std::deque<std::pair<uint64_t, int>> acceptances_;  // recent (cycle, epoch)
   std::deque<uint64_t> commits_;
+  bool counter_known_ = true;  // false once the refill period may have come from either bank
   std::unordered_map<uint64_t, Pending> pending_;
 
   // REGULATOR_EMPTY at the start of recent cycles
@@ -131,6 +133,7 @@ class RegulatorTracker {
   uint64_t switches_ = 0;
   uint64_t loads_ = 0;
   uint64_t merges_ = 0;
+  uint64_t blurs_ = 0;
 };
 
 }  // namespace bss

@@ -20,6 +20,7 @@ constexpr int kErrlogDepth = 16;
 constexpr int kSliceOutstanding = 32;
 constexpr int kMemoryOutstanding = 64;
 constexpr int kTrackerEntries = 128;
+constexpr int kBurstRecords = 128;  // per upstream port
 constexpr int kLineBytes = 64;
 constexpr uint64_t kLineAddrMask = (uint64_t(1) << 42) - 1;
 constexpr uint64_t kAddrMask = (uint64_t(1) << 48) - 1;
@@ -150,7 +151,7 @@ constexpr uint16_t rule_ctrl(int r) { return uint16_t(0x1020 + 64 * r); }
 constexpr uint16_t tag_entry(int i) { return uint16_t(0x4000 + 4 * i); }
 
 constexpr uint32_t kIdValue = 0x42535355;
-constexpr uint32_t kVersionValue = 0x00010200;
+constexpr uint32_t kVersionValue = 0x00010300;
 constexpr uint32_t kClusterMapLoReset = 0x76543210;
 constexpr uint32_t kClusterMapHiReset = 0xFEDCBA98;
 constexpr uint32_t kPartWaysReset = 0xFFFF;

@@ -50,13 +50,17 @@ std::vector<uint16_t> shadow_addresses() {
 
 }  // namespace
 
-Bench::Bench(uint64_t seed) : rng(seed) {
+Bench::Bench(uint64_t seed, int port) : rng(seed), port_(port) {
   context_ = new VerilatedContext;
 
   // Random flop contents at time zero, from the test seed
   context_->randReset(2);
   context_->randSeed(int(seed & 0x7FFFFFFF));
   top_ = new Vbss_top(context_);
+  for (int p = 0; p < kPorts; p++) {
+    pins_.push_back(upstream_pins(top_, p));
+    axi[size_t(p)].attach(p, &serials_);
+  }
   memory.image = &image;
   slices.configure(SliceConfig());
   // Power-on: the reset falls before the first clock edge. A derived reset that starts at a random 0 sees no
@@ -91,7 +95,7 @@ void Bench::step_once() {
     throw Abort("cycle cap");
   }
   top_->rst_n = rst_n_;
-  axi.drive(top_, rng, cycle_);
+  for (int p = 0; p < kPorts; p++) axi[size_t(p)].drive(pins_[size_t(p)], rng, cycle_);
   apb.drive(top_, rng);
   slices.drive(top_, rng, cycle_);
   memory.drive(top_, rng, cycle_);
@@ -101,7 +105,19 @@ void Bench::step_once() {
   bool is_active = active();
   if (cycle_ == kPowerOnCycles) context_->assertOn(true);
   if (started_ && !is_active && cycle_ >= kPowerOnCycles) scoreboard.check_reset_outputs(top_, true);
-  if (is_active) axi.sample(top_, cycle_, scoreboard);
+  if (is_active) {
+    // WREADY shows the holding register while the rest of its conditions hold
+    for (int p = 0; p < kPorts; p++)
+      model.observe_wready(p, cycle_, pins_[size_t(p)].wready,
+                           axi[size_t(p)].w_waits_on_hold(scoreboard.open_records(p) < kBurstRecords));
+
+    // Two lines accepted in one cycle go in the order that the round-robin pointer gives
+    int first = model.pointer();
+    for (int k = 0; k < kPorts; k++) {
+      int p = first ^ k;
+      axi[size_t(p)].sample(pins_[size_t(p)], cycle_, scoreboard);
+    }
+  }
   apb.sample(top_, cycle_, model, is_active);
   if (apb.done() && apb.result().cycle == cycle_) apb_progress_ = cycle_;
 
@@ -130,12 +146,12 @@ void Bench::step_once() {
 
   // Watchdog
   // The watchdog counts only while work is pending, so an access after a long idle step is not cut off
-  bool pending = scoreboard.busy() || apb.busy() || !axi.idle();
+  bool pending = scoreboard.busy() || apb.busy() || !axi[0].idle() || !axi[1].idle();
   if (!pending) idle_cycle_ = cycle_;
   uint64_t progress = std::max({scoreboard.progress_cycle(), apb_progress_, idle_cycle_});
   if (pending && cycle_ > progress + watchdog_cycles) {
-    report().error("no progress for %llu cycles (%zu lines in flight, %zu bursts queued)", ull(watchdog_cycles),
-                   scoreboard.unlanded(), axi.queued_bursts());
+    report().error("no progress for %llu cycles (%zu lines in flight, %zu and %zu bursts queued)",
+                   ull(watchdog_cycles), scoreboard.unlanded(), axi[0].queued_bursts(), axi[1].queued_bursts());
     throw Abort("watchdog");
   }
   if (report().errors >= kAbortErrors) throw Abort("too many errors");
@@ -165,7 +181,7 @@ void Bench::assert_reset() {
   started_ = true;
   model.reset(cycle_);
   scoreboard.reset(cycle_);
-  axi.reset();
+  for (UpstreamMaster& master : axi) master.reset();
   apb.reset();
   slices.reset();
   memory.reset();
@@ -280,7 +296,7 @@ void Bench::configure(const Bank& bank) {
 void Bench::stream(const TrafficProfile& profile, uint64_t cycles, size_t depth) {
   uint64_t end = cycle_ + cycles;
   while (cycle_ < end) {
-    while (axi.queued_bursts() < depth) {
+    while (upstream().queued_bursts() < depth) {
       send(make_burst(profile, rng));
       if (rng.chance(profile.read_chance)) read_lines(make_read(profile, rng));
     }
@@ -288,8 +304,28 @@ void Bench::stream(const TrafficProfile& profile, uint64_t cycles, size_t depth)
   }
 }
 
+void Bench::stream_ports(const std::array<TrafficProfile, kPorts>& profiles, uint64_t cycles, size_t depth) {
+  uint64_t end = cycle_ + cycles;
+  while (cycle_ < end) {
+    for (int p = 0; p < kPorts; p++) {
+      UpstreamMaster& master = axi[size_t(p)];
+      while (master.queued_bursts() < depth) {
+        master.write(make_burst(profiles[size_t(p)], rng));
+        if (rng.chance(profiles[size_t(p)].read_chance)) master.read(make_read(profiles[size_t(p)], rng));
+      }
+    }
+    step();
+  }
+}
+
+UpstreamStats Bench::stats(int port) const {
+  UpstreamStats counts = axi[size_t(port)].stats;
+  counts.r_blocked_cycles = memory.r_blocked_cycles[port];
+  return counts;
+}
+
 bool Bench::quiet() const {
-  if (scoreboard.busy() || !axi.idle() || !memory.idle() || apb.busy()) return false;
+  if (scoreboard.busy() || !axi[0].idle() || !axi[1].idle() || !memory.idle() || apb.busy()) return false;
   for (const SliceModel& slice : slices.slice)
     if (slice.outstanding() != 0) return false;
   return true;

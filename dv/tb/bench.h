@@ -1,10 +1,12 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <memory>
 #include <stdexcept>
 #include <string>
+#include <vector>
 
 #include "apb.h"
 #include "bank.h"
@@ -35,10 +37,16 @@ struct ErrlogEntry {
   uint32_t tag = 0;  // ERRLOG_TAG
 };
 
-// The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time
+// The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time.
+//
+// Every test drives upstream() and reads pins(), which are port 0 unless the run names another port
+// (+port=1, or "port=1" on the test's line in the list), so the other port stays idle. A test of both
+// ports drives axi[0] and axi[1] directly, for example bench.axi[1].write(burst) or
+// bench.stream_ports(profiles, cycles), and reads pins(0) and pins(1). stats(port) gives a port's running
+// counts, and the difference of two snapshots covers a window.
 class Bench {
  public:
-  explicit Bench(uint64_t seed);
+  explicit Bench(uint64_t seed, int port = 0);
   ~Bench();
   Bench(const Bench&) = delete;
   Bench& operator=(const Bench&) = delete;
@@ -47,7 +55,7 @@ class Bench {
   ReferenceModel model;
   MemoryImage image;
   Scoreboard scoreboard{model, image};
-  UpstreamMaster axi;
+  std::array<UpstreamMaster, kPorts> axi;
   ApbMaster apb;
   SliceArray slices;
   MemoryModel memory;
@@ -57,6 +65,13 @@ class Bench {
   std::function<void()> on_cycle;   // called after every sampled cycle
 
   Vbss_top* top() { return top_; }
+  int port() const { return port_; }
+  UpstreamMaster& upstream() { return axi[size_t(port_)]; }
+  const UpstreamMaster& upstream() const { return axi[size_t(port_)]; }
+  const UpstreamPins& pins() const { return pins_[size_t(port_)]; }
+  const UpstreamPins& pins(int port) const { return pins_[size_t(port)]; }
+  UpstreamStats stats(int port) const;
+  UpstreamStats stats() const { return stats(port_); }
   uint64_t cycle() const { return cycle_; }
   // Out of reset from the second rising edge after the release; outputs are checked from the cycle after
   bool active() const { return started_ && rst_n_ && cycle_ >= release_cycle_ + 2; }
@@ -88,10 +103,12 @@ class Bench {
   void configure(const Bank& bank);  // the same tables in both banks, regulator settings included
 
   // TRAFFIC
-  uint64_t send(const BurstRequest& burst) { return axi.write(burst); }
-  void read_lines(const ReadRequest& request) { axi.read(request); }
+  uint64_t send(const BurstRequest& burst) { return upstream().write(burst); }
+  void read_lines(const ReadRequest& request) { upstream().read(request); }
   // Keeps up to depth bursts queued for the given number of cycles
   void stream(const TrafficProfile& profile, uint64_t cycles, size_t depth = 4);
+  // The same on both ports at once, each port with its own profile
+  void stream_ports(const std::array<TrafficProfile, kPorts>& profiles, uint64_t cycles, size_t depth = 4);
   bool quiet() const;
   void drain(uint64_t max_cycles = 30000);
 
@@ -118,6 +135,9 @@ class Bench {
 
   VerilatedContext* context_ = nullptr;
   Vbss_top* top_ = nullptr;
+  int port_ = 0;
+  std::vector<UpstreamPins> pins_;
+  uint64_t serials_ = 1;
   uint64_t cycle_ = 0;
   bool rst_n_ = false;  // reset is low from power-on
   bool started_ = false;  // the first reset has been applied

@@ -147,7 +147,7 @@ void CoverPoints::sample(Bench& bench) {
   if (previous_rst_n_ && !rst_n) {
     if (!tracked_.empty()) hit(reset_under_traffic_);
     clear_ports();
-    next_serial_ = bench.axi.next_serial();
+    next_serial_ = bench.upstream().next_serial();
   }
   previous_rst_n_ = rst_n;
   sample_ecc(bench);
@@ -181,7 +181,8 @@ void CoverPoints::sample_apb(Bench& bench) {
   uint16_t addr = top->apb_paddr;
   uint32_t data = top->apb_prdata;
   if (top->apb_pwrite) {
-    bool w_handshake = top->s_axi_wvalid && top->s_axi_wready;
+    bool w_handshake = false;
+    for (int port = 0; port < kPorts; port++) w_handshake |= bench.pins(port).wvalid && bench.pins(port).wready;
     if (addr == reg::kCommit && (top->apb_pwdata & 1) && !top->apb_pslverr && w_handshake) hit(commit_in_w_cycle_);
     return;
   }
@@ -192,24 +193,25 @@ void CoverPoints::sample_apb(Bench& bench) {
   if (addr == reg::kErrlogStatus && (data >> 16)) hit(errlog_lost_);
 }
 
+// The port that the test drives
 void CoverPoints::sample_upstream(Bench& bench) {
-  Vbss_top* top = bench.top();
+  const UpstreamPins& up = bench.pins();
 
   // AW
-  if (top->s_axi_awvalid && top->s_axi_awready) {
-    hit(burst_[top->s_axi_awburst & 3]);
-    if (top->s_axi_awsize < 6) hit(narrow_beat_);
-    if (top->s_axi_awsize == 7) hit(awsize_7_);
+  if (up.awvalid && up.awready) {
+    hit(burst_[up.awburst & 3]);
+    if (up.awsize < 6) hit(narrow_beat_);
+    if (up.awsize == 7) hit(awsize_7_);
   }
 
   // W, one accepted line per handshake
-  if (top->s_axi_wvalid && top->s_axi_wready) {
+  if (up.wvalid && up.wready) {
     bool first_beat = !w_in_burst_;
     if (first_beat) open_records_++;
-    w_in_burst_ = !top->s_axi_wlast;
-    for (uint64_t serial = next_serial_; serial < bench.axi.next_serial(); serial++) {
+    w_in_burst_ = !up.wlast;
+    for (uint64_t serial = next_serial_; serial < bench.upstream().next_serial(); serial++) {
       const ModelLine* line = bench.model.line(serial);
-      if (!line) continue;
+      if (!line || line->port != bench.port()) continue;
       Tracked tracked;
       tracked.serial = serial;
       tracked.line_addr = line->key.line_addr;
@@ -224,35 +226,35 @@ void CoverPoints::sample_upstream(Bench& bench) {
   }
 
   // B
-  bool b_handshake = top->s_axi_bvalid && top->s_axi_bready;
+  bool b_handshake = up.bvalid && up.bready;
   if (b_handshake) {
     open_records_ = std::max(0, open_records_ - 1);
-    if (previous_b_ && previous_b_id_ == top->s_axi_bid) hit(b_back_to_back_);
-    if (b_held_ && held_id_ == top->s_axi_bid && first_beat_cycle_ + 1 == bench.cycle() &&
-        first_beat_id_ == top->s_axi_bid)
+    if (previous_b_ && previous_b_id_ == up.bid) hit(b_back_to_back_);
+    if (b_held_ && held_id_ == up.bid && first_beat_cycle_ + 1 == bench.cycle() &&
+        first_beat_id_ == up.bid)
       hit(b_after_first_beat_);
   }
   previous_b_ = b_handshake;
-  previous_b_id_ = top->s_axi_bid;
-  if (open_records_ >= kTrackerEntries && top->s_axi_bvalid && !top->s_axi_bready) hit(records_full_bready_low_);
+  previous_b_id_ = up.bid;
+  if (open_records_ >= kTrackerEntries && up.bvalid && !up.bready) hit(records_full_bready_low_);
 
   // Held B while a later burst of its ID completes
-  if (top->s_axi_bvalid && !top->s_axi_bready) {
-    int complete = bench.scoreboard.complete_bursts(top->s_axi_bid);
-    if (b_held_ && held_id_ == top->s_axi_bid && complete > held_complete_) hit(b_held_record_complete_);
+  if (up.bvalid && !up.bready) {
+    int complete = bench.scoreboard.complete_bursts(bench.port(), up.bid);
+    if (b_held_ && held_id_ == up.bid && complete > held_complete_) hit(b_held_record_complete_);
     b_held_ = true;
-    held_id_ = top->s_axi_bid;
+    held_id_ = up.bid;
     held_complete_ = complete;
   } else {
     b_held_ = false;
   }
 
   // AR behind a write that has not landed
-  if (top->s_axi_arvalid && top->s_axi_arready) {
-    uint64_t page = (top->s_axi_araddr & kAddrMask) >> 12;
+  if (up.arvalid && up.arready) {
+    uint64_t page = (up.araddr & kAddrMask) >> 12;
     int low = 64, high = -1;
     for (uint64_t address :
-         beat_addresses(top->s_axi_araddr, top->s_axi_arlen, top->s_axi_arsize, top->s_axi_arburst)) {
+         beat_addresses(up.araddr, up.arlen, up.arsize, up.arburst)) {
       int index = int((address >> 6) & 63);
       low = std::min(low, index);
       high = std::max(high, index);

@@ -19,9 +19,11 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string name;
   uint64_t seed = 1;
+  int port = 0;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strncmp(argv[i], "+port=", 6) == 0) port = std::atoi(argv[i] + 6);
     if (std::strcmp(argv[i], "+verbose") == 0) bss::report().verbose = true;
   }
 
@@ -34,10 +36,15 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  std::printf("test %s seed %llu\n", name.c_str(), (unsigned long long)seed);
+  if (port < 0 || port >= bss::kPorts) {
+    std::printf("FAIL: no upstream port %d\n", port);
+    return 2;
+  }
+
+  std::printf("test %s seed %llu port %d\n", name.c_str(), (unsigned long long)seed, port);
   int status = 1;
   {
-    bss::Bench bench(seed);
+    bss::Bench bench(seed, port);
     try {
       found->second(bench);
     } catch (const bss::Abort& abort) {
@@ -45,7 +52,7 @@ int main(int argc, char** argv) {
     }
     status = bench.finish();
   }
-  std::printf("%s %s seed %llu, %d errors\n", status ? "FAIL" : "PASS", name.c_str(), (unsigned long long)seed,
-              bss::report().errors);
+  std::printf("%s %s seed %llu port %d, %d errors\n", status ? "FAIL" : "PASS", name.c_str(),
+              (unsigned long long)seed, port, bss::report().errors);
   return status;
 }

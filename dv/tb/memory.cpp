@@ -62,7 +62,7 @@ void MemoryModel::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
   if (rvalid_) {
     const Read& read = reads_.front();
     set_line(top->m_axi_rdata, 0, read.beats[read.next_beat].data());
-    top->m_axi_rid = read.request.arid;
+    top->m_axi_rid = read.id;
     top->m_axi_rresp = kRespOkay;
     top->m_axi_rlast = read.next_beat + 1 == read.beats.size();
   } else {
@@ -118,7 +118,8 @@ void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, 
 
   if (top->m_axi_arvalid && arready_) {
     Read read;
-    read.request.arid = top->m_axi_arid;
+    read.id = top->m_axi_arid;
+    read.request.arid = uint8_t(top->m_axi_arid);
     read.request.addr = top->m_axi_araddr;
     read.request.len = top->m_axi_arlen;
     read.request.size = top->m_axi_arsize;
@@ -133,6 +134,12 @@ void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, 
     Read& read = reads_.front();
     if (++read.next_beat == read.beats.size()) reads_.pop_front();
     rvalid_ = false;
+  } else if (rvalid_) {
+    int held = reads_.front().id >> 8;
+    bool waiting = false;
+    for (size_t i = 1; i < reads_.size() && !waiting; i++)
+      waiting = (reads_[i].id >> 8) != held && reads_[i].ready_at <= cycle;
+    if (waiting) r_blocked_cycles[held ^ 1]++;
   }
 }
 

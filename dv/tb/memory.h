@@ -51,6 +51,9 @@ class MemoryModel {
   bool idle() const { return writes_.empty() && reads_.empty() && aw_.empty() && w_.empty(); }
   size_t outstanding_writes() const { return writes_.size(); }
 
+  // Cycles in which a port had an R beat ready behind the other port's beat held by RREADY low
+  uint64_t r_blocked_cycles[2] = {0, 0};
+
   void drive(Vbss_top* top, Random& rng, uint64_t cycle);
   void sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, Random& rng);
 
@@ -71,6 +74,7 @@ class MemoryModel {
     int resp;
   };
   struct Read {
+    uint16_t id;  // RID, the port above the upstream ARID
     ReadRequest request;
     std::vector<MemoryImage::Line> beats;
     uint64_t ready_at;

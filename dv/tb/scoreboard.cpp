@@ -7,6 +7,7 @@
 #include "memory.h"
 #include "report.h"
 #include "signals.h"
+#include "upstream.h"
 
 namespace bss {
 
@@ -40,14 +41,19 @@ void Scoreboard::reset(uint64_t cycle) {
   memory_base_ = memory_aw_next_ = memory_w_next_ = 0;
   memory_aw_offered_ = memory_w_offered_ = false;
   memory_aw_handshakes_ = memory_b_count_ = 0;
-  reads_.clear();
+  for (int port = 0; port < kPorts; port++) {
+    reads_[port].clear();
+    reads_forwarded_[port] = 0;
+    b_offered_[port] = false;
+    open_records_[port] = 0;
+  }
   ar_offered_ = false;
-  reads_forwarded_ = 0;
-  b_offered_ = false;
   progress_cycle_ = cycle;
 }
 
-bool Scoreboard::busy() const { return unlanded_count_ > 0 || !bursts_.empty() || !reads_.empty(); }
+bool Scoreboard::busy() const {
+  return unlanded_count_ > 0 || !bursts_.empty() || !reads_[0].empty() || !reads_[1].empty();
+}
 
 const LineRecord* Scoreboard::record(uint64_t serial) const {
   auto found = history_.find(serial);
@@ -61,30 +67,40 @@ Scoreboard::Line* Scoreboard::find_line(uint64_t serial) {
 
 // UPSTREAM
 
-void Scoreboard::on_aw(uint64_t ordinal, const BurstRequest& request, uint64_t cycle) {
+void Scoreboard::on_aw(int port, uint64_t ordinal, const BurstRequest& request, uint64_t cycle) {
   BurstState burst;
+  burst.port = port;
   burst.ordinal = ordinal;
   burst.awid = request.awid;
   burst.beats = request.beat_count();
   burst.aw_cycle = cycle;
   burst.cache = request.cache;
   burst.prot = request.prot;
-  bursts_[ordinal] = burst;
-  b_order_[request.awid].push_back(ordinal);
+  bursts_[burst_key(port, ordinal)] = burst;
+  b_order_[id_key(port, request.awid)].push_back(ordinal);
   progress_cycle_ = cycle;
 }
 
-void Scoreboard::on_w(uint64_t ordinal, const BurstRequest& request, int beat, uint64_t cycle) {
-  auto found = bursts_.find(ordinal);
+void Scoreboard::on_w(int port, uint64_t ordinal, const BurstRequest& request, int beat, uint64_t cycle) {
+  auto found = bursts_.find(burst_key(port, ordinal));
   if (found == bursts_.end()) {
-    report().error("W beat %d of burst %llu accepted with no AW taken", beat, ull(ordinal));
+    report().error("port %d: W beat %d of burst %llu accepted with no AW taken", port, beat, ull(ordinal));
     return;
   }
   BurstState& burst = found->second;
+
+  // A record is held from the first beat until the B handshake
+  if (beat == 0) {
+    if (open_records_[port] >= kBurstRecords)
+      report().error("port %d: first beat of burst %llu accepted while all %d burst records were held", port,
+                     ull(ordinal), kBurstRecords);
+    open_records_[port]++;
+  }
   std::vector<uint64_t> addresses = beat_addresses(request.addr, request.len, request.size, request.burst);
 
   Line line;
   line.serial = request.beats[size_t(beat)].serial;
+  line.port = port;
   line.data = request.beats[size_t(beat)].data;
   line.burst = ordinal;
   line.awid = request.awid;
@@ -95,11 +111,11 @@ void Scoreboard::on_w(uint64_t ordinal, const BurstRequest& request, int beat, u
   line.accept_cycle = cycle;
   line.aw_cycle = burst.aw_cycle;
   LineKey key{line.line_addr, line.awid, line.prot, line.cache, line.user};
-  line.epoch = model_.accept_line(line.serial, cycle, key);
+  line.epoch = model_.accept_line(line.serial, cycle, key, port);
   last_accept_by_epoch_[line.epoch] = cycle;
 
   by_address_[line.line_addr].push_back(line.serial);
-  by_id_[line.awid].unlanded.push_back(line.serial);
+  by_id_[id_key(port, line.awid)].unlanded.push_back(line.serial);
   by_line_[line.line_addr].unlanded.push_back(line.serial);
   burst.accepted++;
   burst.serials.push_back(line.serial);
@@ -108,46 +124,49 @@ void Scoreboard::on_w(uint64_t ordinal, const BurstRequest& request, int beat, u
   progress_cycle_ = cycle;
   if (keep_history_) {
     LineRecord& record = history_[line.serial];
+    record.port = port;
     record.accept_cycle = cycle;
     record.aw_cycle = burst.aw_cycle;
     record.epoch = line.epoch;
   }
-  report().debug("accept line %llu burst %llu id %d addr 0x%llx epoch %d", ull(line.serial), ull(ordinal), line.awid,
-                 ull(line.line_addr), line.epoch);
+  report().debug("accept line %llu port %d burst %llu id %d addr 0x%llx epoch %d", ull(line.serial), port,
+                 ull(ordinal), line.awid, ull(line.line_addr), line.epoch);
   lines_[line.serial] = line;
 }
 
-void Scoreboard::on_b(uint8_t bid, uint8_t bresp, uint64_t cycle) {
+void Scoreboard::on_b(int port, uint8_t bid, uint8_t bresp, uint64_t cycle) {
   progress_cycle_ = cycle;
-  auto& order = b_order_[bid];
+  auto& order = b_order_[id_key(port, bid)];
   if (order.empty()) {
-    report().error("B for AWID %d with no burst waiting", bid);
+    report().error("port %d: B for AWID %d with no burst waiting", port, bid);
     return;
   }
   uint64_t ordinal = order.front();
   order.pop_front();
-  BurstState& burst = bursts_[ordinal];
+  BurstState& burst = bursts_[burst_key(port, ordinal)];
   if (burst.accepted < burst.beats)
-    report().error("B for burst %llu (AWID %d) after %d of its %d beats", ull(ordinal), bid, burst.accepted,
-                   burst.beats);
+    report().error("port %d: B for burst %llu (AWID %d) after %d of its %d beats", port, ull(ordinal), bid,
+                   burst.accepted, burst.beats);
   else if (burst.landed < burst.beats)
-    report().error("B for burst %llu (AWID %d) with %d of its %d lines landed", ull(ordinal), bid, burst.landed,
-                   burst.beats);
+    report().error("port %d: B for burst %llu (AWID %d) with %d of its %d lines landed", port, ull(ordinal), bid,
+                   burst.landed, burst.beats);
   else if (burst.last_land >= cycle)
-    report().error("B for burst %llu (AWID %d) in the cycle its last line landed", ull(ordinal), bid);
+    report().error("port %d: B for burst %llu (AWID %d) in the cycle its last line landed", port, ull(ordinal), bid);
   if (bresp != burst.resp)
-    report().error("BRESP %d for burst %llu (AWID %d), expected %d", bresp, ull(ordinal), bid, burst.resp);
+    report().error("port %d: BRESP %d for burst %llu (AWID %d), expected %d", port, bresp, ull(ordinal), bid,
+                   burst.resp);
   b_count_++;
   if (burst.resp != kRespOkay) b_error_count_++;
-  retire_burst(ordinal);
+  if (burst.accepted > 0) open_records_[port]--;
+  retire_burst(burst_key(port, ordinal));
 }
 
-int Scoreboard::complete_bursts(uint8_t awid) const {
-  auto order = b_order_.find(awid);
+int Scoreboard::complete_bursts(int port, uint8_t awid) const {
+  auto order = b_order_.find(id_key(port, awid));
   if (order == b_order_.end()) return 0;
   int complete = 0;
   for (uint64_t ordinal : order->second) {
-    auto burst = bursts_.find(ordinal);
+    auto burst = bursts_.find(burst_key(port, ordinal));
     if (burst != bursts_.end() && burst->second.accepted == burst->second.beats &&
         burst->second.landed == burst->second.beats)
       complete++;
@@ -155,8 +174,8 @@ int Scoreboard::complete_bursts(uint8_t awid) const {
   return complete;
 }
 
-void Scoreboard::retire_burst(uint64_t ordinal) {
-  auto found = bursts_.find(ordinal);
+void Scoreboard::retire_burst(uint64_t key) {
+  auto found = bursts_.find(key);
   if (found == bursts_.end()) return;
   for (uint64_t serial : found->second.serials) {
     Line* line = find_line(serial);
@@ -165,7 +184,8 @@ void Scoreboard::retire_burst(uint64_t ordinal) {
   bursts_.erase(found);
 }
 
-void Scoreboard::on_ar(const ReadRequest& request, uint64_t cycle) {
+// An AR waits for earlier lines of both ports
+void Scoreboard::on_ar(int port, const ReadRequest& request, uint64_t cycle) {
   ReadState read;
   read.request = request;
   read.cycle = cycle;
@@ -181,23 +201,25 @@ void Scoreboard::on_ar(const ReadRequest& request, uint64_t cycle) {
     int index = int(line.line_addr & 63);
     if ((line.line_addr >> 6) == page && index >= low && index <= high) read.required.push_back(serial);
   }
-  reads_.push_back(read);
+  reads_[port].push_back(read);
   progress_cycle_ = cycle;
 }
 
-void Scoreboard::on_r(uint8_t rid, bool last, uint64_t cycle) {
+// The memory returns reads in AR order, and each port's reads reach it in the port's AR order
+void Scoreboard::on_r(int port, uint8_t rid, bool last, uint64_t cycle) {
   progress_cycle_ = cycle;
   r_beats_++;
   if (!last) return;
-  if (reads_.empty()) {
-    report().error("R burst for ARID %d with no read outstanding", rid);
+  std::deque<ReadState>& reads = reads_[port];
+  if (reads.empty()) {
+    report().error("port %d: R burst for ARID %d with no read outstanding", port, rid);
     return;
   }
-  if (!reads_.front().forwarded) report().error("R burst for ARID %d before its AR reached memory", rid);
-  if (reads_.front().request.arid != rid)
-    report().error("R burst for ARID %d, oldest read has ARID %d", rid, reads_.front().request.arid);
-  reads_.pop_front();
-  if (reads_forwarded_ > 0) reads_forwarded_--;
+  if (!reads.front().forwarded) report().error("port %d: R burst for ARID %d before its AR reached memory", port, rid);
+  if (reads.front().request.arid != rid)
+    report().error("port %d: R burst for ARID %d, oldest read has ARID %d", port, rid, reads.front().request.arid);
+  reads.pop_front();
+  if (reads_forwarded_[port] > 0) reads_forwarded_[port]--;
 }
 
 // LINES
@@ -261,7 +283,7 @@ void Scoreboard::land(Line& line, int channel, uint64_t cycle, uint64_t first_va
     report().error("line %llu landed twice (channel %d, then channel %d)", ull(line.serial), line.channel, channel);
     return;
   }
-  check_order(line, by_id_[line.awid], "same AWID", channel, first_valid, seq);
+  check_order(line, by_id_[id_key(line.port, line.awid)], "same port and AWID", channel, first_valid, seq);
   check_order(line, by_line_[line.line_addr], "same line", channel, first_valid, seq);
   line.landed = true;
   line.channel = channel;
@@ -338,6 +360,7 @@ void Scoreboard::slice_request_seen(int slice, const SliceRequest& request, uint
   }
   line->slice = slice;
   line->slice_first_valid = cycle;
+  model_.first_request(line->serial, cycle);
   if (keep_history_) {
     LineRecord& record = history_[line->serial];
     record.first_channel = slice;
@@ -455,6 +478,7 @@ void Scoreboard::memory_write_seen(MemoryWrite& write, uint64_t cycle) {
     report().error("line %llu written to memory twice", ull(line->serial));
     return;
   }
+  model_.first_request(line->serial, std::min(write.aw_first_valid, write.w_first_valid));
   FinalWindow final_window = model_.memory_write_line(line->serial, write.number);
   if (keep_history_) {
     LineRecord& record = history_[line->serial];
@@ -600,23 +624,26 @@ void Scoreboard::sample_reads(Vbss_top* top, uint64_t cycle, bool settled) {
   if (top->m_axi_arvalid) {
     if (!ar_offered_) {
       ar_offered_ = true;
-      if (reads_forwarded_ >= reads_.size()) {
-        report().error("memory AR with no upstream read waiting");
+      int port = top->m_axi_arid >> 8;
+      std::deque<ReadState>& reads = reads_[port];
+      if (reads_forwarded_[port] >= reads.size()) {
+        report().error("memory AR with ARID 0x%03x and no upstream read of port %d waiting", top->m_axi_arid, port);
       } else {
-        ReadState& read = reads_[reads_forwarded_++];
+        ReadState& read = reads[reads_forwarded_[port]++];
         read.forwarded = true;
         const ReadRequest& request = read.request;
-        if (top->m_axi_arid != request.arid || top->m_axi_araddr != (request.addr & kAddrMask) ||
+        if ((top->m_axi_arid & 0xFF) != request.arid || top->m_axi_araddr != (request.addr & kAddrMask) ||
             top->m_axi_arlen != request.len || top->m_axi_arsize != request.size ||
             top->m_axi_arburst != request.burst || top->m_axi_arlock != request.lock ||
             top->m_axi_arcache != request.cache || top->m_axi_arprot != request.prot)
-          report().error("memory AR fields differ from the upstream AR (ARID %d addr 0x%llx)", request.arid,
-                         ull(request.addr));
+          report().error("memory AR fields differ from the next upstream AR of port %d (ARID %d addr 0x%llx)", port,
+                         request.arid, ull(request.addr));
         for (uint64_t serial : read.required) {
           Line* line = find_line(serial);
           if (line && (!line->landed || line->land_cycle >= cycle))
-            report().error("read (ARID %d addr 0x%llx) reached memory in cycle %llu before line %llu landed",
-                           request.arid, ull(request.addr), ull(cycle), ull(serial));
+            report().error("read of port %d (ARID %d addr 0x%llx) reached memory in cycle %llu before line %llu of "
+                           "port %d landed",
+                           port, request.arid, ull(request.addr), ull(cycle), ull(serial), line->port);
         }
       }
     }
@@ -629,14 +656,23 @@ void Scoreboard::sample_reads(Vbss_top* top, uint64_t cycle, bool settled) {
     ar_offered_ = false;
   }
 
-  // R passes through unchanged
-  bool differ = top->s_axi_rvalid != top->m_axi_rvalid || top->m_axi_rready != top->s_axi_rready;
-  if (top->m_axi_rvalid && !differ) {
-    differ = top->s_axi_rid != top->m_axi_rid || top->s_axi_rresp != top->m_axi_rresp ||
-             top->s_axi_rlast != top->m_axi_rlast;
-    for (int i = 0; i < 16 && !differ; i++) differ = top->s_axi_rdata[i] != top->m_axi_rdata[i];
+  // R passes through unchanged to the port that the top bit of RID names, and the other port stays quiet
+  if (!settled) return;
+  int named = top->m_axi_rid >> 8;
+  for (int port = 0; port < kPorts; port++) {
+    UpstreamPins pins = upstream_pins(top, port);
+    bool expect = top->m_axi_rvalid && port == named;
+    if (bool(pins.rvalid) != expect) {
+      report().error("port %d: RVALID %d while the memory port has RVALID %d with RID 0x%03x", port, pins.rvalid,
+                     top->m_axi_rvalid, top->m_axi_rid);
+      continue;
+    }
+    if (!expect) continue;
+    bool differ = top->m_axi_rready != pins.rready || pins.rid != (top->m_axi_rid & 0xFF) ||
+                  pins.rresp != top->m_axi_rresp || pins.rlast != top->m_axi_rlast;
+    for (int i = 0; i < 16 && !differ; i++) differ = pins.rdata[i] != top->m_axi_rdata[i];
+    if (differ) report().error("port %d: R beat with RID 0x%03x does not pass through unchanged", port, top->m_axi_rid);
   }
-  if (differ && settled) report().error("R channel does not pass through unchanged");
 }
 
 // PER CYCLE
@@ -648,32 +684,44 @@ void Scoreboard::sample(Vbss_top* top, uint64_t cycle, bool settled) {
   sample_reads(top, cycle, settled);
 
   // B held while not ready
-  if (b_offered_) {
-    if (!top->s_axi_bvalid)
-      report().error("B withdrawn before it was taken");
-    else if (top->s_axi_bid != b_id_ || top->s_axi_bresp != b_resp_)
-      report().error("B changed while valid and not ready");
+  for (int port = 0; port < kPorts; port++) {
+    UpstreamPins pins = upstream_pins(top, port);
+    if (b_offered_[port]) {
+      if (!pins.bvalid)
+        report().error("port %d: B withdrawn before it was taken", port);
+      else if (pins.bid != b_id_[port] || pins.bresp != b_resp_[port])
+        report().error("port %d: B changed while valid and not ready", port);
+    }
+    b_offered_[port] = pins.bvalid && !pins.bready;
+    b_id_[port] = pins.bid;
+    b_resp_[port] = pins.bresp;
   }
-  b_offered_ = top->s_axi_bvalid && !top->s_axi_bready;
-  b_id_ = top->s_axi_bid;
-  b_resp_ = top->s_axi_bresp;
 
   if (settled && !top->m_axi_bready) report().error("m_axi_bready low after reset");
 }
 
 void Scoreboard::check_reset_outputs(Vbss_top* top, bool apb_too) {
+  std::string high;
+  for (int port = 0; port < kPorts; port++) {
+    UpstreamPins pins = upstream_pins(top, port);
+    const struct {
+      const char* name;
+      bool high;
+    } outputs[] = {
+        {"awready", bool(pins.awready)}, {"wready", bool(pins.wready)}, {"bvalid", bool(pins.bvalid)},
+        {"arready", bool(pins.arready)}, {"rvalid", bool(pins.rvalid)},
+    };
+    for (const auto& output : outputs)
+      if (output.high) high += " s" + std::to_string(port) + "_axi_" + output.name;
+  }
   const struct {
     const char* name;
     bool high;
   } outputs[] = {
-      {"s_axi_awready", bool(top->s_axi_awready)}, {"s_axi_wready", bool(top->s_axi_wready)},
-      {"s_axi_bvalid", bool(top->s_axi_bvalid)},   {"s_axi_arready", bool(top->s_axi_arready)},
-      {"s_axi_rvalid", bool(top->s_axi_rvalid)},   {"slice_req_valid", top->slice_req_valid != 0},
-      {"m_axi_awvalid", bool(top->m_axi_awvalid)}, {"m_axi_wvalid", bool(top->m_axi_wvalid)},
-      {"m_axi_bready", bool(top->m_axi_bready)},   {"m_axi_arvalid", bool(top->m_axi_arvalid)},
-      {"m_axi_rready", bool(top->m_axi_rready)},
+      {"slice_req_valid", top->slice_req_valid != 0}, {"m_axi_awvalid", bool(top->m_axi_awvalid)},
+      {"m_axi_wvalid", bool(top->m_axi_wvalid)},      {"m_axi_bready", bool(top->m_axi_bready)},
+      {"m_axi_arvalid", bool(top->m_axi_arvalid)},    {"m_axi_rready", bool(top->m_axi_rready)},
   };
-  std::string high;
   for (const auto& output : outputs)
     if (output.high) high += std::string(" ") + output.name;
   if (!high.empty()) report().error("high during reset:%s", high.c_str());
@@ -727,7 +775,7 @@ void Scoreboard::update_redirects() {
   for (uint64_t serial : candidates) {
     Line& line = lines_[serial];
     int slice = certain_slice(line);
-    bool waiting = waits_on_other_channel(line, by_id_[line.awid], slice) ||
+    bool waiting = waits_on_other_channel(line, by_id_[id_key(line.port, line.awid)], slice) ||
                    waits_on_other_channel(line, by_line_[line.line_addr], slice);
     bool shrunk = false;
     bool nack_drain = false;
@@ -760,7 +808,8 @@ void Scoreboard::final_checks() {
                      line.slice >= 0 ? (line.nacked ? ", NACKed" : ", sent to a slice") : "");
   }
   if (!bursts_.empty()) report().error("%zu bursts without a B response", bursts_.size());
-  if (!reads_.empty()) report().error("%zu reads without their R data", reads_.size());
+  for (int port = 0; port < kPorts; port++)
+    if (!reads_[port].empty()) report().error("port %d: %zu reads without their R data", port, reads_[port].size());
   for (int s = 0; s < kSlices; s++)
     if (!slices_[s].outstanding.empty())
       report().error("slice %d: %zu requests never answered", s, slices_[s].outstanding.size());

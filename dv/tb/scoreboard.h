@@ -19,6 +19,7 @@ class MemoryImage;
 
 // What a test may look up about a line after the fact
 struct LineRecord {
+  int port = 0;
   uint64_t accept_cycle = 0;
   uint64_t aw_cycle = 0;
   int first_channel = -1;
@@ -48,19 +49,22 @@ class Scoreboard {
   uint64_t fallbacks() const { return fallback_count_; }
   uint64_t b_responses() const { return b_count_; }
   uint64_t b_error_responses() const { return b_error_count_; }  // expected SLVERR or DECERR
-  // Bursts of this AWID that have every line landed and no B yet
-  int complete_bursts(uint8_t awid) const;
+  // Bursts of this port and AWID that have every line landed and no B yet
+  int complete_bursts(int port, uint8_t awid) const;
+  // Bursts of the port that hold a burst record: first beat accepted, B not yet accepted
+  int open_records(int port) const { return open_records_[port]; }
 
   // Keep LineRecord of every line for the rest of the run
   void keep_history(bool keep) { keep_history_ = keep; }
   const LineRecord* record(uint64_t serial) const;
 
   // UPSTREAM
-  void on_aw(uint64_t ordinal, const BurstRequest& request, uint64_t cycle);
-  void on_w(uint64_t ordinal, const BurstRequest& request, int beat, uint64_t cycle);
-  void on_b(uint8_t bid, uint8_t bresp, uint64_t cycle);
-  void on_ar(const ReadRequest& request, uint64_t cycle);
-  void on_r(uint8_t rid, bool last, uint64_t cycle);
+  // Ordinals are counted per port
+  void on_aw(int port, uint64_t ordinal, const BurstRequest& request, uint64_t cycle);
+  void on_w(int port, uint64_t ordinal, const BurstRequest& request, int beat, uint64_t cycle);
+  void on_b(int port, uint8_t bid, uint8_t bresp, uint64_t cycle);
+  void on_ar(int port, const ReadRequest& request, uint64_t cycle);
+  void on_r(int port, uint8_t rid, bool last, uint64_t cycle);
 
   // DOWNSTREAM
   void sample(Vbss_top* top, uint64_t cycle, bool settled);
@@ -76,6 +80,7 @@ class Scoreboard {
  private:
   struct Line {
     uint64_t serial = 0;
+    int port = 0;
     uint64_t burst = 0;
     uint8_t awid = 0;
     uint64_t line_addr = 0;
@@ -101,6 +106,7 @@ class Scoreboard {
   };
 
   struct BurstState {
+    int port = 0;
     uint64_t ordinal = 0;
     uint8_t awid = 0;
     int beats = 0;
@@ -171,6 +177,8 @@ class Scoreboard {
     bool forwarded = false;
   };
 
+  static uint64_t burst_key(int port, uint64_t ordinal) { return ordinal * 2 + uint64_t(port); }
+  static int id_key(int port, uint8_t awid) { return port << 8 | awid; }
   Line* find_line(uint64_t serial);
   Line* identify(uint64_t line_addr, const uint8_t bytes[kLineBytes], uint64_t strobe, bool for_memory,
                  const char* where);
@@ -195,9 +203,9 @@ class Scoreboard {
   std::unordered_map<uint64_t, Line> lines_;
   std::unordered_map<uint64_t, std::vector<uint64_t>> by_address_;  // unlanded lines per line address
   std::unordered_set<uint64_t> dropped_;
-  std::unordered_map<uint64_t, BurstState> bursts_;
-  std::unordered_map<int, std::deque<uint64_t>> b_order_;  // per AWID, in AW order
-  std::unordered_map<int, KeyState> by_id_;
+  std::unordered_map<uint64_t, BurstState> bursts_;        // by burst_key()
+  std::unordered_map<int, std::deque<uint64_t>> b_order_;  // per port and AWID (id_key()), in AW order
+  std::unordered_map<int, KeyState> by_id_;                // per port and AWID
   std::unordered_map<uint64_t, KeyState> by_line_;
   size_t unlanded_count_ = 0;
 
@@ -215,14 +223,15 @@ class Scoreboard {
   uint64_t memory_w_strobe_ = 0;
   uint64_t memory_aw_word_ = 0;
 
-  std::deque<ReadState> reads_;
+  std::deque<ReadState> reads_[2];  // per port, in AR order
   bool ar_offered_ = false;
-  size_t reads_forwarded_ = 0;
+  size_t reads_forwarded_[2] = {0, 0};
   uint64_t r_beats_ = 0;
 
-  bool b_offered_ = false;
-  uint8_t b_id_ = 0;
-  uint8_t b_resp_ = 0;
+  bool b_offered_[2] = {false, false};
+  uint8_t b_id_[2] = {0, 0};
+  uint8_t b_resp_[2] = {0, 0};
+  int open_records_[2] = {0, 0};
 
   uint64_t cycle_ = 0;
   uint64_t progress_cycle_ = 0;

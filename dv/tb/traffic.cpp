@@ -9,7 +9,7 @@ namespace {
 Sideband make_sideband(const TrafficProfile& profile, Random& rng) {
   Sideband user;
   user.pasid = uint32_t(rng.next() & 0xFFFFF);
-  user.rid = uint16_t(0x100 + rng.range(0, profile.rid_count - 1));
+  user.rid = uint16_t(profile.rid_base + rng.range(0, profile.rid_count - 1));
   if (rng.chance(profile.malformed)) {
     if (rng.chance(0.5)) {
       user.tph = false;

@@ -26,6 +26,7 @@ struct TrafficProfile {
   double tph_absent = 0.05;  // TPH = 0 with PH and ST zero
   double malformed = 0;
   int rid_count = 8;
+  int rid_base = 0x100;  // requester IDs rid_base to rid_base + rid_count - 1, disjoint per port
 
   double read_chance = 0;  // chance of a read with each burst
 };

@@ -8,6 +8,35 @@
 
 namespace bss {
 
+#define BSS_PORT_PINS(prefix)                                                                                   \
+  UpstreamPins {                                                                                               \
+    top->prefix##awvalid, top->prefix##awready, top->prefix##awid, top->prefix##awaddr, top->prefix##awlen,    \
+        top->prefix##awsize, top->prefix##awburst, top->prefix##awlock, top->prefix##awcache,                  \
+        top->prefix##awprot, top->prefix##awuser, top->prefix##wvalid, top->prefix##wready,                    \
+        top->prefix##wdata, top->prefix##wstrb, top->prefix##wlast, top->prefix##bvalid, top->prefix##bready,  \
+        top->prefix##bid, top->prefix##bresp, top->prefix##arvalid, top->prefix##arready, top->prefix##arid,   \
+        top->prefix##araddr, top->prefix##arlen, top->prefix##arsize, top->prefix##arburst,                    \
+        top->prefix##arlock, top->prefix##arcache, top->prefix##arprot, top->prefix##rvalid,                   \
+        top->prefix##rready, top->prefix##rid, top->prefix##rdata, top->prefix##rresp, top->prefix##rlast      \
+  }
+
+UpstreamPins upstream_pins(Vbss_top* top, int port) {
+  return port == 0 ? BSS_PORT_PINS(s0_axi_) : BSS_PORT_PINS(s1_axi_);
+}
+
+UpstreamStats UpstreamStats::operator-(const UpstreamStats& start) const {
+  UpstreamStats window;
+  window.w_handshakes = w_handshakes - start.w_handshakes;
+  window.w_stall_cycles = w_stall_cycles - start.w_stall_cycles;
+  window.aw_handshakes = aw_handshakes - start.aw_handshakes;
+  window.b_handshakes = b_handshakes - start.b_handshakes;
+  window.ar_handshakes = ar_handshakes - start.ar_handshakes;
+  window.r_beats = r_beats - start.r_beats;
+  window.r_stall_cycles = r_stall_cycles - start.r_stall_cycles;
+  window.r_blocked_cycles = r_blocked_cycles - start.r_blocked_cycles;
+  return window;
+}
+
 void UpstreamMaster::reset() {
   bursts_.clear();
   aw_next_ = next_ordinal_;
@@ -24,13 +53,13 @@ uint64_t UpstreamMaster::write(BurstRequest burst) {
     std::vector<uint64_t> addresses = beat_addresses(burst.addr, burst.len, burst.size, burst.burst);
     for (uint64_t address : addresses) {
       Beat beat;
-      beat.serial = next_serial_++;
+      beat.serial = (*serials_)++;
       beat.data = LineData::signature(beat.serial, beat_strobe(address, burst.size));
       burst.beats.push_back(beat);
     }
   } else {
     for (Beat& beat : burst.beats) {
-      beat.serial = next_serial_++;
+      beat.serial = (*serials_)++;
       LineData signed_data = LineData::signature(beat.serial, beat.data.strobe);
       beat.data.bytes = signed_data.bytes;
     }
@@ -51,7 +80,15 @@ UpstreamMaster::Pending* UpstreamMaster::find(uint64_t ordinal) {
   return &bursts_[size_t(ordinal - first)];
 }
 
-void UpstreamMaster::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
+bool UpstreamMaster::w_waits_on_hold(bool record_free) const {
+  if (!w_valid_ || bursts_.empty()) return false;
+  uint64_t first = bursts_.front().ordinal;
+  if (w_burst_ < first || w_burst_ - first >= bursts_.size()) return false;
+  const Pending& burst = bursts_[size_t(w_burst_ - first)];
+  return burst.aw_done && (burst.beats_done > 0 || record_free);
+}
+
+void UpstreamMaster::drive(const UpstreamPins& pins, Random& rng, uint64_t cycle) {
   // AW
   if (!aw_valid_) {
     Pending* next = find(aw_next_);
@@ -61,18 +98,18 @@ void UpstreamMaster::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
       next->aw_offered = true;
     }
   }
-  top->s_axi_awvalid = aw_valid_;
+  pins.awvalid = aw_valid_;
   if (aw_valid_) {
     const BurstRequest& request = find(aw_valid_ordinal_)->request;
-    top->s_axi_awid = request.awid;
-    top->s_axi_awaddr = request.addr & kAddrMask;
-    top->s_axi_awlen = request.len;
-    top->s_axi_awsize = request.size;
-    top->s_axi_awburst = request.burst;
-    top->s_axi_awlock = request.lock;
-    top->s_axi_awcache = request.cache;
-    top->s_axi_awprot = request.prot;
-    top->s_axi_awuser = request.user.pack();
+    pins.awid = request.awid;
+    pins.awaddr = request.addr & kAddrMask;
+    pins.awlen = request.len;
+    pins.awsize = request.size;
+    pins.awburst = request.burst;
+    pins.awlock = request.lock;
+    pins.awcache = request.cache;
+    pins.awprot = request.prot;
+    pins.awuser = request.user.pack();
   }
 
   // W
@@ -85,13 +122,13 @@ void UpstreamMaster::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
       if (allowed && !rng.chance(config.w_gap)) w_valid_ = true;
     }
   }
-  top->s_axi_wvalid = w_valid_;
+  pins.wvalid = w_valid_;
   if (w_valid_) {
     Pending* burst = find(w_burst_);
     const Beat& beat = burst->request.beats[size_t(burst->beats_done)];
-    set_line(top->s_axi_wdata, 0, beat.data.bytes.data());
-    top->s_axi_wstrb = beat.data.strobe;
-    top->s_axi_wlast = burst->beats_done == burst->request.len;
+    set_line(pins.wdata, 0, beat.data.bytes.data());
+    pins.wstrb = beat.data.strobe;
+    pins.wlast = burst->beats_done == burst->request.len;
   }
 
   // B AND R
@@ -105,8 +142,8 @@ void UpstreamMaster::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
     bready_ = rng.chance(config.bready);
   }
   rready_ = rng.chance(config.rready);
-  top->s_axi_bready = bready_;
-  top->s_axi_rready = rready_;
+  pins.bready = bready_;
+  pins.rready = rready_;
 
   // AR
   if (!ar_valid_ && !reads_.empty() && !rng.chance(config.ar_gap)) {
@@ -114,54 +151,64 @@ void UpstreamMaster::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
     reads_.pop_front();
     ar_valid_ = true;
   }
-  top->s_axi_arvalid = ar_valid_;
+  pins.arvalid = ar_valid_;
   if (ar_valid_) {
-    top->s_axi_arid = ar_current_.arid;
-    top->s_axi_araddr = ar_current_.addr & kAddrMask;
-    top->s_axi_arlen = ar_current_.len;
-    top->s_axi_arsize = ar_current_.size;
-    top->s_axi_arburst = ar_current_.burst;
-    top->s_axi_arlock = ar_current_.lock;
-    top->s_axi_arcache = ar_current_.cache;
-    top->s_axi_arprot = ar_current_.prot;
+    pins.arid = ar_current_.arid;
+    pins.araddr = ar_current_.addr & kAddrMask;
+    pins.arlen = ar_current_.len;
+    pins.arsize = ar_current_.size;
+    pins.arburst = ar_current_.burst;
+    pins.arlock = ar_current_.lock;
+    pins.arcache = ar_current_.cache;
+    pins.arprot = ar_current_.prot;
   }
 }
 
-void UpstreamMaster::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard) {
+void UpstreamMaster::sample(const UpstreamPins& pins, uint64_t cycle, Scoreboard& scoreboard) {
   // AW before W, so a W taken with its AW finds the burst
-  if (aw_valid_ && top->s_axi_awready) {
+  if (aw_valid_ && pins.awready) {
     Pending* burst = find(aw_valid_ordinal_);
     burst->aw_done = true;
     burst->aw_cycle = cycle;
     burst->w_release = cycle + 1 + uint64_t(config.w_delay_max > 0 ? mix64(burst->ordinal) % uint64_t(config.w_delay_max + 1) : 0);
-    scoreboard.on_aw(burst->ordinal, burst->request, cycle);
+    scoreboard.on_aw(port_, burst->ordinal, burst->request, cycle);
+    stats.aw_handshakes++;
     aw_valid_ = false;
     aw_next_++;
   }
 
   if (w_valid_) {
-    if (top->s_axi_wready) {
+    if (pins.wready) {
       Pending* burst = find(w_burst_);
-      scoreboard.on_w(burst->ordinal, burst->request, burst->beats_done, cycle);
-      w_handshakes++;
+      scoreboard.on_w(port_, burst->ordinal, burst->request, burst->beats_done, cycle);
+      stats.w_handshakes++;
       w_valid_ = false;
       if (++burst->beats_done == burst->request.beat_count()) w_burst_++;
     } else {
-      w_stall_cycles++;
+      stats.w_stall_cycles++;
     }
   }
   while (!bursts_.empty() && bursts_.front().aw_done &&
          bursts_.front().beats_done == bursts_.front().request.beat_count())
     bursts_.pop_front();
 
-  if (top->s_axi_bvalid && bready_) scoreboard.on_b(top->s_axi_bid, top->s_axi_bresp, cycle);
+  if (pins.bvalid && bready_) {
+    scoreboard.on_b(port_, pins.bid, pins.bresp, cycle);
+    stats.b_handshakes++;
+  }
 
-  if (ar_valid_ && top->s_axi_arready) {
-    scoreboard.on_ar(ar_current_, cycle);
+  if (ar_valid_ && pins.arready) {
+    scoreboard.on_ar(port_, ar_current_, cycle);
+    stats.ar_handshakes++;
     ar_valid_ = false;
   }
 
-  if (top->s_axi_rvalid && rready_) scoreboard.on_r(top->s_axi_rid, top->s_axi_rlast, cycle);
+  if (pins.rvalid && rready_) {
+    scoreboard.on_r(port_, pins.rid, pins.rlast, cycle);
+    stats.r_beats++;
+  } else if (pins.rvalid) {
+    stats.r_stall_cycles++;
+  }
 }
 
 }  // namespace bss

@@ -30,7 +30,7 @@ BSS_TEST(mc_shrink_parked_stash) {
 
   // A to memory, then B on the same line stashed to the slice, both offered from cycle h
   auto send_pair = [&](uint64_t h, uint64_t line, uint64_t& serial_a, uint64_t& serial_b) {
-    serial_a = bench.axi.next_serial();
+    serial_a = bench.upstream().next_serial();
     serial_b = serial_a + 1;
     watch.at(h, [&bench, line] {
       bench.send(line_burst(1, line, kMemoryTag));
@@ -87,7 +87,7 @@ BSS_TEST(mc_shrink_parked_stash) {
           partition, fallback_after - fallback_before);
 
     // The pair's only credit must be back, so a new-epoch stash to the pair is taken by the slice
-    uint64_t serial_d = bench.axi.next_serial();
+    uint64_t serial_d = bench.upstream().next_serial();
     uint64_t line_d = page_line(1700 + scenario, 9);
     bench.send(line_burst(3, line_d, kStashTag));
     settle(bench);
@@ -140,7 +140,7 @@ BSS_TEST(mc_nack_between) {
         if (list.size() <= first || list[first].handshake == kNever) return;
         if (list.size() == first + 1 && list[first].handshake == cycle) watch.ready_low[slice] = true;
         if (int64_t(cycle) == int64_t(list[first].handshake) + latency + delay && !serial_c) {
-          serial_c = bench.axi.next_serial();
+          serial_c = bench.upstream().next_serial();
           bench.send(line_burst(0, line_b, slice_tag(slice)));
         }
         if (list[first].response != kNever && cycle == list[first].response + uint64_t(hold))
@@ -148,10 +148,10 @@ BSS_TEST(mc_nack_between) {
       };
       watch.nack_lines[slice].insert(line_a);
       watch.nack_lines[slice].insert(line_b);
-      uint64_t serial_a = bench.axi.next_serial();
+      uint64_t serial_a = bench.upstream().next_serial();
       bench.send(line_burst(0, line_a, slice_tag(slice)));
       bench.step(1);
-      uint64_t serial_b = bench.axi.next_serial();
+      uint64_t serial_b = bench.upstream().next_serial();
       bench.send(line_burst(0, line_b, slice_tag(slice)));
       bench.wait_until([&] { return serial_c != 0; }, 400, "C sent");
       settle(bench);

@@ -27,14 +27,14 @@ BSS_TEST(dr1_nack_same_line_queued) {
   for (int offset = 2; offset <= 24; offset++) {
     uint64_t line_a = page_line(offset, 1);
     uint64_t line_b = page_line(offset, 2);
-    uint64_t serial_a = bench.axi.next_serial();
+    uint64_t serial_a = bench.upstream().next_serial();
     bench.send(line_burst(1, line_a, slice_tag(slice)));
     watch.nack_lines[slice].insert(line_a);
     bench.step(1);
-    uint64_t serial_b = bench.axi.next_serial();
+    uint64_t serial_b = bench.upstream().next_serial();
     bench.send(line_burst(2, line_b, slice_tag(slice)));
     bench.step(uint64_t(offset));
-    uint64_t serial_c = bench.axi.next_serial();
+    uint64_t serial_c = bench.upstream().next_serial();
     bench.send(line_burst(3, line_b, slice_tag(slice)));
     settle(bench);
 
@@ -85,21 +85,21 @@ BSS_TEST(dr2_retire_in_compare_cycle) {
         int beats = std::min(4, 126 - i);
         bench.send(line_burst(uint8_t(10 + i / 4), filler_base + uint64_t(i), slice_tag(filler_slice), beats));
       }
-      bench.wait_until([&] { return bench.scoreboard.unlanded() == 126 && bench.axi.idle(); }, 2000, "fillers");
+      bench.wait_until([&] { return bench.scoreboard.unlanded() == 126 && bench.upstream().idle(); }, 2000, "fillers");
 
       // Y, then X on the same ID and line, then W that can only take Y's entry
       uint64_t line = page_line(1900 + scenario, 7);
       if (variant == 1) watch.nack_lines[slice].insert(line);
-      uint64_t serial_y = bench.axi.next_serial();
+      uint64_t serial_y = bench.upstream().next_serial();
       bench.send(line_burst(1, line, slice_tag(slice)));
       bench.wait_until([&] { return bench.scoreboard.record(serial_y) != nullptr; }, 200, "Y accepted");
       uint64_t accept_y = history(bench, serial_y).accept_cycle;
       uint64_t x_cycle = accept_y + 7 + uint64_t(latency + offset);
       step_to(bench, x_cycle);
-      uint64_t serial_x = bench.axi.next_serial();
+      uint64_t serial_x = bench.upstream().next_serial();
       bench.send(line_burst(1, line, variant == 2 ? kMemoryTag : slice_tag(slice)));
       bench.step(1);
-      uint64_t serial_w = bench.axi.next_serial();
+      uint64_t serial_w = bench.upstream().next_serial();
       bench.send(line_burst(1, line, slice_tag(slice)));
 
       bench.step(60);
@@ -154,13 +154,13 @@ BSS_TEST(rv1_nack_with_picked_request) {
           watch.ready_low[slice] = false;
       };
       watch.nack_lines[slice].insert(line_a);
-      uint64_t serial_a = bench.axi.next_serial();
+      uint64_t serial_a = bench.upstream().next_serial();
       bench.send(line_burst(1, line_a, slice_tag(slice)));
       bench.step(1);
-      uint64_t serial_b = bench.axi.next_serial();
+      uint64_t serial_b = bench.upstream().next_serial();
       bench.send(line_burst(2, line_b, slice_tag(slice)));
       bench.step(8);
-      uint64_t serial_c = bench.axi.next_serial();
+      uint64_t serial_c = bench.upstream().next_serial();
       bench.send(line_burst(3, line_b, slice_tag(slice)));
       settle(bench);
       watch.each_cycle = nullptr;
@@ -209,10 +209,10 @@ BSS_TEST(cc_nack_next_queued_same_slice) {
       scenario++;
       uint64_t line = page_line(400 + scenario, 9);
       watch.nack_lines[slice].insert(line);
-      uint64_t serial_a = bench.axi.next_serial();
+      uint64_t serial_a = bench.upstream().next_serial();
       bench.send(line_burst(1, line, slice_tag(slice)));
       bench.step(uint64_t(offset));
-      uint64_t serial_b = bench.axi.next_serial();
+      uint64_t serial_b = bench.upstream().next_serial();
       bench.send(line_burst(same_id ? 1 : 2, line, slice_tag(slice)));
       settle(bench);
       watch.nack_lines[slice].clear();

@@ -25,10 +25,10 @@ BSS_TEST(perf_slice_latency_29) {
     bench.stream(profile, 1000, 8);
 
     uint64_t start = bench.cycle();
-    uint64_t w_start = bench.axi.w_handshakes;
+    uint64_t w_start = bench.upstream().stats.w_handshakes;
     size_t requests_start = watch.requests[slice].size();
     bench.stream(profile, window, 8);
-    double acceptance = double(bench.axi.w_handshakes - w_start) / double(bench.cycle() - start);
+    double acceptance = double(bench.upstream().stats.w_handshakes - w_start) / double(bench.cycle() - start);
     double slice_rate = double(watch.requests[slice].size() - requests_start) / double(bench.cycle() - start);
     report().info("slice latency %d: acceptance %.3f, slice %d requests per cycle %.3f over %llu cycles (target %.2f)",
                   latency, acceptance, slice, slice_rate, (unsigned long long)window, kAcceptanceTarget);

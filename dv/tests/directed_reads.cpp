@@ -87,7 +87,7 @@ BSS_TEST(dr3_ar_after_w) {
                            : shape == 1 ? read_of(line - 2, 3, kBurstIncr, 3)
                                         : read_of(line + 1, 3, kBurstWrap, 3);
         uint64_t h = bench.cycle() + 4;
-        uint64_t serial = bench.axi.next_serial();
+        uint64_t serial = bench.upstream().next_serial();
         BurstRequest write = line_burst(5, line, target == slice ? slice_tag(slice) : kMemoryTag);
         watch.at(h, [&bench, write] { bench.send(write); });
         watch.at(h + uint64_t(k), [&bench, read] { bench.read_lines(read); });
@@ -150,7 +150,7 @@ BSS_TEST(rv2_coherent_downstream) {
     write.size = uint8_t(step.size);
     write.addr = (line << 6) | uint64_t(step.offset);
     if (step.nack) watch.nack_lines[7].insert(line);
-    uint64_t serial = bench.axi.next_serial();
+    uint64_t serial = bench.upstream().next_serial();
     bench.send(write);
     expected.write(serial, write.addr, step.size);
     bench.wait_until([&] { return bench.scoreboard.record(serial) != nullptr; }, 200, "write accepted");
@@ -196,7 +196,7 @@ BSS_TEST(cc_read_pending_fallback) {
     for (int k = 1; k <= 3; k++) {
       scenario++;
       uint64_t line = page_line(1100 + scenario, 20);
-      uint64_t serial = bench.axi.next_serial();
+      uint64_t serial = bench.upstream().next_serial();
       bool nack = variant == 0 || variant == 2 || variant == 3;
       if (nack) watch.nack_lines[slice].insert(line);
       BurstRequest write = line_burst(8, line, variant == 1 ? 25 : slice_tag(slice));
@@ -224,7 +224,7 @@ BSS_TEST(cc_read_pending_fallback) {
       if (variant == 3) {
         bench.step(1);
         watch.ready_low[6] = true;
-        later_serial = bench.axi.next_serial();
+        later_serial = bench.upstream().next_serial();
         bench.send(line_burst(10, line, slice_tag(6)));
         bench.wait_until([&] { return watch.memory_ar_cycles.size() > memory_ar_before; }, 2000, "AR forwarded");
         watch.ready_low[6] = false;
@@ -302,7 +302,7 @@ BSS_TEST(read_range_every_size) {
       int page = 3000 + scenario;
       bool inside = target >= low && target <= high;
       uint64_t line = page_line(page, target);
-      uint64_t serial = bench.axi.next_serial();
+      uint64_t serial = bench.upstream().next_serial();
       bench.send(line_burst(5, line, kMemoryTag));
       bench.wait_until([&] { return bench.scoreboard.record(serial) != nullptr; }, 200, "write accepted");
       bench.step(2);

@@ -56,7 +56,7 @@ void commit_race(Bench& bench, Watch& watch, const Route routes[2], const BurstR
     // Burst at cycle h, commit access phase at h + k
     uint64_t h = bench.cycle() + 6;
     uint64_t t = uint64_t(int64_t(h) + k);
-    uint64_t first_serial = bench.axi.next_serial();
+    uint64_t first_serial = bench.upstream().next_serial();
     BurstRequest burst = pattern;
     burst.addr = page_line(page_base + k + 3, 0) << 6;
     burst.len = 3;
@@ -154,7 +154,7 @@ void lookup_stage_accesses(Bench& bench, Watch& watch) {
     bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
     bench.load_shadow(stash_bank);
     uint64_t h = bench.cycle() + 6;
-    uint64_t serial = bench.axi.next_serial();
+    uint64_t serial = bench.upstream().next_serial();
     BurstRequest burst = line_burst(8, page_line(40 + round, round), kOldTag);
     watch.at(h, [&bench, burst] { bench.send(burst); });
     size_t rises = watch.irq_rises.size();
@@ -254,7 +254,7 @@ BSS_TEST(dr4_shadow_access_after_commit) {
     // Old-epoch lines up to the commit cycle keep the old tag macros busy; slice 4 holds them
     watch.ready_low[4] = true;
     uint64_t h = bench.cycle() + 4;
-    uint64_t first_serial = bench.axi.next_serial();
+    uint64_t first_serial = bench.upstream().next_serial();
     BurstRequest burst = line_burst(6, page_line(500 + round, 0), kOldTag, 16);
     watch.at(h, [&bench, burst] { bench.send(burst); });
     uint64_t t = h + 15 + uint64_t(round);
@@ -339,10 +339,10 @@ BSS_TEST(dr8_drain_chain) {
   for (int variant = 0; variant < 4; variant++) {
     bool commit_in_last_cycle = variant & 1;
     uint64_t page = 600 + uint64_t(variant);
-    uint64_t serial_p = bench.axi.next_serial();
+    uint64_t serial_p = bench.upstream().next_serial();
     int memory_lines = variant < 2 ? 1 : 4;
     bench.send(line_burst(7, page_line(int(page), 0), kMemoryTag, memory_lines));
-    uint64_t serial_q = bench.axi.next_serial();
+    uint64_t serial_q = bench.upstream().next_serial();
     uint64_t line_q = page_line(int(page), 16);
     bench.send(line_burst(7, line_q, kOldTag, 8));
     int lines = memory_lines + 8;
@@ -416,7 +416,7 @@ BSS_TEST(rv4_drain_parked) {
       variant++;
       std::vector<uint64_t> serials;
       for (int i = 0; i < length; i++) {
-        serials.push_back(bench.axi.next_serial());
+        serials.push_back(bench.upstream().next_serial());
         int tag = (i & 1) ? slice_tag(2 + 4 * ((i / 2) % 4)) : kMemoryTag;
         bench.send(line_burst(9, page_line(700 + variant, i), tag));
       }
@@ -474,7 +474,7 @@ BSS_TEST(cc_shrink_waiting_stashes) {
     }
     std::vector<uint64_t> old_serials;
     for (int i = 0; i < count; i++) {
-      old_serials.push_back(bench.axi.next_serial());
+      old_serials.push_back(bench.upstream().next_serial());
       bench.send(line_burst(uint8_t(20 + i), page_line(800 + variant, i), kOldTag));
     }
     bench.step(uint64_t(count) + 40);
@@ -485,7 +485,7 @@ BSS_TEST(cc_shrink_waiting_stashes) {
 
     std::vector<uint64_t> new_serials;
     for (int i = 0; i < 4; i++) {
-      new_serials.push_back(bench.axi.next_serial());
+      new_serials.push_back(bench.upstream().next_serial());
       bench.send(line_burst(uint8_t(60 + i), page_line(810 + variant, i), kOldTag));
     }
     bench.step(30);
@@ -581,22 +581,22 @@ void release_after_chain(Bench& bench, const char* name, int target) {
     if (started) return;
     if (bench.scoreboard.unlanded() + 2 >= size_t(target)) {
       bench.apb.start(true, reg::kCommit, 1);
-      while (bench.axi.queued_bursts() < 2) send_next();
+      while (bench.upstream().queued_bursts() < 2) send_next();
       in_flight = bench.scoreboard.unlanded();
       started = true;
       return;
     }
-    while (bench.axi.queued_bursts() < 1) send_next();
+    while (bench.upstream().queued_bursts() < 1) send_next();
   };
   size_t rises = watch.irq_rises.size();
   bench.wait_until([&] { return started && bench.apb.done(); }, 4000, "COMMIT");
   watch.each_cycle = nullptr;
   check(!bench.apb.result().slverr, "%s: COMMIT refused", name);
   uint64_t t = bench.apb.result().cycle;
-  bench.wait_until([&] { return bench.axi.idle(); }, 200, "last bursts accepted");
+  bench.wait_until([&] { return bench.upstream().idle(); }, 200, "last bursts accepted");
   uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());
   size_t old_lines = 0;
-  for (uint64_t serial = bench.axi.next_serial() - uint64_t(sent); serial < bench.axi.next_serial(); serial++)
+  for (uint64_t serial = bench.upstream().next_serial() - uint64_t(sent); serial < bench.upstream().next_serial(); serial++)
     if (history(bench, serial).accept_cycle <= t) old_lines++;
   check(last_old == t, "%s: last old-epoch acceptance in cycle %llu, commit in %llu", name, ull(last_old), ull(t));
   uint64_t cycles = release_time(bench, watch, rises, last_old, name);
@@ -638,7 +638,7 @@ BSS_TEST(perf_release_full_memory) {
         bench.apb.start(true, reg::kCommit, 1);
         started = true;
       }
-      while (bench.axi.queued_bursts() < 2) {
+      while (bench.upstream().queued_bursts() < 2) {
         bench.send(line_burst(uint8_t(sent % 200), page_line(3000 + 100 * round + sent / 64, sent % 64),
                               kMemoryTag));
         sent++;
@@ -710,9 +710,9 @@ BSS_TEST(perf_release_nack) {
         feeding = false;
         return;
       }
-      while (bench.axi.queued_bursts() < 2) {
+      while (bench.upstream().queued_bursts() < 2) {
         uint64_t line = page_line(3400 + 100 * round + sent / 64, sent % 64);
-        sent_lines.emplace_back(bench.axi.next_serial(), line);
+        sent_lines.emplace_back(bench.upstream().next_serial(), line);
         bench.send(line_burst(uint8_t(sent % 200), line, slice_tag(slice)));
         sent++;
       }

@@ -73,7 +73,7 @@ class Traffic {
     if (next_line_ % 64 + uint64_t(beats) > 64) next_line_ = (next_line_ | 63) + 1;
     int chosen = slice >= 0 ? slice : int(bench_.rng.range(0, kSlices - 1));
     BurstRequest burst = line_burst(uint8_t(bench_.rng.range(0, 255)), next_line_, part_tag(partition, chosen), beats);
-    uint64_t serial = bench_.axi.next_serial();
+    uint64_t serial = bench_.upstream().next_serial();
     for (int beat = 0; beat < beats; beat++)
       sent.push_back(Sent{serial + uint64_t(beat), partition, next_line_ + uint64_t(beat)});
     next_line_ += uint64_t(beats);
@@ -91,7 +91,7 @@ class Traffic {
 
  private:
   void feed() {
-    while (on && !partitions.empty() && bench_.axi.queued_bursts() < depth) send(bench_.rng.pick(partitions));
+    while (on && !partitions.empty() && bench_.upstream().queued_bursts() < depth) send(bench_.rng.pick(partitions));
   }
 
   Bench& bench_;

@@ -56,22 +56,22 @@ BSS_TEST(dr5_slverr_early_beat) {
     uint64_t line = page_line(1200 + number, 0);
     for (int beat = 0; beat < 4; beat++)
       if (test_case.resp[beat] != kRespOkay) bench.memory.inject_error(line + uint64_t(beat), test_case.resp[beat]);
-    uint64_t serial = bench.axi.next_serial();
+    uint64_t serial = bench.upstream().next_serial();
     size_t w_before = watch.w_cycles.size();
     size_t b_before = watch.b_responses.size();
     watch.each_cycle = [&](uint64_t) {
-      if (watch.w_cycles.size() == w_before + size_t(test_case.early_beats)) bench.axi.config.w_gap = 1.0;
+      if (watch.w_cycles.size() == w_before + size_t(test_case.early_beats)) bench.upstream().config.w_gap = 1.0;
     };
     bench.send(line_burst(6, line, kMemoryTag, 4));
 
     // The later beats follow well after the early lines got their memory B
-    bench.wait_until([&] { return bench.axi.config.w_gap == 1.0; }, 200, "early beats");
+    bench.wait_until([&] { return bench.upstream().config.w_gap == 1.0; }, 200, "early beats");
     watch.each_cycle = nullptr;
     uint64_t last_early = serial + uint64_t(test_case.early_beats) - 1;
     bench.wait_until([&] { return history(bench, last_early).channel >= 0; }, 400, "early lines landed");
     bench.step(60);
     check(watch.b_responses.size() == b_before, "case %d: B sent before the later beats were accepted", number);
-    bench.axi.config.w_gap = 0;
+    bench.upstream().config.w_gap = 0;
     settle(bench);
 
     check(watch.b_responses.size() == b_before + 1, "case %d: %zu B responses, expected 1", number,
@@ -108,7 +108,7 @@ BSS_TEST(rv3_bready_low_records) {
   Watch watch(bench);
 
   for (int beats : {1, 4}) {
-    bench.axi.config.bready = 0;
+    bench.upstream().config.bready = 0;
     size_t w_before = watch.w_cycles.size();
     int bursts = 150;
     for (int i = 0; i < bursts; i++)
@@ -130,10 +130,10 @@ BSS_TEST(rv3_bready_low_records) {
           beats, lines, 128 * beats);
     check(bench.scoreboard.unlanded() == 0, "%d-line bursts: %zu lines not landed with BREADY low", beats,
           bench.scoreboard.unlanded());
-    check(bench.top()->s_axi_bvalid, "%d-line bursts: no B offered", beats);
+    check(bench.pins().bvalid, "%d-line bursts: no B offered", beats);
     report().info("%d-line bursts with BREADY low: %zu lines accepted, most in flight %zu", beats, lines,
                   watch.max_in_flight);
-    bench.axi.config.bready = 1;
+    bench.upstream().config.bready = 1;
     settle(bench);
   }
   verdict("rv3_bready_low_records");
@@ -367,9 +367,9 @@ BSS_TEST(counters_with_nacks) {
   auto run = [&](uint64_t cycles) {
     uint64_t end = bench.cycle() + cycles;
     while (bench.cycle() < end) {
-      while (bench.axi.queued_bursts() < 4) {
+      while (bench.upstream().queued_bursts() < 4) {
         BurstRequest burst = make_burst(profile, bench.rng);
-        sent.push_back(Sent{bench.axi.next_serial(), burst.beat_count(), burst.user});
+        sent.push_back(Sent{bench.upstream().next_serial(), burst.beat_count(), burst.user});
         bench.send(burst);
       }
       bench.step();

@@ -189,7 +189,7 @@ class Watch {
     if (bench_.active()) {
       sample_slices(top, cycle);
       sample_memory(top, cycle);
-      sample_upstream(top, cycle);
+      sample_upstream(bench_.pins(), cycle);
       max_in_flight = std::max(max_in_flight, bench_.scoreboard.unlanded());
       if (bench_.scoreboard.unlanded() > size_t(kTrackerEntries))
         report().error("%zu lines in flight, above the 128 the block holds", bench_.scoreboard.unlanded());
@@ -270,16 +270,16 @@ class Watch {
     memory_ar_offered_ = top->m_axi_arvalid && !top->m_axi_arready;
   }
 
-  void sample_upstream(Vbss_top* top, uint64_t cycle) {
-    if (top->s_axi_wvalid && top->s_axi_wready) w_cycles.push_back(cycle);
-    if (top->s_axi_arvalid && top->s_axi_arready) ar_cycles.push_back(cycle);
-    if (top->s_axi_bvalid && top->s_axi_bready) b_responses.push_back(UpstreamB{cycle, top->s_axi_bid, top->s_axi_bresp});
-    if (top->s_axi_rvalid && top->s_axi_rready) {
+  void sample_upstream(const UpstreamPins& up, uint64_t cycle) {
+    if (up.wvalid && up.wready) w_cycles.push_back(cycle);
+    if (up.arvalid && up.arready) ar_cycles.push_back(cycle);
+    if (up.bvalid && up.bready) b_responses.push_back(UpstreamB{cycle, up.bid, up.bresp});
+    if (up.rvalid && up.rready) {
       ReadBeat beat;
       beat.cycle = cycle;
-      beat.id = top->s_axi_rid;
-      get_line(top->s_axi_rdata, 0, beat.data.data());
-      beat.last = top->s_axi_rlast;
+      beat.id = up.rid;
+      get_line(up.rdata, 0, beat.data.data());
+      beat.last = up.rlast;
       read_beats.push_back(beat);
     }
   }

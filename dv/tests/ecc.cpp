@@ -27,7 +27,7 @@ struct SentLine {
 };
 
 SentLine send_line(Bench& bench, LineSource& lines, int tag, uint8_t awid = 7) {
-  SentLine sent{bench.axi.next_serial(), lines.take(), tag};
+  SentLine sent{bench.upstream().next_serial(), lines.take(), tag};
   bench.send(line_burst(awid, sent.line_addr, tag));
   return sent;
 }
@@ -314,7 +314,7 @@ BSS_TEST(ecc_miss_no_event) {
   }
 
   auto tph_line = [&](bool tph, uint16_t st, uint8_t ph, uint8_t awid, uint64_t line_addr) {
-    SentLine sent{bench.axi.next_serial(), line_addr, st};
+    SentLine sent{bench.upstream().next_serial(), line_addr, st};
     BurstRequest burst = line_burst(awid, line_addr, st);
     burst.user.tph = tph;
     burst.user.ph = ph;
@@ -849,7 +849,7 @@ BSS_TEST(ecc_inject_commit_traffic) {
   std::vector<SentLine> sent;
   bool feeding = false;
   watch.each_cycle = [&](uint64_t) {
-    if (feeding && bench.axi.queued_bursts() < 4)
+    if (feeding && bench.upstream().queued_bursts() < 4)
       sent.push_back(send_line(bench, lines, hot, uint8_t(bench.rng.range(0, 255))));
   };
   auto commit_under_traffic = [&](uint32_t entry, uint64_t flip) {
@@ -1131,14 +1131,14 @@ BSS_TEST(ecc_hot_entry_long) {
   int tag = bad_hot;
   bool feeding = false;
   watch.each_cycle = [&](uint64_t) {
-    while (feeding && bench.axi.queued_bursts() < 8)
+    while (feeding && bench.upstream().queued_bursts() < 8)
       sent.push_back(send_line(bench, lines, tag, uint8_t(bench.rng.range(0, 255))));
   };
   auto run = [&](uint64_t cycles) {
     sent.clear();
     feeding = true;
     uint64_t start = bench.cycle();
-    uint64_t accepted = bench.axi.w_handshakes;
+    uint64_t accepted = bench.upstream().stats.w_handshakes;
     bench.step(cycles / 2);
 
     // The status holds its flag and entry under the traffic
@@ -1149,7 +1149,7 @@ BSS_TEST(ecc_hot_entry_long) {
     step_to(bench, start + cycles);
     feeding = false;
     report().info("tag %d hit by %llu lines in %llu cycles", tag,
-                  (unsigned long long)(bench.axi.w_handshakes - accepted), (unsigned long long)cycles);
+                  (unsigned long long)(bench.upstream().stats.w_handshakes - accepted), (unsigned long long)cycles);
     settle(bench);
   };
 
@@ -1211,7 +1211,7 @@ BSS_TEST(ecc_reset_traffic) {
   bool feeding = false;
   std::vector<SentLine> sent;
   watch.each_cycle = [&](uint64_t) {
-    if (feeding && bench.axi.queued_bursts() < 4)
+    if (feeding && bench.upstream().queued_bursts() < 4)
       sent.push_back(send_line(bench, lines, bench.rng.pick(tags), uint8_t(bench.rng.range(0, 255))));
   };
 
@@ -1310,14 +1310,14 @@ BSS_TEST(random_ecc) {
   bench.slices.configure(slice);
   bench.memory.config.aw_ready = 0.8;
   bench.memory.config.w_ready = 0.8;
-  bench.axi.config.w_gap = 0.1;
-  bench.axi.config.bready = 0.8;
+  bench.upstream().config.w_gap = 0.1;
+  bench.upstream().config.bready = 0.8;
   bench.configure(random_bank(bench.rng, options, pool));
   bench.write(reg::kIrqEnable, uint32_t(bench.rng.range(0, 15)));
 
   bool feeding = true;
   bench.on_cycle = [&] {
-    if (!feeding || bench.axi.queued_bursts() >= 4) return;
+    if (!feeding || bench.upstream().queued_bursts() >= 4) return;
     bench.send(make_burst(profile, bench.rng));
     if (bench.rng.chance(profile.read_chance)) bench.read_lines(make_read(profile, bench.rng));
   };

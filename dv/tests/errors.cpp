@@ -22,7 +22,7 @@ struct Feeder {
   bool on = false;
   Feeder(Bench& bench_in, const TrafficProfile& profile_in) : bench(bench_in), profile(profile_in) {
     bench.on_cycle = [this] {
-      if (!on || bench.axi.queued_bursts() >= 4) return;
+      if (!on || bench.upstream().queued_bursts() >= 4) return;
       bench.send(make_burst(profile, bench.rng));
       if (bench.rng.chance(profile.read_chance)) bench.read_lines(make_read(profile, bench.rng));
     };
@@ -41,9 +41,9 @@ BSS_TEST(burst_types) {
   options.limit_min = 20;
   options.limit_max = 60;
   bench.configure(random_bank(bench.rng, options, pool));
-  bench.axi.config.w_gap = 0.2;
-  bench.axi.config.bready = 0.7;
-  bench.axi.config.rready = 0.7;
+  bench.upstream().config.w_gap = 0.2;
+  bench.upstream().config.bready = 0.7;
+  bench.upstream().config.rready = 0.7;
   bench.slices.configure(SliceConfig{0.8, 2, 20, 0.02, 1, 30, false});
 
   TrafficProfile profile;
@@ -100,22 +100,22 @@ BSS_TEST(memory_errors) {
   bench.configure(bank);
 
   // First beat in error, the rest much later
-  bench.axi.config.w_lead = -1;
-  bench.axi.config.w_delay_max = 0;
+  bench.upstream().config.w_lead = -1;
+  bench.upstream().config.w_delay_max = 0;
   for (int resp : {kRespSlverr, kRespDecerr}) {
     uint64_t line = resp == kRespSlverr ? 0x9000 : 0x9100;
     bench.memory.inject_error(line, resp);
     uint64_t before = bench.scoreboard.accepted_lines();
     bench.send(tagged_write(3, line, 1, 3));
     bench.wait_until([&] { return bench.scoreboard.accepted_lines() > before; }, 400, "first beat");
-    bench.axi.config.w_gap = 0.99;
+    bench.upstream().config.w_gap = 0.99;
     bench.step(150);
-    bench.axi.config.w_gap = 0;
+    bench.upstream().config.w_gap = 0;
     bench.drain();
   }
 
   // Mixed bursts, stash and memory lines, with random errors
-  bench.axi.config.w_lead = 0;
+  bench.upstream().config.w_lead = 0;
   bench.memory.config.slverr = 0.05;
   bench.memory.config.decerr = 0.03;
   for (int i = 0; i < 200; i++)

@@ -95,14 +95,14 @@ double acceptance(Bench& bench, int ids, bool flipped = false, bool regulated = 
   TrafficProfile profile = stream_profile(ids);
   bool feeding = true;
   bench.on_cycle = [&] {
-    while (feeding && bench.axi.queued_bursts() < 8) bench.send(make_burst(profile, bench.rng));
+    while (feeding && bench.upstream().queued_bursts() < 8) bench.send(make_burst(profile, bench.rng));
   };
   bench.step(1);
-  uint64_t before = bench.axi.w_handshakes;
+  uint64_t before = bench.upstream().stats.w_handshakes;
   uint64_t memory_before = bench.scoreboard.channel_landings(kMemoryChannel);
   uint64_t landed_before = bench.scoreboard.landed_lines();
   bench.step(kStreamCycles);
-  double ratio = double(bench.axi.w_handshakes - before) / double(kStreamCycles);
+  double ratio = double(bench.upstream().stats.w_handshakes - before) / double(kStreamCycles);
   uint64_t landed = bench.scoreboard.landed_lines() - landed_before;
   report().info("%llu lines landed, %.1f%% of them in memory", (unsigned long long)landed,
                 landed ? 100.0 * double(bench.scoreboard.channel_landings(kMemoryChannel) - memory_before) /
@@ -148,15 +148,15 @@ double one_id_acceptance(Bench& bench) {
   profile.tag_max = tag;
   bool feeding = true;
   bench.on_cycle = [&] {
-    while (feeding && bench.axi.queued_bursts() < 8) bench.send(make_burst(profile, bench.rng));
+    while (feeding && bench.upstream().queued_bursts() < 8) bench.send(make_burst(profile, bench.rng));
   };
   bench.step(1);
-  uint64_t before = bench.axi.w_handshakes;
+  uint64_t before = bench.upstream().stats.w_handshakes;
   uint64_t b_before = bench.scoreboard.b_responses();
   uint64_t slice_before = bench.scoreboard.channel_landings(slice);
   uint64_t landed_before = bench.scoreboard.landed_lines();
   bench.step(kStreamCycles);
-  double ratio = double(bench.axi.w_handshakes - before) / double(kStreamCycles);
+  double ratio = double(bench.upstream().stats.w_handshakes - before) / double(kStreamCycles);
   uint64_t landed = bench.scoreboard.landed_lines() - landed_before;
   uint64_t on_slice = bench.scoreboard.channel_landings(slice) - slice_before;
   report().info("%llu lines landed, %llu of them on slice %d, %llu B responses", (unsigned long long)landed,
@@ -199,7 +199,7 @@ uint64_t latency(Bench& bench, bool flipped, bool regulated = false) {
 
   uint64_t worst = 0;
   for (int i = 0; i < 8; i++) {
-    uint64_t serial = bench.axi.next_serial();
+    uint64_t serial = bench.upstream().next_serial();
     bench.send(single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1 + i));
     bench.drain();
     bench.step(10);
@@ -272,17 +272,17 @@ BSS_TEST(perf_commit_stall) {
   bench.slices.configure(SliceConfig{1.0, 4, 12, 0, 1, 16, false});
   TrafficProfile profile = stream_profile(256);
   profile.len_max = 0;
-  bench.axi.config.aw_gap = 0.4;
+  bench.upstream().config.aw_gap = 0.4;
   bool feeding = true;
   bench.on_cycle = [&] {
-    while (feeding && bench.axi.queued_bursts() < 4) bench.send(make_burst(profile, bench.rng));
+    while (feeding && bench.upstream().queued_bursts() < 4) bench.send(make_burst(profile, bench.rng));
   };
 
   uint64_t worst = 0;
   for (int round = 0; round < 4; round++) {
-    uint64_t before = bench.axi.w_stall_cycles;
+    uint64_t before = bench.upstream().stats.w_stall_cycles;
     bench.step(1000);
-    uint64_t baseline = bench.axi.w_stall_cycles - before;
+    uint64_t baseline = bench.upstream().stats.w_stall_cycles - before;
     if (baseline != 0)
       report().error("the stream stalled W for %llu cycles without a commit, so it cannot measure the commit stall",
                      (unsigned long long)baseline);
@@ -297,10 +297,10 @@ BSS_TEST(perf_commit_stall) {
       next.tag[index] = entry.encode();
     }
     bench.load_shadow(next);
-    before = bench.axi.w_stall_cycles;
+    before = bench.upstream().stats.w_stall_cycles;
     uint64_t commit = bench.commit();
     bench.step(commit + 257 - bench.cycle());
-    worst = std::max(worst, bench.axi.w_stall_cycles - before);
+    worst = std::max(worst, bench.upstream().stats.w_stall_cycles - before);
   }
   feeding = false;
   bench.on_cycle = nullptr;

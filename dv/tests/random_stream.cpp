@@ -95,15 +95,15 @@ void run_stream(Bench& bench, StreamOptions options) {
   bench.memory.config.slverr = options.memory_slverr;
   bench.memory.config.decerr = options.memory_decerr;
   if (options.backpressure) {
-    bench.axi.config.aw_gap = 0.1;
-    bench.axi.config.w_gap = 0.1;
-    bench.axi.config.bready = 0.8;
-    bench.axi.config.rready = 0.8;
-    bench.axi.config.w_lead = int(bench.rng.range(-1, 2));
-    bench.axi.config.w_delay_max = 4;
+    bench.upstream().config.aw_gap = 0.1;
+    bench.upstream().config.w_gap = 0.1;
+    bench.upstream().config.bready = 0.8;
+    bench.upstream().config.rready = 0.8;
+    bench.upstream().config.w_lead = int(bench.rng.range(-1, 2));
+    bench.upstream().config.w_delay_max = 4;
   }
-  bench.axi.config.bready_stall = options.bready_stall;
-  bench.axi.config.bready_stall_max = options.bready_stall_max;
+  bench.upstream().config.bready_stall = options.bready_stall;
+  bench.upstream().config.bready_stall_max = options.bready_stall_max;
 
   Bank bank = random_bank(bench.rng, options.bank, pool);
   if (options.regulators) randomize_regulators(bank, bench.rng, kPartitions);
@@ -112,7 +112,7 @@ void run_stream(Bench& bench, StreamOptions options) {
   // Traffic runs from the cycle hook while the test talks to the registers
   bool feeding = true;
   bench.on_cycle = [&] {
-    if (!feeding || bench.axi.queued_bursts() >= 4) return;
+    if (!feeding || bench.upstream().queued_bursts() >= 4) return;
     BurstRequest burst = make_burst(options.profile, bench.rng);
     while (options.burst_lines_max > 0 && burst.beat_count() > options.burst_lines_max)
       burst = make_burst(options.profile, bench.rng);

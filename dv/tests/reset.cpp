@@ -51,7 +51,7 @@ BSS_TEST(reset_traffic) {
 
   bool feeding = false;
   bench.on_cycle = [&] {
-    if (!feeding || bench.axi.queued_bursts() >= 4) return;
+    if (!feeding || bench.upstream().queued_bursts() >= 4) return;
     bench.send(make_burst(profile, bench.rng));
     if (bench.rng.chance(profile.read_chance)) bench.read_lines(make_read(profile, bench.rng));
   };
@@ -96,10 +96,10 @@ BSS_TEST(reset_traffic) {
 BSS_TEST(first_access) {
   std::vector<uint8_t> ready_seen;
   bench.on_cycle = [&] {
-    Vbss_top* top = bench.top();
+    const UpstreamPins& up = bench.pins();
     uint64_t cycle = bench.cycle();
     if (ready_seen.size() <= cycle) ready_seen.resize(cycle + 1, 0);
-    ready_seen[cycle] = top->s_axi_awready || top->s_axi_wready || top->s_axi_arready;
+    ready_seen[cycle] = up.awready || up.wready || up.arready;
   };
 
   for (int round = 0; round < 4; round++) {

@@ -31,7 +31,7 @@ BSS_TEST(order_parked_head) {
         int q_tag = q_on_slice ? slice_tag(slice) : kMemoryTag;
         int later_tag = q_on_slice ? kMemoryTag : slice_tag(slice);
         int later_channel = q_on_slice ? int(kMemoryChannel) : slice;
-        uint64_t serial_q = bench.axi.next_serial();
+        uint64_t serial_q = bench.upstream().next_serial();
         uint64_t start = bench.cycle() + 2;
         watch.at(start, [&bench, q, q_tag] { bench.send(line_burst(3, q, q_tag)); });
         watch.at(start + 1, [&bench, h, later_tag] { bench.send(line_burst(3, h, later_tag)); });
@@ -74,25 +74,25 @@ BSS_TEST(b_pick_successor_setup) {
   for (int beats : {1, 2}) {
     for (int offset = -2; offset <= 2; offset++) {
       number++;
-      bench.axi.config.bready = 0;
-      uint64_t serial_p = bench.axi.next_serial();
+      bench.upstream().config.bready = 0;
+      uint64_t serial_p = bench.upstream().next_serial();
       bench.send(line_burst(awid, page_line(2500 + number, 0), slice_tag(slice)));
       bench.wait_until(
           [&] {
             const LineRecord* record = bench.scoreboard.record(serial_p);
-            return record && record->channel >= 0 && bench.top()->s_axi_bvalid;
+            return record && record->channel >= 0 && bench.pins().bvalid;
           },
           400, "P landed with its B held");
       bench.step(3);
 
       // X is offered in cycle s and its first beat is taken there, BREADY rises for cycle s + 1 + offset
       size_t b_before = watch.b_responses.size();
-      uint64_t serial_x = bench.axi.next_serial();
+      uint64_t serial_x = bench.upstream().next_serial();
       uint64_t s = bench.cycle() + 2;
       watch.at(s, [&bench, awid, number, beats] {
         bench.send(line_burst(awid, page_line(2500 + number, 8), slice_tag(slice), beats));
       });
-      watch.at(s + 1 + uint64_t(offset + 2) - 2, [&bench] { bench.axi.config.bready = 1; });
+      watch.at(s + 1 + uint64_t(offset + 2) - 2, [&bench] { bench.upstream().config.bready = 1; });
       step_to(bench, s + 6);
       settle(bench);
 
