@@ -643,7 +643,7 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
     bool uncorrectable = table.ecc == EccResult::kUncorrectable;
     size_t error = SIZE_MAX;
     if (uncorrectable) {
-      add_error(kCauseTagEccUncorrectable, key.user.rid, key.line_addr, line.entry_low + kDecisionLag, false);
+      add_error(kCauseTagEccUncorrectable, key.user.rid, key.line_addr, line.entry_low + kDecisionLag, false, port);
       errors_.back().tag = reg::errlog_tag_word(line.epoch, table.tag_index);
       errors_.back().pending = true;
       error = errors_.size() - 1;
@@ -681,7 +681,7 @@ void ReferenceModel::decide(ModelLine& line) {
   uint64_t high = line.entry_high;
 
   if (decision.table.error != kCauseNone)
-    add_error(decision.table.error, line.key.user.rid, line.key.line_addr, low + kDecisionLag, true);
+    add_error(decision.table.error, line.key.user.rid, line.key.line_addr, low + kDecisionLag, true, line.port);
 
   if (decision.table.stash) {
     int slice = decision.table.slice;
@@ -948,7 +948,7 @@ void ReferenceModel::landed(uint64_t serial, uint64_t cycle, bool in_memory, int
 void ReferenceModel::memory_error(uint64_t serial, uint64_t cycle) {
   auto found = lines_.find(serial);
   if (found == lines_.end()) return;
-  add_error(kCauseMemWrite, found->second.key.user.rid, found->second.key.line_addr, cycle, true);
+  add_error(kCauseMemWrite, found->second.key.user.rid, found->second.key.line_addr, cycle, true, found->second.port);
 }
 
 void ReferenceModel::slice_error(int cause, int slice, int tag, uint64_t cycle) {
@@ -968,14 +968,16 @@ void ReferenceModel::add_pending_partition(ModelLine& line, int partition, uint6
     line.count_partitions.push_back(partition);
 }
 
-void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain) {
+void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain,
+                               int port) {
   errors_.push_back(ExpectedError{cause, source, line_addr & kLineAddrMask, cycle, certain});
+  errors_.back().port = port;
 }
 
-bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag) {
+bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port) {
   for (ExpectedError& error : errors_) {
     if (error.logged || error.excluded || error.cause != cause || error.source != source ||
-        error.line_addr != line_addr || error.tag != tag)
+        error.line_addr != line_addr || error.tag != tag || error.port != port)
       continue;
     error.logged = true;
     return true;
@@ -1019,7 +1021,8 @@ void ReferenceModel::resolve_ecc(const EccTracker::Resolved& resolved) {
   error.logged = false;
   for (ExpectedError& other : errors_) {
     if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
-        other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag)
+        other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag ||
+        other.port != error.port)
       continue;
     other.logged = true;
     return;
@@ -1212,7 +1215,7 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       known_bits = 0x0000FFE0;
     }
   } else if (addr == reg::kErrlogInfo) {
-    known_bits = 0x70FF0000;
+    known_bits = 0x70FE0000;
   } else if (addr == reg::kErrlogAddrLo) {
     known_bits = 0;
   } else if (addr == reg::kErrlogAddrHi) {

@@ -97,6 +97,7 @@ struct ExpectedError {
   bool pending = false;    // log filter not yet resolved
   int group = -1;          // uncertain entries that share a count range
   bool excluded = false;   // filtered, so never logged
+  int port = 0;            // ERRLOG_INFO.PORT: the line's port when SOURCE is a RID
 };
 
 // Running counts of ECC events, for the cover points
@@ -176,7 +177,7 @@ class ReferenceModel {
   // Range that a counter read in the given cycle may return
   void counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
   const std::vector<ExpectedError>& expected_errors() const { return errors_; }
-  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag);
+  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port);
   void error_count_range(int* low, int* high) const;
   uint32_t irq_enable() const { return irq_enable_; }
   Tri commit_done_at(uint64_t cycle) const;
@@ -235,7 +236,7 @@ class ReferenceModel {
   bool memory_candidate(const ModelLine& line, uint64_t* earliest) const;
   bool may_be_final_by(uint64_t cycle) const;
   void inflight_range(uint64_t cycle, int* low, int* high) const;
-  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain);
+  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain, int port = 0);
   void add_pending_partition(ModelLine& line, int partition, uint64_t from);
   int undecided_events(int partition, uint64_t cycle, bool throttle) const;
 

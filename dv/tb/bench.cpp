@@ -363,6 +363,7 @@ ErrlogEntry Bench::pop_errlog() {
   if (!entry.valid) return entry;
   entry.cause = int((info >> 24) & 0xF);
   entry.source = uint16_t(info);
+  entry.port = int((info >> 16) & 1);
   uint32_t low = read(reg::kErrlogAddrLo);
   uint32_t high = read(reg::kErrlogAddrHi);
   entry.line_addr = (uint64_t(high & 0x3FF) << 32) | low;
@@ -370,9 +371,9 @@ ErrlogEntry Bench::pop_errlog() {
   write(reg::kErrlogPop, uint32_t(rng.next()));
   if (entry.cause != kCauseTagEccUncorrectable && entry.tag != 0)
     report().error("ERRLOG_TAG 0x%08x for an entry of cause %d", entry.tag, entry.cause);
-  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag))
-    report().error("error log entry cause %d source 0x%04x line 0x%llx tag 0x%05x matches no expected error",
-                   entry.cause, entry.source, ull(entry.line_addr), entry.tag);
+  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port))
+    report().error("error log entry cause %d port %d source 0x%04x line 0x%llx tag 0x%05x matches no expected error",
+                   entry.cause, entry.port, entry.source, ull(entry.line_addr), entry.tag);
   errlog_logged_++;
   return entry;
 }

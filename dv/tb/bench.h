@@ -35,6 +35,7 @@ struct ErrlogEntry {
   uint16_t source = 0;
   uint64_t line_addr = 0;
   uint32_t tag = 0;  // ERRLOG_TAG
+  int port = 0;      // ERRLOG_INFO.PORT
 };
 
 // The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time.

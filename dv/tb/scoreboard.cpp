@@ -102,7 +102,7 @@ void Scoreboard::on_w(int port, uint64_t ordinal, const BurstRequest& request, i
   line.serial = request.beats[size_t(beat)].serial;
   line.port = port;
   line.data = request.beats[size_t(beat)].data;
-  line.burst = ordinal;
+  line.burst = burst_key(port, ordinal);
   line.awid = request.awid;
   line.line_addr = (addresses[size_t(beat)] >> 6) & kLineAddrMask;
   line.cache = request.cache;

@@ -81,7 +81,7 @@ class Scoreboard {
   struct Line {
     uint64_t serial = 0;
     int port = 0;
-    uint64_t burst = 0;
+    uint64_t burst = 0;  // burst_key() of its burst
     uint8_t awid = 0;
     uint64_t line_addr = 0;
     LineData data;

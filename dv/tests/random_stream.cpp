@@ -23,6 +23,7 @@ struct StreamOptions {
   double memory_decerr = 0;
   int burst_lines_max = 0;  // lines per burst, 0 for no limit
   bool regulators = false;  // random regulator settings, changed at every commit
+  bool both_ports = false;  // the same stream on both ports, port 1 with its own requester IDs
   BankOptions bank;
   TrafficProfile profile;
 };
@@ -94,16 +95,23 @@ void run_stream(Bench& bench, StreamOptions options) {
   bench.memory.config.r_gap = options.backpressure ? 0.2 : 0;
   bench.memory.config.slverr = options.memory_slverr;
   bench.memory.config.decerr = options.memory_decerr;
-  if (options.backpressure) {
-    bench.upstream().config.aw_gap = 0.1;
-    bench.upstream().config.w_gap = 0.1;
-    bench.upstream().config.bready = 0.8;
-    bench.upstream().config.rready = 0.8;
-    bench.upstream().config.w_lead = int(bench.rng.range(-1, 2));
-    bench.upstream().config.w_delay_max = 4;
+  std::vector<int> ports = {bench.port()};
+  if (options.both_ports) ports = {0, 1};
+  for (int port : ports) {
+    UpstreamConfig& config = bench.axi[size_t(port)].config;
+    if (options.backpressure) {
+      config.aw_gap = 0.1;
+      config.w_gap = 0.1;
+      config.bready = 0.8;
+      config.rready = 0.8;
+      config.w_lead = int(bench.rng.range(-1, 2));
+      config.w_delay_max = 4;
+    }
+    config.bready_stall = options.bready_stall;
+    config.bready_stall_max = options.bready_stall_max;
   }
-  bench.upstream().config.bready_stall = options.bready_stall;
-  bench.upstream().config.bready_stall_max = options.bready_stall_max;
+  std::array<TrafficProfile, kPorts> profiles = {options.profile, options.profile};
+  profiles[1].rid_base = 0x200;
 
   Bank bank = random_bank(bench.rng, options.bank, pool);
   if (options.regulators) randomize_regulators(bank, bench.rng, kPartitions);
@@ -112,12 +120,17 @@ void run_stream(Bench& bench, StreamOptions options) {
   // Traffic runs from the cycle hook while the test talks to the registers
   bool feeding = true;
   bench.on_cycle = [&] {
-    if (!feeding || bench.upstream().queued_bursts() >= 4) return;
-    BurstRequest burst = make_burst(options.profile, bench.rng);
-    while (options.burst_lines_max > 0 && burst.beat_count() > options.burst_lines_max)
-      burst = make_burst(options.profile, bench.rng);
-    bench.send(burst);
-    if (bench.rng.chance(options.profile.read_chance)) bench.read_lines(make_read(options.profile, bench.rng));
+    if (!feeding) return;
+    for (int port : ports) {
+      UpstreamMaster& master = bench.axi[size_t(port)];
+      const TrafficProfile& profile = profiles[size_t(port)];
+      if (master.queued_bursts() >= 4) continue;
+      BurstRequest burst = make_burst(profile, bench.rng);
+      while (options.burst_lines_max > 0 && burst.beat_count() > options.burst_lines_max)
+        burst = make_burst(profile, bench.rng);
+      master.write(burst);
+      if (bench.rng.chance(profile.read_chance)) master.read(make_read(profile, bench.rng));
+    }
   };
 
   uint64_t end = bench.cycle() + options.cycles;
@@ -299,4 +312,56 @@ BSS_TEST(random_regulator) {
                 (unsigned long long)regulator.loads(), (unsigned long long)regulator.merges());
   if (regulator.throttled_lines() == 0) report().error("no line was throttled, so the regulators went unchecked");
   if (regulator.loads() == 0) report().error("no bank switch of the regulator loaded a bucket");
+}
+
+// Both ports at once with commits, NACKs, reads and backpressure, the same line pool on both
+BSS_TEST(random_two_ports) {
+  StreamOptions options;
+  options.both_ports = true;
+  options.profile.narrow = 0.1;
+  options.profile.fixed = 0.05;
+  options.profile.wrap = 0.05;
+  options.profile.malformed = 0.02;
+  options.profile.read_chance = 0.1;
+  options.profile.id_count = 16;
+  run_stream(bench, options);
+}
+
+// Both ports with the tracker at full depth, so lines wait in the holding registers
+BSS_TEST(random_two_ports_deep) {
+  StreamOptions options;
+  options.both_ports = true;
+  options.commit_min = 150;
+  options.commit_max = 500;
+  options.nack = 0.05;
+  options.backpressure = false;
+  options.slice_ready = 1.0;
+  options.slice_latency_min = 30;
+  options.slice_latency_max = 90;
+  options.bank.steer = kSteerTph;
+  options.bank.limit_min = 30;
+  options.bank.limit_max = 60;
+  options.profile.pool_chance = 0.3;
+  options.profile.len_min = 1;
+  options.profile.len_max = 5;
+  options.profile.read_chance = 0.05;
+  run_stream(bench, options);
+}
+
+// Regulators that commits change, on both ports, so decisions of held lines meet refills and switches
+BSS_TEST(random_two_ports_regulator) {
+  StreamOptions options;
+  options.both_ports = true;
+  options.regulators = true;
+  options.commit_min = 80;
+  options.commit_max = 400;
+  options.nack = 0.05;
+  options.slice_latency_min = 20;
+  options.slice_latency_max = 60;
+  options.bank.stash = 0.85;
+  options.bank.limit_min = 8;
+  options.bank.limit_max = 60;
+  options.profile.id_count = 64;
+  options.profile.read_chance = 0.05;
+  run_stream(bench, options);
 }
