@@ -106,7 +106,9 @@ module bss_burst_record
   // FREE RECORD PICK
   // The offered record stays put until it is taken, so the late W handshake
   // only loads eight flops. The next one is searched among the free records
-  // other than the offered one and the one being set up.
+  // other than the offered one and the one being set up. When the search
+  // finds none, the record of a B accepted in this cycle is offered directly,
+  // so it can be taken in the next cycle as a free record must.
   always_comb begin
     for (int r = 0; r < RECORDS; r++) begin
       free_others[r] = !pending_q[r] && !(free_valid && free_index == RECORD_W'($unsigned(r))) &&
@@ -126,8 +128,8 @@ module bss_burst_record
       free_valid <= 1'b0;
       free_index <= '0;
     end else if (alloc_valid || !free_valid) begin
-      free_valid <= other_found;
-      free_index <= other_record;
+      free_valid <= other_found || b_handshake;
+      free_index <= other_found ? other_record : b_record;
     end
   end
 
