@@ -308,7 +308,7 @@ The first four were run without the memory master checker bound. The last one wa
 Ingress unit testbenches
 ------------------------
 
-The ingress testbench (``dv/unit/ingress/tb_ingress.sv``) runs one port's ingress, with ``PORT`` 0, through the arbiter to a read gate, with the arbiter's port 1 idle. It checks the beat address, record and word of every beat on ``ing_arb_*`` at its W handshake, and then the C0 take and the C1 line of the same line once an entry is offered. WREADY must follow the AW, record and holding-register conditions. The tracker offers no entry in short random gaps, so lines wait in the holding register (275 at seed 1) and the read gate sees them held. About 30% of the retire slots that no line of port 0 uses carry an event of port 1 with SLVERR and a record that port 0 has in use, and the B responses of port 0 must not change.
+The ingress testbench (``dv/unit/ingress/tb_ingress.sv``) runs one port's ingress, with ``PORT`` 0, through the arbiter to a read gate, with the arbiter's port 1 idle. It checks the beat address, record and word of every beat on ``ing_arb_*`` at its W handshake, and then the C0 take and the C1 line of the same line once an entry is offered. WREADY must follow the AW, record and holding-register conditions. The tracker offers no entry in short random gaps, so lines wait in the holding register (255 at seed 1) and the read gate sees them held. About 30% of the retire slots that no line of port 0 uses carry an event of port 1 with SLVERR and a record that port 0 has in use, and the B responses of port 0 must not change.
 
 The arbiter has a testbench of its own (``dv/unit/ingress/tb_ingress_arb.sv``), because at the top level both holding registers are full only while the tracker is. Its scoreboard keeps the accepted lines in acceptance order. The lines of one cycle are queued with the round-robin pointer's port first, and the pointer moves after every cycle in which both ports accept. Lines must enter C0 in that order, so the scoreboard never ranks candidates itself.
 
