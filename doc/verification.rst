@@ -261,7 +261,7 @@ held lines that entered C0 in a capture cycle   18
 held lines that entered C0                      7,675
 =============================================== =======
 
-Seeds 2 to 8 passed as well. Mutant M53 is run against this testbench.
+Seeds 2 to 8 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 66,349 checks, because its random stream differs there, and it covered all 92 line points and 48 branch points of ``bss_read_gate``. Mutant M53 is run against this testbench.
 
 Four faults, each applied to a copy of ``bss_read_gate.sv`` outside the repository, fail the testbench at seed 1:
 
@@ -286,7 +286,7 @@ The memory master's read side has a unit testbench of its own (``dv/unit/mem_mas
 - While memory takes every AR, a read is taken in every cycle in which a port offers one.
 - An R beat goes only to the port that the top bit of RID names, with ARID and the beat's data, response and last bit, and beats reach each port in the order memory sent them. ``m_axi_rready`` follows RREADY of the named port.
 
-One run at seed 1 in the four-state simulator passed 133,124 checks with none failed. It took 12,411 reads from port 0 and 6,502 from port 1 and delivered 6,147 and 6,041 R beats, and 6,527 beats waited on their own port's RREADY. Seeds 2 to 5 passed as well.
+One run at seed 1 in the four-state simulator passed 133,124 checks with none failed. It took 12,411 reads from port 0 and 6,502 from port 1 and delivered 6,147 and 6,041 R beats, and 6,527 beats waited on their own port's RREADY. Seeds 2 to 5 passed as well. Built under Verilator, it passed at seed 1 with 133,236 checks and covered 47 of 50 line points and 23 of 33 branch points of ``bss_mem_master``, the misses being on the idle write path.
 
 Five faults, each applied to a copy of ``bss_mem_master.sv`` outside the repository, fail the testbench at seed 1:
 
