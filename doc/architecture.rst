@@ -47,7 +47,7 @@ Ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burs
 
 The classify pipeline runs from C1 to C4 and never stalls:
 
-- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. Each group of eight rules keeps its lowest hit and that rule's tag index. The hazard CAM compares the line's AXI ID and line address against every unretired entry.
+- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. Each group of eight rules keeps its lowest hit and that rule's tag index. The hazard CAM compares the line's port and AXI ID, and its line address, against every unretired entry.
 - C2 picks the lowest group with a hit, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
 - C3 checks and corrects the tag word, chooses the slice and forms the effective way mask.
 - C4 reads the (slice, partition) used count, compares it with the bank's limit, checks the partition's token bucket, falls back to the donor or to memory and consumes a credit and a token.
@@ -57,7 +57,7 @@ The decision is written to the tracker in C5 and the line joins its channel list
 Ordering
 --------
 
-Every tracker entry keeps two predecessor bits, one for the youngest older line of the same AXI ID and one for the youngest older line of the same address. They are found by the hazard CAM in C1 and linked in C2. Events that land, free, NACK or redirect a predecessor during those two cycles are forwarded into the link, so an entry never waits on a freed or younger index.
+Every tracker entry keeps two predecessor bits, one for the youngest older line of the same port and AXI ID and one for the youngest older line of the same address, from either port. Each entry stores its port beside its AXI ID for the compare, and beside its burst record for the retire report. They are found by the hazard CAM in C1 and linked in C2. Events that land, free, NACK or redirect a predecessor during those two cycles are forwarded into the link, so an entry never waits on a freed or younger index.
 
 Each of the 17 channels has an issue list, linked through one next pointer per entry. A parked entry joins its channel's list when every predecessor has landed or already sits on the same channel, and an event that clears the last one unparks it. A new decision joins its list in C5 without waiting for the predecessor check, which would not fit in that cycle. If the check fails, the entry is marked as held and goes back to parking when it reaches the head. The egress scheduler picks one list head per cycle by round robin over the channels whose port has room and whose outstanding count is under its limit (32 per slice, 64 for memory). Old-epoch heads go first while a commit drains. A head whose predecessor left the channel since it joined, through a NACK or a redirect, returns to parking.
 
@@ -76,6 +76,7 @@ Several steps are arranged so that the late inputs of the cycle meet little logi
 - The unpark arrives late from the live check of the parked entry, so every next pointer is formed with and without the unpark, and the unpark only selects between them.
 - A slice grant in the commit pulse cycle is dropped after the arbiter rather than masked before it, which costs at most one pick per commit.
 - The in-flight count takes the epoch of a memory write from the head of the memory list, registered in every pick cycle, so neither the grant nor the pick index reaches the count.
+- A line joins the in-flight count of the active bank in its acceptance cycle, before it takes an entry, so the count reaches 130 (128 entries and a held line per port). The accepts of both ports arrive late from the W handshakes, so the count is formed for zero, one and two accepts from registers and the accepts select one.
 
 A stash lands at its ACK and a memory write at its B. Landed entries report to their burst record, two per cycle, and are then freed. The record sends the B once every line has landed, in AW order per ID.
 

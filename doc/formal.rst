@@ -13,7 +13,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with its pending take, which took 10 minutes while layouts and synthesis ran on the same eight cores. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with its pending take, which took 10 minutes while layouts and synthesis ran on the same eight cores. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -27,11 +27,11 @@ bss_slice_port      full size                     bounded, 15 cycles, BMC    21 
 bss_slice_port      full size                     cover, 15 cycles           3 s
 bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
 bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
-bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  228 s
-bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           91 s
-bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    64 s
-bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    434 s
-bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    104 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  267 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           57 s
+bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    31 s
+bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    474 s
+bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    75 s
 bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
 bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  589 s
 bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     39 s
@@ -93,16 +93,16 @@ The induction rests on invariants in the same checker, which tie the state of th
 Simulation checks the pairwise invariants for one record a cycle, in turn, against all others, which keeps the 128-record checker fast.
 
 
-bss_write_tracker. The checker keeps its own record of every entry from the pins: the C1 line, the decision, the picks delivered to each port, the responses, and the unlanded older entries of the same AXI ID and of the same line address. It takes only the retire report and the redirect of an entry from the tracker, because neither names an entry at the pins. Simulation runs the checker on the full-size tracker.
+bss_write_tracker. The checker keeps its own record of every entry from the pins: the C1 line, the decision, the picks delivered to each port, the responses, and the unlanded older entries of the same port and AXI ID and of the same line address. It takes only the retire report and the redirect of an entry from the tracker, because neither names an entry at the pins. Simulation runs the checker on the full-size tracker.
 
-- Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line is accepted, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
+- Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, on the port of that entry, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line is accepted, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
 - Order. When a pick is delivered on a channel, every unlanded older entry of its ID or its line is already outstanding on that same channel. When an entry lands, no older entry of its ID or line is unlanded. Both hold through NACK reissue, redirects and shrink, because the memory channel is checked like the slices.
 - Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
-- Epochs. No old-epoch stash of a shrunk partition, or of a port that NACKed while the bank is locked, reaches a slice port from the cycle after the commit pulse until the lock clears (``formal_no_drained_stash`` covers the port). The in-flight count of each bank equals the lines of that epoch taken and not yet final, a stash until its ACK and a memory write until it is delivered to the memory port, so the old bank is released only when no old-epoch line can still reach a slice or read a table.
+- Epochs. No old-epoch stash of a shrunk partition, or of a port that NACKed while the bank is locked, reaches a slice port from the cycle after the commit pulse until the lock clears (``formal_no_drained_stash`` covers the port). The in-flight count of each bank equals the lines of that epoch accepted and not yet final, held lines included, a stash until its ACK and a memory write until it is delivered to the memory port, so the old bank is released only when no old-epoch line can still reach a slice or read a table.
 - Every decision comes exactly four cycles after its C1 line.
 - Progress. In the ``progress`` task, every line lands within 13 cycles of its C1 line (``formal_land_within_bound`` with ``LAND_BOUND`` 13). The checker counts the cycles after the C1 cycle, so the landing response comes at most 14 cycles after the C1 line. The ``traffic`` task, in which lines keep coming, checks a bound of 34 cycles for every line whose C1 comes by cycle 8. The ``nack_commit`` task, with NACKs and a commit, checks a bound of 17 cycles for every line whose C1 comes by cycle 4. The harness asserts that its environment makes every cycle count (``formal_progress_every_cycle``), so the bound is in plain cycles.
 
-The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 16), and two NACKed lines of one chain written to memory in order (cycle 20). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
+The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches two lines accepted in one cycle (cycle 2), a held old-epoch line entering C0 after a commit (cycle 3), a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 18), and two NACKed lines of one chain written to memory in order (cycle 18). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
 
 bss_ecc_encode and bss_ecc_decode. The harness encodes a free entry, flips one or two bits of its word at free positions, and decodes the clean and the flipped words. A fourth decoder takes a free word of its own, and two more take the all-zero and the all-one word, which a macro stuck at 0 or at 1 reads. Every input is free in every step, so each property below holds for all 2^32 entries, all 39 positions and all 741 pairs of distinct positions.
 
@@ -133,9 +133,9 @@ Assumptions
 - Event log: every raised error carries a cause.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
-- Write tracker: ingress takes a line only on an offered free index, in the active bank of that cycle, with AXI ID 0 or 1 and line address 0 or 1. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
-- Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress takes lines only in the first four cycles after reset. No index is offered in the first of them, so at most three lines are in flight. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that ingress takes lines at any time.
-- Write tracker, ``nack_commit`` task: the same ports, except that a slice may NACK any answer, and one commit may be requested at any time, with any way masks, so a partition can shrink. Later commit requests are assumed away. Ingress takes lines only in the first three cycles after reset, so at most two lines are in flight. The harness logic for this task is a block of its own (``PROGRESS_EVENTS``).
+- Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
+- Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress accepts lines only in the first four cycles after reset, one per cycle and only when it enters C0 at once. No index is offered in the first of them, so at most three lines are in flight. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that both ports accept lines at any time.
+- Write tracker, ``nack_commit`` task: the same ports, except that a slice may NACK any answer, and one commit may be requested at any time, with any way masks, so a partition can shrink. Later commit requests are assumed away. Ingress accepts lines only in the first three cycles after reset, as in ``progress``, so at most two lines are in flight. The harness logic for this task is a block of its own (``PROGRESS_EVENTS``).
 
 Limits
 ------
@@ -157,7 +157,7 @@ Limits
 - With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the limit of 600 s per file then in force, with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished.
 - More than three lines with NACKs or a commit, and such lines that keep coming, rest on simulation, where the checker's ``LAND_BOUND`` assertion runs in every test, counting cycles in which the ports are ready and answers come within 128 cycles. Earlier, PDR with a bound of 24 cycles and NACKs and commits allowed had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions.
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
-- The write tracker harness keeps lines to two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by ID, by address, by both or by neither. Three lines with three different IDs are not covered.
+- The write tracker harness keeps lines to two ports, two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares ports, IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by port and ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - At four entries the tracker's payload RAMs are flops inside the RAM wrapper, which read like the macro model. The harness proves that the partition in the decision payload RAM equals the entry's for every decided entry, and so does the partition delivered with a pick. The line payload RAM and the way mask are not checked by the proof, because no property reads them. The unit testbench compares the line address, AWPROT and AWCACHE of every pick, and the partition and way mask of every slice pick, with its own record of each line.
 
 Planted faults
