@@ -95,7 +95,7 @@ Simulation checks the pairwise invariants for one record a cycle, in turn, again
 
 bss_write_tracker. The checker keeps its own record of every entry from the pins: the C1 line, the decision, the picks delivered to each port, the responses, and the unlanded older entries of the same port and AXI ID and of the same line address. It takes only the retire report and the redirect of an entry from the tracker, because neither names an entry at the pins. Simulation runs the checker on the full-size tracker.
 
-- Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, on the port of that entry, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line is accepted, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
+- Nothing is lost or duplicated. At most one pick is delivered per cycle. A pick names an allocated, decided entry that is neither outstanding at a port nor landed, so an entry is on one channel at a time. A slice pick goes to the slice of the decision and never after a NACK or redirect, and a memory pick is a memory decision, a NACK or a redirect. A response names an entry outstanding on that channel, so every entry lands exactly once. The retire report comes only for a landed entry, once, on the port of that entry, with the events at the pins two per cycle at most, and within ``ENTRIES/2 + 2`` cycles of the landing in the proof. Simulation checks ``ENTRIES + 2`` cycles, because two entries are reported per cycle while at most one line enters C0, so at full size a landed entry can wait for about as many reports as there are entries. A line is allocated only into a free entry, and the free index names a free entry.
 - Order. When a pick is delivered on a channel, every unlanded older entry of its ID or its line is already outstanding on that same channel. When an entry lands, no older entry of its ID or line is unlanded. Both hold through NACK reissue, redirects and shrink, because the memory channel is checked like the slices.
 - Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
 - Epochs. No old-epoch stash of a shrunk partition, or of a port that NACKed while the bank is locked, reaches a slice port from the cycle after the commit pulse until the lock clears (``formal_no_drained_stash`` covers the port). The in-flight count of each bank equals the lines of that epoch accepted and not yet final, held lines included, a stash until its ACK and a memory write until it is delivered to the memory port, so the old bank is released only when no old-epoch line can still reach a slice or read a table.
@@ -151,7 +151,7 @@ Limits
 - The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 5 cycles from reset. Its steps grow fast at full size, and step 4 alone once took about 12 minutes on a loaded machine, so the depth stays at 5. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
 - The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. The specification drops a take of an enabled partition whose count is zero, so the count stays at zero. The task failed at step 4 on the unit before that rule, where such a take wrapped the count to 4,095, and passes since.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
-- The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress takes lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
+- The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress accepts lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
 - Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
 - The ``nack_commit`` task adds NACK reissue, a commit, and the shrink and drain redirects to the landing bound, but only for two lines. Every line whose C1 comes by cycle 4 (K) lands within 17 cycles (L), checked to 24 steps (D). A bound of 16 fails at step 22 on a line whose C1 came at cycle 4. Its slice pick waits out the commit cycle and the pick of the other line, and the slice then NACKs it, so it returns to parking and is written to memory.
 - With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the limit of 600 s per file then in force, with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished.
