@@ -79,7 +79,7 @@ Reads pass through to the memory port. Each port has its own AR queue of four (`
 - The AR waits for every unlanded line, of either port, accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container). Size, burst type and WRAP length are taken as in the write path. A line waiting in a holding register is unlanded and is waited for.
 - A line accepted in the same cycle as the AR, on either port, may or may not be waited for. Lines accepted after the AR are never waited for.
 
-All AR fields are passed to ``m_axi_ar*`` unchanged, except that ``m_axi_arid`` has the port number as its top bit above the 8-bit ARID. R beats go back to the port that the top bit of ``m_axi_rid`` names, unchanged and without delay, with ARID in ``s_axi_rid``. The other port's ``s_axi_rvalid`` stays low, and ``m_axi_rready`` follows ``s_axi_rready`` of the named port.
+All AR fields are passed to ``m_axi_ar*`` unchanged, except that ``m_axi_arid`` has the port number as its top bit above the 8-bit ARID. R beats go back to the port that the top bit of ``m_axi_rid`` names, unchanged and without delay, with ARID in ``s_axi_rid``. The other port's ``s_axi_rvalid`` stays low, and while ``m_axi_rvalid`` is high, ``m_axi_rready`` follows ``s_axi_rready`` of the named port. While it is low, ``m_axi_rready`` is low.
 
 R backpressure. R beats pass through without a buffer, so a port that holds RREADY low with read data pending stalls the memory port's R channel, and with it the other port's read data. The other port's reads go on being issued while the memory port takes them, and its ARREADY drops once its AR queue is full. Both ports face PCIe bridges, which sink completions without limit, so such stalls are short. The block has no per-port R buffer.
 
@@ -520,7 +520,7 @@ The commit stall is measured on one port with a stream that keeps WREADY high wi
 Unit interfaces
 ---------------
 
-The nets of ``bss_top`` connect the units as below. A name starts with its source and destination unit (``ing`` ingress and its arbiter, ``arb`` the ingress arbiter where both ends are ingress, ``rgt`` read gate, ``cls`` classify, ``trk`` write tracker, ``dbuf`` data buffer, ``sp`` slice port, ``mm`` memory master, ``rcf`` reconfiguration, ``rgs`` registers, ``evt`` event log, ``all`` several). A suffix ``_cN`` names the pipeline cycle, counted from the entry cycle C0. Types are in ``bss_pkg``. Per-port nets are arrays indexed by the port number, and a unit that exists once per port has a ``PORT`` parameter.
+The nets of ``bss_top`` connect the units as below. A name starts with its source and destination unit (``ing`` ingress and its arbiter, ``arb`` the ingress arbiter where both ends are ingress, ``rgt`` read gate, ``cls`` classify, ``trk`` write tracker, ``dbuf`` data buffer, ``sp`` slice port, ``mm`` memory master, ``rcf`` reconfiguration, ``rgs`` registers, ``evt`` event log, ``all`` several). A suffix ``_cN`` names the pipeline cycle, counted from the entry cycle C0. Types are in ``bss_pkg``. Per-port nets are arrays indexed by the port number, and a unit that exists once per port and uses its port number has a ``PORT`` parameter.
 
 Pipeline
 ~~~~~~~~
@@ -553,7 +553,7 @@ Ingress, arbiter and tracker
 - ``ing_rgt_held_valid[p]``, ``ing_rgt_held_line_addr[p]``: registered, the holding register of port p and its line address.
 - ``ing_rgt_take_held[p]``: combinational, the line held by port p enters C0 in this cycle, at ``ing_all_take_index_c0``.
 - ``ing_cls_next_epoch``: combinational from registers, the epoch of the oldest held line when a holding register is full, else ``rcf_all_active_bank``.
-- ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its port, burst record and response. Both may name the same record. Each ingress takes the events of its own port and sends the B of a record once the record has seen its last beat and every line has retired.
+- ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its port, burst record and response. Both may name the same record, of one port, or a record of each port. Each ingress takes the events of its own port and sends the B of a record once the record has seen its last beat and every line has retired.
 
 Arbiter bounds, checked by the arbiter's checker and proved at full width: lines enter C0 in acceptance order, every accepted line enters C0 exactly once, a held line enters C0 no later than the second cycle in which ``trk_ing_free_valid`` is high, counting from the cycle after its acceptance, and a port never has a held line and a W handshake in one cycle.
 
@@ -620,7 +620,7 @@ Reconfiguration
 - ``rcf_all_shadow_locked``: set at the end of cycle t, cleared at the end of the first cycle after t in which ``trk_rcf_inflight_count`` of the old bank is zero. ``rcf_rgs_commit_done`` pulses in that cycle.
 - ``rcf_trk_commit``: pulse in cycle t+1.
 - ``rcf_all_shrink[p]``: registered at the end of cycle t, high while locked for every partition that lost a way, zero otherwise.
-- ``trk_rcf_inflight_count[b]``: registered count of lines of bank b in flight, counted from the handshake (visible the cycle after it) until the path is final: a stash at its ACK event, a memory write at its pick. Each line leaves the count exactly once.
+- ``trk_rcf_inflight_count[b]``: registered count of lines of bank b in flight, counted from the handshake (visible the cycle after it) until the path is final: a stash at its ACK event, a memory write at its pick. Each line leaves the count exactly once. The count reaches at most 130, every tracker entry and one held line per port, which ``OLD_INFLIGHT[7:0]`` holds.
 
 Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
