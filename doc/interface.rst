@@ -16,7 +16,7 @@ After reset the block sweeps both banks of the tag table to the reset entry (act
 - ``STATUS.INIT_DONE`` reads 0, and an APB access to the tag table waits with ``apb_pready`` low until the sweep is done. Every other register answers with zero wait states.
 - A write to ``COMMIT`` gets PSLVERR and has no effect.
 
-``INIT_DONE`` rises no later than 300 cycles after ``rst_n`` rises. From the cycle in which it reads 1, the AXI ready outputs may be high. An AW, W or AR offered in that first cycle is accepted normally, on either port or on both. Every other register, table and counter has its reset value as soon as the logic leaves reset.
+``INIT_DONE`` rises no later than 300 cycles after ``rst_n`` rises. From the cycle in which it reads 1, the AXI ready outputs may be high, and the readies of both ports can first rise in that same cycle. An AW, W or AR offered in that first cycle is accepted normally, on either port or on both. Every other register, table and counter has its reset value as soon as the logic leaves reset.
 
 Upstream AXI4 slave ports
 -------------------------
@@ -67,7 +67,7 @@ Below, a line's entry cycle is the cycle it enters C0. Classification timing (cr
 B responses
 ~~~~~~~~~~~
 
-Each burst gets one B response on its own port, once every line of the burst has landed (see Ordering). The B response of a burst is never sent before the B responses of earlier bursts of the same port with the same AWID, counted in AW order. Responses for different IDs, and responses of the two ports, may come in any order. At most one B is sent per cycle on each port.
+Each burst gets one B response on its own port, once every line of the burst has landed (see Ordering). The B response of a burst is never sent before the B responses of earlier bursts of the same port with the same AWID, counted in AW order. Responses for different IDs, and responses of the two ports, may come in any order. A burst's B waits only for its own lines and for earlier bursts of its own port with its AWID, so a burst of one port never waits for a burst of the other. At most one B is sent per cycle on each port.
 
 BRESP is the worst response of the burst's lines, where DECERR is worse than SLVERR and SLVERR is worse than OKAY. A stashed line counts as OKAY. A line written to memory takes the memory B response. A line with malformed sideband is written to memory and counts with that memory response, normally OKAY. A memory error on an early line is kept in the record even while later beats of the burst are still to arrive.
 
