@@ -47,7 +47,7 @@ A W beat is accepted (``s_axi_wready`` high) only when all of these hold:
 - the sweep is done,
 - an AW is queued, or is offered and accepted in the same cycle,
 - the port's holding register is empty (see Ingress arbitration),
-- for the first beat of a burst, one of the port's burst records is free (each port has 128 records, because one port may hold every tracker entry, and a record is held from the burst's first beat until its B is accepted).
+- for the first beat of a burst, one of the port's burst records is free (each port has 128 records, because one port may hold every tracker entry, and a record is held from the burst's first beat until its B is accepted, so a record whose B is accepted in cycle t can be taken by a first beat in cycle t+1).
 
 No ready of a port depends on the other port's inputs, and a port alone moves one line per cycle. The cycle of the W handshake is the line's acceptance cycle. Its epoch (the bank it is classified with) is the active bank in that cycle.
 
@@ -550,7 +550,7 @@ Ingress, arbiter and tracker
 - ``ing_all_take_valid_c0``, ``ing_all_take_index_c0``: combinational, high in the entry cycle of a line, with the free index it takes.
 - ``ing_trk_accept_valid[p]``: combinational, port p accepts a line in this cycle (equal to ``ing_arb_beat_valid[p]``). The tracker counts each accepted line in flight for the active bank of this cycle from here, so a held line holds the old bank's lock.
 - ``ing_all_line_c1`` (``line_t``): registered line, valid exactly one cycle after the entry cycle, with its port, its epoch (the active bank of its acceptance cycle) and its index. ``ing_dbuf_write_*_c1`` write the line's data and strobe at its index in the same cycle.
-- ``ing_rgt_held_valid[p]``, ``ing_rgt_held_line_addr[p]``: registered, the holding register of port p and its line address.
+- ``ing_rgt_held_valid[p]``, ``ing_rgt_held_line_addr[p]``: registered, the holding register of port p and its line address. The fields of ``ing_all_line_c1`` and of a holding register may change while their valid bit is low, and no unit reads them then.
 - ``ing_rgt_take_held[p]``: combinational, the line held by port p enters C0 in this cycle, at ``ing_all_take_index_c0``.
 - ``ing_cls_next_epoch``: combinational from registers, the epoch of the oldest held line when a holding register is full, else ``rcf_all_active_bank``.
 - ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its port, burst record and response. Both may name the same record, of one port, or a record of each port. Each ingress takes the events of its own port and sends the B of a record once the record has seen its last beat and every line has retired.
