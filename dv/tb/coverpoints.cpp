@@ -94,6 +94,13 @@ CoverPoints::CoverPoints() {
 
   // RESET
   reset_under_traffic_ = add("reset_under_traffic");
+
+  // BOTH PORTS
+  both_ports_w_ = add("both_ports_w");
+  held_line_[0] = add("held_line_port_0");
+  held_line_[1] = add("held_line_port_1");
+  ar_waits_held_line_ = add("ar_waits_held_line");
+  r_beat_port_1_ = add("r_beat_port_1");
 }
 
 int CoverPoints::add(const char* name) {
@@ -148,6 +155,14 @@ void CoverPoints::sample(Bench& bench) {
     if (!tracked_.empty()) hit(reset_under_traffic_);
     clear_ports();
     next_serial_ = bench.upstream().next_serial();
+    held_lines_.clear();
+    pointer_ = 0;
+    for (int port = 0; port < kPorts; port++) {
+      port_w_[port] = port_blocked_[port] = false;
+      port_next_first_[port] = true;
+      port_serial_[port] = next_serial_;
+    }
+    unlanded_before_ = landed_before_ = 0;
   }
   previous_rst_n_ = rst_n;
   sample_ecc(bench);
@@ -155,6 +170,7 @@ void CoverPoints::sample(Bench& bench) {
 
   sample_apb(bench);
   sample_upstream(bench);
+  sample_both_ports(bench);
   sample_slices(bench);
   sample_memory(bench);
 
@@ -173,6 +189,65 @@ void CoverPoints::sample(Bench& bench) {
     ++it;
   }
   if (tracked_.size() >= size_t(kTrackerEntries)) hit(tracker_full_);
+}
+
+// A line is certainly held when it loses the pointer, when 128 earlier lines have not landed (each holds a
+// tracker entry or a holding register), or when the other port still holds the line it took a cycle before.
+void CoverPoints::sample_both_ports(Bench& bench) {
+  uint64_t cycle = bench.cycle();
+  bool w_before[kPorts] = {port_w_[0], port_w_[1]};
+  for (int port = 0; port < kPorts; port++) {
+    const UpstreamPins& up = bench.pins(port);
+    port_w_[port] = up.wvalid && up.wready;
+    port_blocked_[port] = up.wvalid && !up.wready && !port_next_first_[port];
+    if (port_w_[port]) port_next_first_[port] = up.wlast;
+  }
+  if (bench.pins(1).rvalid && bench.pins(1).rready) hit(r_beat_port_1_);
+
+  // Held lines
+  bool both = port_w_[0] && port_w_[1];
+  if (both) hit(both_ports_w_);
+  for (int order = 0; order < kPorts; order++) {
+    int port = both ? (order == 0 ? pointer_ : 1 - pointer_) : order;
+    if (!port_w_[port]) continue;
+    bool second = both && order == 1;
+    bool held = second || unlanded_before_ + uint64_t(second) >= uint64_t(kTrackerEntries) ||
+                (w_before[1 - port] && port_blocked_[1 - port]);
+    uint64_t line_addr = 0;
+    bool found = false;
+    for (uint64_t serial = port_serial_[port]; serial < bench.axi[port].next_serial(); serial++) {
+      const ModelLine* line = bench.model.line(serial);
+      if (!line || line->port != port) continue;
+      line_addr = line->key.line_addr;
+      port_serial_[port] = serial + 1;
+      found = true;
+      break;
+    }
+    if (!held || !found) continue;
+    hit(held_line_[port]);
+    held_lines_.push_back(HeldLine{port, line_addr, cycle, landed_before_});
+  }
+  if (both) pointer_ = 1 - pointer_;
+
+  // An AR of the other port to a held line, while no entry can have been freed since the line was held
+  uint64_t landed_now = bench.scoreboard.landed_lines();
+  while (!held_lines_.empty() && held_lines_.front().cycle + 1 < cycle &&
+         held_lines_.front().landed_before != landed_before_)
+    held_lines_.pop_front();
+  for (int port = 0; port < kPorts; port++) {
+    const UpstreamPins& up = bench.pins(port);
+    if (!(up.arvalid && up.arready)) continue;
+    std::vector<uint64_t> addresses = beat_addresses(up.araddr, up.arlen, up.arsize, up.arburst);
+    for (const HeldLine& held : held_lines_) {
+      if (held.port == port || held.cycle >= cycle) continue;
+      if (held.cycle + 1 < cycle && held.landed_before != landed_before_) continue;
+      bool touches = false;
+      for (uint64_t address : addresses) touches |= ((address >> 6) & kLineAddrMask) == held.line_addr;
+      if (touches) hit(ar_waits_held_line_);
+    }
+  }
+  unlanded_before_ = bench.scoreboard.unlanded();
+  landed_before_ = landed_now;
 }
 
 void CoverPoints::sample_apb(Bench& bench) {

@@ -8,6 +8,7 @@
 
 #include "reference_model.h"
 #include "spec.h"
+#include "upstream.h"
 
 namespace bss {
 
@@ -42,6 +43,7 @@ class CoverPoints {
   void sample_memory(Bench& bench);
   void on_memory_write(Bench& bench, uint64_t line_addr);
   void sample_ecc(Bench& bench);
+  void sample_both_ports(Bench& bench);
 
   std::vector<std::string> names_;
   std::vector<uint64_t> counts_;
@@ -63,6 +65,7 @@ class CoverPoints {
   int ecc_apb_read_[2], ecc_flag_clear_[2], ecc_counter_clear_[2], ecc_irq_[2];
   int ecc_inject_applied_, ecc_inject_left_pending_;
   int regulator_throttled_, regulator_load_;
+  int both_ports_w_, held_line_[kPorts], ar_waits_held_line_, r_beat_port_1_;
   uint64_t regulator_loads_seen_ = 0;
 
   // PORT STATE
@@ -84,6 +87,22 @@ class CoverPoints {
   uint64_t first_beat_cycle_ = UINT64_MAX;
   uint8_t first_beat_id_ = 0;
   EccObserved ecc_seen_;
+
+  // BOTH PORTS
+  struct HeldLine {
+    int port;
+    uint64_t line_addr;
+    uint64_t cycle;
+    uint64_t landed_before;  // lines landed by the end of the cycle before
+  };
+  std::deque<HeldLine> held_lines_;
+  int pointer_ = 0;
+  bool port_w_[kPorts] = {};
+  bool port_next_first_[kPorts] = {true, true};
+  bool port_blocked_[kPorts] = {};  // WREADY low on a beat that does not open a burst
+  uint64_t port_serial_[kPorts] = {1, 1};
+  uint64_t unlanded_before_ = 0;
+  uint64_t landed_before_ = 0;
 };
 
 CoverPoints& coverpoints();
