@@ -162,6 +162,15 @@ reg_turn_on               a partition turned on by a commit starts full, each ti
 reg_period_edges          PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
 reg_registers             regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
 reg_reset_traffic         reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
+dual_same_line_same_cycle one line written by both ports in one cycle, eight times, and a cycle apart      Where the ports meet
+dual_same_awid            one AWID on both ports with one port's lines slow, B order kept per port only    B responses, Where the ports meet
+dual_read_held            an AR to a line held in the other port's holding register behind a full tracker  Read path, Ingress arbitration
+dual_release_held         a held line as the last old-epoch acceptance, release measured, both ports busy  Reconfiguration, Ingress arbitration
+dual_equal_arid           equal ARIDs on both ports under R backpressure, every beat to its own port       Read path, Memory port
+dual_errlog_ports         sideband, memory and slice errors of both ports, PORT, a rule on AWID alone      Error log, Classification key
+dual_rready_stall         one port holds RREADY low for 200 cycles, the other port's read stall measured   Read path
+dual_reset_mid_traffic    reset with both ports busy, AW, W and AR of both taken when INIT_DONE reads 1    Clock and reset
+dual_first_access         AXI offered on each port and on both in the first cycle out of reset             Clock and reset
 ========================= ================================================================================ =======================================
 
 The regulated stream uses a refill period of 128 cycles. Each partition gets RATE of 1.25 times its share of the stream's tags, times 128 lines, rounded up and at least 1, and BURST of 16 or RATE if that is larger. A partition's share of tags is its share of lines, because bursts pick their tag uniformly and their length independently, and counting one line per cycle gives a RATE above the specification's minimum at any acceptance. BURST is kept at or above RATE, because a smaller bucket caps the rate at BURST lines per period.
@@ -169,6 +178,14 @@ The regulated stream uses a refill period of 128 cycles. Each partition gets RAT
 ``random_regulator`` draws a period of 0 or 1, 2 to 8, 9 to 200, 1,000 to 4,000 or near 65,535, and RATE and BURST of 0, 1, small, medium, large and near 4,095. At each commit it changes up to eight partitions, toggling the enable of some, and it reads ``REGULATOR_EMPTY`` and some ``THROTTLE_COUNT`` registers under traffic and clears some of them.
 
 The directed ``reg_`` tests check the regulators against a bound of their own as well as against the model. Between two stashes of one bucket whose lines were accepted n cycles apart, the bucket can have given at most BURST tokens plus RATE for each of the n / PERIOD + 1 refills that fit, so no run of stashes may exceed that. Where a test knows the bucket exactly (a turn-on loads BURST, and PERIOD 65535 or RATE 0 adds nothing within the test), it expects the exact number of stashes, and every other line must count in both ``THROTTLE_COUNT`` and ``FALLBACK_COUNT``. A line of an unregulated partition is expected on a slice only if it landed before the next commit, because the drain of that commit may redirect it to memory.
+
+The ``dual_`` tests drive both upstream ports. A held line is not seen at the ports, so they mark a line as held only where the ports prove it:
+
+- two lines are accepted in one cycle, and the line is the one the round-robin pointer does not name,
+- 128 lines accepted in earlier cycles have not landed when the line is accepted, because every such line holds a tracker entry or a holding register,
+- the other port took a W in the cycle before and, in the line's cycle, holds WREADY low on a beat that does not open a burst, so its line is still held and ranks first.
+
+The tests follow the pointer themselves from the W handshakes (port 0 after reset, the other port after every cycle in which both ports accept), and expect landing order, the image and the order of log entries from it. ``dual_read_held`` holds memory B back with a write latency of 600 cycles while 128 memory writes of one port fill the tracker, so nothing lands until the other port's W has been held and the AR has been taken. ``dual_release_held`` commits under both ports saturated, four rounds with mixed lines and four with memory lines only, which keeps the tracker full. It fails unless the last old-epoch acceptance is shown held in at least one round of each kind.
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
@@ -285,6 +302,10 @@ ecc_counter_clear_<flag>    a write clears a nonzero ECC counter (corrected, unc
 ecc_irq_<flag>              irq rises while that ECC cause is set and enabled (corrected, uncorrectable)
 regulator_throttled         a stash line that the model throttles for certain is written to memory
 regulator_load              the regulator's bank switches and loads the bucket of a newly enabled partition
+both_ports_w                both ports take a W in one cycle
+held_line_port_<p>          a line of port p is shown held, by the rules of the ``dual_`` tests (0, 1)
+ar_waits_held_line          an AR is taken while a line of the other port to one of its lines is shown held
+r_beat_port_1               an R beat is taken on port 1
 =========================== =====================================================================================
 
 Mutants
