@@ -14,8 +14,6 @@ constexpr uint16_t kPortRid[kPorts] = {0x0155, 0x0A2B};  // disjoint, as one PCI
 constexpr uint64_t kFullStrobe = ~uint64_t(0);
 
 // PORT ACCESS
-UpstreamMaster& master(Bench& bench, int port) { return bench.axi[port]; }
-
 BurstRequest line_on(int port, uint8_t awid, uint64_t line_addr, int tag, int beats = 1) {
   BurstRequest burst = line_burst(awid, line_addr, tag, beats);
   burst.user.rid = kPortRid[port];
@@ -24,8 +22,8 @@ BurstRequest line_on(int port, uint8_t awid, uint64_t line_addr, int tag, int be
 
 // Serial of the burst's first line
 uint64_t send_on(Bench& bench, int port, const BurstRequest& burst) {
-  uint64_t serial = master(bench, port).next_serial();
-  master(bench, port).write(burst);
+  uint64_t serial = bench.axi[port].next_serial();
+  bench.axi[port].write(burst);
   return serial;
 }
 
@@ -102,10 +100,10 @@ class Trace {
   }
 
   // First acceptance of a port at or after a cycle
-  const Acceptance* accepted(int port_index, uint64_t from) const {
+  Acceptance accepted(int port_index, uint64_t from) const {
     for (const Acceptance& acceptance : acceptances)
-      if (acceptance.port == port_index && acceptance.cycle >= from) return &acceptance;
-    return nullptr;
+      if (acceptance.port == port_index && acceptance.cycle >= from) return acceptance;
+    return Acceptance{kNever, port_index, false, "not seen"};
   }
 
  private:
@@ -286,7 +284,6 @@ std::vector<uint64_t> fill_tracker(Bench& bench, int port, int first_page) {
   return serials;
 }
 
-// The same bank as steering_bank, with slices of fixed latency
 void slice_latency(Bench& bench, int slice, int cycles) {
   bench.slices.slice[slice].config.latency_min = cycles;
   bench.slices.slice[slice].config.latency_max = cycles;
@@ -314,12 +311,14 @@ BSS_TEST(dual_same_line_same_cycle) {
   struct Pair {
     int tag[kPorts];
     bool same_id;
+    bool nack;  // the first line's stash is NACKed and written to memory
   };
   const Pair pairs[] = {
-      {{slice_tag(slow), kMemoryTag}, false},       {{kMemoryTag, slice_tag(fast)}, false},
-      {{slice_tag(slow), slice_tag(fast)}, true},   {{slice_tag(fast), slice_tag(slow)}, false},
-      {{slice_tag(slow), slice_tag(slow)}, false},  {{kMemoryTag, kMemoryTag}, true},
-      {{slice_tag(fast), kMemoryTag}, false},       {{slice_tag(slow), slice_tag(fast)}, false},
+      {{slice_tag(slow), kMemoryTag}, false, false},      {{kMemoryTag, slice_tag(fast)}, false, false},
+      {{slice_tag(slow), slice_tag(fast)}, true, false},  {{slice_tag(fast), slice_tag(slow)}, false, false},
+      {{slice_tag(slow), slice_tag(slow)}, false, false}, {{kMemoryTag, kMemoryTag}, true, false},
+      {{slice_tag(fast), kMemoryTag}, false, false},      {{slice_tag(slow), slice_tag(fast)}, false, false},
+      {{slice_tag(slow), slice_tag(fast)}, false, true},  {{slice_tag(slow), slice_tag(slow)}, true, true},
   };
   int first_port_seen[kPorts] = {0, 0};
   int round = 0;
@@ -328,6 +327,7 @@ BSS_TEST(dual_same_line_same_cycle) {
     uint64_t line = page_line(2000 + round, 7);
     int winner = trace.pointer;
     uint64_t serial[kPorts];
+    if (pair.nack) watch.nack_lines[slow].insert(line);
     for (int p = 0; p < kPorts; p++) {
       int tag = pair.tag[p == winner ? 0 : 1];
       serial[p] = send_on(bench, p, line_on(p, uint8_t(pair.same_id ? 0x40 : 0x40 + p), line, tag));
@@ -420,9 +420,10 @@ BSS_TEST(dual_same_line_same_cycle) {
   std::vector<IssuedRead> reads[kPorts];
   for (int r = 1; r <= round; r++) {
     for (int p = 0; p < kPorts; p++) {
-      uint64_t line = page_line(2000 + r, r <= 8 ? 7 : r <= 12 ? 9 : 20);
-      ReadRequest read = read_of(line, r > 12 ? 1 : 0, uint8_t(r));
-      master(bench, p).read(read);
+      int pairs_end = int(sizeof(pairs) / sizeof(pairs[0]));
+      uint64_t line = page_line(2000 + r, r <= pairs_end ? 7 : r <= pairs_end + 4 ? 9 : 20);
+      ReadRequest read = read_of(line, r > pairs_end + 4 ? 1 : 0, uint8_t(r));
+      bench.axi[p].read(read);
       reads[p].push_back(IssuedRead{read});
     }
   }
@@ -531,26 +532,33 @@ BSS_TEST(dual_read_held) {
       check(bench.scoreboard.unlanded() == size_t(kTrackerEntries), "round %d: %zu lines in flight after the fill",
             round, bench.scoreboard.unlanded());
 
-      // A W on the other port is held, and the same port's next W waits behind it
+      // A W on the other port is held, and the same port's next W waits behind it. The AR on the filling
+      // port follows one or three cycles after the W, while nothing has landed.
       uint64_t landed_before = bench.scoreboard.landed_lines();
-      uint64_t held = send_on(bench, other, line_on(other, 0x51, line, target));
-      uint64_t after = send_on(bench, other, line_on(other, 0x52, page_line(2300 + round, 40), kMemoryTag));
-      bench.wait_until([&] { return bench.scoreboard.record(held) != nullptr; }, 100, "held W accepted");
-      const Acceptance* held_acceptance = trace.accepted(other, history(bench, held).accept_cycle);
-      check(held_acceptance && held_acceptance->held, "round %d: the W to the line was not held (%s)", round,
-            held_acceptance ? held_acceptance->reason : "not seen");
-      expected.write(line, held);
-
-      // The AR on the filling port, while nothing has landed
-      bench.step(2);
+      uint64_t h = bench.cycle() + 2;
+      uint64_t delay = round % 2 ? 1 : 3;
+      uint64_t held = 0;
+      uint64_t after = 0;
       ReadRequest read = read_of(line - 1, 2, 0x33);
-      size_t ar_before = trace.port[filler].ar_cycles.size();
       std::vector<IssuedRead> reads{IssuedRead{read}};
+      size_t ar_before = trace.port[filler].ar_cycles.size();
       size_t beats_before = trace.port[filler].r.size();
-      master(bench, filler).read(read);
+      watch.at(h, [&, other, line, target, round] {
+        held = send_on(bench, other, line_on(other, 0x51, line, target));
+        after = send_on(bench, other, line_on(other, 0x52, page_line(2300 + round, 40), kMemoryTag));
+      });
+      watch.at(h + delay, [&, filler] { bench.axi[filler].read(read); });
+      step_to(bench, h + delay + 1);
       bench.wait_until([&] { return trace.port[filler].ar_cycles.size() > ar_before; }, 50, "AR accepted");
+      Acceptance held_acceptance = trace.accepted(other, h);
+      check(held_acceptance.held && held_acceptance.cycle == h,
+            "round %d: the W to the line offered in %llu was not held in that cycle (%s)", round, ull(h),
+            held_acceptance.reason);
+      check(trace.port[filler].ar_cycles.size() > ar_before && trace.port[filler].ar_cycles[ar_before] == h + delay,
+            "round %d: AR offered in %llu not taken in that cycle", round, ull(h + delay));
       check(bench.scoreboard.landed_lines() == landed_before, "round %d: a line landed before the AR was taken",
             round);
+      expected.write(line, held);
 
       // Memory goes on at the end of the held latency
       settle(bench, 20000);
@@ -575,11 +583,65 @@ BSS_TEST(dual_read_held) {
                               "read of the held line");
         report().info("round %d: %s W held from %llu (%s), %s AR taken %llu, line landed on %d in %llu, AR "
                       "forwarded %llu, read %s",
-                      round, port_name(other), ull(held_line.accept_cycle),
-                      held_acceptance ? held_acceptance->reason : "not seen", port_name(filler), ull(ar_cycle),
-                      held_line.channel, ull(held_line.land_cycle), ull(forwarded),
+                      round, port_name(other), ull(held_line.accept_cycle), held_acceptance.reason, port_name(filler),
+                      ull(ar_cycle), held_line.channel, ull(held_line.land_cycle), ull(forwarded),
                       bad ? "returned old data" : "returned the new data");
       }
+    }
+  }
+
+  // Held for a cycle by the pointer
+  // Both ports write in one cycle, and the port that wins reads the losing line zero to three cycles later.
+  // The losing line goes to a slow slice, so a read that does not wait finds the old data.
+  slice_latency(bench, 6, 60);
+  for (int delay = 0; delay <= 3; delay++) {
+    for (int pass = 0; pass < kPorts; pass++) {
+      round++;
+      int winner = trace.pointer;
+      int loser = 1 - winner;
+      uint64_t line = page_line(2300 + round, 33);
+      uint64_t h = bench.cycle() + 2;
+      uint64_t serial[kPorts] = {};
+      ReadRequest read = read_of(line, 0, 0x34);
+      std::vector<IssuedRead> reads{IssuedRead{read}};
+      size_t ar_before = trace.port[winner].ar_cycles.size();
+      size_t beats_before = trace.port[winner].r.size();
+      watch.at(h, [&, winner, loser, line, round] {
+        serial[winner] = send_on(bench, winner, line_on(winner, 0x53, page_line(2300 + round, 50), kMemoryTag));
+        serial[loser] = send_on(bench, loser, line_on(loser, 0x53, line, slice_tag(6)));
+      });
+      watch.at(h + uint64_t(delay), [&, winner] { bench.axi[winner].read(read); });
+      step_to(bench, h + uint64_t(delay) + 1);
+      settle(bench);
+
+      Acceptance held_acceptance = trace.accepted(loser, h);
+      const LineRecord& held_line = history(bench, serial[loser]);
+      uint64_t ar_cycle = trace.port[winner].ar_cycles.size() > ar_before ? trace.port[winner].ar_cycles[ar_before]
+                                                                         : kNever;
+      check(held_acceptance.held && held_acceptance.cycle == h && ar_cycle == h + uint64_t(delay),
+            "round %d: W offered in %llu taken in %llu (%s), AR offered %d cycles later taken in %llu", round, ull(h),
+            ull(held_acceptance.cycle), held_acceptance.reason, delay, ull(ar_cycle));
+      uint64_t forwarded = kNever;
+      for (const Forwarded& forward : trace.memory_reads)
+        if (forward.cycle >= ar_cycle && forward.addr == (read.addr & kAddrMask) && (forward.id & 0xFF) == read.arid) {
+          forwarded = forward.cycle;
+          break;
+        }
+
+      // In the W cycle the AR may or may not wait, so there the data follows the cycle it reached memory
+      bool waited = forwarded != kNever && forwarded > held_line.land_cycle;
+      bool new_data = forwarded != kNever && forwarded >= held_line.land_cycle;
+      check(delay == 0 || waited, "round %d: AR taken %d cycles after the W went to memory in %llu, the held line "
+            "landed in %llu", round, delay, ull(forwarded), ull(held_line.land_cycle));
+      if (new_data) expected.write(line, serial[loser]);
+      int bad = check_reads(beats_since(trace.port[winner], beats_before), winner, reads, expected,
+                            "read of a line that lost the pointer");
+      if (!new_data) expected.write(line, serial[loser]);
+      report().info("round %d: %s W taken %llu (%s), %s AR taken %llu, line landed in %llu, AR forwarded %llu, "
+                    "read %s",
+                    round, port_name(loser), ull(held_acceptance.cycle), held_acceptance.reason, port_name(winner),
+                    ull(ar_cycle), ull(held_line.land_cycle), ull(forwarded),
+                    bad ? "wrong" : new_data ? "the new data" : "the old data");
     }
   }
   verdict("dual_read_held");
@@ -601,10 +663,10 @@ BSS_TEST(dual_release_held) {
   trace.extra = [&](uint64_t) {
     if (!feeding) return;
     for (int p = 0; p < kPorts; p++) {
-      while (master(bench, p).queued_bursts() < 4) {
+      while (bench.axi[p].queued_bursts() < 4) {
         int tag = memory_only || bench.rng.chance(0.3) ? kMemoryTag : slice_tag(int(bench.rng.range(0, 15)));
         uint64_t line = (next_page++ << 6) | uint64_t(bench.rng.range(0, 60));
-        master(bench, p).write(line_on(p, uint8_t(bench.rng.range(0, 255)), line, tag, 4));
+        bench.axi[p].write(line_on(p, uint8_t(bench.rng.range(0, 255)), line, tag, 4));
       }
     }
   };
@@ -674,20 +736,20 @@ BSS_TEST(dual_equal_arid) {
   bench.memory.config.r_gap = 0.3;
   bench.memory.config.read_latency_min = 5;
   bench.memory.config.read_latency_max = 60;
-  for (int p = 0; p < kPorts; p++) master(bench, p).config.rready = 0.7;
+  for (int p = 0; p < kPorts; p++) bench.axi[p].config.rready = 0.7;
   std::vector<IssuedRead> reads[kPorts];
   for (int i = 0; i < 40; i++) {
     uint8_t arid = uint8_t(i % 3);
     for (int p = 0; p < kPorts; p++) {
       int start = int(bench.rng.range(0, lines_per_page - 4));
       ReadRequest read = read_of(page_line(2500 + p, start), int(bench.rng.range(0, 3)), arid);
-      master(bench, p).read(read);
+      bench.axi[p].read(read);
       reads[p].push_back(IssuedRead{read});
     }
     bench.step(uint64_t(bench.rng.range(0, 3)));
   }
   settle(bench, 40000);
-  for (int p = 0; p < kPorts; p++) master(bench, p).config.rready = 1.0;
+  for (int p = 0; p < kPorts; p++) bench.axi[p].config.rready = 1.0;
 
   int bad = 0;
   for (int p = 0; p < kPorts; p++) bad += check_reads(trace.port[p], p, reads[p], expected, "equal ARIDs");
@@ -854,31 +916,32 @@ BSS_TEST(dual_rready_stall) {
     uint64_t ar_stall_before = trace.port[other].ar_stall_cycles;
 
     // Baseline: the other port alone
+    UpstreamStats stats_before = bench.stats(other);
     uint64_t baseline_start = bench.cycle();
     for (int i = 0; i < 4; i++) {
       ReadRequest read = read_of(page_line(2700 + other, 4 * i), 1, uint8_t(0x10 + i));
-      master(bench, other).read(read);
+      bench.axi[other].read(read);
       reads[other].push_back(IssuedRead{read});
     }
     settle(bench);
     uint64_t baseline = bench.cycle() - baseline_start;
 
     // Reads pending on the stalled port, then the other port's reads behind them
-    master(bench, stalled).config.rready = 0;
+    bench.axi[stalled].config.rready = 0;
     for (int i = 0; i < 4; i++) {
       ReadRequest read = read_of(page_line(2700 + stalled, 8 * i), 3, uint8_t(0x20 + i));
-      master(bench, stalled).read(read);
+      bench.axi[stalled].read(read);
       reads[stalled].push_back(IssuedRead{read});
     }
     bench.wait_until([&] { return bench.pins(stalled).rvalid != 0; }, 200, "read data pending");
     uint64_t stall_start = bench.cycle();
     for (int i = 0; i < 12; i++) {
       ReadRequest read = read_of(page_line(2700 + other, 2 * i), 1, uint8_t(0x30 + i % 4));
-      master(bench, other).read(read);
+      bench.axi[other].read(read);
       reads[other].push_back(IssuedRead{read});
     }
     step_to(bench, stall_start + stall_cycles);
-    master(bench, stalled).config.rready = 1.0;
+    bench.axi[stalled].config.rready = 1.0;
     uint64_t stall_end = bench.cycle();
     settle(bench);
 
@@ -899,11 +962,13 @@ BSS_TEST(dual_rready_stall) {
       if (beat.cycle > stall_start) first_after = std::min(first_after, beat.cycle);
     check(last_done != 0 && last_done <= stall_end + after_limit,
           "%s reads done by cycle %llu, the stall ended in %llu", port_name(other), ull(last_done), ull(stall_end));
+    UpstreamStats window = bench.stats(other) - stats_before;
     report().info("measured read stall of %s while %s holds RREADY low for %llu cycles: first R beat %llu cycles "
-                  "after the stall began, reads done %llu cycles after it ended (%d of 12 during it), ARREADY low "
-                  "for %llu cycles with ARVALID high; %llu cycles for four reads alone, %d wrong beats",
+                  "after the stall began, %llu cycles with a beat waiting behind the stalled port, reads done %llu "
+                  "cycles after it ended (%d of 12 during it), ARREADY low for %llu cycles with ARVALID high; %llu "
+                  "cycles for four reads alone, %d wrong beats",
                   port_name(other), port_name(stalled), ull(stall_cycles),
-                  first_after == kNever ? 0 : ull(first_after - stall_start),
+                  first_after == kNever ? 0 : ull(first_after - stall_start), ull(window.r_blocked_cycles),
                   last_done >= stall_end ? ull(last_done - stall_end) : 0ull, done_in_stall,
                   ull(trace.port[other].ar_stall_cycles - ar_stall_before), ull(baseline), bad);
   }
@@ -928,11 +993,11 @@ BSS_TEST(dual_reset_mid_traffic) {
   trace.extra = [&](uint64_t) {
     if (!feeding) return;
     for (int p = 0; p < kPorts; p++) {
-      if (master(bench, p).queued_bursts() >= 4) continue;
+      if (bench.axi[p].queued_bursts() >= 4) continue;
       BurstRequest burst = make_burst(profile, bench.rng);
       burst.user.rid = kPortRid[p];
-      master(bench, p).write(burst);
-      if (bench.rng.chance(profile.read_chance)) master(bench, p).read(make_read(profile, bench.rng));
+      bench.axi[p].write(burst);
+      if (bench.rng.chance(profile.read_chance)) bench.axi[p].read(make_read(profile, bench.rng));
     }
   };
 
@@ -971,7 +1036,7 @@ BSS_TEST(dual_reset_mid_traffic) {
     for (int p = 0; p < kPorts; p++) {
       serial[p] = send_on(bench, p, line_on(p, uint8_t(p), line, p == 0 ? slice_tag(4) : kMemoryTag));
       ReadRequest read = read_of(page_line(2810 + round, 8 * p), 0, 0x11);
-      master(bench, p).read(read);
+      bench.axi[p].read(read);
       reads[p].push_back(IssuedRead{read});
     }
 
@@ -1063,7 +1128,7 @@ BSS_TEST(dual_first_access) {
         if (!((users[round] >> p) & 1)) continue;
         serial[p] = send_on(bench, p, line_on(p, uint8_t(p), line, p == 0 ? slice_tag(4) : kMemoryTag));
         ReadRequest read = read_of(page_line(2920 + round, 8 * p), 0, 0x12);
-        master(bench, p).read(read);
+        bench.axi[p].read(read);
         reads[p].push_back(IssuedRead{read});
       }
     });
