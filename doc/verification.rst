@@ -8,10 +8,10 @@ Testbench
 
 The testbench steps the clock one cycle at a time. In every cycle the agents drive their inputs, the model is evaluated, and every handshake of that cycle is sampled before the rising edge. The bench contains:
 
-- an upstream AXI4 master with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, random B and R backpressure, and BREADY stalls of random length,
+- two upstream AXI4 masters, one on each port, each with its own configuration and statistics, with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, random B and R backpressure, and BREADY stalls of random length,
 - an APB4 master with random PSTRB and PPROT, whose every access is checked by the reference model,
 - 16 slice models with random ready, in-order responses after a latency range, random NACKs that follow the go-back-N rule, credit returns after a random delay, and injected protocol errors,
-- a memory model (AXI4 slave) with random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served from one memory image that slice ACKs and memory B responses both write,
+- a memory model (AXI4 slave) with 9-bit IDs, random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served in AR order from one memory image that slice ACKs and memory B responses both write, each R beat carrying the RID of its AR,
 - a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
 
 Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset. A tag-table transfer begun in reset also waits for the sweep, so it must complete no earlier than that cycle and within 300 cycles of the release.
@@ -20,15 +20,30 @@ Every W beat carries a data signature derived from a serial number, so each slic
 
 A test is a function of the bench, registered with ``BSS_TEST(name)`` in a file under ``dv/tests``, and listed in ``dv/tests/list.txt`` as ``name seed``. The bench offers a small API: ``start``, ``configure`` and ``load_shadow`` for tables, ``commit``, ``send`` and ``read_lines`` for traffic, ``step``, ``wait_until`` and ``drain``, ``read`` and ``write`` for registers, and the slice and memory configurations with their fault injection. Flops start from random values seeded by the test seed. After the test function returns, the bench drains all traffic, pops the whole error log and reads every counter, so every test ends with these checks.
 
+A single-port test drives ``upstream()`` and reads ``pins()``, which name port 0 unless the run gives another port. A list line ``name seed port=1`` runs the test on port 1 with port 0 idle (``+port=1`` on the command line, and ``name_port1.seed`` in the results). A test of both ports drives ``axi[0]`` and ``axi[1]`` directly, or ``stream_ports`` with a traffic profile for each port, and gives the ports disjoint requester IDs with ``rid_base``. Both masters draw line serials from one counter, so every line of a run keeps its own signature. ``stats(port)`` returns the running counts of a port, and the difference of two snapshots covers a window:
+
+====================== ================================================================================
+count                  counted in every cycle with
+====================== ================================================================================
+``w_handshakes``       a W handshake
+``w_stall_cycles``     WVALID high and WREADY low
+``aw_handshakes``      an AW handshake
+``b_handshakes``       a B handshake
+``ar_handshakes``      an AR handshake
+``r_beats``            an R handshake
+``r_stall_cycles``     RVALID high and RREADY low
+``r_blocked_cycles``   an R beat of this port ready in the memory model behind a beat of the other port that its RREADY holds
+====================== ================================================================================
+
 Reference model
 ---------------
 
-The model holds both banks of every table and mirrors each APB access in the cycle of its access phase. A COMMIT in cycle t flips the active bank, so a line takes the old epoch when its W handshake is in cycle t or earlier. For every line the model computes the decision from its own epoch's tables: the tag index by mode, malformed sideband, the action and reserved action, the slice, the effective way mask, and the credit check with memory or donor fallback.
+The model holds both banks of every table and mirrors each APB access in the cycle of its access phase. A COMMIT in cycle t flips the active bank, so a line takes the old epoch when its W handshake is in cycle t or earlier, on either port. For every line the model records its port and computes the decision from its own epoch's tables: the tag index by mode, malformed sideband, the action and reserved action, the slice, the effective way mask, and the credit check with memory or donor fallback.
 
-Credits are kept per (slice, partition) pair as a lower and an upper bound, because some returns are only known within a window. The model decides a line four cycles after its acceptance, when every return that the line may see has been observed:
+Credits are kept per (slice, partition) pair as a lower and an upper bound, because some returns are only known within a window. The model decides a line four cycles after its entry cycle (see Entry cycles), when every return that the line may see has been observed:
 
-- a credit-port return in cycle c counts for lines accepted in cycle c-2 or later,
-- a NACK in cycle t counts for lines accepted in cycle t or later and may count for lines accepted in cycles t-4 to t-1,
+- a credit-port return in cycle c counts for lines with entry cycle c-2 or later,
+- a NACK in cycle t counts for lines with entry cycle t or later and may count for lines with entry cycles t-4 to t-1,
 - a stash that may be redirected holds its credit as uncertain from the commit until eight cycles after its memory write.
 
 Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock, PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle.
@@ -41,12 +56,33 @@ The lock holds until the cycle L in which the last old-epoch line becomes final,
 
 While some old-epoch line has not yet shown its final path, the lock is certainly held if any such line must still reach a slice or is still in the lookup stages, if more than four writes would have to be held unseen, or if no write can have been picked unseen since the memory port last went quiet. Otherwise a read may show either. A read or an accepted shadow access, COMMIT or COMMIT_DONE interrupt that shows the lock clear ends the window, and every old-epoch line that had not shown its path must then be a memory write. ``OLD_INFLIGHT`` is checked against the lines that are certainly not final and those that may not be final in the last four cycles. Counters are checked as a range: an event counts from its cycle (the ACK, the decision, the NACK, or a redirect no later than the memory write) and must show within 8 cycles, and a line whose fallback partition is not yet known widens the upper bound.
 
+Entry cycles
+~~~~~~~~~~~~
+
+Acceptance order across the ports follows the acceptance cycles, and the testbench samples the two ports' W handshakes of a cycle with the port that the round-robin pointer names first. The model keeps the pointer, which names port 0 after reset and moves after every cycle in which both ports accept a line, and the scoreboard's ordering checks see the lines in that order.
+
+Classification timing counts from a line's entry cycle, so the model keeps a window for it. The low end comes from the arbitration rule with a free tracker entry: the acceptance cycle, or the cycle after the low end of the line before, whichever is later. While the tracker surely has a free entry, the line enters exactly there, and the high end follows from the line before in the same way. The specification does not say when an entry is freed after its line lands, so we take the tracker to have a free entry when fewer than 128 lines are in flight, counting a landed line for 32 cycles after its landing. Otherwise the window stays open until the ports close it:
+
+- WREADY of the line's port high in a later cycle c puts the entry no later than c-1, and so does another acceptance on that port,
+- the line's first slice or memory request in cycle f puts it no later than f-8,
+- the next line's high end, less one, bounds it too,
+- WREADY low in cycle c while the port offers a W beat whose AW was taken earlier, with a burst record free for a first beat, puts it no earlier than c.
+
+Bounds that cross are reported as errors, and so is WREADY low under those conditions after the port's last line must have entered. A line is decided once its window is closed and four cycles have passed since its high end. Where the outcome depends on where the entry lies in the window, it stays open through the existing mechanisms:
+
+- Credits. The line may see every return that becomes visible up to the high end, and surely sees those visible by the low end, so the used count lies between the lower bound at the high end and the upper bound at the low end.
+- Shrink. An old-epoch stash whose high end plus four is after the commit cycle may go to memory.
+- Regulators. The regulator is held at the low end plus four until the line can be decided. A refill in the window may fill an empty bucket, so an empty bucket does not rule out a stash there, and the line's take leaves the low end of its count at zero, because a later take can lose a refill clipped at BURST. Counter events count from the high end plus four.
+- Counters. While the regulator is held, ``REGULATOR_EMPTY`` reads are not checked, and every undecided stash line that may already be decided raises the upper bounds of ``FALLBACK_COUNT`` (entry and donor partition) and ``THROTTLE_COUNT``.
+
+The lock and the memory pick bounds count the decision from the low end plus four. An ECC lookup may show in ``ECC_STATUS``, the ECC counters and ``irq`` from the low end of its window and must show 12 cycles after the high end. Its log check is ordered against clears and APB reads at the low end, which is exact for every line whose window is closed at acceptance but not for a line held for a full tracker.
+
 Tag-table ECC
 ~~~~~~~~~~~~~
 
 The model stores every tag word of both banks as a 39-bit codeword, with C0 and C1 inverted as the block stores them, and a reset leaves every word at 0x03_0000_0000. A ``TAG_ENTRY`` write that takes effect stores the entry with check bits from its own encoder, built from the specification's mask table, XORed with the pending injection mask, which it then clears. A write refused by the lock leaves the mask pending. The decoder follows the specification's syndrome rule, so a word with any number of flipped bits gets the outcome the block must give. A line that uses an entry is decoded with its epoch's tables when it is accepted, because those words cannot change while the line is in flight. A corrected word gives the decision of the corrected entry, and an uncorrectable word sends the line to memory with no credit and no partition count.
 
-A line accepted in cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed, and the model resolves each uncorrectable lookup's log check exactly, four cycles after the handshake, from the status left by the end of cycle h+3. The lookup is logged only when UNCORRECTABLE is 0 there, whatever bank and index the status holds. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
+A line with entry cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed, and the model resolves each uncorrectable lookup's log check exactly, four cycles after the entry cycle, from the status left by the end of cycle h+3. The lookup is logged only when UNCORRECTABLE is 0 there, whatever bank and index the status holds. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
 
 - ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` lie between the lookups that are certainly after the last write and certainly shown, and those that may be.
 - Each ``ECC_STATUS`` flag (and bit 2 or 3 of ``IRQ_STATUS``) is 1 when a set after the last W1C of the flag is certainly shown, 0 when no such set can be, and either otherwise. The bank and index must be those of some error that may be the most recent shown.
@@ -61,7 +97,7 @@ Bandwidth regulators
 
 ``REGULATOR[p]`` and ``REFILL_PERIOD`` are held in both of the model's banks with the other shadow registers, so they follow APB writes, the lock and commits like every banked word, and ``ACTIVE_REGULATOR`` and ``ACTIVE_REFILL_PERIOD`` read the active bank. A test sets them in the ``Bank`` that it loads, with ``set_regulator`` and ``set_refill_period``.
 
-The model steps the token counts and the period counter once per cycle, in the specification's order: the line decided in the cycle takes its token, then the regulator's bank switches, then the refill is applied. The regulator's bank is found from the acceptance cycles and epochs of the last four cycles and from the commit cycles, so the switch cycle is exact. A line accepted in cycle h is decided against the counts at the start of cycle h+4, before that cycle's take.
+The model steps the token counts and the period counter once per cycle, in the specification's order: the line decided in the cycle takes its token, then the regulator's bank switches, then the refill is applied. The regulator's bank R(c) is the epoch of the oldest line accepted before cycle c-1 and not decided by the end of c-1, else the bank that a line accepted in c-2 takes, found from the commit cycles. With every entry window closed the switch cycle is exact. Where a window that covers c-1 leaves R(c) open between the two banks, every count enabled in either bank is widened to the range from zero to the larger BURST, and when the two banks' periods differ the period counter is taken as unknown for the rest of the run, so every later cycle may or may not refill. A line with entry cycle h is decided against the counts at the start of cycle h+4, before that cycle's take.
 
 Where the credit bounds leave a decision open, its token is open too. We keep the counts as a set of up to 64 worlds. Each world holds a range for every count and, for each line whose outcome differs between worlds, the outcome it assumed: a stash that took a token of partition q, no token, or throttled. A decision splits a world when the range that it checks holds both zero and nonzero values, so every branch gives one answer. The first request of a line then removes the worlds that assumed another outcome:
 
@@ -84,11 +120,11 @@ Scoreboard
 The scoreboard checks every run as follows.
 
 - Exactly once. Every accepted line must land once, by a slice ACK or a memory B. A second slice request, a memory write of a line that was not NACKed, a request that matches no line in flight, and a request for a line dropped by reset are errors. At the end every line must have landed.
-- Order. Lines with the same AWID or the same line address must land in acceptance order. When two such lines land on one channel, the earlier line's final request must be sent first. Otherwise the later line's final request must not be valid until the cycle after the earlier line landed. Checking each line against its immediate predecessor in both orders is enough, because the rule is transitive.
+- Order. Lines from the same port with the same AWID, or with the same line address from either port, must land in acceptance order. When two such lines land on one channel, the earlier line's final request must be sent first. Otherwise the later line's final request must not be valid until the cycle after the earlier line landed. Checking each line against its immediate predecessor in both orders is enough, because the rule is transitive.
 - One epoch. A slice request must match one of the model's stash options (slice, partition and effective mask) for the line's epoch. A memory write of a line that the model stashes is accepted only where the model allows a credit fallback, or where a redirect is allowed: the line is an unsent old-epoch stash while the bank is locked, and its partition shrank, it waits for an ordered predecessor that may be on another channel, or its port has NACKed since two cycles before the commit. A predecessor that landed up to four cycles earlier still counts, because the block sees a landing a few cycles late. An old-epoch stash for a shrunk partition that first becomes valid after cycle t+2 must be one of the first six requests that its port makes valid after the commit.
 - Release. No old-epoch line becomes valid on a slice port once the lock of its commit was seen clear. A memory write is never first valid sooner than two cycles after the write four places earlier completed its handshakes, or sooner than two cycles after its line's decision or NACK.
-- B responses. Every burst gets one B, after all its lines have landed, in AW order per AWID, with the worst response of its lines. A B is matched to the oldest burst of its BID that has had no B, so a B that overtakes an earlier burst of the same ID shows as an early B or as a wrong BRESP.
-- Reads. An AR must not reach the memory port before every line that it waits for has landed, and the AR fields and the R channel must pass through unchanged.
+- B responses. Every burst gets one B on its own port, after all its lines have landed, in AW order per AWID of that port, with the worst response of its lines. A B is matched to the oldest burst of its port and BID that has had no B, so a B that overtakes an earlier burst of the same ID shows as an early B or as a wrong BRESP. A first beat must not be accepted while the port's 128 burst records are held, each from its burst's first beat until its B handshake.
+- Reads. An AR of either port must not reach the memory port before every line of either port that it waits for has landed. Each port's reads reach the memory port in its AR order, with the port above the ARID and the other AR fields unchanged. Every R beat must appear unchanged, in its cycle, on the port that the top bit of its RID names, with the 8-bit ARID, while the other port's RVALID stays low and ``m_axi_rready`` follows the named port's RREADY.
 - Protocol. Payloads stay stable while valid and not ready, slice tags are unique among outstanding requests, at most 32 requests are outstanding per slice and 64 writes at memory, memory writes are single aligned 64-byte beats, and the go-back-N rule is kept. After a NACK at most six new requests without restart may follow, because a port holds at most six issued requests. The next one must carry restart, and it must wait until every earlier request is answered. Every valid and ready output is low during reset.
 
 Test plan
@@ -162,7 +198,12 @@ reg_turn_on               a partition turned on by a commit starts full, each ti
 reg_period_edges          PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
 reg_registers             regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
 reg_reset_traffic         reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
+random_two_ports          both ports with commits, NACKs, reads and backpressure on one line pool          Upstream AXI4 slave ports, Where the ports meet
+random_two_ports_deep     both ports with the tracker full, so lines wait in the holding registers         Ingress arbitration
+random_ports_regulator    regulators changed by commits under the traffic of both ports                    Bandwidth regulators, Ingress arbitration
 ========================= ================================================================================ =======================================
+
+The lines ``smoke 1 port=1`` and ``random_stream 1 port=1`` run those tests on port 1 with port 0 idle.
 
 The regulated stream uses a refill period of 128 cycles. Each partition gets RATE of 1.25 times its share of the stream's tags, times 128 lines, rounded up and at least 1, and BURST of 16 or RATE if that is larger. A partition's share of tags is its share of lines, because bursts pick their tag uniformly and their length independently, and counting one line per cycle gives a RATE above the specification's minimum at any acceptance. BURST is kept at or above RATE, because a smaller bucket caps the rate at BURST lines per period.
 

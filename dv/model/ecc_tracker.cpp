@@ -35,14 +35,24 @@ void EccTracker::reset() {
 
 // EVENTS
 
-void EccTracker::lookup(uint64_t cycle, Kind kind, int bank, int index, size_t error) {
-  add_set(kind, SetEvent{true, cycle, bank, index, true});
-  counted_[kind].push_back(cycle);
+void EccTracker::lookup(uint64_t cycle, uint64_t late, Kind kind, int bank, int index, size_t error,
+                        uint64_t serial) {
+  add_set(kind, SetEvent{true, cycle, bank, index, true, late, serial});
+  counted_[kind].push_back(Counted{cycle, late, serial});
   if (kind == kUncorrectable) pending_.push_back(PendingLookup{cycle, error});
 }
 
+void EccTracker::settle(uint64_t serial, uint64_t late) {
+  for (int kind = 0; kind < 2; kind++) {
+    for (SetEvent& event : sets_[kind])
+      if (event.lookup && event.serial == serial) event.late = late;
+    for (Counted& counted : counted_[kind])
+      if (counted.serial == serial) counted.late = late;
+  }
+}
+
 void EccTracker::apb_read(uint64_t cycle, Kind kind, int bank, int index, bool certain) {
-  add_set(kind, SetEvent{false, cycle, bank, index, certain});
+  add_set(kind, SetEvent{false, cycle, bank, index, certain, cycle, 0});
   if (kind == kUncorrectable) filter_events_.push_back(FilterEvent{cycle, false, certain});
 }
 
@@ -58,7 +68,8 @@ void EccTracker::status_clear(uint64_t cycle, uint32_t mask) {
 void EccTracker::counter_clear(uint64_t cycle, Kind kind) {
   counter_clear_[kind] = int64_t(cycle);
   auto& counted = counted_[kind];
-  counted.erase(std::remove_if(counted.begin(), counted.end(), [cycle](uint64_t h) { return h + kShowLag <= cycle; }),
+  counted.erase(std::remove_if(counted.begin(), counted.end(),
+                               [cycle](const Counted& h) { return h.late + kShowLag <= cycle; }),
                 counted.end());
 }
 
@@ -70,7 +81,7 @@ void EccTracker::add_set(Kind kind, const SetEvent& event) {
 // ORDER RULES
 
 bool EccTracker::certainly_visible(const SetEvent& event, uint64_t cycle) const {
-  return event.lookup ? event.cycle + kShowLag <= cycle : event.certain && event.cycle < cycle;
+  return event.lookup ? event.late + kShowLag <= cycle : event.certain && event.cycle < cycle;
 }
 
 bool EccTracker::possibly_visible(const SetEvent& event, uint64_t cycle) const { return event.cycle <= cycle; }
@@ -81,13 +92,22 @@ uint64_t EccTracker::update_cycle(const SetEvent& event) {
   return event.lookup ? event.cycle + kLookupUpdate : event.cycle;
 }
 
+uint64_t EccTracker::latest_update(const SetEvent& event) {
+  return event.lookup ? event.late + kLookupUpdate : event.cycle;
+}
+
 bool EccTracker::after_clear(const SetEvent& event, int64_t clear) {
   return event.lookup ? int64_t(update_cycle(event)) >= clear : int64_t(event.cycle) > clear;
 }
 
+bool EccTracker::may_follow_clear(const SetEvent& event, int64_t clear) {
+  return event.lookup ? int64_t(latest_update(event)) >= clear : int64_t(event.cycle) > clear;
+}
+
+// Certainly later: the earliest update of one after the latest of the other
 bool EccTracker::after(const SetEvent& later, const SetEvent& earlier) {
   uint64_t later_cycle = update_cycle(later);
-  uint64_t earlier_cycle = update_cycle(earlier);
+  uint64_t earlier_cycle = latest_update(earlier);
   return later_cycle > earlier_cycle || (later_cycle == earlier_cycle && later.lookup && !earlier.lookup);
 }
 
@@ -111,7 +131,7 @@ Tri EccTracker::flag(Kind kind, uint64_t cycle) const {
     bool certain = false, possible = false;
     for (const SetEvent& event : sets_[kind]) {
       certain |= certainly_visible(event, cycle) && after_clear(event, clear);
-      possible |= possibly_visible(event, cycle) && after_clear(event, clear);
+      possible |= possibly_visible(event, cycle) && may_follow_clear(event, clear);
     }
     return certain ? Tri::kYes : possible ? Tri::kMaybe : Tri::kNo;
   };
@@ -179,9 +199,9 @@ std::string EccTracker::describe_status(uint64_t cycle) const {
 void EccTracker::counter_range(Kind kind, uint64_t cycle, uint64_t* low, uint64_t* high) const {
   int64_t clear = counter_clear_[kind];
   *low = *high = 0;
-  for (uint64_t h : counted_[kind]) {
-    if (int64_t(h) > clear && h + kShowLag <= cycle) (*low)++;
-    if (int64_t(h + kShowLag) > clear && h <= cycle) (*high)++;
+  for (const Counted& h : counted_[kind]) {
+    if (int64_t(h.cycle) > clear && h.late + kShowLag <= cycle) (*low)++;
+    if (int64_t(h.late + kShowLag) > clear && h.cycle <= cycle) (*high)++;
   }
   *low = std::min<uint64_t>(*low, 0xFFFFFFFFu);
   *high = std::min<uint64_t>(*high, 0xFFFFFFFFu);

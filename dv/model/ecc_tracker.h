@@ -32,9 +32,11 @@ class EccTracker {
   void reset();
 
   // EVENTS
-  // A lookup that found a corrected or uncorrectable word, in acceptance order. error is the index of its
-  // expected log entry when uncorrectable.
-  void lookup(uint64_t cycle, Kind kind, int bank, int index, size_t error);
+  // A lookup that found a corrected or uncorrectable word, in acceptance order, by the line with the given
+  // serial. error is the index of its expected log entry when uncorrectable. A line held for a full tracker
+  // knows its entry cycle only from cycle to late (kLateUnknown until settle() gives it).
+  void lookup(uint64_t cycle, uint64_t late, Kind kind, int bank, int index, size_t error, uint64_t serial);
+  void settle(uint64_t serial, uint64_t late);
   // An APB read of a tag word that found an error, applied for certain or only maybe (lock unknown)
   void apb_read(uint64_t cycle, Kind kind, int bank, int index, bool certain);
   void status_clear(uint64_t cycle, uint32_t mask);  // W1C of ECC_STATUS bits [1:0]
@@ -53,6 +55,7 @@ class EccTracker {
 
   static constexpr uint64_t kShowLag = 12;      // a lookup shows in the registers by this many cycles
   static constexpr uint64_t kLookupUpdate = 4;  // a lookup updates the status at the end of C4
+  static constexpr uint64_t kLateUnknown = UINT64_MAX / 4;
 
  private:
   struct SetEvent {
@@ -61,6 +64,14 @@ class EccTracker {
     int bank;
     int index;
     bool certain;
+    uint64_t late;    // a lookup's latest entry cycle
+    uint64_t serial;  // the lookup's line
+  };
+
+  struct Counted {
+    uint64_t cycle;
+    uint64_t late;
+    uint64_t serial;
   };
 
   struct FilterEvent {
@@ -92,7 +103,9 @@ class EccTracker {
   bool certainly_visible(const SetEvent& event, uint64_t cycle) const;
   bool possibly_visible(const SetEvent& event, uint64_t cycle) const;
   static uint64_t update_cycle(const SetEvent& event);
+  static uint64_t latest_update(const SetEvent& event);
   static bool after_clear(const SetEvent& event, int64_t clear);
+  static bool may_follow_clear(const SetEvent& event, int64_t clear);
   static bool after(const SetEvent& later, const SetEvent& earlier);
   void add_set(Kind kind, const SetEvent& event);
   void prune_sets(Kind kind, uint64_t cycle);
@@ -106,7 +119,7 @@ class EccTracker {
   std::vector<SetEvent> sets_[2];
   std::vector<int64_t> clears_[2];  // recent W1C writes of each flag
 
-  std::vector<uint64_t> counted_[2];  // lookups not yet certainly wiped by a counter write
+  std::vector<Counted> counted_[2];  // lookups not yet certainly wiped by a counter write
   int64_t counter_clear_[2] = {INT64_MIN / 2, INT64_MIN / 2};
 
   std::deque<FilterEvent> filter_events_;

@@ -649,7 +649,8 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
       error = errors_.size() - 1;
     }
     EccTracker::Kind kind = uncorrectable ? EccTracker::kUncorrectable : EccTracker::kCorrected;
-    ecc_.lookup(line.entry_low, kind, line.epoch, table.tag_index, error);
+    uint64_t late = line.entry_high == kEntryUnknown ? EccTracker::kLateUnknown : line.entry_high;
+    ecc_.lookup(line.entry_low, late, kind, line.epoch, table.tag_index, error, serial);
     ecc_observed_.lookups[kind][line.epoch]++;
     if (!uncorrectable && banks_[line.epoch].decode_tag(table.tag_index).flipped_bit >= 32)
       ecc_observed_.check_bit_corrected++;
@@ -727,11 +728,16 @@ void ReferenceModel::decide(ModelLine& line) {
   line.decision = decision;
   line.decided = true;
   take_token(line);
+  if (line.table.ecc != EccResult::kClean) ecc_.settle(line.serial, high);
   recent_decided_.push_back(Decided{line.accept_cycle, low + kDecisionLag, high + kDecisionLag, line.epoch});
-  while (recent_decided_.size() > 16) recent_decided_.pop_front();
+  while (recent_decided_.size() > 64) recent_decided_.pop_front();
   have_decided_last_ = true;
   decided_last_low_ = low;
   decided_last_high_ = high;
+  if (undecided_.empty() || undecided_.back() == line.serial) {
+    last_entry_low_ = low;
+    last_entry_high_ = high;
+  }
 
   // FALLBACK_COUNT at the decision, certain or pending
   uint64_t decided = high + kDecisionLag;
@@ -1191,11 +1197,9 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
     }
   } else if (addr == reg::kRegulatorEmpty) {
     // Not checked while an open entry window holds the regulator behind the read
-    if (!write && regulator_cycle_ >= cycle) {
-      if (!regulator_.empty_allows(cycle, prdata))
-        report().error("REGULATOR_EMPTY 0x%08x, expected %s", prdata, regulator_.describe_empty(cycle).c_str());
-      known_bits = 0;
-    }
+    if (!write && regulator_cycle_ >= cycle && !regulator_.empty_allows(cycle, prdata))
+      report().error("REGULATOR_EMPTY 0x%08x, expected %s", prdata, regulator_.describe_empty(cycle).c_str());
+    known_bits = 0;
   } else if (addr >= reg::throttle_count(0) && addr <= reg::throttle_count(kPartitions - 1) && !(addr & 3)) {
     int partition = (addr - reg::throttle_count(0)) / 4;
     if (write) {

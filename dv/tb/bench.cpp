@@ -109,7 +109,7 @@ void Bench::step_once() {
     // WREADY shows the holding register while the rest of its conditions hold
     for (int p = 0; p < kPorts; p++)
       model.observe_wready(p, cycle_, pins_[size_t(p)].wready,
-                           axi[size_t(p)].w_waits_on_hold(scoreboard.open_records(p) < kBurstRecords));
+                           axi[size_t(p)].w_waits_on_hold(scoreboard.record_surely_free(p, cycle_)));
 
     // Two lines accepted in one cycle go in the order that the round-robin pointer gives
     int first = model.pointer();

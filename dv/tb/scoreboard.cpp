@@ -19,6 +19,9 @@ constexpr int kIssuedAtPort = 6;
 // The block may still count a line as waiting for this many cycles after its predecessor landed
 constexpr uint64_t kLandingLag = 4;
 
+// B handshakes this recent may not have freed their burst records yet
+constexpr uint64_t kRecordFreeLag = 4;
+
 unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
 }  // namespace
@@ -46,6 +49,7 @@ void Scoreboard::reset(uint64_t cycle) {
     reads_forwarded_[port] = 0;
     b_offered_[port] = false;
     open_records_[port] = 0;
+    b_cycles_[port].clear();
   }
   ar_offered_ = false;
   progress_cycle_ = cycle;
@@ -158,7 +162,16 @@ void Scoreboard::on_b(int port, uint8_t bid, uint8_t bresp, uint64_t cycle) {
   b_count_++;
   if (burst.resp != kRespOkay) b_error_count_++;
   if (burst.accepted > 0) open_records_[port]--;
+  b_cycles_[port].push_back(cycle);
+  while (b_cycles_[port].size() > 16 || (!b_cycles_[port].empty() && b_cycles_[port].front() + 16 < cycle))
+    b_cycles_[port].pop_front();
   retire_burst(burst_key(port, ordinal));
+}
+
+bool Scoreboard::record_surely_free(int port, uint64_t cycle) const {
+  int recent = 0;
+  for (uint64_t b_cycle : b_cycles_[port]) recent += b_cycle + kRecordFreeLag >= cycle;
+  return open_records_[port] + recent < kBurstRecords;
 }
 
 int Scoreboard::complete_bursts(int port, uint8_t awid) const {
@@ -489,6 +502,11 @@ void Scoreboard::memory_write_seen(MemoryWrite& write, uint64_t cycle) {
     report().error("line %llu written to memory while its request on slice %d was not NACKed", ull(line->serial),
                    line->slice);
     return;
+  }
+  // A line held for a full tracker may be decided only now, so whether it may be redirected is judged now too
+  if (line->slice < 0 && !line->redirect_allowed) {
+    model_.decision(line->serial);
+    update_redirects();
   }
   line->memory = true;
   line->memory_first_valid = std::min(write.aw_first_valid, write.w_first_valid);

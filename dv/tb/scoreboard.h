@@ -53,6 +53,9 @@ class Scoreboard {
   int complete_bursts(int port, uint8_t awid) const;
   // Bursts of the port that hold a burst record: first beat accepted, B not yet accepted
   int open_records(int port) const { return open_records_[port]; }
+  // A record is surely free for a first beat in this cycle. The block may take a few cycles after a B
+  // handshake to free its record, so recent B handshakes still count as held.
+  bool record_surely_free(int port, uint64_t cycle) const;
 
   // Keep LineRecord of every line for the rest of the run
   void keep_history(bool keep) { keep_history_ = keep; }
@@ -232,6 +235,7 @@ class Scoreboard {
   uint8_t b_id_[2] = {0, 0};
   uint8_t b_resp_[2] = {0, 0};
   int open_records_[2] = {0, 0};
+  std::deque<uint64_t> b_cycles_[2];  // recent B handshakes of each port
 
   uint64_t cycle_ = 0;
   uint64_t progress_cycle_ = 0;

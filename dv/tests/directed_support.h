@@ -191,8 +191,10 @@ class Watch {
       sample_memory(top, cycle);
       sample_upstream(bench_.pins(), cycle);
       max_in_flight = std::max(max_in_flight, bench_.scoreboard.unlanded());
-      if (bench_.scoreboard.unlanded() > size_t(kTrackerEntries))
-        report().error("%zu lines in flight, above the 128 the block holds", bench_.scoreboard.unlanded());
+      // The tracker holds 128 lines, and each port's holding register one more
+      if (bench_.scoreboard.unlanded() > size_t(kTrackerEntries + kPorts))
+        report().error("%zu lines in flight, above the 128 the tracker and the two the holding registers hold",
+                       bench_.scoreboard.unlanded());
     }
     bool irq = top->irq;
     if (irq && !irq_prev_) irq_rises.push_back(cycle);

@@ -349,7 +349,7 @@ BSS_TEST(random_two_ports_deep) {
 }
 
 // Regulators that commits change, on both ports, so decisions of held lines meet refills and switches
-BSS_TEST(random_two_ports_regulator) {
+BSS_TEST(random_ports_regulator) {
   StreamOptions options;
   options.both_ports = true;
   options.regulators = true;
