@@ -488,9 +488,11 @@ BSS_TEST(dual_same_awid) {
           port_name(slow_port), ull(behind_line.land_cycle), ull(slow_line.land_cycle));
 
     // The other port's lines are not ordered behind the slow burst, so they must not wait for its slice
-    check(other_line.land_cycle < slow_line.land_cycle,
-          "round %d: %s line landed in %llu, after %s slow line (%llu)", round, port_name(fast_port),
-          ull(other_line.land_cycle), port_name(slow_port), ull(slow_line.land_cycle));
+    const LineRecord& other_memory_line = history(bench, other_memory);
+    check(other_line.land_cycle < slow_line.land_cycle && other_memory_line.land_cycle < slow_line.land_cycle,
+          "round %d: %s lines landed in %llu and %llu, after %s slow line (%llu)", round, port_name(fast_port),
+          ull(other_line.land_cycle), ull(other_memory_line.land_cycle), port_name(slow_port),
+          ull(slow_line.land_cycle));
     check(other_b.cycle < slow_b.cycle && other_memory_b.cycle < slow_b.cycle,
           "round %d: %s B in %llu and %llu, not before %s B of the earlier burst in %llu", round,
           port_name(fast_port), ull(other_b.cycle), ull(other_memory_b.cycle), port_name(slow_port),
