@@ -89,7 +89,6 @@ class Trace {
   PortLog port[kPorts];
   std::vector<Forwarded> memory_reads;
   std::vector<Acceptance> acceptances;
-  std::vector<uint64_t> both_cycles;  // cycles in which both ports took a W
   int pointer = 0;                    // port the round-robin pointer names in the next cycle
   std::function<void(uint64_t)> extra;
 
@@ -150,10 +149,7 @@ class Trace {
     // Every accepted line that has not landed holds a tracker entry or a holding register, so a line that
     // finds 128 earlier lines unlanded cannot enter C0 in its cycle.
     bool both = port[0].w_now && port[1].w_now;
-    if (both) {
-      both_cycles.push_back(cycle);
-      pointer_at_[cycle] = pointer;
-    }
+    if (both) pointer_at_[cycle] = pointer;
     for (int order = 0; order < kPorts; order++) {
       int p = both ? (order == 0 ? pointer : 1 - pointer) : order;
       if (!port[p].w_now) continue;
@@ -916,6 +912,7 @@ BSS_TEST(dual_rready_stall) {
     std::vector<IssuedRead> reads[kPorts];
     size_t r_before[kPorts] = {trace.port[0].r.size(), trace.port[1].r.size()};
     uint64_t ar_stall_before = trace.port[other].ar_stall_cycles;
+    uint64_t r_stall_before = trace.port[stalled].r_stall_cycles;
 
     // Baseline: the other port alone
     UpstreamStats stats_before = bench.stats(other);
@@ -965,11 +962,12 @@ BSS_TEST(dual_rready_stall) {
     check(last_done != 0 && last_done <= stall_end + after_limit,
           "%s reads done by cycle %llu, the stall ended in %llu", port_name(other), ull(last_done), ull(stall_end));
     UpstreamStats window = bench.stats(other) - stats_before;
-    report().info("measured read stall of %s while %s holds RREADY low for %llu cycles: first R beat %llu cycles "
-                  "after the stall began, %llu cycles with a beat waiting behind the stalled port, reads done %llu "
-                  "cycles after it ended (%d of 12 during it), ARREADY low for %llu cycles with ARVALID high; %llu "
-                  "cycles for four reads alone, %d wrong beats",
+    report().info("measured read stall of %s while %s holds RREADY low for %llu cycles (%llu cycles with RVALID "
+                  "high and RREADY low): first R beat %llu cycles after the stall began, %llu cycles with a beat waiting behind the "
+                  "stalled port, reads done %llu cycles after it ended (%d of 12 during it), ARREADY low for %llu "
+                  "cycles with ARVALID high; %llu cycles for four reads alone, %d wrong beats",
                   port_name(other), port_name(stalled), ull(stall_cycles),
+                  ull(trace.port[stalled].r_stall_cycles - r_stall_before),
                   first_after == kNever ? 0 : ull(first_after - stall_start), ull(window.r_blocked_cycles),
                   last_done >= stall_end ? ull(last_done - stall_end) : 0ull, done_in_stall,
                   ull(trace.port[other].ar_stall_cycles - ar_stall_before), ull(baseline), bad);
