@@ -696,6 +696,7 @@ void ReferenceModel::decide(ModelLine& line) {
     request.serial = line.serial;
     request.cycle = high + kDecisionLag;
     request.window_open = high > low;
+    request.latest = high + kDecisionLag;
     request.partition = partition;
     request.donor = donor_partition;
     request.primary_credit =

@@ -39,6 +39,7 @@ void RegulatorTracker::reset() {
   counter_ = 0;
   bank_ = 0;
   commits_.clear();
+  pinned_.clear();
   counter_known_ = true;
   pending_.clear();
   empty_history_.clear();
@@ -110,9 +111,13 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
     int outcome;
   };
   std::vector<Branch> branches;
-  // A take somewhere in an open window leaves the count between zero and what it would be without the take,
-  // because refills before the take may be clipped at BURST
+  // A take somewhere in an open window leaves the count between zero and what it would be without the take
+  // until the window ends, because the refills before the take may be clipped at BURST
   const bool window = request.window_open;
+  if (window) {
+    if (primary_enabled) pinned_.emplace_back(primary, request.latest);
+    if (donor_enabled && request.donor_path) pinned_.emplace_back(donor, request.latest);
+  }
   auto take = [window](World world, int token) {
     if (token >= 0 && window) {
       world.low[token] = 0;
@@ -277,6 +282,11 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int next, 
   } else {
     counter_++;
   }
+  for (const auto& [partition, until] : pinned_)
+    for (World& world : worlds_) world.low[partition] = 0;
+  pinned_.erase(std::remove_if(pinned_.begin(), pinned_.end(),
+                               [cycle](const std::pair<int, uint64_t>& pin) { return pin.second <= cycle; }),
+                pinned_.end());
   if (switched || worlds_.size() > 1) tidy();
   record_empty(cycle + 1, after, uncertain ? &banks[next ^ 1] : nullptr);
 }

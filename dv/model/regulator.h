@@ -41,6 +41,7 @@ class RegulatorTracker {
     bool primary_shrunk = false;  // held back by a shrink, so memory without a token is allowed too
     bool donor_shrunk = false;
     bool window_open = false;  // the entry cycle is known only within a window, so the decision cycle too
+    uint64_t latest = 0;       // the last cycle the decision may come in
   };
 
   RegulatorTracker() { reset(); }
@@ -112,6 +113,7 @@ class RegulatorTracker {
   uint32_t counter_ = 0;
   int bank_ = 0;
   std::deque<uint64_t> commits_;
+  std::vector<std::pair<int, uint64_t>> pinned_;  // partition whose low count stays 0 until the end of a cycle
   bool counter_known_ = true;  // false once the refill period may have come from either bank
   std::unordered_map<uint64_t, Pending> pending_;
 

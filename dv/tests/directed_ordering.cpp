@@ -124,7 +124,8 @@ BSS_TEST(dr2_retire_in_compare_cycle) {
     }
   }
   check_restart_rule(watch, slice);
-  check(watch.max_in_flight <= size_t(kTrackerEntries), "more than 128 lines in flight");
+  // One port in use: 128 lines in the tracker and one in the port's holding register
+  check(watch.max_in_flight <= size_t(kTrackerEntries + 1), "more than 129 lines in flight");
   verdict("dr2_retire_in_compare_cycle");
 }
 
