@@ -236,7 +236,7 @@ With the package fault, the C++ testbench stops the ``smoke`` test at its first 
 Bandwidth regulator unit testbench
 ----------------------------------
 
-The regulator has a unit testbench of its own (``dv/unit/regulator/tb_bss_bw_regulator.sv``), because the top-level tests see its counts only through the few lines they throttle. Its model was written from the specification alone. It holds the 32 token counts, the period counter and the regulator's bank, and it takes the bank from the acceptance cycle and epoch of every line rather than from the stage inputs. Lines move from C0 to C4 one stage per cycle in a shift register, which drives ``stage_valid`` and ``stage_epoch``.
+The regulator has a unit testbench of its own (``dv/unit/regulator/tb_bss_bw_regulator.sv``), because the top-level tests see its counts only through the few lines they throttle. Its model was written from the specification alone. It holds the 32 token counts, the period counter and the regulator's bank, and it takes the bank from the acceptance cycle and epoch of every undecided line rather than from the stage inputs. Up to two lines are accepted per cycle, one per port, and a cycle may have no free tracker entry. A line that is not first, or finds no entry, waits in a holding register, and a port with a held line accepts none, as in Ingress arbitration. Lines move from C0 to C4 one stage per cycle in a shift register, which drives ``stage_valid`` and ``stage_epoch``. ``next_bank`` is driven as the arbiter drives it, with the epoch of the oldest held line, or else the active bank.
 
 Inputs change at the rising edge. At the falling edge the testbench checks ``bank``, all 32 ``empty`` flags and both allowed outputs against the model, and checks that ``bank`` is the epoch of the line in C4. It then raises ``take_valid`` for the line in C4 only when the allowed output of the chosen partition is high, as classify does. The model applies the take, the switch and the refill at the end of the cycle. Settings are written only into the bank that is not the regulator's bank in that cycle, and the testbench stops if a case would break this rule. Random writes go only to the shadow bank while no line of it is in flight, and never in a commit cycle, because the unit registers its settings and relies on the lock and the APB timing for that. The settings are zero during reset, because the registers reset with the block. The formal checker is bound into the unit as well, so the counts are also compared directly.
 
@@ -251,27 +251,142 @@ The directed cases are:
 - PERIOD shortened from 65,535 to 10 with the counter already past 10, which refills in the switch cycle
 - PERIOD 65,535, with the refill checked to the cycle
 - a commit with lines of both epochs in flight, whose new bank turns one partition on and another off
+- two old-epoch lines held for a full tracker across a commit that turns their partition off, which still take its last two tokens on the old bank, while the new-epoch lines behind them are not regulated
 - a reset in mid-traffic, with lines accepted from the first cycle out of reset
 
-The random part runs 24 phases of 5,000 cycles. Each phase draws its acceptance, take and settings-write rates. Every third phase commits in 10% of cycles, the others in 1%. Even phases commit only when no old-epoch line is left in C0 to C4 and the regulator is on the active bank, as the lock allows, and odd phases commit at any time, so the bank can switch several times within a few cycles. Settings cycle through four ranges: small buckets (BURST up to 4, RATE up to 2, PERIOD up to 8), medium ones (20, 6 and 40), tiny buckets with long periods (3, 1 and 300), and any value. Three partitions carry three quarters of the lines, and ``take_donor`` is random. The run fails unless every case below occurs a minimum number of times.
+The random part runs 24 phases of 5,000 cycles. Each phase draws its acceptance, take and settings-write rates, and two phases in three also draw a rate for the second port and for cycles without a free tracker entry. Every third phase commits in 10% of cycles, the others in 1%. Even phases commit only when no old-epoch line is left in C0 to C4 or in a holding register and the regulator is on the active bank, as the lock allows, and odd phases commit at any time, so the bank can switch several times within a few cycles. Settings cycle through four ranges: small buckets (BURST up to 4, RATE up to 2, PERIOD up to 8), medium ones (20, 6 and 40), tiny buckets with long periods (3, 1 and 300), and any value. Three partitions carry three quarters of the lines, and ``take_donor`` is random. The run fails unless every case below occurs a minimum number of times.
 
 ================================================ ======= ======
 case                                             minimum seed 1
 ================================================ ======= ======
-takes of a regulated partition                   1,000   27,063
-donor takes of a regulated partition             200     13,421
-take and refill of one partition in one cycle    100     3,367
-takes that empty a partition                     200     3,784
-lines in C4 whose primary partition is empty     500     19,508
-bank switches                                    100     4,087
-partitions turned on by a switch                 100     27,374
-enabled counts lowered by a switch               20      12,260
-switches to a period that the counter had passed 2       645
+takes of a regulated partition                   1,000   31,326
+donor takes of a regulated partition             200     15,578
+take and refill of one partition in one cycle    100     4,200
+takes that empty a partition                     200     4,298
+lines in C4 whose primary partition is empty     500     22,499
+bank switches                                    100     3,879
+partitions turned on by a switch                 100     25,725
+enabled counts lowered by a switch               20      11,564
+switches to a period that the counter had passed 2       619
+line-cycles in a holding register                1,000   68,871
+cycles in which next_bank names an old held line 100     3,936
 ================================================ ======= ======
 
-One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,612,661 checks with none failed, in about 12 s, with 16,649 refills. Seeds 2 to 7 passed as well. Built under Verilator as ``make coverage`` builds it, the testbench passed at seed 1 with 6,619,262 checks, because its random stream differs there, and it covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``.
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 6,622,095 checks with none failed, with 17,058 refills. Seeds 2 to 7 passed as well. When the testbench drives ``next_bank`` with the active bank instead, the same run fails 7,374 checks, from the held-line case on. Built under Verilator as ``make coverage`` builds it, the testbench as it stood before held lines were added passed at seed 1 with 6,619,262 checks and covered 418 of 420 line points and 156 of 159 branch points of ``bss_bw_regulator``. That build has not been repeated since.
 
 A take whose allowed output is low is never made here, because the specification gives it no outcome. The regulator proof covers it (Formal proofs, Limits).
+
+Read gate unit testbench
+------------------------
+
+The read gate has a unit testbench of its own (``dv/unit/read_gate/tb_read_gate.sv``), because at the top level a write is held only while the tracker is full, and the ports do not show when a held line enters C0. The testbench stands in for the ingress arbiter and the write tracker. It accepts writes on both ports at random and ranks them as Ingress arbitration says: held lines first, the older first, and two new lines by the round-robin pointer. The first enters C0 when an entry is free, and every other one waits in its port's holding register. The number of entries in use is limited to 6 and to 128 in turns of 1,500 cycles, and in about one cycle of eight no entry is offered, so lines are held often. A line is pending from C2 and lands 0 to 300 cycles later with its retire pulse. In about 30% of landings pending falls in the retire cycle, otherwise in the next one.
+
+Lines are drawn from three pages, two of which differ only in the top address bit, and mostly from the first eight lines of a page. ARs use every burst type, size and length that stays inside its page, including sizes above 6, burst type 3 and WRAP lengths that count as INCR.
+
+For every AR the scoreboard lists the writes that it must wait for (accepted in an earlier cycle, not landed, in the AR's page and line range) and the writes that it may wait for (accepted in the AR's cycle). The range is worked out beat by beat from the AXI burst formulas. The checks are:
+
+- The AR is not offered to the memory master before every write it must wait for has landed.
+- Once every write of both lists has landed, the AR is offered within two cycles. The count starts no earlier than three cycles after its handshake and one cycle after the previous AR left. These are the gate's own latencies, because the specification gives none for reads.
+- ARs leave in order with every field unchanged, and ARREADY follows the number of queued ARs.
+
+The memory master's ready is high in about 70% of cycles, and a reset falls in mid-traffic at cycle 14,000. At the end, eight directed cases each take an AR to a line that is held with no entry free, once for each port, with the held line entering C0 in the AR's handshake cycle, in the capture cycle, two cycles after the handshake and 20 cycles after it. The line lands 40 cycles after its entry, and the AR must leave after that.
+
+One run at seed 1 in the four-state simulator (``make test-unit``) gave:
+
+=============================================== =======
+count                                           seed 1
+=============================================== =======
+checks passed                                   66,365
+checks failed                                   0
+ARs sent                                        1,149
+ARs with a write to wait for                    491
+ARs with a held write to wait for               64
+held lines that entered C0 in a capture cycle   18
+held lines that entered C0                      7,675
+=============================================== =======
+
+Seeds 2 to 8 passed as well. Mutant M53 is run against this testbench.
+
+Four faults, each applied to a copy of ``bss_read_gate.sv`` outside the repository, fail the testbench at seed 1:
+
+=========================================================================== ============= ================ ================
+fault                                                                       checks failed first failure    checker failures
+=========================================================================== ============= ================ ================
+wait bit not moved to the take index when the held line enters C0           40            cycle 2,625      97
+held line entering C0 in the capture cycle not waited for                   5             cycle 5,803      0
+holding registers not read at capture                                       43            cycle 2,614      0
+every line entering C0 in the capture cycle waited for                      23,635        cycle 28         0
+=========================================================================== ============= ================ ================
+
+With the first fault, the directed cases whose held line enters C0 two and 20 cycles after the handshake fail on both ports, and the checker's rule that a holding-register bit moves to the take index fails. The testbench alone, without the checker bound, gives the same 40 failures.
+
+Memory master unit testbench
+----------------------------
+
+The memory master's read side has a unit testbench of its own (``dv/unit/mem_master/tb_mem_master.sv``). It drives both read gate channels with random ARs, which stay valid and unchanged until taken, the memory AR ready, and R beats with random 9-bit RIDs, random data and each port's RREADY. The write path is left idle, because the top-level tests cover it. The traffic changes every 500 cycles between four patterns: both ports at random with memory ready at random, port 0 alone with memory always ready, both ports always valid with memory always ready, and port 1 holding RREADY low for 50 cycles at a time. A reset falls at cycle 9,000. The checks are:
+
+- At most one read is taken from the gates per cycle, and a port whose read waited while the other port was served is served before that port again.
+- Memory ARs come in the order the reads were taken, with the port above ARID and every other field unchanged, and stay unchanged while stalled.
+- While memory takes every AR, a read is taken in every cycle in which a port offers one.
+- An R beat goes only to the port that the top bit of RID names, with ARID and the beat's data, response and last bit, and beats reach each port in the order memory sent them. ``m_axi_rready`` follows RREADY of the named port.
+
+One run at seed 1 in the four-state simulator passed 133,124 checks with none failed. It took 12,411 reads from port 0 and 6,502 from port 1 and delivered 6,147 and 6,041 R beats, and 6,527 beats waited on their own port's RREADY. Seeds 2 to 5 passed as well.
+
+Five faults, each applied to a copy of ``bss_mem_master.sv`` outside the repository, fail the testbench at seed 1:
+
+=================================================================== =============
+fault                                                               checks failed
+=================================================================== =============
+R beats routed by RID bit 7                                         25,671
+ARID sent without the port bit                                      6,501
+grant moved only while the granted port has no read                 10,752
+``m_axi_rready`` taken from port 0 whatever the RID                 9,902
+gate readies raised whatever the skid's room                        18,154
+=================================================================== =============
+
+The first four were run without the memory master checker bound. The last one was run with it, and its rule that the readies match the skid's room fails as well.
+
+Ingress unit testbenches
+------------------------
+
+The ingress testbench (``dv/unit/ingress/tb_ingress.sv``) runs one port's ingress, with ``PORT`` 0, through the arbiter to a read gate, with the arbiter's port 1 idle. It checks the beat address, record and word of every beat on ``ing_arb_*`` at its W handshake, and then the C0 take and the C1 line of the same line once an entry is offered. WREADY must follow the AW, record and holding-register conditions. The tracker offers no entry in short random gaps, so lines wait in the holding register (275 at seed 1) and the read gate sees them held. About 30% of the retire slots that no line of port 0 uses carry an event of port 1 with SLVERR and a record that port 0 has in use, and the B responses of port 0 must not change.
+
+The arbiter has a testbench of its own (``dv/unit/ingress/tb_ingress_arb.sv``), because at the top level both holding registers are full only while the tracker is. Its scoreboard keeps the accepted lines in acceptance order. The lines of one cycle are queued with the round-robin pointer's port first, and the pointer moves after every cycle in which both ports accept. Lines must enter C0 in that order, so the scoreboard never ranks candidates itself.
+
+Inputs change at the falling edge, and a port offers a beat only while its ``arb_ing_hold_empty`` is high. At the rising edge the testbench checks:
+
+- a take in exactly the cycles with ``trk_ing_free_valid`` high and a line waiting, at the offered index, and then the C1 line and the data buffer write of the oldest waiting line with its own beat fields, word, port and acceptance-cycle epoch,
+- ``arb_ing_hold_empty``, ``ing_rgt_held_valid`` and ``ing_rgt_held_line_addr`` against the lines waiting from earlier cycles, at most one per port,
+- ``ing_rgt_take_held`` for the take of a line accepted in an earlier cycle,
+- ``ing_cls_next_epoch`` against the epoch of the oldest waiting line, or the active bank when none waits,
+- ``ing_trk_accept_valid`` against the beat valids,
+- that no line is still waiting after two cycles with an entry offered, and none at the end.
+
+The tracker offers a random free index while fewer than 24 entries are in use, and an entry in use frees up with a chance of 15% per cycle. The active bank flips in 5% of cycles. Phases of 2,500 cycles offer beats on each port in 55% of cycles and an entry in 75%, except three: both ports saturated with an entry in every cycle, both saturated with an entry in 10% of cycles, and port 0 saturated with port 1 idle. A reset falls at cycle 21,000 after 50 cycles without beats, and the phases start again after it. In the first saturated phase of each run a line must enter C0 in all but at most four cycles, and each port must take 48% to 52% of the lines.
+
+One run at seed 1 in the four-state simulator (``make test-unit``) passed 657,562 checks with none failed, with the arbiter's checkers bound. Seeds 2 to 5 passed as well.
+
+=================================================== ============= ================
+count                                               minimum       seed 1
+=================================================== ============= ================
+lines accepted on port 0 and port 1                                16,355, 11,289
+lines of port 0 and port 1 in the saturated phases  48% to 52%    2,500, 2,501
+takes in the 5,000 saturated cycles                 4,996         4,999
+cycles in which both ports accept                   100           2,894
+cycles with both holding registers full             100           7,869
+held lines that entered C0                          1,000         17,132
+of them beside a beat of the other port             100           10,152
+=================================================== ============= ================
+
+Three faults, each applied to a copy of ``bss_ingress_arb.sv`` outside the repository, fail the testbench at seed 1, and the arbiter's checkers fail with each of them:
+
+=================================================== ============= ==============
+fault                                               checks failed first failure
+=================================================== ============= ==============
+round-robin pointer never moves                     14,670        cycle 14
+older of two held lines taken second                41,556        cycle 18
+``ing_cls_next_epoch`` always the active bank       3,179         cycle 61
+=================================================== ============= ==============
 
 Coverage
 --------
