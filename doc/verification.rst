@@ -66,13 +66,13 @@ Classification timing counts from a line's entry cycle, so the model keeps a win
 - WREADY of the line's port high in a later cycle c puts the entry no later than c-1, and so does another acceptance on that port,
 - the line's first slice or memory request in cycle f puts it no later than f-8,
 - the next line's high end, less one, bounds it too,
-- WREADY low in cycle c while the port offers a W beat whose AW was taken earlier, with a burst record free for a first beat, puts it no earlier than c.
+- WREADY low in cycle c while the port offers a W beat whose AW was taken earlier, with a burst record free for a first beat, puts it no earlier than c. A record counts as held for four cycles after its B handshake, because the specification does not say when the block frees it.
 
 Bounds that cross are reported as errors, and so is WREADY low under those conditions after the port's last line must have entered. A line is decided once its window is closed and four cycles have passed since its high end. Where the outcome depends on where the entry lies in the window, it stays open through the existing mechanisms:
 
 - Credits. The line may see every return that becomes visible up to the high end, and surely sees those visible by the low end, so the used count lies between the lower bound at the high end and the upper bound at the low end.
 - Shrink. An old-epoch stash whose high end plus four is after the commit cycle may go to memory.
-- Regulators. The regulator is held at the low end plus four until the line can be decided. A refill in the window may fill an empty bucket, so an empty bucket does not rule out a stash there, and the line's take leaves the low end of its count at zero, because a later take can lose a refill clipped at BURST. Counter events count from the high end plus four.
+- Regulators. The regulator is held at the low end plus four until the line can be decided. A refill in the window may fill an empty bucket, so an empty bucket does not rule out a stash there. The low end of the count of the line's partition (and of its donor) stays at zero until the end of the latest cycle in which the decision may come, because a later take can lose a refill clipped at BURST. Counter events count from the high end plus four.
 - Counters. While the regulator is held, ``REGULATOR_EMPTY`` reads are not checked, and every undecided stash line that may already be decided raises the upper bounds of ``FALLBACK_COUNT`` (entry and donor partition) and ``THROTTLE_COUNT``.
 
 The lock and the memory pick bounds count the decision from the low end plus four. An ECC lookup may show in ``ECC_STATUS``, the ECC counters and ``irq`` from the low end of its window and must show 12 cycles after the high end. Its log check is ordered against clears and APB reads at the low end, which is exact for every line whose window is closed at acceptance but not for a line held for a full tracker.
