@@ -162,6 +162,12 @@ reg_turn_on               a partition turned on by a commit starts full, each ti
 reg_period_edges          PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
 reg_registers             regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
 reg_reset_traffic         reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
+perf_dual_acceptance      both ports saturated by their own 95% streams, total and each port's share       Ingress arbitration, Performance targets
+perf_latency_port1        ``perf_latency`` with ``port=1`` in the list, so port 0 stays idle               Performance targets
+perf_acceptance_port1     ``perf_acceptance`` with ``port=1`` in the list, so port 0 stays idle            Performance targets
+perf_dual_commit_stall    stalls after a commit under both saturated ports against a run without it        Performance targets
+dual_nack_shrink_ecc      NACKs, shrinking commits and flips in the entries in use, with both ports busy   Reconfiguration, Tag-table ECC
+random_dual               random streams on both ports, commits, NACKs, regulators, backpressure           Ingress arbitration, Ordering
 ========================= ================================================================================ =======================================
 
 The regulated stream uses a refill period of 128 cycles. Each partition gets RATE of 1.25 times its share of the stream's tags, times 128 lines, rounded up and at least 1, and BURST of 16 or RATE if that is larger. A partition's share of tags is its share of lines, because bursts pick their tag uniformly and their length independently, and counting one line per cycle gives a RATE above the specification's minimum at any acceptance. BURST is kept at or above RATE, because a smaller bucket caps the rate at BURST lines per period.
@@ -169,6 +175,10 @@ The regulated stream uses a refill period of 128 cycles. Each partition gets RAT
 ``random_regulator`` draws a period of 0 or 1, 2 to 8, 9 to 200, 1,000 to 4,000 or near 65,535, and RATE and BURST of 0, 1, small, medium, large and near 4,095. At each commit it changes up to eight partitions, toggling the enable of some, and it reads ``REGULATOR_EMPTY`` and some ``THROTTLE_COUNT`` registers under traffic and clears some of them.
 
 The directed ``reg_`` tests check the regulators against a bound of their own as well as against the model. Between two stashes of one bucket whose lines were accepted n cycles apart, the bucket can have given at most BURST tokens plus RATE for each of the n / PERIOD + 1 refills that fit, so no run of stashes may exceed that. Where a test knows the bucket exactly (a turn-on loads BURST, and PERIOD 65535 or RATE 0 adds nothing within the test), it expects the exact number of stashes, and every other line must count in both ``THROTTLE_COUNT`` and ``FALLBACK_COUNT``. A line of an unregulated partition is expected on a slice only if it landed before the next commit, because the drain of that commit may redirect it to memory.
+
+In the two-port tests each port draws its stream from a generator of its own, so AWIDs, bursts and addresses are independent between the ports, and the requester IDs of the two ports never overlap. The performance streams give port 1 the IDs from 0x200 up. ``random_dual`` and ``dual_nack_shrink_ecc`` give port 0 the IDs 0x100 to 0x103 and port 1 the IDs 0x104 to 0x107, so every RID rule of the random tables matches lines of one port, and both ports draw from one line pool, so lines of the two ports meet on one address.
+
+``perf_dual_commit_stall`` runs each of its four rounds twice from reset, with the same seed, the same tables in both banks and the same APB transfers. The first run commits under both saturated ports and the second writes the unchanged ``IRQ_ENABLE`` in the same cycle instead. A stalled cycle is one in which both ports offer W and neither is accepted, and the test fails when the count from the COMMIT's access cycle to 256 cycles after it differs between the two runs. The release is taken from ``irq``, with COMMIT_DONE as its only enabled cause, because polling ``STATUS`` would change the APB transfers of one run only. ``irq`` rises two cycles after the lock clears, so the lock is counted as seen clear one cycle before the rise, as a ``STATUS`` read would show it. The streams keep every port ready, so the release must be within 256 cycles.
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
