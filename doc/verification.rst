@@ -295,6 +295,13 @@ ecc_counter_clear_<flag>    a write clears a nonzero ECC counter (corrected, unc
 ecc_irq_<flag>              irq rises while that ECC cause is set and enabled (corrected, uncorrectable)
 regulator_throttled         a stash line that the model throttles for certain is written to memory
 regulator_load              the regulator's bank switches and loads the bucket of a newly enabled partition
+random_same_line_other_port a line is accepted while a line of the other port to the same address has not landed
+random_nack_port_1          a request for a line of port 1 is NACKed
+random_redirect_port_1      a stash of port 1 that its decision sent to a slice is written to memory without a NACK
+random_ecc_<kind>_port_1    a line of port 1 finds a corrected or an uncorrectable word (corrected, uncorrectable)
+random_throttled_port_1     the model throttles a line of port 1 for certain
+perf_commit_held_line       a line accepted in the cycle of a COMMIT enters C0 in a later cycle
+perf_ports_alternate_1000   the two ports take one line each in turn for 1,000 cycles in a row
 =========================== =====================================================================================
 
 Mutants

@@ -87,6 +87,16 @@ CoverPoints::CoverPoints() {
   regulator_throttled_ = add("regulator_throttled");
   regulator_load_ = add("regulator_load");
 
+  // BOTH PORTS
+  same_line_other_port_ = add("random_same_line_other_port");
+  nack_port_1_ = add("random_nack_port_1");
+  redirect_port_1_ = add("random_redirect_port_1");
+  ecc_port_1_[0] = add("random_ecc_corrected_port_1");
+  ecc_port_1_[1] = add("random_ecc_uncorrectable_port_1");
+  throttled_port_1_ = add("random_throttled_port_1");
+  commit_held_line_ = add("perf_commit_held_line");
+  ports_alternate_ = add("perf_ports_alternate_1000");
+
   // MEMORY PORT
   memory_slverr_ = add("memory_slverr");
   memory_decerr_ = add("memory_decerr");
@@ -137,6 +147,11 @@ void CoverPoints::clear_ports() {
   previous_b_ = false;
   b_held_ = false;
   first_beat_cycle_ = UINT64_MAX;
+  unaccepted_.clear();
+  port_lines_.clear();
+  commit_cycle_ = UINT64_MAX;
+  previous_port_taken_ = -1;
+  alternate_run_ = 0;
 }
 
 // SAMPLE
@@ -148,6 +163,7 @@ void CoverPoints::sample(Bench& bench) {
     if (!tracked_.empty()) hit(reset_under_traffic_);
     clear_ports();
     next_serial_ = bench.upstream().next_serial();
+    known_serial_ = next_serial_;
   }
   previous_rst_n_ = rst_n;
   sample_ecc(bench);
@@ -157,6 +173,7 @@ void CoverPoints::sample(Bench& bench) {
   sample_upstream(bench);
   sample_slices(bench);
   sample_memory(bench);
+  sample_ports(bench);
 
   // Decisions and landings from the model's view of each line
   for (auto it = tracked_.begin(); it != tracked_.end();) {
@@ -183,7 +200,9 @@ void CoverPoints::sample_apb(Bench& bench) {
   if (top->apb_pwrite) {
     bool w_handshake = false;
     for (int port = 0; port < kPorts; port++) w_handshake |= bench.pins(port).wvalid && bench.pins(port).wready;
-    if (addr == reg::kCommit && (top->apb_pwdata & 1) && !top->apb_pslverr && w_handshake) hit(commit_in_w_cycle_);
+    bool commit = addr == reg::kCommit && (top->apb_pwdata & 1) && !top->apb_pslverr;
+    if (commit && w_handshake) hit(commit_in_w_cycle_);
+    if (commit) commit_cycle_ = bench.cycle();
     return;
   }
   if (addr == reg::kErrlogInfo && (data >> 31)) {
@@ -357,6 +376,82 @@ void CoverPoints::on_memory_write(Bench& bench, uint64_t line_addr) {
     for (const StashOption& option : decision.options) shrunk = shrunk || bench.model.shrunk(option.partition);
     hit(shrunk ? shrink_redirect_ : drain_redirect_);
   }
+}
+
+// Lines of both ports, followed through the model from their acceptance until they land
+void CoverPoints::sample_ports(Bench& bench) {
+  uint64_t cycle = bench.cycle();
+
+  // Strict alternation of the two ports, as two saturated ports share the pipeline
+  int taken = -1;
+  int handshakes = 0;
+  for (int port = 0; port < kPorts; port++)
+    if (bench.pins(port).wvalid && bench.pins(port).wready) {
+      taken = port;
+      handshakes++;
+    }
+  bool alternates = handshakes == 1 && previous_port_taken_ >= 0 && taken != previous_port_taken_;
+  alternate_run_ = alternates ? alternate_run_ + 1 : 0;
+  if (alternate_run_ == 1000) hit(ports_alternate_);
+  previous_port_taken_ = handshakes == 1 ? taken : -1;
+
+  // Serials are drawn when a burst is queued, so a line is taken up once the model has accepted it
+  for (uint64_t next = bench.upstream().next_serial(); known_serial_ < next; known_serial_++)
+    unaccepted_.insert(known_serial_);
+  for (auto it = unaccepted_.begin(); it != unaccepted_.end();) {
+    const ModelLine* line = bench.model.line(*it);
+    if (!line) {
+      ++it;
+      continue;
+    }
+    for (const PortLine& other : port_lines_)
+      if (other.port != line->port && other.line_addr == line->key.line_addr) {
+        hit(same_line_other_port_);
+        break;
+      }
+    if (line->port == 1 && line->table.ecc != EccResult::kClean)
+      hit(ecc_port_1_[line->table.ecc == EccResult::kUncorrectable]);
+    PortLine tracked;
+    tracked.serial = *it;
+    tracked.port = line->port;
+    tracked.line_addr = line->key.line_addr;
+    tracked.accept_cycle = line->accept_cycle;
+    port_lines_.push_back(tracked);
+    it = unaccepted_.erase(it);
+  }
+
+  // A commit whose own cycle accepted a line that then waited in a holding register
+  bool commit_open = commit_cycle_ != UINT64_MAX && cycle <= commit_cycle_ + 2;
+  for (auto it = port_lines_.begin(); it != port_lines_.end();) {
+    const ModelLine* line = bench.model.line(it->serial);
+    if (!line) {
+      it = port_lines_.erase(it);
+      continue;
+    }
+    if (commit_open && it->accept_cycle == commit_cycle_ && line->entry_low > it->accept_cycle) {
+      hit(commit_held_line_);
+      commit_open = false;
+      commit_cycle_ = UINT64_MAX;
+    }
+    if (it->port == 1) {
+      if (line->nacked && !it->nack_seen) hit(nack_port_1_);
+      it->nack_seen = it->nack_seen || line->nacked;
+      if (line->decided && !it->decision_seen && line->decision.throttled == Tri::kYes) hit(throttled_port_1_);
+      it->decision_seen = it->decision_seen || line->decided;
+
+      // A stash sent to memory without a NACK that its decision did not allow there
+      if (line->on_memory && !it->memory_seen && !line->nacked && line->decided) {
+        const Decision& decision = line->decision;
+        const Classification& table = decision.table;
+        if (table.error == kCauseNone && table.stash && table.effective_mask != 0 && !decision.memory_allowed &&
+            !decision.shrink_memory && decision.throttled != Tri::kYes)
+          hit(redirect_port_1_);
+      }
+      it->memory_seen = it->memory_seen || line->on_memory;
+    }
+    ++it;
+  }
+  if (commit_cycle_ != UINT64_MAX && cycle > commit_cycle_ + 2) commit_cycle_ = UINT64_MAX;
 }
 
 // The model counts what it saw of each ECC event, and each new count is a hit

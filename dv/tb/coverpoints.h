@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -42,6 +43,7 @@ class CoverPoints {
   void sample_memory(Bench& bench);
   void on_memory_write(Bench& bench, uint64_t line_addr);
   void sample_ecc(Bench& bench);
+  void sample_ports(Bench& bench);
 
   std::vector<std::string> names_;
   std::vector<uint64_t> counts_;
@@ -63,6 +65,8 @@ class CoverPoints {
   int ecc_apb_read_[2], ecc_flag_clear_[2], ecc_counter_clear_[2], ecc_irq_[2];
   int ecc_inject_applied_, ecc_inject_left_pending_;
   int regulator_throttled_, regulator_load_;
+  int same_line_other_port_, nack_port_1_, redirect_port_1_, ecc_port_1_[2], throttled_port_1_;
+  int commit_held_line_, ports_alternate_;
   uint64_t regulator_loads_seen_ = 0;
 
   // PORT STATE
@@ -84,6 +88,23 @@ class CoverPoints {
   uint64_t first_beat_cycle_ = UINT64_MAX;
   uint8_t first_beat_id_ = 0;
   EccObserved ecc_seen_;
+
+  // BOTH PORTS
+  struct PortLine {
+    uint64_t serial = 0;
+    int port = 0;
+    uint64_t line_addr = 0;
+    uint64_t accept_cycle = 0;
+    bool nack_seen = false;
+    bool memory_seen = false;
+    bool decision_seen = false;
+  };
+  std::set<uint64_t> unaccepted_;  // serials handed to a master and not yet accepted
+  uint64_t known_serial_ = 1;
+  std::deque<PortLine> port_lines_;
+  uint64_t commit_cycle_ = UINT64_MAX;
+  int previous_port_taken_ = -1;
+  uint64_t alternate_run_ = 0;
 };
 
 CoverPoints& coverpoints();
