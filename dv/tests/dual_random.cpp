@@ -105,6 +105,7 @@ void random_neighbours(Bench& bench, double nack) {
   bench.memory.config.aw_ready = 0.8;
   bench.memory.config.w_ready = 0.8;
   bench.memory.config.ar_ready = 0.8;
+  bench.memory.config.write_latency = int(bench.rng.range(60, 130));
   bench.memory.config.write_jitter = 8;
   bench.memory.config.r_gap = 0.2;
   for (int port = 0; port < kPorts; port++) {
@@ -228,9 +229,15 @@ BSS_TEST(random_dual) {
                 "here)",
                 commits, (unsigned long long)nacks, (unsigned long long)bench.scoreboard.redirects(),
                 (unsigned long long)release_worst);
+  const RegulatorTracker& regulator = bench.model.regulator();
+  report().info("%llu lines throttled for certain and %llu maybe, %llu bank switches of the regulator",
+                (unsigned long long)regulator.throttled_certain(),
+                (unsigned long long)(regulator.throttled_lines() - regulator.throttled_certain()),
+                (unsigned long long)regulator.switches());
   check_both_ports(bench, lines, 1000);
   if (nacks == 0) report().error("no NACK in the run");
   if (commits < 10) report().error("only %d commits in the run", commits);
+  if (regulator.throttled_lines() == 0) report().error("no line was throttled, so the regulators went unchecked");
 }
 
 // NACKs, shrinking commits and one- and two-bit flips in the entries the stream uses, with both ports busy
