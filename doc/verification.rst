@@ -210,6 +210,12 @@ dual_errlog_ports         sideband, memory and slice errors of both ports, PORT,
 dual_rready_stall         one port holds RREADY low for 200 cycles, the other port's read stall measured   Read path
 dual_reset_mid_traffic    reset with both ports busy, AW, W and AR of both taken when INIT_DONE reads 1    Clock and reset
 dual_first_access         AXI offered on each port and on both in the first cycle out of reset             Clock and reset
+perf_dual_acceptance      both ports saturated by their own 95% streams, total and each port's share       Ingress arbitration, Performance targets
+perf_latency_port1        ``perf_latency`` with ``port=1`` in the list, so port 0 stays idle               Performance targets
+perf_acceptance_port1     ``perf_acceptance`` with ``port=1`` in the list, so port 0 stays idle            Performance targets
+perf_dual_commit_stall    stalls after a commit under both saturated ports against a run without it        Performance targets
+dual_nack_shrink_ecc      NACKs, shrinking commits and flips in the entries in use, with both ports busy   Reconfiguration, Tag-table ECC
+random_dual               random streams on both ports, commits, NACKs, regulators, backpressure           Ingress arbitration, Ordering
 ========================= ================================================================================ =======================================
 
 The lines ``smoke 1 port=1`` and ``random_stream 1 port=1`` run those tests on port 1 with port 0 idle.
@@ -229,6 +235,11 @@ The ``dual_`` tests drive both upstream ports. A held line is not seen at the po
 The tests follow the pointer themselves from the W handshakes (port 0 after reset, the other port after every cycle in which both ports accept), and expect landing order, the image and the order of log entries from it. ``dual_read_held`` holds memory B back with a write latency of 600 cycles while 128 memory writes of one port fill the tracker, so nothing lands until the other port's W has been held and the AR, one or three cycles after it, has been taken. It then reads a line that lost the pointer, zero to three cycles after its W, from the winning port. A read in the W cycle may find either image, so there the data is checked against the image of the cycle in which the read reached memory. ``dual_release_held`` commits under both ports saturated, four rounds with mixed lines and four with memory lines only, which keeps the tracker full. It fails unless the last old-epoch acceptance is shown held in at least one round of each kind. ``dual_same_awid`` gives one port's slice a response latency of 400 cycles and expects the other port's B responses of the same AWID before that port's, because lines of different ports are not ordered by the ID. ``dual_rready_stall`` holds RREADY low for 200 cycles on one port with four reads pending and expects every read of the other port done within 400 cycles after the stall ends.
 
 At seed 1 all nine ``dual_`` tests pass, and seeds 2 and 3 pass as well. ``dual_release_held`` measured 34 to 42 cycles from the last old-epoch acceptance to the lock clearing in the mixed rounds and 126 to 140 cycles with the tracker full, against the limit of 256. In ``dual_rready_stall`` the other port's first R beat came 216 cycles after the 200-cycle stall began, a beat of it waited behind the stalled port in 167 and 169 cycles, and its twelve reads were done 39 cycles after the stall ended.
+In the two-port tests each port draws its stream from a generator of its own, so AWIDs, bursts and addresses are independent between the ports, and the requester IDs of the two ports never overlap. The performance streams give port 1 the IDs from 0x200 up. ``random_dual`` and ``dual_nack_shrink_ecc`` give port 0 the IDs 0x100 to 0x103 and port 1 the IDs 0x104 to 0x107, so every RID rule of the random tables matches lines of one port, and both ports draw from one line pool, so lines of the two ports meet on one address.
+
+``random_dual`` runs 12,000 cycles with 4, 16, 64 or 256 AXI IDs on each port, drawn by the seed, and commits every 150 to 500 cycles with 24 changed words and new settings for up to eight regulators. Backpressure is on every channel: slice ready 70%, memory AW, W and AR ready 80%, a gap before 20% of memory R beats, BREADY and RREADY 80% on both ports, and BREADY stalls of up to 40 cycles. The block's memory BREADY is always high, so the memory B channel varies only in latency, drawn from 60 to 130 cycles. ``dual_nack_shrink_ecc`` commits 20 times, and each commit shrinks or restores one to three partitions that the stream stashes into and plants one to three words with one or two flipped bits at tags that the stream uses. Both tests fail when a port takes fewer than 1,000 lines or when the NACKs, throttles, shrinks, redirects or ECC errors they are meant to cause do not occur.
+
+``perf_dual_commit_stall`` runs each of its four rounds twice from reset, with the same seed, the same tables in both banks and the same APB transfers. The first run commits under both saturated ports and the second writes the unchanged ``IRQ_ENABLE`` in the same cycle instead. A stalled cycle is one in which both ports offer W and neither is accepted, and the test fails when the count from the COMMIT's access cycle to 256 cycles after it differs between the two runs. The release is taken from ``irq``, with COMMIT_DONE as its only enabled cause, because polling ``STATUS`` would change the APB transfers of one run only. ``irq`` rises two cycles after the lock clears, so the lock is counted as seen clear one cycle before the rise, as a ``STATUS`` read would show it. The streams keep every port ready, so the release must be within 256 cycles.
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
@@ -481,6 +492,13 @@ both_ports_w                both ports take a W in one cycle
 held_line_port_<p>          a line of port p is shown held, by the rules of the ``dual_`` tests (0, 1)
 ar_waits_held_line          an AR is taken while a line of the other port to one of its lines is shown held
 r_beat_port_1               an R beat is taken on port 1
+random_same_line_other_port a line is accepted while a line of the other port to the same address has not landed
+random_nack_port_1          a request for a line of port 1 is NACKed
+random_redirect_port_1      a stash of port 1 that its decision sent to a slice is written to memory without a NACK
+random_ecc_<kind>_port_1    a line of port 1 finds a corrected or an uncorrectable word (corrected, uncorrectable)
+random_throttled_port_1     the model throttles a line of port 1 for certain
+perf_commit_held_line       a line accepted in the cycle of a COMMIT enters C0 in a later cycle
+perf_ports_alternate_1000   the two ports take one line each in turn for 1,000 cycles in a row
 =========================== =====================================================================================
 
 Mutants
