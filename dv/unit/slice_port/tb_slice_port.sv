@@ -169,6 +169,7 @@ module tb_slice_port;
     error.source = {1'b0, tag, 4'b0000, SLICE_W'(Slice)};
     error.line_addr = '0;
     error.tag = '0;
+    error.port = '0;  // slice causes carry no requester ID
     return error;
   endfunction
 
