@@ -731,6 +731,8 @@ void ReferenceModel::decide(ModelLine& line) {
   take_token(line);
   if (line.table.ecc != EccResult::kClean) ecc_.settle(line.serial, high);
   recent_decided_.push_back(Decided{line.accept_cycle, low + kDecisionLag, high + kDecisionLag, line.epoch});
+  if (high > low) open_windows_++;
+  widest_window_ = std::max(widest_window_, high - low + 1);
   while (recent_decided_.size() > 64) recent_decided_.pop_front();
   have_decided_last_ = true;
   decided_last_low_ = low;

@@ -193,6 +193,10 @@ class ReferenceModel {
   // BANDWIDTH REGULATORS
   const RegulatorTracker& regulator() const { return regulator_; }
 
+  // ENTRY WINDOWS
+  uint64_t open_windows() const { return open_windows_; }  // lines decided with an entry window of two cycles or more
+  uint64_t widest_window() const { return widest_window_; }
+
   static constexpr int kCounterLag = 8;
   static constexpr int kDecisionLag = 4;
   static constexpr int kRequestLag = 8;  // the entry cycle is at least this long before the first request
@@ -311,6 +315,8 @@ class ReferenceModel {
     int epoch;
   };
   std::deque<Decided> recent_decided_;
+  uint64_t open_windows_ = 0;
+  uint64_t widest_window_ = 0;
   bool have_decided_last_ = false;  // window of the latest decided line
   uint64_t decided_last_low_ = 0;
   uint64_t decided_last_high_ = 0;

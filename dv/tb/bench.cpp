@@ -448,6 +448,8 @@ int Bench::finish() {
                 ull(cycle_), ull(scoreboard.accepted_lines()), ull(scoreboard.landed_lines()),
                 ull(scoreboard.channel_landings(kMemoryChannel)), ull(scoreboard.nacks()),
                 ull(scoreboard.redirects()));
+  report().info("%llu lines decided with an open entry window, the widest %llu cycles", ull(model.open_windows()),
+                ull(model.widest_window()));
   return report().errors ? 1 : 0;
 }
 
