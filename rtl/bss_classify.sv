@@ -120,9 +120,17 @@ module bss_classify
   logic [SLICE_W-1:0] slice_c3;
   logic [WAY_W-1:0] way_mask_c3;
   stage_c4_t stage_c4_next;
+  logic [NUM_SLICES-1:0] slice_one_hot_c3;
+  logic [NUM_PARTITIONS-1:0] partition_one_hot_c3;
+  logic [NUM_PARTITIONS-1:0] donor_one_hot_c3;
 
   logic valid_c4_q;
   stage_c4_t stage_c4_q;
+  logic [NUM_SLICES-1:0] slice_one_hot_c4_q;
+  logic [NUM_PARTITIONS-1:0] partition_one_hot_c4_q;
+  logic [NUM_PARTITIONS-1:0] donor_one_hot_c4_q;
+  logic primary_shrink_c4;
+  logic donor_shrink_c4;
   logic primary_available;
   logic donor_available;
   logic primary_allowed;
@@ -361,15 +369,41 @@ module bss_classify
     end
   end
 
+  // C4 CREDIT SELECTS
+  // The slice, partition and donor of the C4 line are also held one-hot, so
+  // the credit check and the counter update start from flops instead of a
+  // decode behind one select bit. Reset sets bit 0, matching the zero that
+  // the binary fields reset to.
+  always_comb begin
+    slice_one_hot_c3 = '0;
+    partition_one_hot_c3 = '0;
+    donor_one_hot_c3 = '0;
+    slice_one_hot_c3[slice_c3] = 1'b1;
+    partition_one_hot_c3[used_entry_c3.partition] = 1'b1;
+    donor_one_hot_c3[donor_c3] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_one_hot_c4_q <= {{(NUM_SLICES - 1) {1'b0}}, 1'b1};
+      partition_one_hot_c4_q <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1};
+      donor_one_hot_c4_q <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1};
+    end else if (valid_c3_q) begin
+      slice_one_hot_c4_q <= slice_one_hot_c3;
+      partition_one_hot_c4_q <= partition_one_hot_c3;
+      donor_one_hot_c4_q <= donor_one_hot_c3;
+    end
+  end
+
   // C4 CREDIT CHECK
   bss_credit_tracker u_credit_tracker (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .check_slice            (stage_c4_q.slice),
-      .primary_partition      (stage_c4_q.partition),
+      .check_slice_one_hot    (slice_one_hot_c4_q),
+      .primary_one_hot        (partition_one_hot_c4_q),
       .primary_limit          (stage_c4_q.limit),
       .primary_available      (primary_available),
-      .donor_partition        (stage_c4_q.donor),
+      .donor_one_hot          (donor_one_hot_c4_q),
       .donor_limit            (stage_c4_q.donor_limit),
       .donor_available        (donor_available),
       .consume_valid          (stash_primary_c4 || stash_donor_c4),
@@ -414,10 +448,10 @@ module bss_classify
       && primary_available;
   assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && !primary_ok_c4
       && stage_c4_q.donor_enabled && donor_available && donor_allowed;
-  assign stash_primary_c4 = primary_ok_c4 && !throttled_c4
-      && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.partition]);
-  assign stash_donor_c4 = donor_ok_c4 && !throttled_c4
-      && !(old_locked_c4 && rcf_cls_shrink[stage_c4_q.donor]);
+  assign primary_shrink_c4 = |(rcf_cls_shrink & partition_one_hot_c4_q);
+  assign donor_shrink_c4 = |(rcf_cls_shrink & donor_one_hot_c4_q);
+  assign stash_primary_c4 = primary_ok_c4 && !throttled_c4 && !(old_locked_c4 && primary_shrink_c4);
+  assign stash_donor_c4 = donor_ok_c4 && !throttled_c4 && !(old_locked_c4 && donor_shrink_c4);
 
   // C4 DECISION
   always_comb begin

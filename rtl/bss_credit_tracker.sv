@@ -6,15 +6,15 @@ module bss_credit_tracker
     input logic rst_n,
 
     // CHECK AND CONSUME
-    input  logic [    SLICE_W-1:0] check_slice,
-    input  logic [PARTITION_W-1:0] primary_partition,
-    input  logic [   CREDIT_W-1:0] primary_limit,
-    output logic                   primary_available,
-    input  logic [PARTITION_W-1:0] donor_partition,
-    input  logic [   CREDIT_W-1:0] donor_limit,
-    output logic                   donor_available,
-    input  logic                   consume_valid,
-    input  logic                   consume_donor,      // 1 = donor pair, 0 = primary pair
+    input  logic [    NUM_SLICES-1:0] check_slice_one_hot,
+    input  logic [NUM_PARTITIONS-1:0] primary_one_hot,
+    input  logic [      CREDIT_W-1:0] primary_limit,
+    output logic                      primary_available,
+    input  logic [NUM_PARTITIONS-1:0] donor_one_hot,
+    input  logic [      CREDIT_W-1:0] donor_limit,
+    output logic                      donor_available,
+    input  logic                      consume_valid,
+    input  logic                      consume_donor,        // 1 = donor pair, 0 = primary pair
 
     // RETURNS
     input logic          [NUM_SLICES-1:0]                  slice_credit_valid,
@@ -37,10 +37,12 @@ module bss_credit_tracker
   part_event_t [NUM_SLICES-1:0] nack_q;
   credit_event_t redirect_q;
 
-  logic [NUM_SLICES-1:0] slice_one_hot;
-  logic [NUM_PARTITIONS-1:0] primary_one_hot;
-  logic [NUM_PARTITIONS-1:0] donor_one_hot;
-  logic [NUM_PARTITIONS-1:0] consume_one_hot;
+  logic [NUM_SLICES-1:0][NUM_PARTITIONS-1:0] primary_pair;
+  logic [NUM_SLICES-1:0][NUM_PARTITIONS-1:0] donor_pair;
+  logic [CREDIT_W-1:0] primary_used;
+  logic [CREDIT_W-1:0] donor_used;
+  logic consume_primary_pair;
+  logic consume_donor_pair;
   logic [NUM_SLICES-1:0] underflow;
 
   // RETURN INPUT STAGE
@@ -69,25 +71,35 @@ module bss_credit_tracker
     end
   end
 
-  // CHECK
-  // One counter per check, read through a pair mux and compared with the
-  // limit of the line's bank.
-  assign primary_available = used_q[check_slice][primary_partition] < primary_limit;
-  assign donor_available   = used_q[check_slice][donor_partition] < donor_limit;
-
-  // CONSUME DECODE
-  // Both partition decodes are ready early, so the late consume choice only
-  // steers a two-way select in front of every counter.
-  always_comb begin
-    slice_one_hot = '0;
-    primary_one_hot = '0;
-    donor_one_hot = '0;
-    slice_one_hot[check_slice] = 1'b1;
-    primary_one_hot[primary_partition] = 1'b1;
-    donor_one_hot[donor_partition] = 1'b1;
+  // PAIR DECODE
+  // The selects arrive one-hot, so every pair select is a single AND of two
+  // flops and no binary select bit fans out to the 512 counters.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_decode
+    for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_pair
+      assign primary_pair[slice][partition] = check_slice_one_hot[slice]
+          && primary_one_hot[partition];
+      assign donor_pair[slice][partition] = check_slice_one_hot[slice] && donor_one_hot[partition];
+    end
   end
 
-  assign consume_one_hot = consume_donor ? donor_one_hot : primary_one_hot;
+  // CHECK
+  always_comb begin
+    primary_used = '0;
+    donor_used   = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+        primary_used |= used_q[slice][partition] & {CREDIT_W{primary_pair[slice][partition]}};
+        donor_used |= used_q[slice][partition] & {CREDIT_W{donor_pair[slice][partition]}};
+      end
+    end
+  end
+
+  assign primary_available = primary_used < primary_limit;
+  assign donor_available = donor_used < donor_limit;
+
+  // CONSUME SELECT
+  assign consume_primary_pair = consume_valid && !consume_donor;
+  assign consume_donor_pair = consume_valid && consume_donor;
 
   // COUNTERS
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
@@ -104,8 +116,9 @@ module bss_credit_tracker
       assign nack_hit = nack_q[slice].valid && (nack_q[slice].partition == PARTITION_W'(partition));
       assign redirect_hit = redirect_q.valid && (redirect_q.slice == SLICE_W'(slice))
           && (redirect_q.partition == PARTITION_W'(partition));
-      assign consume_hit[slice][partition] = consume_valid && slice_one_hot[slice]
-          && consume_one_hot[partition];
+      assign consume_hit[slice][partition] =
+          (consume_primary_pair && primary_pair[slice][partition])
+          || (consume_donor_pair && donor_pair[slice][partition]);
       assign empty[slice][partition] = (used_q[slice][partition] == '0);
 
       // Subtraction saturates at zero. That drops a credit-port return to an
@@ -131,19 +144,19 @@ module bss_credit_tracker
 
   // UNDERFLOW EVENTS
   // The consume of the same cycle counts first, so a return that meets a
-  // consume on an empty pair is not an underflow. The pair compares are made
-  // from the registered inputs, so the late consume choice only gates the
-  // result.
+  // consume on an empty pair is not an underflow. The pair lookups use only
+  // registered inputs, so the late consume choice only gates the result.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_underflow
     logic return_to_empty;
-    logic primary_pair;
-    logic donor_pair;
+    logic return_to_primary;
+    logic return_to_donor;
 
     assign return_to_empty = port_valid_q[slice] && empty[slice][port_partition_q[slice]];
-    assign primary_pair = slice_one_hot[slice] && (primary_partition == port_partition_q[slice]);
-    assign donor_pair = slice_one_hot[slice] && (donor_partition == port_partition_q[slice]);
+    assign return_to_primary = primary_pair[slice][port_partition_q[slice]];
+    assign return_to_donor = donor_pair[slice][port_partition_q[slice]];
     assign underflow[slice] = return_to_empty
-        && !(consume_valid && (consume_donor ? donor_pair : primary_pair));
+        && !((consume_primary_pair && return_to_primary)
+             || (consume_donor_pair && return_to_donor));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -2,14 +2,17 @@
 module bss_credit_tracker_checker
   import bss_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        primary_available,
-    input logic                        donor_available,
-    input logic                        consume_valid,
-    input logic                        consume_donor,
-    input logic       [NUM_SLICES-1:0] port_valid_q,
-    input err_event_t [NUM_SLICES-1:0] cls_evt_credit
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic       [    NUM_SLICES-1:0] check_slice_one_hot,
+    input logic       [NUM_PARTITIONS-1:0] primary_one_hot,
+    input logic       [NUM_PARTITIONS-1:0] donor_one_hot,
+    input logic                            primary_available,
+    input logic                            donor_available,
+    input logic                            consume_valid,
+    input logic                            consume_donor,
+    input logic       [    NUM_SLICES-1:0] port_valid_q,
+    input err_event_t [    NUM_SLICES-1:0] cls_evt_credit
 );
 
   logic [NUM_SLICES-1:0] port_valid_past_q;
@@ -21,6 +24,17 @@ module bss_credit_tracker_checker
       port_valid_past_q <= port_valid_q;
     end
   end
+
+  // SELECTS
+  selects_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      check_slice_one_hot
+  ) && $onehot(
+      primary_one_hot
+  ) && $onehot(
+      donor_one_hot
+  ))
+  else $error("credit check selects are not one-hot");
 
   // CONSUME
   // A consume on a pair at its limit would let the count pass the limit and,

@@ -2,10 +2,10 @@
 bind bss_credit_tracker bss_credit_tracker_formal_checker u_bss_credit_tracker_formal_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .check_slice            (check_slice),
-    .primary_partition      (primary_partition),
+    .check_slice_one_hot    (check_slice_one_hot),
+    .primary_one_hot        (primary_one_hot),
     .primary_limit          (primary_limit),
-    .donor_partition        (donor_partition),
+    .donor_one_hot          (donor_one_hot),
     .donor_limit            (donor_limit),
     .consume_valid          (consume_valid),
     .consume_donor          (consume_donor),

@@ -8,10 +8,10 @@ module bss_credit_tracker_formal_checker
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [SLICE_W-1:0] check_slice,
-    input logic [PARTITION_W-1:0] primary_partition,
+    input logic [NUM_SLICES-1:0] check_slice_one_hot,
+    input logic [NUM_PARTITIONS-1:0] primary_one_hot,
     input logic [CREDIT_W-1:0] primary_limit,
-    input logic [PARTITION_W-1:0] donor_partition,
+    input logic [NUM_PARTITIONS-1:0] donor_one_hot,
     input logic [CREDIT_W-1:0] donor_limit,
     input logic consume_valid,
     input logic consume_donor,
@@ -24,6 +24,9 @@ module bss_credit_tracker_formal_checker
 );
 
   logic armed_q;
+  logic [SLICE_W-1:0] check_slice;
+  logic [PARTITION_W-1:0] primary_partition;
+  logic [PARTITION_W-1:0] donor_partition;
   logic [PARTITION_W-1:0] consume_partition;
   logic [CREDIT_W-1:0] consume_limit;
 
@@ -39,6 +42,26 @@ module bss_credit_tracker_formal_checker
   logic [SLICE_W-1:0] consume_slice_q;
   logic [PARTITION_W-1:0] consume_partition_q;
   logic [CREDIT_W-1:0] consume_limit_q;
+
+  // SELECTS AS NUMBERS
+  always_comb begin
+    check_slice = '0;
+    primary_partition = '0;
+    donor_partition = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (check_slice_one_hot[slice]) begin
+        check_slice = SLICE_W'(slice);
+      end
+    end
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      if (primary_one_hot[partition]) begin
+        primary_partition = PARTITION_W'(partition);
+      end
+      if (donor_one_hot[partition]) begin
+        donor_partition = PARTITION_W'(partition);
+      end
+    end
+  end
 
   assign consume_partition = consume_donor ? donor_partition : primary_partition;
   assign consume_limit = consume_donor ? donor_limit : primary_limit;

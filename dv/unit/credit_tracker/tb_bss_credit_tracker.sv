@@ -26,15 +26,28 @@ module tb_bss_credit_tracker;
   part_event_t [NUM_SLICES-1:0] trk_cls_nack_credit;
   credit_event_t trk_cls_redirect_credit;
   err_event_t [NUM_SLICES-1:0] cls_evt_credit;
+  logic [NUM_SLICES-1:0] check_slice_one_hot;
+  logic [NUM_PARTITIONS-1:0] primary_one_hot;
+  logic [NUM_PARTITIONS-1:0] donor_one_hot;
+
+  // ONE-HOT SELECTS
+  always_comb begin
+    check_slice_one_hot = '0;
+    primary_one_hot = '0;
+    donor_one_hot = '0;
+    check_slice_one_hot[check_slice] = 1'b1;
+    primary_one_hot[primary_partition] = 1'b1;
+    donor_one_hot[donor_partition] = 1'b1;
+  end
 
   bss_credit_tracker u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .check_slice            (check_slice),
-      .primary_partition      (primary_partition),
+      .check_slice_one_hot    (check_slice_one_hot),
+      .primary_one_hot        (primary_one_hot),
       .primary_limit          (primary_limit),
       .primary_available      (primary_available),
-      .donor_partition        (donor_partition),
+      .donor_one_hot          (donor_one_hot),
       .donor_limit            (donor_limit),
       .donor_available        (donor_available),
       .consume_valid          (consume_valid),
