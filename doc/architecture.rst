@@ -69,6 +69,8 @@ The classify pipeline runs from C1 to C4 and never stalls:
 - C3 checks and corrects the tag word, chooses the slice and forms the effective way mask.
 - C4 reads the (slice, partition) used count, compares it with the bank's limit, checks the partition's token bucket, falls back to the donor or to memory and consumes a credit and a token.
 
+The credit check reads one of 512 used counts for the primary and one for the donor, and the stash choice that follows writes one of them back, all in C4. To keep that select off a decoder behind a single flop, classify also registers the line's slice, entry partition and donor one-hot at the end of C3. Each pair select is then an AND of two of those flops, the two used counts are AND-OR selects over the pairs, and the counter update reuses the same pair selects, gated by the stash choice.
+
 The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The line address, AWPROT, AWCACHE, partition and way mask that go with the pick are read from two payload RAMs in the same cycle, with the same index. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
 
 Ordering
