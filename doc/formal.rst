@@ -13,14 +13,14 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from the ``make formal`` run on the released design (eight files side by side), which took 7 minutes in all while three unit layouts ran on the same eight cores. The write tracker file took 434 s there, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
 =================== ============================= ========================== ===============
 bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 13 s
 bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 5 s
-bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  64 to 77 s
+bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  86 to 117 s
 bss_event_log       full size                     full, k-induction (k = 6)  29 s
 bss_slice_port      full size                     full, k-induction (k = 6)  10 s
 bss_slice_port      full size                     bounded, 15 cycles, BMC    21 s
@@ -140,7 +140,7 @@ bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts an
 Assumptions
 -----------
 
-- Credit tracker: a consume is made only on a pair whose available output is high, as classify does.
+- Credit tracker: a consume is made only on a pair whose available output is high, as classify does. The harness decodes free binary selects into the one-hot slice, partition and donor inputs, so each has exactly one bit set, as the classify registers have.
 - Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat and no free entry come during reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle.
 - Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
