@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -205,3 +205,23 @@ Findings
      - medium
      - Every word lies in one 128 x 64 macro, so a stuck macro turns a whole word to all zeros or all ones, and the codec proof covers both words.
      - ``make formal`` (``bss_ecc``); the four stuck-macro tests
+   * - R30
+     - A port's W to line X is held because the tracker is full. The other port's AR to X matches the held line, which has no tracker index yet, so the AR leaves at once and reads the old X.
+     - high
+     - Each read gate compares its AR with both holding registers as well as the pending entries and the C1 line. A queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to the line's take index (set directly for an AR captured in that cycle).
+     - ``dual_read_held``; ``tb_read_gate`` (held lines in both holding registers, and a planted copy without the move)
+   * - R31
+     - A port holds RREADY low for 10,000 cycles with read data pending. The other port's reads queue behind it on the shared R channel and its ARREADY drops.
+     - medium
+     - None built. Both ports face PCIe bridges, which sink completions without limit, so such stalls are short. The specification states the dependency, and a per-port R buffer with reserved space, at about 1 KB per port and a cycle of read latency, is recorded as not built.
+     - ``dual_rready_stall`` (the other port's stall, measured and printed); the README's known issues
+   * - R32
+     - The memory port is integrated with 8-bit IDs, drops the port bit of ARID and returns the second port's read data to the first.
+     - low
+     - Memory IDs are 9 bits in the port table and the specification: ARID with the port on top, AWID 0, and R beats return by the top bit of RID.
+     - ``dual_equal_arid``; ``random_dual``; ``tb_mem_master``
+   * - R33
+     - Both ports use AWID 2. A rule on AWID 2 meant for one port's NIC also stashes the other port's bulk writes, and a memory error entry cannot tell the ports apart.
+     - low
+     - The specification states that rules tell the ports apart by requester ID only and that the SoC gives the ports disjoint requester IDs. Every error-log entry with a requester ID names its port in ERRLOG_INFO.PORT.
+     - ``dual_errlog_ports``; ``tb_regs``
