@@ -178,7 +178,7 @@ Findings
    * - R24
      - A commit shortens REFILL_PERIOD from 1000 to 100 with the period counter at 500. The refill in the next cycle uses the new settings while old-epoch lines still reach C4, so an old-epoch line stashes on a token that its own bank never granted.
      - high
-     - The regulator runs on its own bank, which switches exactly between the last old-epoch decision and the first new-epoch one. The specification takes it from the oldest line accepted three or four cycles earlier, or else from the bank of a line accepted two cycles earlier, which is exact at the ports and keeps the C1 line off the token counts. The switch loads and limits the counts before the first new-epoch decision, and a refill in the switch cycle uses the new settings.
+     - The regulator runs on its own bank, which switches exactly between the last old-epoch decision and the first new-epoch one. The specification takes it from the oldest line accepted three or four cycles earlier, or else from the bank of a line accepted two cycles earlier, which is exact at the ports and keeps the C1 line off the token counts. With the second port the rule reads as the oldest line accepted before the last cycle and not yet decided, so a line that waits in a holding register keeps the regulator on its bank. The switch loads and limits the counts before the first new-epoch decision, and a refill in the switch cycle uses the new settings.
      - ``reg_commit_switch``; ``random_regulator``; ``tb_bss_bw_regulator``; ``make formal`` (``bss_bw_regulator``, bank rule by induction)
    * - R25
      - Fallback mode DONOR with an unregulated donor lets every line of a throttled partition stash in the donor on the same slice, so the regulator has no effect.
