@@ -515,7 +515,7 @@ The one-ID stream: every burst has the same AWID and is one full line (INCR) to 
 
 The latency is measured on an idle block with the AW and its first W beat offered in the same cycle on one port and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 8, on either port.
 
-The commit stall is measured on one port with a stream that keeps WREADY high without a commit, by committing under it and counting stalled cycles from the commit to 256 cycles after it. With both ports saturated, WREADY of each port is low in every other cycle by the arbitration, so there a stalled cycle is one in which both ports offer W and neither is accepted, and the count from the commit to 256 cycles after it must equal the count over the same cycles of the same run without the commit, with both banks holding the same configuration.
+The commit stall is measured on one port with a stream that keeps WREADY high without a commit, by committing under it and counting stalled cycles from the commit to 256 cycles after it. With both ports saturated, WREADY of each port is low in every other cycle by the arbitration, so there a stalled cycle is one in which both ports offer W and neither is accepted, and the count from the commit to 256 cycles after it must equal the count over the same cycles of a run with the same stimulus in which the COMMIT write is replaced by an APB write of no effect in the same cycle, with both banks holding the same configuration.
 
 Unit interfaces
 ---------------
