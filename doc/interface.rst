@@ -42,7 +42,7 @@ Each port has its own AW queue of four. When the queue is empty, the first W bea
 
 Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3, and a WRAP burst whose length is not 2, 4, 8 or 16 beats, are treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned. Bursts that cross a 4 KB boundary are illegal AXI and get no special treatment.
 
-A W beat is accepted (``s_axi_wready`` high) only when all of these hold:
+``s_axi_wready`` is high exactly when all of these hold:
 
 - the sweep is done,
 - an AW is queued, or is offered and accepted in the same cycle,
@@ -60,7 +60,7 @@ In each cycle every port offers at most one candidate: its held line, or else th
 
 Acceptance order across ports is the order of acceptance cycles, and of two lines accepted in one cycle the one the pointer names first. Lines enter C0 in acceptance order. A line that is first and finds a free entry enters C0 in its acceptance cycle, which is the only case with one port in use and a tracker that is not full. Two saturated ports alternate: a line that loses enters C0 in the next cycle and its port accepts again in the cycle after that, so each port takes half the lines.
 
-A held line is accepted: it counts toward the old bank's lock from its acceptance, and an AR of either port waits for it. A held line enters C0 in the first cycle after its acceptance in which it is first and a tracker entry is free, and its port's WREADY can rise in the next cycle. Tracker entries are freed after their lines land, at times that the ports do not show, so the testbench knows the C0 cycle of a line that was held for a full tracker only within bounds: it is no earlier than the cycle the line would take with a free entry, no later than the cycle before its port's holding register is empty again (which WREADY shows whenever the port's other conditions hold), and at least 8 cycles before the line's first slice or memory request is valid.
+A held line is accepted: it counts toward the old bank's lock from its acceptance, and an AR of either port waits for it. A held line enters C0 in the first cycle after its acceptance in which it is first and a tracker entry is free, and its port's WREADY can rise in the next cycle. Tracker entries are freed after their lines land, at times that the ports do not show, so the testbench knows the C0 cycle of a line that was held for a full tracker only within bounds: it is no earlier than the cycle the line would take with a free entry, no later than the cycle before its port's holding register is empty again (which WREADY shows whenever the port's other conditions hold), and at least 8 cycles before the line's first slice or memory request is valid. A check that depends on the entry cycle of such a line (its credits, its regulator decision, its ECC status update and log check) must allow every entry cycle within those bounds.
 
 Below, a line's entry cycle is the cycle it enters C0. Classification timing (credits, regulators, ECC status) is counted from the entry cycle. The entry cycle equals the acceptance cycle for every line that is not held.
 
