@@ -166,7 +166,6 @@ module tb_slice_port;
     err_event_t error;
     error.valid = 1'b1;
     error.cause = cause;
-    error.port = '0;
     error.source = {1'b0, tag, 4'b0000, SLICE_W'(Slice)};
     error.line_addr = '0;
     error.tag = '0;
