@@ -424,6 +424,42 @@ module bss_write_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) !freed_unlanded)
   else $error("an entry retired without landing");
 
+  // RETIRE REPORT WAIT
+  // The specification gives no bound on how long a landed entry waits for its
+  // report, but the reference model takes an entry as free 32 cycles after
+  // its line lands, so every run checks that a report comes well inside that.
+  localparam int RetireWaitLimit = 24;
+  localparam int RetireWaitW = $clog2(RetireWaitLimit + 2);
+  localparam logic [RetireWaitW-1:0] RetireWaitMax = RetireWaitW'(RetireWaitLimit);
+
+  logic [ENTRIES-1:0][RetireWaitW-1:0] retired_cycles_q;
+  logic retire_wait_long;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_cycles_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (state_q[entry] != ENTRY_RETIRED) begin
+          retired_cycles_q[entry] <= '0;
+        end else if (retired_cycles_q[entry] <= RetireWaitMax) begin
+          retired_cycles_q[entry] <= retired_cycles_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    retire_wait_long = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      retire_wait_long |= retired_cycles_q[entry] > RetireWaitMax;
+    end
+  end
+
+  retire_report_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_wait_long)
+  else $error("a landed entry waited more than %0d cycles for its retire report", RetireWaitLimit);
+
   alloc_from_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_valid_c1 |-> state_q[line_index_c1] == ENTRY_FREE)
