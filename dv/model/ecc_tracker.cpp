@@ -39,10 +39,16 @@ void EccTracker::lookup(uint64_t cycle, uint64_t late, Kind kind, int bank, int 
                         uint64_t serial) {
   add_set(kind, SetEvent{true, cycle, bank, index, true, late, serial});
   counted_[kind].push_back(Counted{cycle, late, serial});
-  if (kind == kUncorrectable) pending_.push_back(PendingLookup{cycle, error});
+  if (kind == kUncorrectable) pending_.push_back(PendingLookup{cycle, late, late == cycle, error, serial});
 }
 
-void EccTracker::settle(uint64_t serial, uint64_t late) {
+void EccTracker::settle(uint64_t serial, uint64_t early, uint64_t late) {
+  for (PendingLookup& pending : pending_) {
+    if (pending.serial != serial) continue;
+    pending.early = early;
+    pending.late = late;
+    pending.settled = true;
+  }
   for (int kind = 0; kind < 2; kind++) {
     for (SetEvent& event : sets_[kind])
       if (event.lookup && event.serial == serial) event.late = late;
@@ -230,18 +236,33 @@ void EccTracker::expand(const World& world, uint64_t last_cycle, std::vector<Wor
   }
 }
 
-// The log check of a line accepted in cycle h sees the status left by the end of cycle h + 3. APB updates in
-// cycle h + 4 come before the line's own update, which wins over them.
+// The log check of a line with entry cycle h sees the status left by the end of cycle h + 3. APB updates in
+// cycle h + 4 come before the line's own update, which wins over them. The outcome can change only where h + 3
+// or h + 4 reaches a filter event, so those entry cycles and the window's low end cover the whole window.
 EccTracker::Resolved EccTracker::resolve(const PendingLookup& lookup) {
+  std::vector<uint64_t> entries{lookup.early};
+  for (const FilterEvent& event : filter_events_) {
+    for (uint64_t lag : {kLookupUpdate - 1, kLookupUpdate}) {
+      if (event.cycle < lag) continue;
+      uint64_t entry = event.cycle - lag;
+      if (entry > lookup.early && entry <= lookup.late &&
+          std::find(entries.begin(), entries.end(), entry) == entries.end())
+        entries.push_back(entry);
+    }
+  }
+  if (lookup.late > lookup.early) open_log_checks_++;
+
   std::vector<std::pair<World, bool>> checked;
-  for (const World& start : worlds_) {
-    std::vector<World> seen;
-    expand(start, lookup.cycle + kLookupUpdate - 1, &seen);
-    for (const World& world : seen) {
-      bool logged = !world.flag;
-      std::vector<World> updated;
-      expand(world, lookup.cycle + kLookupUpdate, &updated);
-      for (const World& after_update : updated) checked.emplace_back(after_update, logged);
+  for (uint64_t entry : entries) {
+    for (const World& start : worlds_) {
+      std::vector<World> seen;
+      expand(start, entry + kLookupUpdate - 1, &seen);
+      for (const World& world : seen) {
+        bool logged = !world.flag;
+        std::vector<World> updated;
+        expand(world, entry + kLookupUpdate, &updated);
+        for (const World& after_update : updated) checked.emplace_back(after_update, logged);
+      }
     }
   }
 
@@ -298,7 +319,7 @@ void EccTracker::prune_filter_events() {
 std::vector<EccTracker::Resolved> EccTracker::advance(uint64_t cycle) {
   now_ = cycle;
   std::vector<Resolved> resolved;
-  while (!pending_.empty() && pending_.front().cycle + kLookupUpdate <= cycle) {
+  while (!pending_.empty() && pending_.front().settled && pending_.front().late + kLookupUpdate <= cycle) {
     resolved.push_back(resolve(pending_.front()));
     pending_.pop_front();
   }

@@ -13,7 +13,8 @@ namespace bss {
 // ECC_STATUS, the two ECC counters and the log filter, as seen from the ports.
 //
 // An uncorrectable lookup is logged only when the UNCORRECTABLE flag that its log check sees is 0. Lookups and
-// APB accesses update the status in a fixed order, so the log filter is exact. Reads and counter
+// APB accesses update the status in a fixed order, so the log filter is exact for a known entry cycle. A line
+// held for a full tracker is resolved once its entry window is final, over every entry cycle in it. Reads and counter
 // writes within 12 cycles after a line's W handshake may see its error or not, so a read is checked against every
 // value that some allowed set of shown lookups gives, and a counter read against a range. A tag read that meets an
 // unknown lock state may or may not have set the status, so the filter keeps a small set of worlds, and the log
@@ -36,14 +37,16 @@ class EccTracker {
   // serial. error is the index of its expected log entry when uncorrectable. A line held for a full tracker
   // knows its entry cycle only from cycle to late (kLateUnknown until settle() gives it).
   void lookup(uint64_t cycle, uint64_t late, Kind kind, int bank, int index, size_t error, uint64_t serial);
-  void settle(uint64_t serial, uint64_t late);
+  // The final entry window of a line, given at its decision
+  void settle(uint64_t serial, uint64_t early, uint64_t late);
   // An APB read of a tag word that found an error, applied for certain or only maybe (lock unknown)
   void apb_read(uint64_t cycle, Kind kind, int bank, int index, bool certain);
   void status_clear(uint64_t cycle, uint32_t mask);  // W1C of ECC_STATUS bits [1:0]
   void counter_clear(uint64_t cycle, Kind kind);
 
-  // Log filter outcomes of lookups accepted 4 or more cycles before this cycle
+  // Log filter outcomes of lookups whose entry window is final and ended 4 or more cycles before this cycle
   std::vector<Resolved> advance(uint64_t cycle);
+  uint64_t open_log_checks() const { return open_log_checks_; }  // resolved over a window of two cycles or more
   int groups() const { return int(groups_.size()); }
   void group_range(int group, int* low, int* high) const;
 
@@ -81,8 +84,11 @@ class EccTracker {
   };
 
   struct PendingLookup {
-    uint64_t cycle;
+    uint64_t early;  // entry window
+    uint64_t late;
+    bool settled;    // the window can no longer change
     size_t error;
+    uint64_t serial;
   };
 
   // UNCORRECTABLE as the log checks see it
@@ -129,6 +135,7 @@ class EccTracker {
   std::vector<Group> groups_;
   int open_group_ = -1;
   uint64_t now_ = 0;
+  uint64_t open_log_checks_ = 0;
 };
 
 }  // namespace bss

@@ -729,7 +729,7 @@ void ReferenceModel::decide(ModelLine& line) {
   line.decision = decision;
   line.decided = true;
   take_token(line);
-  if (line.table.ecc != EccResult::kClean) ecc_.settle(line.serial, high);
+  if (line.table.ecc != EccResult::kClean) ecc_.settle(line.serial, low, high);
   recent_decided_.push_back(Decided{line.accept_cycle, low + kDecisionLag, high + kDecisionLag, line.epoch});
   if (high > low) open_windows_++;
   widest_window_ = std::max(widest_window_, high - low + 1);
@@ -823,8 +823,8 @@ void ReferenceModel::advance(uint64_t cycle) {
   if (pointer_cycle_ == cycle && ports_in_cycle_ > 1) pointer_ ^= 1;
   while (!recent_landings_.empty() && recent_landings_.front() + 2 * kFreeLag < cycle) recent_landings_.pop_front();
   update_lock(cycle);
-  for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
   catch_up(cycle);
+  for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
   if (cycle >= 3 && (undecided_.empty() || lines_.count(undecided_.front()) == 0 ||
                      lines_[undecided_.front()].entry_low > cycle - 3))
     apply_events(cycle - 3);

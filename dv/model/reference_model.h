@@ -196,6 +196,7 @@ class ReferenceModel {
   // ENTRY WINDOWS
   uint64_t open_windows() const { return open_windows_; }  // lines decided with an entry window of two cycles or more
   uint64_t widest_window() const { return widest_window_; }
+  uint64_t open_log_checks() const { return ecc_.open_log_checks(); }
 
   static constexpr int kCounterLag = 8;
   static constexpr int kDecisionLag = 4;

@@ -450,6 +450,7 @@ int Bench::finish() {
                 ull(scoreboard.redirects()));
   report().info("%llu lines decided with an open entry window, the widest %llu cycles", ull(model.open_windows()),
                 ull(model.widest_window()));
+  report().info("%llu ECC log checks resolved over an entry window of two cycles or more", ull(model.open_log_checks()));
   return report().errors ? 1 : 0;
 }
 
