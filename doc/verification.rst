@@ -61,7 +61,9 @@ Entry cycles
 
 Acceptance order across the ports follows the acceptance cycles, and the testbench samples the two ports' W handshakes of a cycle with the port that the round-robin pointer names first. The model keeps the pointer, which names port 0 after reset and moves after every cycle in which both ports accept a line, and the scoreboard's ordering checks see the lines in that order.
 
-Classification timing counts from a line's entry cycle, so the model keeps a window for it. The low end comes from the arbitration rule with a free tracker entry: the acceptance cycle, or the cycle after the low end of the line before, whichever is later. While the tracker surely has a free entry, the line enters exactly there, and the high end follows from the line before in the same way. The specification does not say when an entry is freed after its line lands, so we take the tracker to have a free entry when fewer than 128 lines are in flight, counting a landed line for 32 cycles after its landing. Otherwise the window stays open until the ports close it:
+Classification timing counts from a line's entry cycle, so the model keeps a window for it. The low end comes from the arbitration rule with a free tracker entry: the acceptance cycle, or the cycle after the low end of the line before, whichever is later. While the tracker surely has a free entry, the line enters exactly there, and the high end follows from the line before in the same way. The specification does not say when an entry is freed after its line lands. The model therefore assumes that an entry is free again within 32 cycles of its line's landing, and takes the tracker to have a free entry when fewer than 128 lines are in flight, counting a landed line for 32 cycles after its landing. This is an assumption of the model and not a rule of the specification. A line that the model takes to enter at once is checked with an exact entry cycle, so a tracker that frees entries later could fail a correct design or hide a wrong one. The tracker's checker must therefore assert in simulation that an entry is free again within 32 cycles of its line's landing, so that every run confirms the assumption. Every run ends with a log line that gives the number of lines decided with a window of two cycles or more, the widest window and the number of ECC log checks resolved over such a window.
+
+Where the tracker may be full, the window stays open until the ports close it:
 
 - WREADY of the line's port high in a later cycle c puts the entry no later than c-1, and so does another acceptance on that port,
 - the line's first slice or memory request in cycle f puts it no later than f-8,
@@ -75,18 +77,20 @@ Bounds that cross are reported as errors, and so is WREADY low under those condi
 - Regulators. The regulator is held at the low end plus four until the line can be decided. A refill in the window may fill an empty bucket, so an empty bucket does not rule out a stash there. The low end of the count of the line's partition (and of its donor) stays at zero until the end of the latest cycle in which the decision may come, because a later take can lose a refill clipped at BURST. Counter events count from the high end plus four.
 - Counters. While the regulator is held, ``REGULATOR_EMPTY`` reads are not checked, and every undecided stash line that may already be decided raises the upper bounds of ``FALLBACK_COUNT`` (entry and donor partition) and ``THROTTLE_COUNT``.
 
-The lock and the memory pick bounds count the decision from the low end plus four. An ECC lookup may show in ``ECC_STATUS``, the ECC counters and ``irq`` from the low end of its window and must show 12 cycles after the high end. Its log check is ordered against clears and APB reads at the low end, which is exact for every line whose window is closed at acceptance but not for a line held for a full tracker.
+The lock and the memory pick bounds count the decision from the low end plus four. An ECC lookup may show in ``ECC_STATUS``, the ECC counters and ``irq`` from the low end of its window and must show 12 cycles after the high end. Its log check waits until the line is decided and then uses the line's final window, as described in Tag-table ECC.
 
 Tag-table ECC
 ~~~~~~~~~~~~~
 
 The model stores every tag word of both banks as a 39-bit codeword, with C0 and C1 inverted as the block stores them, and a reset leaves every word at 0x03_0000_0000. A ``TAG_ENTRY`` write that takes effect stores the entry with check bits from its own encoder, built from the specification's mask table, XORed with the pending injection mask, which it then clears. A write refused by the lock leaves the mask pending. The decoder follows the specification's syndrome rule, so a word with any number of flipped bits gets the outcome the block must give. A line that uses an entry is decoded with its epoch's tables when it is accepted, because those words cannot change while the line is in flight. A corrected word gives the decision of the corrected entry, and an uncorrectable word sends the line to memory with no credit and no partition count.
 
-A line with entry cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed, and the model resolves each uncorrectable lookup's log check exactly, four cycles after the entry cycle, from the status left by the end of cycle h+3. The lookup is logged only when UNCORRECTABLE is 0 there, whatever bank and index the status holds. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
+A line with entry cycle h updates ``ECC_STATUS`` at the end of cycle h+4, and APB reads and clearing writes update it at the end of their access cycle, with sets winning over clears and a lookup's bank and index over an APB read's. The order of updates is therefore fixed. The lookup is logged only when UNCORRECTABLE is 0 at the end of cycle h+3, whatever bank and index the status holds. When the line's window is a single cycle at acceptance, the model resolves the log check exactly at h+4. Register reads and counter writes within 12 cycles after a handshake may see the line's error or not, so they are checked at once against every value that an allowed choice of shown lookups gives:
 
 - ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` lie between the lookups that are certainly after the last write and certainly shown, and those that may be.
 - Each ``ECC_STATUS`` flag (and bit 2 or 3 of ``IRQ_STATUS``) is 1 when a set after the last W1C of the flag is certainly shown, 0 when no such set can be, and either otherwise. The bank and index must be those of some error that may be the most recent shown.
 - With only ECC causes enabled, ``irq`` must follow the enabled flags wherever they are known.
+
+The log check of a line held for a full tracker is resolved once the line is decided, over its final window and not the low end known at acceptance. The model tries every entry cycle in that window against the clears and APB tag reads around it. When they all give one outcome, the log entry is certain or excluded, so a window that is closed to one cycle gives an exact check. When a clear or a tag read falls inside the window, both outcomes remain, and the entry joins an uncertain group that widens the bounds on the number of log entries (see the next paragraph). Until its check is resolved, the entry may or may not appear, and a popped entry that matches it counts as logged. A line that is never held and follows no held line keeps the exact check.
 
 A tag read whose lock state is unknown may or may not have set the status. For that case the model keeps the UNCORRECTABLE flag that log checks see as a small set of worlds, and the lookups whose log entry differs between worlds form a group whose number of entries is known as a range. ``ERRLOG_TAG`` is read with every popped entry and must match it, and it reads 0 for every other cause. An APB read of a tag word is checked against the corrected entry, or PSLVERR with PRDATA 0 for an uncorrectable word, and its error sets ``ECC_STATUS`` with the shadow bank and index.
 
