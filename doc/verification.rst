@@ -61,7 +61,7 @@ Entry cycles
 
 Acceptance order across the ports follows the acceptance cycles, and the testbench samples the two ports' W handshakes of a cycle with the port that the round-robin pointer names first. The model keeps the pointer, which names port 0 after reset and moves after every cycle in which both ports accept a line, and the scoreboard's ordering checks see the lines in that order.
 
-Classification timing counts from a line's entry cycle, so the model keeps a window for it. The low end comes from the arbitration rule with a free tracker entry: the acceptance cycle, or the cycle after the low end of the line before, whichever is later. While the tracker surely has a free entry, the line enters exactly there, and the high end follows from the line before in the same way. The specification does not say when an entry is freed after its line lands. The model therefore assumes that an entry is free again within 32 cycles of its line's landing, and takes the tracker to have a free entry when fewer than 128 lines are in flight, counting a landed line for 32 cycles after its landing. This is an assumption of the model and not a rule of the specification. A line that the model takes to enter at once is checked with an exact entry cycle, so a tracker that frees entries later could fail a correct design or hide a wrong one. The tracker's checker therefore asserts in every run (``retire_report_wait``) that a landed entry waits at most 24 cycles in its retired state for its report, which leaves it free again well inside the 32 cycles, so every run confirms the assumption. Every run ends with a log line that gives the number of lines decided with a window of two cycles or more, the widest window and the number of ECC log checks resolved over such a window.
+Classification timing counts from a line's entry cycle, so the model keeps a window for it. The low end comes from the arbitration rule with a free tracker entry: the acceptance cycle, or the cycle after the low end of the line before, whichever is later. While the tracker surely has a free entry, the line enters exactly there, and the high end follows from the line before in the same way. The specification does not say when an entry is freed after its line lands. The model therefore assumes that an entry is free again within 56 cycles of its line's landing, and takes the tracker to have a free entry when fewer than 128 lines are in flight, counting a landed line for 56 cycles after its landing. This is an assumption of the model and not a rule of the specification. A line that the model takes to enter at once is checked with an exact entry cycle, so a tracker that frees entries later could fail a correct design or hide a wrong one. The tracker's checker therefore asserts in every run (``retire_report_wait``) that a landed entry waits at most 48 cycles in its retired state for its report, which leaves it free again inside the 56 cycles, so every run confirms the assumption. The bound was first 24 and 32 cycles. The write tracker's unit testbench, which lands many lines in one cycle, broke that with a wait of 40 cycles, so both were raised. The top-level tests had stayed inside 24 cycles. Every run ends with a log line that gives the number of lines decided with a window of two cycles or more, the widest window and the number of ECC log checks resolved over such a window.
 
 Where the tracker may be full, the window stays open until the ports close it:
 

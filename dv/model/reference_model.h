@@ -203,7 +203,7 @@ class ReferenceModel {
   static constexpr int kRequestLag = 8;  // the entry cycle is at least this long before the first request
   // A landed line is taken to have freed its tracker entry after this many cycles, so that a line accepted
   // with fewer lines than entries in flight surely finds a free entry
-  static constexpr int kFreeLag = 32;
+  static constexpr int kFreeLag = 56;
 
  private:
   struct CreditEvent {

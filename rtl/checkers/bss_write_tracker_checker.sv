@@ -426,9 +426,10 @@ module bss_write_tracker_checker
 
   // RETIRE REPORT WAIT
   // The specification gives no bound on how long a landed entry waits for its
-  // report, but the reference model takes an entry as free 32 cycles after
-  // its line lands, so every run checks that a report comes well inside that.
-  localparam int RetireWaitLimit = 24;
+  // report. The reference model takes an entry as free 56 cycles after its
+  // line lands, so every run checks that the report comes inside that. The
+  // unit testbench, which lands many lines at once, has reached 40 cycles.
+  localparam int RetireWaitLimit = 48;
   localparam int RetireWaitW = $clog2(RetireWaitLimit + 2);
   localparam logic [RetireWaitW-1:0] RetireWaitMax = RetireWaitW'(RetireWaitLimit);
 
