@@ -51,7 +51,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. A full `.ci/run` on a clean clone of this design, with all six targets, took 43 minutes on an 8-core machine while unit layouts ran beside it. Other targets:
+This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. A full `.ci/run` on a clean clone of this design, with all six targets, took 45 minutes on an 8-core machine. Other targets:
 
 | target | what it does |
 |---|---|
@@ -84,76 +84,91 @@ The tools that run each step, with their versions, are listed in the [tools note
 
 ## Measured results
 
-All figures below were measured on the design as committed. Targets are the requirements' figures.
+All figures below were measured on the design as committed. Targets are the requirements' figures. Single-port figures are for port 0 with port 1 idle unless a row names port 1.
 
 | figure | target | measured | source |
 |---|---|---|---|
 | AW accepted to slice request, idle block | at most 8 cycles | 8 cycles | `make test` (`perf_latency`) |
+| the same on port 1, port 0 idle | at most 8 cycles | 8 cycles | `make test` (`perf_latency_port1`) |
 | the same with a corrected one-bit error in every tag word used | at most 8 cycles | 8 cycles | `make test` (`perf_latency_ecc`) |
-| acceptance over 20,000 cycles of the 95% stream (256 IDs) | at least 95% | 99.05% | `make test` (`perf_acceptance`) |
-| the same with a corrected one-bit error in every tag word used | at least 95% | 98.91% | `make test` (`perf_acceptance_ecc`) |
+| acceptance over 20,000 cycles of the 95% stream (256 IDs) | at least 95% | 99.15% | `make test` (`perf_acceptance`) |
+| the same on port 1, port 0 idle | at least 95% | 99.15% | `make test` (`perf_acceptance_port1`) |
+| both ports saturated, each with its own 95% stream, total acceptance | at least 95% | 99.67% | `make test` (`perf_dual_acceptance`) |
+| the same run, each port's share of the lines | 48% to 52% | 50.00% and 50.00% (9,967 of 19,934 lines each) | `make test` (`perf_dual_acceptance`) |
+| acceptance with a corrected one-bit error in every tag word used | at least 95% | 98.75% | `make test` (`perf_acceptance_ecc`) |
 | acceptance of the one-ID stream (one-line bursts, one slice) | at least 95% | 100.00% | `make test` (`perf_acceptance_one_id`) |
-| acceptance of the regulated 95% stream, every regulator on | at least 95% | 98.76% | `make test` (`perf_acceptance_regulated`) |
+| acceptance of the regulated 95% stream, every regulator on | at least 95% | 99.06% | `make test` (`perf_acceptance_regulated`) |
 | AW accepted to slice request, idle block, every regulator on | at most 8 cycles | 8 cycles | `make test` (`perf_latency_regulated`) |
-| acceptance of the 16-ID stream | none | 53.73% | `make test` (`perf_acceptance_16id`) |
+| acceptance of the 16-ID stream | none | 54.10% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
+| the same with both ports saturated, against the same run without the commit | 0 | 0 | `make test` (`perf_dual_commit_stall`) |
 | last old-epoch acceptance to old bank release | at most 256 cycles | 22 cycles | `make test` (`perf_release`) |
+| the same with both ports saturated | at most 256 cycles | 110 cycles (worst of four commits) | `make test` (`perf_dual_commit_stall`) |
+| the same when the last old-epoch line waits in a holding register behind a full tracker | at most 256 cycles | 140 cycles (worst round) | `make test` (`dual_release_held`) |
 | the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 142 cycles | `make test` (`perf_release_chain_80`) |
 | the same, 126 lines | at most 256 cycles | 191 cycles | `make test` (`perf_release_chain_126`) |
-| the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 100 cycles | `make test` (`perf_release_full_memory`) |
+| the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 101 cycles | `make test` (`perf_release_full_memory`) |
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
-| the same under ready backpressure, each commit of the random commit tests | measured only | worst 323 cycles, means 126 to 241 cycles per test | `make test` (`random_*`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,048 of 2,048) of line points, 99.9% (6,497 of 6,506) of branch points, every cover point hit | `make coverage` |
-| mutants killed | 30, at most two waived | 42 of 44 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +48.2 ps, missed (see known issues) | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 9 of 10, the write tracker misses setup at WC by 6.0 ps (see known issues) | `make pnr-layout` (see below) |
-| routed unit netlists proved equal to their RTL | all | 10 of 10 | `make pnr-equiv` (see below) |
+| the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 123 to 246 cycles per test | `make test` (`random_*`) |
+| one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,137 of 2,137) of line points, 99.2% (7,097 of 7,151) of branch points, every cover point hit | `make coverage` |
+| mutants killed | 30, at most two waived | 50 of 52 killed, 2 waived as equivalent | `make mutants` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +44.0 ps, missed (see known issues) | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 11 of 11, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
+| routed unit netlists proved equal to their RTL | all | 11 of 11 | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
+
+Every single-port test of `dv/tests/list.txt` runs on port 0 with port 1 idle. Of those, `smoke`, `random_stream`, `perf_latency` and `perf_acceptance` also run on port 1 with port 0 idle, and the two-port tests drive both ports.
 
 Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| read gate | 12,158 | 1,584.1 | +48.2 | 0 |
-| classify path (tag table with 16 macros, regulators) | 211,873 | 37,214.0 | +50.3 | 0 |
-| ingress | 27,452 | 4,138.2 | +111.5 | 0 |
-| write tracker (with its 2 payload macros) | 193,996 | 27,129.8 | +134.9 | 0 |
-| registers | 34,288 | 6,537.6 | +147.3 | 0 |
-| event log | 4,299 | 640.2 | +480.0 | 0 |
-| data buffer (macros) | 9 | 2,476.7 | +493.1 | 0 |
-| slice ports (16) | 152,002 | 23,727.1 | +587.7 | 0 |
-| memory master | 10,318 | 1,638.0 | +673.0 | 0 |
-| reconfiguration | 747 | 105.1 | +700.2 | 0 |
-| top level and reset synchronizer | 48,082 | 4,372.8 | | 0 |
-| total | 695,224 | 109,563.6 | +48.2 | 0 |
+| classify path (tag table with 16 macros, credits, regulators) | 217,711 | 37,852.3 | +44.0 | 0 |
+| write tracker (with its 2 payload macros) | 201,032 | 27,551.4 | +94.0 | 0 |
+| ingress, port 1 | 25,148 | 3,777.9 | +149.4 | 0 |
+| ingress, port 0 | 25,102 | 3,757.3 | +152.3 | 0 |
+| registers | 33,859 | 6,526.7 | +168.1 | 0 |
+| read gate, port 0 | 12,454 | 1,653.6 | +461.1 | 0 |
+| reconfiguration | 714 | 103.7 | +526.2 | 0 |
+| data buffer (macros) | 10 | 2,476.7 | +553.4 | 0 |
+| read gate, port 1 | 12,251 | 1,640.9 | +558.4 | 0 |
+| event log | 3,089 | 629.7 | +569.3 | 0 |
+| memory master | 11,018 | 1,679.2 | +663.1 | 0 |
+| slice ports (16) | 147,837 | 23,575.4 | +676.4 | 0 |
+| ingress arbiter | 6,609 | 1,110.6 | +706.9 | 0 |
+| top level and reset synchronizer | 50,798 | 4,576.7 | | 0 |
+| total | 747,632 | 116,912.3 | +44.0 | 0 |
 
-The five worst path groups are AXI ARVALID into the read gate's slot requests (+48.2 ps), APB write data through the tag-table encoder into the macro write data (+50.3 ps), the AXI write address into the ingress beat register (+111.5 ps), the tracker's link table into the egress scheduler's pickable bits (+134.9 ps) and the register block's throttle counters (+147.3 ps). The first three start at block inputs, which take 30% of the period. The write tracker's unpark paths into the egress scheduler's held bits gave +44.6 ps before the unpark choice kept a decoded copy of its channel, selected by the registered group index, and they no longer appear among the worst paths. The regulator's worst path in a synthesis of the classify path alone has +378.3 ps (`make synth TOPS=bss_classify`).
+The worst path groups are the classify path's credit check, from the registered one-hot slice of the line in C4 through the used-count select and the stash decision back into the used counts (+44.0 ps), the write tracker's egress scheduler from a list head into the register of the entry behind it (+94.0 ps), and the burst records' done bits in each ingress (+149.4 ps). The ingress arbiter, with the C0 select from the W handshakes into the C1 line register, has +706.9 ps. The AXI ARVALID path into the read gate, the worst group before the second port (+48.2 ps), now has +461.1 ps or more, because the gate registers the AR's line range in every cycle and the memory master registers the readies it gives the gates.
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 670,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The slice port is laid out once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. The units that the regulators and the ECC hardening changed (the classify path and the registers), the write tracker after its unpark restructure, and the reconfiguration manager, whose bank configuration input gained the regulator settings, were laid out again on the design as committed, by calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The event log and the slice port rows come from the tag-table ECC work, and the four other units are unchanged since release 1.0, whose call of `make pnr` gave their rows.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 750,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. Every unit that the second port changed (the ingress, the new ingress arbiter, the read gate, the memory master, the classify path, the write tracker, the registers, the event log and the slice port, whose error events gained the port field) was laid out again on the design as committed, by one call of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The reconfiguration manager's row comes from the bandwidth regulator work and the data buffer's from release 1.0, and neither has changed since.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
-| event log | full | 8,799 | 1,089.7 | +661.5 | +20.4 | 0 | 0 | yes |
+| event log | full | 8,795 | 1,097.5 | +651.5 | +21.9 | 0 | 0 | yes |
 | reconfiguration | full | 2,481 | 210.7 | +527.6 | +26.9 | 0 | 0 | yes |
-| memory master | full | 17,332 | 2,166.9 | +638.2 | +23.6 | 0 | 0 | yes |
-| slice port | full, `SLICE=0` | 14,074 | 1,855.1 | +958.3 | +25.7 | 0 | 0 | yes |
-| read gate | full | 19,340 | 2,205.4 | +673.6 | +22.5 | 0 | 0 | yes |
-| registers (with the throttle counters) | full | 82,310 | 10,532.7 | +203.7 | +19.3 | 0 | 0 | yes |
+| memory master | full | 22,128 | 2,514.6 | +497.9 | +25.3 | 0 | 0 | yes |
+| slice port | full, `SLICE=0` | 13,923 | 1,841.5 | +973.1 | +21.9 | 0 | 0 | yes |
+| read gate | full | 19,789 | 2,308.4 | +633.4 | +23.7 | 0 | 0 | yes |
+| registers (with the throttle counters) | full | 77,938 | 10,318.5 | +122.0 | +13.3 | 0 | 0 | yes |
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
-| classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 275,448 | 43,864.4 | +65.1 | +29.1 | 0 | 0 | yes |
-| ingress with burst records | full | 35,571 | 4,777.3 | +478.8 | +18.6 | 0 | 0 | yes |
-| write tracker (2 payload macros) | full | 297,955 | 36,411.6 | -6.0 | +30.8 | 0 | 0 | yes |
+| classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 287,919 | 44,825.7 | +91.7 | +33.4 | 0 | 0 | yes |
+| ingress with burst records | full | 32,319 | 4,344.7 | +413.8 | +22.5 | 0 | 0 | yes |
+| ingress arbiter (holding registers, C0 select, C1 line) | full | 12,544 | 1,533.2 | +578.5 | +22.0 | 0 | 0 | yes |
+| write tracker (2 payload macros) | full | 294,644 | 35,657.4 | +38.3 | +25.4 | 0 | 0 | yes |
 
-Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All ten routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 498 s, the write tracker 330 s, the registers 33 s and the reconfiguration manager 10 s. The synthesized netlist of the whole design (695,224 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All eleven routed unit netlists were proved equal to their RTL. In this work the write tracker took 350 s, the classify path, with its 16 tag-table macros compared at their pins, 284 s, the registers 40 s, the memory master 23 s, the ingress 19 s and each of the other four units 8 s or less. The synthesized netlist of the whole design (747,632 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
-- Synthesis closes 480 MHz with +48.2 ps of worst setup slack (`make synth`), short of the +100 ps margin target. Two restructures of the write tracker's unpark choice took its paths into the egress scheduler's held bits off the worst list (the tracker's worst path went from +44.6 ps to +134.9 ps in this run). The full design gave +69.3 ps after the first and +81.3 ps after the second, before the regulators joined it, and +48.2 ps on the design as committed. The worst paths now start at block inputs (AXI ARVALID into the read gate, APB write data into the tag-table macros, the AXI write address into the ingress), and the figure moves with small changes anywhere in the design. This miss is listed after the two attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
-- The write tracker's layout after its unpark restructure misses setup at WC by 6.0 ps (`make pnr-layout`), with 0 DRC violations, every net routed and +30.8 ps of hold slack at BC. The failing path runs from `sp_trk_ready` through the egress pick to `trk_dbuf_read_index_c6`, an input-to-output path that the unit's port budgets give only 40% of the period. Its worst internal path, the parked bits into the egress scheduler's held bits, has +13.0 ps. Release 1.0's tracker layout had +75.1 ps before the restructure. One layout was run in this work.
+- Synthesis closes 480 MHz with +44.0 ps of worst setup slack (`make synth`), short of the +100 ps margin target. Release 1.0 met it (+126.2 ps), and the regulators had brought it to +48.2 ps. The first synthesis with the second port gave +15.7 ps, on an AWID bit of the arbiter's C1 line that reached the rule TCAM's compares through one inverter with 136 loads, and on the credit check's select in C4 (+18.9 ps). The credit check now selects with one-hot slice, partition and donor registers loaded in C3. That run gave +66.7 ps, with the credit path at +163.4 ps and the TCAM path off the worst list, and the design as committed gives +44.0 ps, with the credit path worst again. The figure moves with small changes anywhere in the design, because the synthesis buffers high-fanout nets differently from run to run. This miss is listed after the two attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- The reference model takes a tracker entry to be free again 56 cycles after its line lands, which the specification does not state. The tracker's checker asserts in every simulation that a landed entry waits at most 48 cycles for its retire report. The write tracker's unit testbench, which lands many lines in one cycle, reached 40 cycles. Lines held for a full tracker have an entry cycle that the ports show only within bounds, and the model checks them over that window. Every run prints how many lines it decided with an open window.
+- The two-port random test (`random_dual`) gave no old-epoch donor stash of an unshrunk donor while the old bank was locked, so mutant M74 (every donor stash taken as shrunk) survived it. `random_commit` kills that fault, and the row names it.
+- A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In this work both of its runs ran past the budget on the same machine with a load average near 38 on eight cores, while the NACK exchange model, brought to the NACK drain, passed in 99 s, so `make model` did not pass as a whole here.
+- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In the regulator work both of its runs ran past the budget on the same machine with a load average near 38 on eight cores, so `make model` did not pass as a whole then. It was not run in this work, and the two-port changes are not in either Murphi model.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
-- The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 323 cycles.
-- Mutant row M57 drifted onto the APB read's CORRECTED update in classify for one run, because the regulator lines moved the lookup's update further down than the read's. There the same fault (`ecc_status_next.corrected = 1'b0`) survived `random_ecc` seed 1. The row was moved back to the lookup's line, where it is killed, and the fault on the read's line was not run against the directed APB read tests.
+- The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
