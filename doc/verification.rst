@@ -241,7 +241,7 @@ The tests follow the pointer themselves from the W handshakes (port 0 after rese
 At seed 1 all nine ``dual_`` tests pass, and seeds 2 and 3 pass as well. ``dual_release_held`` measured 34 to 42 cycles from the last old-epoch acceptance to the lock clearing in the mixed rounds and 126 to 140 cycles with the tracker full, against the limit of 256. In ``dual_rready_stall`` the other port's first R beat came 216 cycles after the 200-cycle stall began, a beat of it waited behind the stalled port in 167 and 169 cycles, and its twelve reads were done 39 cycles after the stall ended.
 In the two-port tests each port draws its stream from a generator of its own, so AWIDs, bursts and addresses are independent between the ports, and the requester IDs of the two ports never overlap. The performance streams give port 1 the IDs from 0x200 up. ``random_dual`` and ``dual_nack_shrink_ecc`` give port 0 the IDs 0x100 to 0x103 and port 1 the IDs 0x104 to 0x107, so every RID rule of the random tables matches lines of one port, and both ports draw from one line pool, so lines of the two ports meet on one address.
 
-``random_dual`` runs 12,000 cycles with 4, 16, 64 or 256 AXI IDs on each port, drawn by the seed, and commits every 150 to 500 cycles with 24 changed words and new settings for up to eight regulators. Backpressure is on every channel: slice ready 70%, memory AW, W and AR ready 80%, a gap before 20% of memory R beats, BREADY and RREADY 80% on both ports, and BREADY stalls of up to 40 cycles. The block's memory BREADY is always high, so the memory B channel varies only in latency, drawn from 60 to 130 cycles. ``dual_nack_shrink_ecc`` commits 20 times, and each commit shrinks or restores one to three partitions that the stream stashes into and plants one to three words with one or two flipped bits at tags that the stream uses. Both tests fail when a port takes fewer than 1,000 lines or when the NACKs, throttles, shrinks, redirects or ECC errors they are meant to cause do not occur.
+``random_dual`` runs 12,000 cycles with 4, 16, 64 or 256 AXI IDs on each port, drawn by the seed, and commits every 150 to 500 cycles with 24 changed words and new settings for up to eight regulators, drawn from the same ranges as in ``random_regulator``. Backpressure is on every channel: slice ready 70%, memory AW, W and AR ready 80%, a gap before 20% of memory R beats, BREADY and RREADY 80% on both ports, and BREADY stalls of up to 40 cycles. The block's memory BREADY is always high, so the memory B channel varies only in latency, drawn from 60 to 130 cycles. ``dual_nack_shrink_ecc`` commits 20 times, and each commit shrinks or restores one to three partitions that the stream stashes into and plants one to three words with one or two flipped bits at tags that the stream uses. Both tests fail when a port takes fewer than 1,000 lines or when the NACKs, throttles, shrinks, redirects or ECC errors they are meant to cause do not occur.
 
 ``perf_dual_commit_stall`` runs each of its four rounds twice from reset, with the same seed, the same tables in both banks and the same APB transfers. The first run commits under both saturated ports and the second writes the unchanged ``IRQ_ENABLE`` in the same cycle instead. A stalled cycle is one in which both ports offer W and neither is accepted, and the test fails when the count from the COMMIT's access cycle to 256 cycles after it differs between the two runs. The release is taken from ``irq``, with COMMIT_DONE as its only enabled cause, because polling ``STATUS`` would change the APB transfers of one run only. ``irq`` rises two cycles after the lock clears, so the lock is counted as seen clear one cycle before the rise, as a ``STATUS`` read would show it. The streams keep every port ready, so the release must be within 256 cycles.
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 
+#include "random_regulators.h"
 #include "directed_support.h"
 
 using namespace bss;
@@ -57,37 +58,6 @@ void check_both_ports(Bench& bench, const PortLines& lines, uint64_t minimum) {
     if (count < minimum)
       report().error("port %d accepted %llu lines, fewer than the %llu the run needs", port, (unsigned long long)count,
                      (unsigned long long)minimum);
-  }
-}
-
-// REGULATORS
-
-int random_period(Random& rng) {
-  switch (rng.range(0, 3)) {
-    case 0: return int(rng.range(0, 2));
-    case 1: return int(rng.range(3, 64));
-    case 2: return int(rng.range(65, 2000));
-    default: return int(rng.range(0xF000, 0xFFFF));
-  }
-}
-
-int random_tokens(Random& rng) {
-  switch (rng.range(0, 4)) {
-    case 0: return int(rng.range(0, 1));
-    case 1: return int(rng.range(2, 12));
-    case 2: return int(rng.range(13, 200));
-    default: return int(rng.range(0xF00, 0xFFF));
-  }
-}
-
-void randomize_regulators(Bank& bank, Random& rng, int changes) {
-  if (changes >= kPartitions || rng.chance(0.3)) bank.set_refill_period(random_period(rng));
-  for (int change = 0; change < changes; change++) {
-    int p = changes >= kPartitions ? change : int(rng.range(0, kPartitions - 1));
-    if (rng.chance(0.3))
-      bank.regulator[p] ^= reg::kRegulatorEnable;
-    else
-      bank.set_regulator(p, rng.chance(0.6), random_tokens(rng), random_tokens(rng));
   }
 }
 
