@@ -1,13 +1,12 @@
 #include <algorithm>
 
 #include "directed_support.h"
+#include "performance_stream.h"
 
 using namespace bss;
 
 namespace {
 
-constexpr uint64_t kStreamCycles = 20000;
-constexpr int kStreamTags = 100;
 constexpr double kShareLow = 0.48;
 constexpr double kShareHigh = 0.52;
 constexpr uint64_t kStallWindow = 256;
@@ -18,32 +17,6 @@ constexpr uint64_t kWarmUp = 1000;
 constexpr uint16_t kPort1Rids = 0x200;
 
 UpstreamMaster& upstream(Bench& bench, int port) { return bench.axi[port]; }
-
-// Slices and memory as the performance targets define them
-void stream_neighbours(Bench& bench) {
-  SliceConfig slice;
-  slice.ready = 1.0;
-  slice.latency_min = 4;
-  slice.latency_max = 24;
-  slice.nack = 0;
-  slice.credit_delay_min = 1;
-  slice.credit_delay_max = 32;
-  bench.slices.configure(slice);
-  bench.memory.config = MemoryConfig();
-  bench.memory.config.write_jitter = 2;
-}
-
-TrafficProfile stream_profile() {
-  TrafficProfile profile;
-  profile.id_count = 256;
-  profile.pool_chance = 0;
-  profile.len_min = 0;
-  profile.len_max = 3;
-  profile.tph_absent = 0;
-  profile.tag_min = 0;
-  profile.tag_max = kStreamTags - 1;
-  return profile;
-}
 
 BurstRequest port_burst(const TrafficProfile& profile, Random& rng, int port) {
   BurstRequest burst = make_burst(profile, rng);
@@ -69,7 +42,7 @@ class DualFeed {
 
  private:
   Bench& bench_;
-  TrafficProfile profile_ = stream_profile();
+  TrafficProfile profile_ = stream_profile(256);
   Random rng_[kPorts];
 };
 

@@ -2,40 +2,13 @@
 #include <cmath>
 
 #include "directed_support.h"
+#include "performance_stream.h"
 
 using namespace bss;
 
 namespace {
 
-constexpr uint64_t kStreamCycles = 20000;
-constexpr int kStreamTags = 100;
 constexpr int kRegulatedPeriod = 128;
-
-// Slices and memory as the performance targets define them
-void stream_neighbours(Bench& bench) {
-  SliceConfig slice;
-  slice.ready = 1.0;
-  slice.latency_min = 4;
-  slice.latency_max = 24;
-  slice.nack = 0;
-  slice.credit_delay_min = 1;
-  slice.credit_delay_max = 32;
-  bench.slices.configure(slice);
-  bench.memory.config = MemoryConfig();
-  bench.memory.config.write_jitter = 2;
-}
-
-TrafficProfile stream_profile(int ids) {
-  TrafficProfile profile;
-  profile.id_count = ids;
-  profile.pool_chance = 0;
-  profile.len_min = 0;
-  profile.len_max = 3;
-  profile.tph_absent = 0;
-  profile.tag_min = 0;
-  profile.tag_max = 99;
-  return profile;
-}
 
 // Every listed entry is written again in the shadow with a random one-bit flip and made active
 void flip_entries(Bench& bench, const Bank& bank, int first, int last) {
