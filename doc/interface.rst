@@ -126,17 +126,69 @@ key bits     width   field
 [3:0]        4       AWCACHE
 ============ ======= ================
 
+Scopes
+~~~~~~
+
+A scope gives one tenant of a device (a virtual function, named by its requester ID, or a process, named by its PASID) its own steering mode, its own rules and its own range of tag entries. Each bank holds 32 scope entries. Scope entry s has VALID, an RID value and mask, a PASID value and mask, a steering mode STEER, TAG_BASE and TAG_SIZE (see Scope registers). A mask bit of 1 means the bit is compared.
+
+A line's scope is the lowest-numbered entry of its epoch's bank that is valid and for which ``(RID XOR RID value) AND RID mask`` and ``(PASID XOR PASID value) AND PASID mask`` are both zero. A line that matches no valid entry is unscoped. Both banks reset with every entry invalid, so every line is unscoped and decided as the sections below describe for unscoped lines until software writes a scope. The scope is found from the line's own RID and PASID fields of AWUSER, whatever its TPH fields are.
+
+A scoped line is steered by STEER of its scope entry, and an unscoped line by ``MODE.STEER`` of its bank. This is the line's steering mode below. The fallback mode, the donor, the partitions, the cluster map, the windows and the regulators are shared by all scopes and unscoped lines of a bank.
+
+Every rule has a scope class and a scope number in ``RULE_CTRL``. A rule applies to a line as follows:
+
+============ ===================================================
+class        applies to
+============ ===================================================
+UNSCOPED (0) unscoped lines only (the reset value)
+ALL (1)      every line
+SCOPE (2)    lines whose scope is the rule's scope number only
+3            no line
+============ ===================================================
+
+A rule that does not apply to a line is skipped as if it were invalid, so rules of every class share one priority order. A host rule at its reset class never reaches a scoped line. Windows have no class and apply to every line whose steering mode is WINDOW.
+
 Tag index
 ~~~~~~~~~
 
-``MODE.STEER`` selects how the tag index is found:
+The line's steering mode selects how the tag index is found:
 
-- TPH (0): when TPH is 1 the tag index is ST. ST at or above 1024 is malformed sideband (kind ST_RANGE). When TPH is 0, with PH and ST both zero, the line goes to memory.
-- RULE (1): the lowest-numbered valid rule of 64 whose masked value equals the masked key gives the rule's tag index. A mask bit of 1 means the bit is compared. No match sends the line to memory.
+- TPH (0), unscoped line: when TPH is 1 the tag index is ST. ST at or above 1024 is malformed sideband (kind ST_RANGE). When TPH is 0, with PH and ST both zero, the line goes to memory.
+- TPH (0), scoped line: when TPH is 1 and ST is below the scope's size, the tag index is ``(TAG_BASE + ST) mod 1024``. ST at or above the size is malformed sideband (kind SCOPE_RANGE). The size is TAG_SIZE, and a TAG_SIZE above 1024 acts as 1024, so with TAG_SIZE 0 every line of the scope with TPH = 1 is malformed. When TPH is 0, with PH and ST both zero, the line goes to memory.
+- RULE (1): the lowest-numbered valid rule of 64 that applies to the line and whose masked value equals the masked key gives the rule's tag index. A mask bit of 1 means the bit is compared. No match sends the line to memory.
 - WINDOW (2): the lowest-numbered valid window of 16 with base <= line address <= limit gives the window's tag index. Base and limit are line addresses. No match sends the line to memory.
 - OFF (3): every line goes to memory.
 
-In every mode, TPH = 0 with PH or ST nonzero is malformed sideband (kind NO_TPH). A line with malformed sideband is logged and goes to memory, and its B is the memory response. Lines that go to memory for these reasons touch no credit and count in no counter.
+The ST checks of the TPH mode apply only to lines whose steering mode is TPH. In every mode, TPH = 0 with PH or ST nonzero is malformed sideband (kind NO_TPH), for scoped and unscoped lines alike. A line with malformed sideband is logged (SCOPE_RANGE only as Scope errors allows) and goes to memory, and its B is the memory response. Lines that go to memory for these reasons touch no credit and count in no counter but ``SCOPE_ERROR_COUNT``.
+
+Scope errors
+~~~~~~~~~~~~
+
+A guest can send bad steering tags at line rate, so SCOPE_RANGE errors are filtered before the error log. ``SCOPE_ERROR`` holds one sticky bit per scope. A SCOPE_RANGE error of scope s is offered to the error log only while bit s is 0, and the offer sets bit s. Software clears bit s by writing 1 to it. A SCOPE_RANGE error that is offered and then finds the log full, or loses to an error of a lower source in its cycle, counts in LOST as any error does, and bit s is set all the same. ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE error of scope s, offered or not, and stops at 0xFFFFFFFF.
+
+A line with entry cycle h (see Ingress arbitration) and a SCOPE_RANGE error of scope s is offered to the log in cycle h+4 exactly when bit s stood at 0 at the end of cycle h+3, and bit s is set at the end of cycle h+4. A ``SCOPE_ERROR`` write whose access phase is in cycle a clears its bits at the end of cycle a, except a bit that a line sets in cycle a, which stays set. So a line with entry cycle a-3 or later sees the clear. A read of ``SCOPE_ERROR`` shows a line's set no later than 12 cycles after the line's entry cycle and a clear from the next transfer on. A read within those 12 cycles may see the set or not. ``SCOPE_ERROR_COUNT`` follows the timing of ``THROTTLE_COUNT`` (see Counters), with the line's decision cycle as the event.
+
+Where scopes meet
+~~~~~~~~~~~~~~~~~
+
+=============================================================== ====================================================================
+case                                                            outcome
+=============================================================== ====================================================================
+lines of one RID accepted in cycles t and t+1, COMMIT in t,     the line of t takes its scope, mode and rules from the old bank, the
+and the commit moves the RID to another scope                   line of t+1 from the new bank, and they stay ordered by AWID and line
+COMMIT in cycle t deletes scope s (VALID 0 in the new bank)     a line of scope s accepted in t is still scoped and uses the old
+                                                                bank, one accepted in t+1 is unscoped or matches a higher entry
+COMMIT in cycle t changes a rule's class or scope number        lines accepted in t see the old class, lines from t+1 the new one
+COMMIT in cycle t deletes a rule that a line accepted in t hits the line hits the rule with the old bank's tag entry
+two valid entries match a line                                  the lower-numbered entry is its scope, the higher one plays no part,
+                                                                including its SCOPE rules and its SCOPE_ERROR bit
+a lower-numbered matching entry is invalid                      it is skipped, the next valid match is the scope
+an UNSCOPED rule of lower number than the scope's rule matches  the UNSCOPED rule is skipped for the scoped line, and it applies to
+                                                                unscoped lines
+SCOPE_RANGE errors of two scopes in consecutive cycles          each is offered while its own bit is 0, so both can be logged
+SCOPE_RANGE error in the cycle of a SCOPE_ERROR clear of its    the bit stays set, and the error is offered only if the bit was 0
+bit                                                             at the end of the previous cycle
+=============================================================== ====================================================================
 
 Tag entry and action
 ~~~~~~~~~~~~~~~~~~~~
@@ -344,7 +396,7 @@ A single flipped bit is therefore always corrected and two flipped bits are alwa
 Lookups
 ~~~~~~~
 
-A line uses a tag entry when it has no malformed sideband and its decision reads one: TPH mode with TPH = 1, a rule hit in RULE mode, or a window hit in WINDOW mode. The word of its epoch's bank at its tag index is decoded. Lines that use no entry raise no ECC event, whatever is stored in any word.
+A line uses a tag entry when it has no malformed sideband and its decision reads one: TPH as its steering mode (see Scopes) with TPH = 1, a rule hit in RULE mode, or a window hit in WINDOW mode. The word of its epoch's bank at its tag index is decoded. Lines that use no entry raise no ECC event, whatever is stored in any word.
 
 - Clean: the line is decided as before.
 - Corrected: the line is decided with the corrected entry. ``ECC_CORRECTED`` counts it, and ``ECC_STATUS`` sets CORRECTED with the line's bank and tag index.
@@ -380,7 +432,7 @@ Control and status
 address  name              access reset         fields
 ======== ================= ====== ============= =====================================================
 0x0000   ID                RO     0x42535355    block identifier
-0x0004   VERSION           RO     0x00010300    [31:16] major 1, [15:8] minor 3, [7:0] 0
+0x0004   VERSION           RO     0x00010400    [31:16] major 1, [15:8] minor 4, [7:0] 0
 0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
@@ -388,11 +440,12 @@ address  name              access reset         fields
 0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
 0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
-0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [16] PORT, [15:0] SOURCE
+0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [22:18] SCOPE, [16] PORT, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
 0x002C   ERRLOG_ADDR_HI    RO     0             head entry line address [41:32] in [9:0]
 0x0030   ERRLOG_POP        WO     0             any write removes the head entry, no effect when empty
 0x0034   ERRLOG_TAG        RO     0             head entry of cause TAG_ECC_UNCORRECTABLE: [9:0] INDEX, [16] BANK, else 0
+0x0038   SCOPE_ERROR       RW1C   0             bit s: scope s has offered a SCOPE_RANGE error to the log since the bit was cleared (W1C)
 0x0060   ECC_STATUS        RW1C   0             [0] CORRECTED (W1C), [1] UNCORRECTABLE (W1C), [13:4] CORR_INDEX, [15] CORR_BANK, [29:20] UNC_INDEX, [31] UNC_BANK
 0x0064   ECC_CORRECTED     RW     0             corrected words found by lookups, stops at 0xFFFFFFFF, any write clears
 0x0068   ECC_UNCORRECTABLE RW     0             uncorrectable words found by lookups, stops at 0xFFFFFFFF, any write clears
@@ -402,7 +455,7 @@ address  name              access reset         fields
 
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
 
-``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), 2 added the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage, and 3 adds the second upstream port, with the PORT field of ``ERRLOG_INFO``.
+``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), 2 added the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage, 3 added the second upstream port, with the PORT field of ``ERRLOG_INFO``, and 4 adds the scopes (0x0038, 0x0600 to 0x067C, 0x0C00 to 0x0FFC, the CLASS and SCOPE fields of ``RULE_CTRL`` and the SCOPE field of ``ERRLOG_INFO``).
 
 A read of ``REGULATOR_EMPTY`` whose access phase is in cycle a shows the regulator's bank and the token counts as they stood at the start of one of the cycles a-3 to a.
 
@@ -435,9 +488,14 @@ address            name                   access reset       fields
 0x0808 + 32w       WIN_LIMIT_LO[w]        shadow 0           limit line address [31:0]
 0x080C + 32w       WIN_LIMIT_HI[w]        shadow 0           [9:0] limit line address [41:32]
 0x0810 + 32w       WIN_CTRL[w]            shadow 0           [31] VALID, [9:0] TAG_INDEX
+0x0C00 + 16s       SCOPE_RID[s]           shadow 0           [15:0] RID value, [31:16] RID mask, scope s (0 to 31)
+0x0C04 + 16s       SCOPE_PASID[s]         shadow 0           [19:0] PASID value
+0x0C08 + 16s       SCOPE_PASID_MASK[s]    shadow 0           [19:0] PASID mask
+0x0C0C + 16s       SCOPE_CTRL[s]          shadow 0           [31] VALID, [29:28] STEER (as MODE.STEER), [26:16] TAG_SIZE, [9:0] TAG_BASE
+0x0E00 + 16s       ACTIVE_SCOPE_RID[s]    RO                 as SCOPE_RID, and likewise 0x0E04, 0x0E08 and 0x0E0C
 0x1000 + 64r       RULE_VALUE0..3[r]      shadow 0           key bits [31:0], [63:32], [95:64], [111:96] in [15:0]
 0x1010 + 64r       RULE_MASK0..3[r]       shadow 0           mask bits, same layout, 1 = compared
-0x1020 + 64r       RULE_CTRL[r]           shadow 0           [31] VALID, [9:0] TAG_INDEX, rule r (0 to 63)
+0x1020 + 64r       RULE_CTRL[r]           shadow 0           [31] VALID, [24:20] SCOPE, [17:16] CLASS (0 UNSCOPED, 1 ALL, 2 SCOPE, 3 none), [9:0] TAG_INDEX, rule r (0 to 63)
 0x4000 + 4i        TAG_ENTRY[i]           shadow 0           tag entry i (0 to 1023)
 ================== ====================== ====== =========== ===============================================
 
@@ -448,8 +506,9 @@ Counters
 address       name                  access reset fields
 ============= ===================== ====== ===== ================================================
 0x0400 + 4p   STASH_COUNT[p]        RO     0     ACKed stashes with partition p, wraps at 2^32
-0x0480 + 4p   FALLBACK_COUNT[p]     RO     0     stash lines of partition p that went to memory
+0x0480 + 4p   FALLBACK_COUNT[p]     RO     0     stash lines of partition p that went to memory, wraps at 2^32
 0x0500 + 4p   THROTTLE_COUNT[p]     RW     0     lines of partition p throttled, stops at 0xFFFFFFFF, any write clears
+0x0600 + 4s   SCOPE_ERROR_COUNT[s]  RW     0     SCOPE_RANGE errors of scope s, stops at 0xFFFFFFFF, any write clears
 ============= ===================== ====== ===== ================================================
 
 A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly once:
@@ -459,7 +518,7 @@ A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly onc
 
 A throttled line (see Bandwidth regulators) counts in THROTTLE_COUNT of its entry partition in its decision cycle, as well as in FALLBACK_COUNT.
 
-A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]`` whose access phase is in cycle a clears it. An event in cycles a-8 to a may be counted before or after the clear, an earlier event is counted before it and a later one after it.
+A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]`` or ``SCOPE_ERROR_COUNT[s]`` whose access phase is in cycle a clears it. An event in cycles a-8 to a may be counted before or after the clear, an earlier event is counted before it and a later one after it.
 
 Error log
 ~~~~~~~~~
@@ -478,9 +537,11 @@ cause name                   raised when                            SOURCE      
 7     CREDIT_UNDERFLOW       credit return to a zero count          [3:0] slice, [12:8] partition 0
 8     MEM_WRITE              memory B with SLVERR or DECERR         RID                           the line's
 9     TAG_ECC_UNCORRECTABLE  uncorrectable tag word, see Lookups    RID                           the line's
+10    SIDEBAND_SCOPE_RANGE   scoped TPH line, ST at or above its    RID                           the line's
+                             scope's size, see Scope errors
 ===== ====================== ====================================== ============================= ============
 
-Every entry whose SOURCE is a RID (causes 1, 2, 3, 8 and 9) names the upstream port of its line in PORT. The other causes have PORT 0. Sources in priority order: sideband errors, the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
+Every entry whose SOURCE is a RID (causes 1, 2, 3, 8, 9 and 10) names the upstream port of its line in PORT. The other causes have PORT 0. An entry of cause 10 names the line's scope in ``ERRLOG_INFO.SCOPE``, which reads 0 for every other cause. Sources in priority order: sideband errors (causes 1, 2 and 10), the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
 
 Performance targets
 -------------------
@@ -503,7 +564,7 @@ two-port acceptance              W handshakes of both ports / cycles over 20,000
 two-port share                   W handshakes of one port / W handshakes of both, same run    48% to 52%
 ================================ ============================================================ ========
 
-The acceptance, one-ID acceptance, latency, commit stall, release and regulated acceptance targets hold on each port alone, with the other port idle. The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on.
+The acceptance, one-ID acceptance, latency, commit stall, release and regulated acceptance targets hold on each port alone, with the other port idle. The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on, and the latency, acceptance, commit stall and release bound with every line scoped.
 
 Both ports saturated: each port runs its own 95% stream (AWIDs, bursts and addresses drawn independently, with disjoint requester IDs), and together they offer two lines per cycle, so the block takes one line per cycle while the tracker has room and the ports share it.
 
@@ -529,8 +590,8 @@ Pipeline
 cycle work
 ===== ======================================================================================
 C0    entry: the held line or the W handshake's beat is selected, pre-selected tracker index taken
-C1    line register valid, TCAM and window compare, hazard compare, tracker allocate, data buffer write
-C2    TCAM priority encode, tag index select, tag-table read address, chain links set
+C1    line register valid, scope compare and rule applicability, TCAM and window compare, hazard compare, tracker allocate, data buffer write
+C2    TCAM priority encode, scoped TPH index and range check, tag index select, tag-table read address, chain links set
 C3    tag word check and correction, slice select, effective mask
 C4    credit check and consume, fallback, decision
 C5    decision written to the tracker, list join
@@ -577,6 +638,34 @@ Classify and tracker
 - The credit tracker registers every return, so a return offered in cycle c is seen by lines whose C4 is in cycle c+2 or later. ``cls_evt_credit[s]`` comes in cycle c+2 for a credit-port return in cycle c.
 - ``cls_all_init_done``: registered, high from the end of the tag-table sweep until reset.
 - ``cls_rgs_regulator_empty[p]``: registered, EN[p] of the regulator's bank and a token count of zero, as they stood at the start of the previous cycle or of this one. ``bss_regs`` may register it once more before ``apb_prdata``.
+
+Scope match
+~~~~~~~~~~~
+
+``bss_scope_match`` sits in classify beside the rule TCAM. In C1 it compares the line with the 32 scope entries of its epoch's bank, finds its scope, and tells the TCAM which rules apply to the line, so the TCAM masks its hits before its priority encode. Its ports:
+
+========================== ============================== ===== ==========================================================================
+port                       type                           dir   meaning
+========================== ============================== ===== ==========================================================================
+``scopes``                 ``scope_t [1:0][31:0]``        in    scope entries of both banks
+``lookup_valid_c1``        1                              in    a line is in C1
+``lookup_epoch_c1``        1                              in    its epoch
+``lookup_rid_c1``          16                             in    its RID
+``lookup_pasid_c1``        20                             in    its PASID
+``rule_class_c1``          ``rule_class_e [63:0]``        in    class of each rule in the line's epoch bank, from the TCAM
+``rule_scope_c1``          ``[63:0][4:0]``                in    scope number of each rule in that bank, from the TCAM
+``rule_applies_c1``        64                             out   combinational, rule r applies to the line (see Scopes)
+``scope_c2``               ``scope_sel_t``                out   registered, valid in the cycle after ``lookup_valid_c1``: the line's scope
+                                                                and its entry's STEER, TAG_BASE and TAG_SIZE, all zero when unscoped
+========================== ============================== ===== ==========================================================================
+
+``rule_applies_c1`` and ``scope_c2`` are exact for every input, valid or not, because the proof covers them at full width. The TCAM ANDs ``rule_applies_c1`` into its match vector before the first level of its priority encode, and exports the class and scope number of each rule of ``lookup_epoch_c1`` from its control flops. Its ``RULE_CTRL`` read returns both fields.
+
+Classify finds the line's steering mode in C2 from ``scope_c2`` and the bank's ``MODE.STEER``, adds TAG_BASE to ST for a scoped TPH line, and checks ST against the size. A SCOPE_RANGE line gets its sideband cause in C2, in place of the ST_RANGE check of C1, which classify makes only for unscoped lines. The scope number travels with the line to C4, where the error is filtered and counted.
+
+- ``cls_rgs_scope_error`` (32): registered, the bits of ``SCOPE_ERROR``. Classify holds them, because the filter of a line needs the bits left by the line just before it. ``rgs_cls_scope_error_clear`` (32) is the W1C pulse in the access cycle of the ``SCOPE_ERROR`` write. A set in the same cycle wins.
+- ``cls_rgs_scope_count`` (``scope_event_t``): registered, in the cycle of the line's decision event (with ``cls_evt_sideband``), one pulse for every SCOPE_RANGE line, filtered or not. It feeds ``SCOPE_ERROR_COUNT``.
+- ``cls_evt_sideband`` carries a SCOPE_RANGE error only when it is offered, with the scope number in its ``scope`` field. The ``scope`` field of every other event is 0. The error log keeps it for ``ERRLOG_INFO.SCOPE``.
 
 Bandwidth regulator
 ~~~~~~~~~~~~~~~~~~~
@@ -625,7 +714,7 @@ Reconfiguration
 Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
 
-- ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows, regulator settings).
+- ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows, regulator settings, scope entries).
 - ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``cls_rgs_tag_rdata`` is the corrected entry, and ``cls_rgs_tag_uncorrectable`` is valid with it. The ``flip`` field of a tag-table write carries the pending injection mask, and ``bss_regs`` clears its mask when it issues that write. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
 - A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory, ``cls_rgs_throttle`` for a throttled line. Each is a one-cycle pulse and all may arrive in one cycle.

@@ -31,6 +31,9 @@ package bss_pkg;
   localparam int RULE_W = 6;
   localparam int NUM_WINDOWS = 16;
   localparam int WINDOW_W = 4;
+  localparam int NUM_SCOPES = 32;
+  localparam int SCOPE_W = 5;
+  localparam int TAG_SIZE_W = 11;  // 0 to 1,024, larger values act as 1,024
   localparam int NUM_TAGS = 1024;
   localparam int TAG_INDEX_W = 10;
   localparam int TAG_MACROS_PER_BANK = 8;
@@ -122,8 +125,16 @@ package bss_pkg;
     ERR_SLICE_ACK_IN_WINDOW = 4'd6,
     ERR_SLICE_CREDIT_UNDERFLOW = 4'd7,
     ERR_MEM_WRITE = 4'd8,
-    ERR_TAG_ECC_UNCORRECTABLE = 4'd9
+    ERR_TAG_ECC_UNCORRECTABLE = 4'd9,
+    ERR_SIDEBAND_SCOPE_RANGE = 4'd10
   } err_cause_e;
+
+  typedef enum logic [1:0] {
+    RULE_UNSCOPED = 2'd0,  // unscoped lines only
+    RULE_ALL = 2'd1,
+    RULE_SCOPE = 2'd2,  // lines of the rule's scope only
+    RULE_NONE = 2'd3  // no line
+  } rule_class_e;
 
   typedef enum logic [2:0] {
     ENTRY_FREE = 3'd0,
@@ -214,6 +225,26 @@ package bss_pkg;
   } partition_cfg_t;
 
   typedef struct packed {
+    logic                   valid;
+    steer_mode_e            steer_mode;
+    logic [TAG_INDEX_W-1:0] tag_base;
+    logic [TAG_SIZE_W-1:0]  tag_size;
+    logic [RID_W-1:0]       rid_value;
+    logic [RID_W-1:0]       rid_mask;    // 1 = bit is compared
+    logic [PASID_W-1:0]     pasid_value;
+    logic [PASID_W-1:0]     pasid_mask;  // 1 = bit is compared
+  } scope_t;
+
+  // Scope of a line and the scope entry's steering fields, zero when unscoped
+  typedef struct packed {
+    logic                   scoped;
+    logic [SCOPE_W-1:0]     number;
+    steer_mode_e            steer_mode;
+    logic [TAG_INDEX_W-1:0] tag_base;
+    logic [TAG_SIZE_W-1:0]  tag_size;
+  } scope_sel_t;
+
+  typedef struct packed {
     logic               enable;
     logic [TOKEN_W-1:0] burst;
     logic [TOKEN_W-1:0] rate;
@@ -236,6 +267,7 @@ package bss_pkg;
     partition_cfg_t [NUM_PARTITIONS-1:0]            partitions;
     window_t [NUM_WINDOWS-1:0]                      windows;
     regulator_cfg_t                                 regulator;
+    scope_t [NUM_SCOPES-1:0]                        scopes;
   } bank_cfg_t;
 
   // DECISION (C4 -> C5)
@@ -283,6 +315,11 @@ package bss_pkg;
   } credit_event_t;
 
   typedef struct packed {
+    logic               valid;
+    logic [SCOPE_W-1:0] scope;
+  } scope_event_t;
+
+  typedef struct packed {
     logic                   valid;
     logic [INDEX_W-1:0]     index;
   } index_event_t;
@@ -307,6 +344,7 @@ package bss_pkg;
     logic [15:0]            source;
     logic [LINE_ADDR_W-1:0] line_addr;
     tag_ref_t               tag;        // TAG_ECC_UNCORRECTABLE only, else zero
+    logic [SCOPE_W-1:0]     scope;      // SIDEBAND_SCOPE_RANGE only, else zero
   } err_event_t;
 
   typedef struct packed {

@@ -97,6 +97,7 @@ module bss_regs
   localparam int InfoValidBit = 31;
   localparam int InfoCauseLsb = 24;
   localparam int InfoPortBit = 16;
+  localparam int InfoScopeLsb = 18;
   localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
   localparam int TagBankBit = 16;
   localparam int EccCorrIndexLsb = 4;
@@ -500,6 +501,7 @@ module bss_regs
       WordErrlogInfo: begin
         control_rdata[InfoValidBit] = evt_rgs_head.valid;
         control_rdata[InfoCauseLsb+:4] = evt_rgs_head.cause;
+        control_rdata[InfoScopeLsb+:SCOPE_W] = evt_rgs_head.scope;
         control_rdata[InfoPortBit+:PORT_W] = evt_rgs_head.port;
         control_rdata[15:0] = evt_rgs_head.source;
       end

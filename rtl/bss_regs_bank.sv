@@ -322,7 +322,8 @@ module bss_regs_bank
           cluster_map: cluster_map_q,
           partitions: partitions_q,
           windows: windows_q,
-          regulator: '{refill_period: refill_period_q, partitions: regulators_q}
+          regulator: '{refill_period: refill_period_q, partitions: regulators_q},
+          scopes: '0
       };
 
 endmodule
