@@ -72,6 +72,14 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
       case 0x10: result = &win_ctrl[w]; mask = 0x800003FF; break;
       default: break;
     }
+  } else if (addr >= reg::scope_rid(0) && addr <= reg::scope_ctrl(kScopes - 1)) {
+    int s = (addr - reg::scope_rid(0)) / 16;
+    switch ((addr - reg::scope_rid(0)) % 16) {
+      case 0x0: result = &scope_rid[s]; break;
+      case 0x4: result = &scope_pasid[s]; mask = reg::kScopePasidMask; break;
+      case 0x8: result = &scope_pasid_mask[s]; mask = reg::kScopePasidMask; break;
+      default: result = &scope_ctrl[s]; mask = reg::kScopeCtrlMask; break;
+    }
   } else if (addr >= 0x1000 && addr < 0x2000) {
     int r = (addr - 0x1000) / 64;
     int offset = (addr - 0x1000) % 64;
@@ -83,7 +91,7 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
       if (offset == 0x1C) mask = 0xFFFF;
     } else if (offset == 0x20) {
       result = &rule_ctrl[r];
-      mask = 0x800003FF;
+      mask = reg::kRuleCtrlMask;
     }
   } else if (addr >= 0x4000 && addr < 0x5000) {
     result = &tag[(addr - 0x4000) / 4];
@@ -93,6 +101,40 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
 }
 
 const uint32_t* Bank::word(uint16_t addr) const { return const_cast<Bank*>(this)->word(addr, nullptr); }
+
+void Bank::set_scope(int s, bool valid, int steer, int tag_base, int tag_size, uint16_t rid, uint16_t rid_mask,
+                     uint32_t pasid, uint32_t pasid_mask) {
+  scope_rid[s] = uint32_t(rid) | (uint32_t(rid_mask) << 16);
+  scope_pasid[s] = pasid & reg::kScopePasidMask;
+  scope_pasid_mask[s] = pasid_mask & reg::kScopePasidMask;
+  scope_ctrl[s] = reg::scope_ctrl_word(valid, steer, tag_base, tag_size);
+}
+
+void Bank::set_rule_class(int r, int rule_class, int scope) {
+  uint32_t fields = reg::rule_ctrl_word(false, rule_class, scope, 0);
+  rule_ctrl[r] = (rule_ctrl[r] & ~reg::rule_ctrl_word(false, 3, 0x1F, 0)) | fields;
+}
+
+int Bank::scope_of(uint16_t rid, uint32_t pasid) const {
+  for (int s = 0; s < kScopes; s++) {
+    if (!scope_valid(s)) continue;
+    uint32_t rid_value = scope_rid[s] & 0xFFFF;
+    uint32_t rid_mask = scope_rid[s] >> 16;
+    if (((rid ^ rid_value) & rid_mask) != 0) continue;
+    if (((pasid ^ scope_pasid[s]) & scope_pasid_mask[s] & reg::kScopePasidMask) != 0) continue;
+    return s;
+  }
+  return -1;
+}
+
+bool Bank::rule_applies(int r, int scope) const {
+  switch (rule_class(r)) {
+    case kClassUnscoped: return scope < 0;
+    case kClassAll: return true;
+    case kClassScope: return scope >= 0 && rule_scope(r) == scope;
+    default: return false;
+  }
+}
 
 void build_key(const LineKey& key, uint32_t words[4]) {
   using u128 = unsigned __int128;
@@ -107,23 +149,29 @@ void build_key(const LineKey& key, uint32_t words[4]) {
 Classification Bank::classify(const LineKey& key) const {
   Classification result;
   const Sideband& user = key.user;
+  int scope = scope_of(user.rid, user.pasid & reg::kScopePasidMask);
+  result.scope = scope;
+  result.steer = scope >= 0 ? scope_steer(scope) : steer();
 
   // Malformed sideband
   if (!user.tph && (user.ph != 0 || user.st != 0)) {
     result.error = kCauseNoTph;
     return result;
   }
-  if (steer() == kSteerTph && user.tph && user.st >= kTags) {
-    result.error = kCauseStRange;
-    return result;
+  if (result.steer == kSteerTph && user.tph) {
+    int size = scope >= 0 ? scope_tag_size(scope) : kTags;
+    if (user.st >= size) {
+      result.error = scope >= 0 ? kCauseScopeRange : kCauseStRange;
+      return result;
+    }
   }
 
   // Tag index by mode
-  switch (steer()) {
+  switch (result.steer) {
     case kSteerTph:
       if (user.tph) {
         result.found = true;
-        result.tag_index = user.st;
+        result.tag_index = scope >= 0 ? (scope_tag_base(scope) + user.st) % kTags : user.st;
       }
       break;
     case kSteerRule: {
@@ -134,8 +182,13 @@ Classification Bank::classify(const LineKey& key) const {
         bool match = true;
         for (int i = 0; i < 4; i++)
           if ((words[i] & rule_mask[r][i]) != (rule_value[r][i] & rule_mask[r][i])) match = false;
+        if (match && !rule_applies(r, scope)) {
+          result.rule_skipped = true;
+          continue;
+        }
         if (match) {
           result.found = true;
+          result.rule = r;
           result.tag_index = int(rule_ctrl[r] & 0x3FF);
         }
       }

@@ -19,6 +19,10 @@ struct LineKey {
 // Table lookup without credits
 struct Classification {
   int error = kCauseNone;  // sideband or reserved action
+  int scope = -1;          // the line's scope, -1 when unscoped
+  int steer = kSteerTph;   // the line's steering mode
+  int rule = -1;           // rule that gave the tag index
+  bool rule_skipped = false;  // a valid rule matched the key but not the line's scope, ahead of any hit
   bool found = false;      // a tag index was found
   int tag_index = -1;
   TagEntry entry{};
@@ -48,6 +52,10 @@ struct Bank {
   uint32_t rule_value[kRules][4];
   uint32_t rule_mask[kRules][4];
   uint32_t rule_ctrl[kRules];
+  uint32_t scope_rid[kScopes];  // [15:0] value, [31:16] mask
+  uint32_t scope_pasid[kScopes];
+  uint32_t scope_pasid_mask[kScopes];
+  uint32_t scope_ctrl[kScopes];
   uint32_t tag[kTags];   // stored entry bits of each tag word
   uint8_t check[kTags];  // stored check bits, as the reset sweep leaves them in tables that tests build
   uint8_t fault[kTags];  // TagFault of the word's macro
@@ -76,6 +84,19 @@ struct Bank {
   int rate(int p) const { return int(regulator[p] & 0xFFF); }
   int burst(int p) const { return int((regulator[p] >> 16) & 0xFFF); }
   int period() const { return std::max(1, int(refill_period & reg::kRefillPeriodMask)); }  // 0 acts as 1
+
+  // Scope entries and rule classes, loaded like the regulator settings
+  void set_scope(int s, bool valid, int steer, int tag_base, int tag_size, uint16_t rid, uint16_t rid_mask,
+                 uint32_t pasid, uint32_t pasid_mask);
+  void set_rule_class(int r, int rule_class, int scope);
+  bool scope_valid(int s) const { return scope_ctrl[s] >> 31; }
+  int scope_steer(int s) const { return int((scope_ctrl[s] >> 28) & 3); }
+  int scope_tag_base(int s) const { return int(scope_ctrl[s] & 0x3FF); }
+  int scope_tag_size(int s) const { return std::min(kTags, int((scope_ctrl[s] >> 16) & 0x7FF)); }  // above 1024 acts as 1024
+  int rule_class(int r) const { return int((rule_ctrl[r] >> 16) & 3); }
+  int rule_scope(int r) const { return int((rule_ctrl[r] >> 20) & 0x1F); }
+  int scope_of(uint16_t rid, uint32_t pasid) const;  // -1 when unscoped
+  bool rule_applies(int r, int scope) const;
 
   // Pointer to the word at a shadow register address and its writable bits, or null
   uint32_t* word(uint16_t addr, uint32_t* writable);

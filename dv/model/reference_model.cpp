@@ -111,6 +111,7 @@ void ReferenceModel::reset(uint64_t cycle) {
   old_inflight_history_.clear();
   errors_.clear();
   ecc_.reset();
+  scope_.reset();
   inject_mask_ = 0;
   regulator_.reset();
   regulator_cycle_ = cycle;
@@ -637,8 +638,17 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
   }
   ports_in_cycle_++;
 
-  // ECC events of a line that uses an entry, and its log entry until the filter is resolved
+  // SCOPE_RANGE log entry and count until the filter is resolved
   const Classification& table = line.table;
+  if (table.error == kCauseScopeRange) {
+    add_error(kCauseScopeRange, key.user.rid, key.line_addr, line.entry_low + kDecisionLag, false, port);
+    errors_.back().scope = table.scope;
+    errors_.back().pending = true;
+    uint64_t late = line.entry_high == kEntryUnknown ? ScopeTracker::kLateUnknown : line.entry_high;
+    scope_.line(serial, table.scope, line.entry_low, late, errors_.size() - 1);
+  }
+
+  // ECC events of a line that uses an entry, and its log entry until the filter is resolved
   if (table.ecc != EccResult::kClean) {
     bool uncorrectable = table.ecc == EccResult::kUncorrectable;
     size_t error = SIZE_MAX;
@@ -681,7 +691,8 @@ void ReferenceModel::decide(ModelLine& line) {
   uint64_t low = line.entry_low;
   uint64_t high = line.entry_high;
 
-  if (decision.table.error != kCauseNone)
+  if (decision.table.error == kCauseScopeRange) scope_.settle(line.serial, low, high);
+  if (decision.table.error != kCauseNone && decision.table.error != kCauseScopeRange)
     add_error(decision.table.error, line.key.user.rid, line.key.line_addr, low + kDecisionLag, true, line.port);
 
   if (decision.table.stash) {
@@ -825,6 +836,7 @@ void ReferenceModel::advance(uint64_t cycle) {
   update_lock(cycle);
   catch_up(cycle);
   for (const EccTracker::Resolved& resolved : ecc_.advance(cycle)) resolve_ecc(resolved);
+  for (const ScopeTracker::Resolved& resolved : scope_.advance(cycle)) resolve_scope(resolved);
   if (cycle >= 3 && (undecided_.empty() || lines_.count(undecided_.front()) == 0 ||
                      lines_[undecided_.front()].entry_low > cycle - 3))
     apply_events(cycle - 3);
@@ -983,10 +995,11 @@ void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, u
   errors_.back().port = port;
 }
 
-bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port) {
+bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port,
+                                        int scope) {
   for (ExpectedError& error : errors_) {
     if (error.logged || error.excluded || error.cause != cause || error.source != source ||
-        error.line_addr != line_addr || error.tag != tag || error.port != port)
+        error.line_addr != line_addr || error.tag != tag || error.port != port || error.scope != scope)
       continue;
     error.logged = true;
     return true;
@@ -1008,6 +1021,42 @@ void ReferenceModel::error_count_range(int* low, int* high) const {
     *low += group_low;
     *high += group_high;
   }
+  for (int group = 0; group < scope_.groups(); group++) {
+    int group_low = 0, group_high = 0;
+    scope_.group_range(group, &group_low, &group_high);
+    *low += group_low;
+    *high += group_high;
+  }
+}
+
+// The SCOPE_RANGE filter of a line is known once its entry window is final and every clear it may see is seen
+void ReferenceModel::resolve_scope(const ScopeTracker::Resolved& resolved) {
+  ExpectedError& error = errors_[resolved.error];
+  error.pending = false;
+  if (resolved.logged == Tri::kYes) {
+    error.certain = true;
+    return;
+  }
+  if (resolved.logged == Tri::kMaybe) {
+    error.group = resolved.group;
+    return;
+  }
+  error.excluded = true;
+  if (!error.logged) return;
+
+  // A log entry already popped may belong to another line with the same fields
+  error.logged = false;
+  for (ExpectedError& other : errors_) {
+    if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
+        other.source != error.source || other.line_addr != error.line_addr || other.port != error.port ||
+        other.scope != error.scope)
+      continue;
+    other.logged = true;
+    return;
+  }
+  report().error("SIDEBAND_SCOPE_RANGE logged for RID 0x%04x line 0x%llx scope %d, but its SCOPE_ERROR bit stood "
+                 "at 1 for its offer at every entry cycle the ports allow",
+                 error.source, (unsigned long long)error.line_addr, error.scope);
 }
 
 // The log filter of an uncorrectable lookup is known once every APB access that it may see has been seen
@@ -1222,7 +1271,7 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       known_bits = 0x0000FFE0;
     }
   } else if (addr == reg::kErrlogInfo) {
-    known_bits = 0x70FE0000;
+    known_bits = 0x70820000;
   } else if (addr == reg::kErrlogAddrLo) {
     known_bits = 0;
   } else if (addr == reg::kErrlogAddrHi) {
@@ -1232,6 +1281,28 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
   } else if (addr == reg::kErrlogTag) {
     // the head entry's bank and index are checked where the entry is popped
     known_bits = 0xFFFEFC00;
+  } else if (addr == reg::kScopeError) {
+    if (write) {
+      scope_.bits_clear(cycle, wdata);
+    } else {
+      if (!scope_.bits_allow(cycle, prdata))
+        report().error("SCOPE_ERROR 0x%08x, expected %s", prdata, scope_.describe_bits(cycle).c_str());
+      known_bits = 0;
+    }
+  } else if (addr >= reg::scope_error_count(0) && addr <= reg::scope_error_count(kScopes - 1) && !(addr & 3)) {
+    int scope = (addr - reg::scope_error_count(0)) / 4;
+    if (write) {
+      scope_.count_clear(scope, cycle);
+    } else {
+      uint64_t low, high;
+      scope_.count_range(scope, cycle, &low, &high);
+      if (prdata < low || prdata > high)
+        report().error("SCOPE_ERROR_COUNT[%d] %u, expected %llu to %llu", scope, prdata, (unsigned long long)low,
+                       (unsigned long long)high);
+      known_bits = 0;
+    }
+  } else if (addr >= reg::active_scope_rid(0) && addr <= reg::active_scope_ctrl(kScopes - 1) && !(addr & 3)) {
+    expected = *banks_[active_bank_].word(uint16_t(addr - (reg::active_scope_rid(0) - reg::scope_rid(0))));
   } else if (addr == reg::kEccStatus) {
     if (write) {
       for (int kind = 0; kind < 2; kind++)

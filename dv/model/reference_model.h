@@ -11,6 +11,7 @@
 #include "bank.h"
 #include "ecc_tracker.h"
 #include "regulator.h"
+#include "scope_tracker.h"
 #include "spec.h"
 
 namespace bss {
@@ -98,6 +99,7 @@ struct ExpectedError {
   int group = -1;          // uncertain entries that share a count range
   bool excluded = false;   // filtered, so never logged
   int port = 0;            // ERRLOG_INFO.PORT: the line's port when SOURCE is a RID
+  int scope = 0;           // ERRLOG_INFO.SCOPE: the line's scope for SIDEBAND_SCOPE_RANGE
 };
 
 // Running counts of ECC events, for the cover points
@@ -177,7 +179,7 @@ class ReferenceModel {
   // Range that a counter read in the given cycle may return
   void counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
   const std::vector<ExpectedError>& expected_errors() const { return errors_; }
-  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port);
+  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port, int scope = 0);
   void error_count_range(int* low, int* high) const;
   uint32_t irq_enable() const { return irq_enable_; }
   Tri commit_done_at(uint64_t cycle) const;
@@ -192,6 +194,9 @@ class ReferenceModel {
 
   // BANDWIDTH REGULATORS
   const RegulatorTracker& regulator() const { return regulator_; }
+
+  // SCOPES
+  const ScopeTracker& scope_errors() const { return scope_; }
 
   // ENTRY WINDOWS
   uint64_t open_windows() const { return open_windows_; }  // lines decided with an entry window of two cycles or more
@@ -226,6 +231,7 @@ class ReferenceModel {
   Tri has_credit_window(int slice, int partition, int limit, uint64_t low, uint64_t high) const;
   Decision decision_for(int bank, const Classification& table) const;
   void resolve_ecc(const EccTracker::Resolved& resolved);
+  void resolve_scope(const ScopeTracker::Resolved& resolved);
   void apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata, uint32_t prdata,
                       bool pslverr);
   Tri has_credit(int slice, int partition, int limit) const;
@@ -342,6 +348,7 @@ class ReferenceModel {
   uint64_t regulator_cycle_ = 0;  // next cycle whose end the regulator steps through
 
   EccTracker ecc_;
+  ScopeTracker scope_;
   uint64_t inject_mask_ = 0;
   EccObserved ecc_observed_;
 };

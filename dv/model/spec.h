@@ -14,6 +14,7 @@ constexpr int kClusters = 16;
 constexpr int kRules = 64;
 constexpr int kWindows = 16;
 constexpr int kTags = 1024;
+constexpr int kScopes = 32;
 constexpr int kChannels = kSlices + 1;
 constexpr int kMemoryChannel = kSlices;
 constexpr int kErrlogDepth = 16;
@@ -54,7 +55,11 @@ enum Cause {
   kCauseCreditUnderflow = 7,
   kCauseMemWrite = 8,
   kCauseTagEccUncorrectable = 9,
+  kCauseScopeRange = 10,
 };
+
+// Scope classes of RULE_CTRL
+enum RuleClass { kClassUnscoped = 0, kClassAll = 1, kClassScope = 2, kClassNone = 3 };
 
 inline int worse_resp(int a, int b) {
   if (a == kRespDecerr || b == kRespDecerr) return kRespDecerr;
@@ -118,6 +123,7 @@ constexpr uint16_t kErrlogAddrLo = 0x0028;
 constexpr uint16_t kErrlogAddrHi = 0x002C;
 constexpr uint16_t kErrlogPop = 0x0030;
 constexpr uint16_t kErrlogTag = 0x0034;
+constexpr uint16_t kScopeError = 0x0038;
 constexpr uint16_t kEccStatus = 0x0060;
 constexpr uint16_t kEccCorrected = 0x0064;
 constexpr uint16_t kEccUncorrectable = 0x0068;
@@ -145,13 +151,22 @@ constexpr uint16_t win_base_hi(int w) { return uint16_t(0x0804 + 32 * w); }
 constexpr uint16_t win_limit_lo(int w) { return uint16_t(0x0808 + 32 * w); }
 constexpr uint16_t win_limit_hi(int w) { return uint16_t(0x080C + 32 * w); }
 constexpr uint16_t win_ctrl(int w) { return uint16_t(0x0810 + 32 * w); }
+constexpr uint16_t scope_error_count(int s) { return uint16_t(0x0600 + 4 * s); }
+constexpr uint16_t scope_rid(int s) { return uint16_t(0x0C00 + 16 * s); }
+constexpr uint16_t scope_pasid(int s) { return uint16_t(0x0C04 + 16 * s); }
+constexpr uint16_t scope_pasid_mask(int s) { return uint16_t(0x0C08 + 16 * s); }
+constexpr uint16_t scope_ctrl(int s) { return uint16_t(0x0C0C + 16 * s); }
+constexpr uint16_t active_scope_rid(int s) { return uint16_t(0x0E00 + 16 * s); }
+constexpr uint16_t active_scope_pasid(int s) { return uint16_t(0x0E04 + 16 * s); }
+constexpr uint16_t active_scope_pasid_mask(int s) { return uint16_t(0x0E08 + 16 * s); }
+constexpr uint16_t active_scope_ctrl(int s) { return uint16_t(0x0E0C + 16 * s); }
 constexpr uint16_t rule_value(int r, int word) { return uint16_t(0x1000 + 64 * r + 4 * word); }
 constexpr uint16_t rule_mask(int r, int word) { return uint16_t(0x1010 + 64 * r + 4 * word); }
 constexpr uint16_t rule_ctrl(int r) { return uint16_t(0x1020 + 64 * r); }
 constexpr uint16_t tag_entry(int i) { return uint16_t(0x4000 + 4 * i); }
 
 constexpr uint32_t kIdValue = 0x42535355;
-constexpr uint32_t kVersionValue = 0x00010300;
+constexpr uint32_t kVersionValue = 0x00010400;
 constexpr uint32_t kClusterMapLoReset = 0x76543210;
 constexpr uint32_t kClusterMapHiReset = 0xFEDCBA98;
 constexpr uint32_t kPartWaysReset = 0xFFFF;
@@ -169,9 +184,24 @@ constexpr uint32_t kEccStatusUncorrectable = 1u << 1;
 constexpr uint32_t kEccInjectHiMask = 0x7F;
 constexpr uint32_t kEccCountMax = 0xFFFFFFFF;
 constexpr uint32_t kThrottleCountMax = 0xFFFFFFFF;
+constexpr uint32_t kScopeErrorCountMax = 0xFFFFFFFF;
+constexpr uint32_t kRuleCtrlMask = 0x81F303FF;
+constexpr uint32_t kScopePasidMask = 0xFFFFF;
+constexpr uint32_t kScopeCtrlMask = 0xB7FF03FF;
+constexpr uint32_t kErrlogInfoScopeShift = 18;
 constexpr uint32_t kRefillPeriodMask = 0xFFFF;
 constexpr uint32_t kRegulatorMask = 0x8FFF0FFF;
 constexpr uint32_t kRegulatorEnable = 1u << 31;
+
+// SCOPE_CTRL[s] and RULE_CTRL[r] words
+inline uint32_t scope_ctrl_word(bool valid, int steer, int tag_base, int tag_size) {
+  return (uint32_t(valid) << 31) | (uint32_t(steer & 3) << 28) | (uint32_t(tag_size & 0x7FF) << 16) |
+         uint32_t(tag_base & 0x3FF);
+}
+inline uint32_t rule_ctrl_word(bool valid, int rule_class, int scope, int tag_index) {
+  return (uint32_t(valid) << 31) | (uint32_t(scope & 0x1F) << 20) | (uint32_t(rule_class & 3) << 16) |
+         uint32_t(tag_index & 0x3FF);
+}
 
 // REGULATOR[p] word
 inline uint32_t regulator_word(bool enable, int rate, int burst) {

@@ -37,6 +37,12 @@ std::vector<uint16_t> shadow_addresses() {
     addresses.push_back(reg::win_limit_hi(w));
     addresses.push_back(reg::win_ctrl(w));
   }
+  for (int s = 0; s < kScopes; s++) {
+    addresses.push_back(reg::scope_rid(s));
+    addresses.push_back(reg::scope_pasid(s));
+    addresses.push_back(reg::scope_pasid_mask(s));
+    addresses.push_back(reg::scope_ctrl(s));
+  }
   for (int r = 0; r < kRules; r++) {
     for (int i = 0; i < 4; i++) {
       addresses.push_back(reg::rule_value(r, i));
@@ -364,6 +370,7 @@ ErrlogEntry Bench::pop_errlog() {
   entry.cause = int((info >> 24) & 0xF);
   entry.source = uint16_t(info);
   entry.port = int((info >> 16) & 1);
+  entry.scope = int((info >> reg::kErrlogInfoScopeShift) & 0x1F);
   uint32_t low = read(reg::kErrlogAddrLo);
   uint32_t high = read(reg::kErrlogAddrHi);
   entry.line_addr = (uint64_t(high & 0x3FF) << 32) | low;
@@ -371,9 +378,12 @@ ErrlogEntry Bench::pop_errlog() {
   write(reg::kErrlogPop, uint32_t(rng.next()));
   if (entry.cause != kCauseTagEccUncorrectable && entry.tag != 0)
     report().error("ERRLOG_TAG 0x%08x for an entry of cause %d", entry.tag, entry.cause);
-  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port))
-    report().error("error log entry cause %d port %d source 0x%04x line 0x%llx tag 0x%05x matches no expected error",
-                   entry.cause, entry.port, entry.source, ull(entry.line_addr), entry.tag);
+  if (entry.cause != kCauseScopeRange && entry.scope != 0)
+    report().error("ERRLOG_INFO.SCOPE %d for an entry of cause %d", entry.scope, entry.cause);
+  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port, entry.scope))
+    report().error("error log entry cause %d port %d scope %d source 0x%04x line 0x%llx tag 0x%05x matches no "
+                   "expected error",
+                   entry.cause, entry.port, entry.scope, entry.source, ull(entry.line_addr), entry.tag);
   errlog_logged_++;
   return entry;
 }

@@ -36,6 +36,7 @@ struct ErrlogEntry {
   uint64_t line_addr = 0;
   uint32_t tag = 0;  // ERRLOG_TAG
   int port = 0;      // ERRLOG_INFO.PORT
+  int scope = 0;     // ERRLOG_INFO.SCOPE
 };
 
 // The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time.
