@@ -1,6 +1,7 @@
 #include <algorithm>
 
 #include "random_regulators.h"
+#include "random_scopes.h"
 #include "directed_support.h"
 
 using namespace bss;
@@ -129,7 +130,7 @@ uint64_t two_flips(Random& rng) {
 
 }  // namespace
 
-// Random streams on both ports with commits, NACKs, regulators and backpressure on every channel
+// Random streams on both ports with commits, NACKs, regulators, scopes and backpressure on every channel
 BSS_TEST(random_dual) {
   bench.start();
   std::vector<uint64_t> pool = make_line_pool(bench.rng, 3, 20);
@@ -152,8 +153,15 @@ BSS_TEST(random_dual) {
   bench.memory.config.slverr = 0.005;
   bench.memory.config.decerr = 0.005;
 
+  // A third of the configurations have scopes, drawn against the requester IDs that the ports use
+  ScopeDraw scopes;
+  for (int k = 0; k < kPorts * kRidsPerPort; k++) scopes.rids.push_back(uint16_t(kRidBase + k));
+  scopes.tag_span = profile.tag_max + 1;
+  scopes.tags = options;
+
   Bank bank = random_bank(bench.rng, options, pool);
   randomize_regulators(bank, bench.rng, kPartitions);
+  draw_scopes_or_none(bank, bench.rng, scopes, 1.0 / 3);
   bench.configure(bank);
 
   PortStreams streams(bench, profile);
@@ -179,6 +187,7 @@ BSS_TEST(random_dual) {
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
     mutate_bank(next, bench.rng, 24, options, pool);
     randomize_regulators(next, bench.rng, int(bench.rng.range(1, 8)));
+    draw_scopes_or_none(next, bench.rng, scopes, 1.0 / 3);
     bench.load_shadow(next);
     uint64_t commit = bench.commit();
     commits++;

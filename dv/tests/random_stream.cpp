@@ -1,6 +1,7 @@
 #include <algorithm>
 
 #include "random_regulators.h"
+#include "random_scopes.h"
 #include "tests.h"
 
 using namespace bss;
@@ -25,6 +26,7 @@ struct StreamOptions {
   int burst_lines_max = 0;  // lines per burst, 0 for no limit
   bool regulators = false;  // random regulator settings, changed at every commit
   bool both_ports = false;  // the same stream on both ports, port 1 with its own requester IDs
+  double scopes = 0;        // chance that a configuration has a random scope table, else none
   BankOptions bank;
   TrafficProfile profile;
 };
@@ -79,8 +81,10 @@ void run_stream(Bench& bench, StreamOptions options) {
   std::array<TrafficProfile, kPorts> profiles = {options.profile, options.profile};
   profiles[1].rid_base = 0x200;
 
+  ScopeDraw scope_draw = stream_scope_draw(options.bank, options.profile);
   Bank bank = random_bank(bench.rng, options.bank, pool);
   if (options.regulators) randomize_regulators(bank, bench.rng, kPartitions);
+  if (options.scopes > 0) draw_scopes_or_none(bank, bench.rng, scope_draw, options.scopes);
   bench.configure(bank);
 
   // Traffic runs from the cycle hook while the test talks to the registers
@@ -120,6 +124,7 @@ void run_stream(Bench& bench, StreamOptions options) {
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
     mutate_bank(next, bench.rng, options.changes, options.bank, pool);
     if (options.regulators) randomize_regulators(next, bench.rng, int(bench.rng.range(1, 8)));
+    if (options.scopes > 0) draw_scopes_or_none(next, bench.rng, scope_draw, options.scopes);
     bench.load_shadow(next);
     uint64_t commit = bench.commit();
     commits++;
@@ -169,12 +174,13 @@ BSS_TEST(random_nack) {
   run_stream(bench, options);
 }
 
-// A commit every hundred cycles or so with large table changes
+// A commit every hundred cycles or so with large table changes, a third of them with scopes
 BSS_TEST(random_commit) {
   StreamOptions options;
   options.commit_min = 60;
   options.commit_max = 200;
   options.changes = 40;
+  options.scopes = 1.0 / 3;
   options.bank.narrow_ways = 0.3;
   options.profile.id_count = 32;
   run_stream(bench, options);
