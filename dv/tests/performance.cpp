@@ -50,6 +50,47 @@ void regulate_stream(Bank& bank) {
   }
 }
 
+// SCOPED STREAM
+// Ten scopes take every line of the stream, split by requester ID and PASID, and each holds a copy of the
+// stream's tags at its own base. MODE.STEER is OFF, so a line that the lookup leaves unscoped goes to memory.
+constexpr int kStreamScopes = 10;
+constexpr int kStreamScopeBase = 1000;  // the first range wraps past entry 1023
+constexpr int kStreamScopeEntry = 1;    // entry 0 would take every line but is invalid
+
+int stream_scope_base(int scope) { return (kStreamScopeBase + 100 * scope) % kTags; }
+
+// Scope entries only. A nonzero turn moves every scope to another scope's range and swaps the PASID split.
+void set_stream_scopes(Bank& bank, int turn) {
+  bank.mode = (bank.mode & ~3u) | kSteerOff;
+  bank.set_scope(0, false, kSteerTph, 0, kStreamTags, 0, 0, 0, 0);
+  for (int scope = 0; scope < kStreamScopes; scope++) {
+    int entry = kStreamScopeEntry + scope;
+    int base = stream_scope_base((scope + turn) % kStreamScopes);
+    uint32_t split = uint32_t(turn & 1);
+    if (scope < 8)
+      bank.set_scope(entry, true, kSteerTph, base, kStreamTags, uint16_t(0x100 + scope), 0xFFFF, split, 1);
+    else if (scope == 8)
+      bank.set_scope(entry, true, kSteerTph, base, kStreamTags, 0x100, 0xFFF8, split ^ 1, 3);
+    else
+      bank.set_scope(entry, true, kSteerTph, base, kStreamTags, 0, 0, 0, 0);
+  }
+}
+
+void scope_stream(Bank& bank) {
+  uint32_t tags[kStreamTags];
+  std::copy(bank.tag, bank.tag + kStreamTags, tags);
+  for (int scope = 0; scope < kStreamScopes; scope++)
+    for (int k = 0; k < kStreamTags; k++) bank.tag[(stream_scope_base(scope) + k) % kTags] = tags[k];
+  set_stream_scopes(bank, 0);
+}
+
+// The stream must have stashed most lines, which only scoped lines can
+void check_scoped_share(uint64_t landed, uint64_t in_memory) {
+  if (landed == 0 || 2 * in_memory > landed)
+    report().error("%llu of %llu lines went to memory, so the stream's lines were not scoped",
+                   (unsigned long long)in_memory, (unsigned long long)landed);
+}
+
 // Throttled lines of every partition, each read checked by the model
 uint64_t throttled_lines(Bench& bench) {
   uint64_t total = 0;
@@ -57,10 +98,11 @@ uint64_t throttled_lines(Bench& bench) {
   return total;
 }
 
-double acceptance(Bench& bench, int ids, bool flipped = false, bool regulated = false) {
+double acceptance(Bench& bench, int ids, bool flipped = false, bool regulated = false, bool scoped = false) {
   bench.start();
   Bank bank = stream_bank(bench.rng, 0.7, kStreamTags);
   if (regulated) regulate_stream(bank);
+  if (scoped) scope_stream(bank);
   bench.configure(bank);
   if (flipped) flip_entries(bench, bank, 0, 99);
   uint64_t accepted_before = bench.scoreboard.accepted_lines();
@@ -77,10 +119,10 @@ double acceptance(Bench& bench, int ids, bool flipped = false, bool regulated = 
   bench.step(kStreamCycles);
   double ratio = double(bench.upstream().stats.w_handshakes - before) / double(kStreamCycles);
   uint64_t landed = bench.scoreboard.landed_lines() - landed_before;
+  uint64_t in_memory = bench.scoreboard.channel_landings(kMemoryChannel) - memory_before;
   report().info("%llu lines landed, %.1f%% of them in memory", (unsigned long long)landed,
-                landed ? 100.0 * double(bench.scoreboard.channel_landings(kMemoryChannel) - memory_before) /
-                             double(landed)
-                       : 0.0);
+                landed ? 100.0 * double(in_memory) / double(landed) : 0.0);
+  if (scoped) check_scoped_share(landed, in_memory);
   feeding = false;
   bench.on_cycle = nullptr;
   if (flipped) check_all_corrected(bench, accepted_before);
@@ -151,8 +193,28 @@ BurstRequest single(uint8_t awid, uint64_t line, int tag, int len = 0) {
   return burst;
 }
 
+// Lines with an even PASID fall in a TPH scope whose range wraps past entry 1023, and lines with an odd PASID in a
+// RULE scope. An UNSCOPED rule to a MEMORY entry comes first and must be skipped. MODE.STEER is OFF, so an
+// unscoped line goes to memory.
+void scope_latency(Bank& bank) {
+  constexpr int kBase = 1020;
+  constexpr int kRuleTag = 600;
+  constexpr int kSkippedTag = 700;
+  uint32_t stash = bank.tag[1];
+  for (int tag = 1; tag <= 8; tag++) bank.tag[(kBase + tag) % kTags] = stash;
+  bank.tag[kRuleTag] = stash;
+  bank.mode = kSteerOff;
+  bank.set_scope(3, true, kSteerTph, kBase, 16, 0, 0xFFFF, 0, 1);
+  bank.set_scope(5, true, kSteerRule, 0, 0, 0, 0xFFFF, 1, 1);
+  LineKey any;
+  directed::set_rule(bank, 0, any, any, kSkippedTag);
+  directed::set_rule(bank, 1, any, any, kRuleTag);
+  bank.set_rule_class(0, kClassUnscoped, 0);
+  bank.set_rule_class(1, kClassScope, 5);
+}
+
 // AW handshake to the first slice request valid, on an idle block, with line i on tag 1 + i
-uint64_t latency(Bench& bench, bool flipped, bool regulated = false) {
+uint64_t latency(Bench& bench, bool flipped, bool regulated = false, bool scoped = false) {
   bench.start();
   Bank bank;
   bank.reset();
@@ -165,6 +227,7 @@ uint64_t latency(Bench& bench, bool flipped, bool regulated = false) {
     for (int p = 0; p < kPartitions; p++) bank.set_regulator(p, true, int(bench.rng.range(1, 8)), 16);
   }
   for (int tag = 1; tag <= 8; tag++) bank.tag[tag] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
+  if (scoped) scope_latency(bank);
   bench.configure(bank);
   if (flipped) flip_entries(bench, bank, 1, 8);
   uint64_t accepted_before = bench.scoreboard.accepted_lines();
@@ -173,7 +236,9 @@ uint64_t latency(Bench& bench, bool flipped, bool regulated = false) {
   uint64_t worst = 0;
   for (int i = 0; i < 8; i++) {
     uint64_t serial = bench.upstream().next_serial();
-    bench.send(single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1 + i));
+    BurstRequest burst = single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1 + i);
+    if (scoped) burst.user.pasid = uint32_t(i);
+    bench.send(burst);
     bench.drain();
     bench.step(10);
     const LineRecord* record = bench.scoreboard.record(serial);
@@ -191,9 +256,11 @@ uint64_t latency(Bench& bench, bool flipped, bool regulated = false) {
   return worst;
 }
 
-void report_latency(uint64_t worst) {
-  report().info("measured latency: %llu cycles (target at most %d)", (unsigned long long)worst, kLatencyLimit);
-  if (worst > uint64_t(kLatencyLimit)) report().error("latency %llu above the target", (unsigned long long)worst);
+void report_latency(uint64_t worst, const char* stream = "") {
+  report().info("measured %slatency: %llu cycles (target at most %d)", stream, (unsigned long long)worst,
+                kLatencyLimit);
+  if (worst > uint64_t(kLatencyLimit))
+    report().error("%slatency %llu above the target", stream, (unsigned long long)worst);
 }
 
 void report_acceptance(double ratio, const char* stream = "") {
@@ -236,10 +303,13 @@ BSS_TEST(perf_acceptance_one_id) {
   if (ratio < kAcceptanceTarget) report().error("one-ID acceptance %.2f%% below the target", 100 * ratio);
 }
 
+namespace {
+
 // Stalled W cycles in the 256 cycles after a commit, under a stream that does not stall without one
-BSS_TEST(perf_commit_stall) {
+uint64_t commit_stall(Bench& bench, bool scoped) {
   bench.start();
   Bank bank = stream_bank(bench.rng, 0.7, 100);
+  if (scoped) scope_stream(bank);
   bench.configure(bank);
   stream_neighbours(bench);
   bench.slices.configure(SliceConfig{1.0, 4, 12, 0, 1, 16, false});
@@ -269,6 +339,7 @@ BSS_TEST(perf_commit_stall) {
       entry.partition = int(bench.rng.range(0, kPartitions - 1));
       next.tag[index] = entry.encode();
     }
+    if (scoped) set_stream_scopes(next, round + 1);
     bench.load_shadow(next);
     before = bench.upstream().stats.w_stall_cycles;
     uint64_t commit = bench.commit();
@@ -277,13 +348,30 @@ BSS_TEST(perf_commit_stall) {
   }
   feeding = false;
   bench.on_cycle = nullptr;
-  report().info("measured commit stall: %llu cycles (target %d)", (unsigned long long)worst, kCommitStallLimit);
-  if (worst > uint64_t(kCommitStallLimit))
-    report().error("commit stall %llu cycles above the target", (unsigned long long)worst);
+  return worst;
 }
 
-// Old bank release after a commit whose last old-epoch write is an 8-line stash burst behind a memory write
-BSS_TEST(perf_release) {
+void report_commit_stall(uint64_t worst, const char* stream = "") {
+  report().info("measured %scommit stall: %llu cycles (target %d)", stream, (unsigned long long)worst,
+                kCommitStallLimit);
+  if (worst > uint64_t(kCommitStallLimit))
+    report().error("%scommit stall %llu cycles above the target", stream, (unsigned long long)worst);
+}
+
+// The eight stash lines count in partition 1 whether they land on a slice or are redirected by the drain. A line
+// left unscoped goes to memory under MODE.STEER OFF and counts nowhere.
+void check_scoped_stashes(Bench& bench, int round, uint64_t& counted) {
+  bench.step(16);
+  uint64_t total = uint64_t(bench.read(reg::stash_count(1))) + bench.read(reg::fallback_count(1));
+  if (total != counted + 8)
+    report().error("round %d: %llu stash lines counted in partition 1, not 8", round,
+                   (unsigned long long)(total - counted));
+  counted = total;
+}
+
+// Old bank release after a commit whose last old-epoch write is an 8-line stash burst behind a memory write. With
+// scopes, every line is scoped and each commit moves the scope's range between two places in the tag table.
+uint64_t release(Bench& bench, bool scoped) {
   bench.start();
   Bank bank;
   bank.reset();
@@ -291,11 +379,25 @@ BSS_TEST(perf_release) {
   for (int p = 0; p < kPartitions; p++) bank.part_limit[p] = 0xFFF;
   bank.tag[1] = TagEntry{kActionMemory, false, 0, 0, 0, 0xFFFF}.encode();
   bank.tag[2] = TagEntry{kActionStashHome, false, 0, 0, 1, 0xFFFF}.encode();
-  bench.configure(bank);
+  Bank configs[2] = {bank, bank};
+  if (scoped) {
+    static const int kBases[2] = {1022, 510};
+    for (Bank& config : configs) {
+      config.mode = kSteerOff;
+      for (int base : kBases) {
+        config.tag[(base + 1) % kTags] = bank.tag[1];
+        config.tag[(base + 2) % kTags] = bank.tag[2];
+      }
+    }
+    for (int i = 0; i < 2; i++) configs[i].set_scope(7, true, kSteerTph, kBases[i], 3, 0, 0, 0, 0);
+  }
+  bench.configure(configs[0]);
   stream_neighbours(bench);
 
   uint64_t worst = 0;
+  uint64_t counted = 0;
   for (int round = 0; round < 4; round++) {
+    bench.load_shadow(configs[(round + 1) % 2]);
     uint64_t base = 0x50000 + uint64_t(round) * 0x100;
     uint64_t before = bench.scoreboard.accepted_lines();
     bench.send(single(5, base, 1));
@@ -309,10 +411,31 @@ BSS_TEST(perf_release) {
                   (unsigned long long)unlocked, (unsigned long long)release);
     worst = std::max(worst, release);
     bench.drain();
-    bench.load_shadow(bank);
+    if (scoped) check_scoped_stashes(bench, round, counted);
   }
-  report().info("measured old bank release: %llu cycles (target at most %d)", (unsigned long long)worst,
+  return worst;
+}
+
+void report_release(uint64_t worst, const char* stream = "") {
+  report().info("measured %sold bank release: %llu cycles (target at most %d)", stream, (unsigned long long)worst,
                 kReleaseLimit);
   if (worst > uint64_t(kReleaseLimit))
-    report().error("old bank release %llu cycles above the target", (unsigned long long)worst);
+    report().error("%sold bank release %llu cycles above the target", stream, (unsigned long long)worst);
 }
+
+}  // namespace
+
+BSS_TEST(perf_commit_stall) { report_commit_stall(commit_stall(bench, false)); }
+
+BSS_TEST(perf_release) { report_release(release(bench, false)); }
+
+// EVERY LINE SCOPED
+
+BSS_TEST(perf_latency_scoped) { report_latency(latency(bench, false, false, true), "scoped "); }
+
+BSS_TEST(perf_acceptance_scoped) { report_acceptance(acceptance(bench, 256, false, false, true), "scoped "); }
+
+// The commit moves every scope to another range and swaps the PASID split
+BSS_TEST(perf_commit_stall_scoped) { report_commit_stall(commit_stall(bench, true), "scoped "); }
+
+BSS_TEST(perf_release_scoped) { report_release(release(bench, true), "scoped "); }
