@@ -189,6 +189,7 @@ Classification Bank::classify(const LineKey& key) const {
         if (match) {
           result.found = true;
           result.rule = r;
+          result.rule_class = rule_class(r);
           result.tag_index = int(rule_ctrl[r] & 0x3FF);
         }
       }

@@ -22,6 +22,7 @@ struct Classification {
   int scope = -1;          // the line's scope, -1 when unscoped
   int steer = kSteerTph;   // the line's steering mode
   int rule = -1;           // rule that gave the tag index
+  int rule_class = -1;     // and its scope class
   bool rule_skipped = false;  // a valid rule matched the key but not the line's scope, ahead of any hit
   bool found = false;      // a tag index was found
   int tag_index = -1;

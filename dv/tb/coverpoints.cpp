@@ -63,6 +63,7 @@ CoverPoints::CoverPoints() {
   error_cause_[kCauseCreditUnderflow] = add("error_credit_underflow");
   error_cause_[kCauseMemWrite] = add("error_mem_write");
   error_cause_[kCauseTagEccUncorrectable] = add("error_tag_ecc_uncorrectable");
+  error_cause_[kCauseScopeRange] = add("error_scope_range");
   errlog_lost_ = add("errlog_lost");
 
   // TAG-TABLE ECC
@@ -82,6 +83,18 @@ CoverPoints::CoverPoints() {
   ecc_counter_clear_[1] = add("ecc_counter_clear_uncorrectable");
   ecc_irq_[0] = add("ecc_irq_corrected");
   ecc_irq_[1] = add("ecc_irq_uncorrectable");
+
+  // SCOPES
+  scope_steer_[kSteerTph] = add("scope_steer_tph");
+  scope_steer_[kSteerRule] = add("scope_steer_rule");
+  scope_steer_[kSteerWindow] = add("scope_steer_window");
+  scope_steer_[kSteerOff] = add("scope_steer_off");
+  scope_range_offered_ = add("scope_range_offered");
+  scope_range_filtered_ = add("scope_range_filtered");
+  rule_skipped_by_class_ = add("rule_skipped_by_class");
+  rule_class_hit_[kClassUnscoped] = add("rule_class_unscoped_hit");
+  rule_class_hit_[kClassAll] = add("rule_class_all_hit");
+  rule_class_hit_[kClassScope] = add("rule_class_scope_hit");
 
   // BANDWIDTH REGULATORS
   regulator_throttled_ = add("regulator_throttled");
@@ -182,6 +195,7 @@ void CoverPoints::sample(Bench& bench) {
   }
   previous_rst_n_ = rst_n;
   sample_ecc(bench);
+  sample_scopes(bench);
   if (!bench.active()) return;
 
   sample_apb(bench);
@@ -201,7 +215,7 @@ void CoverPoints::sample(Bench& bench) {
     if (!it->decided && line->decided) {
       it->decided = true;
       it->decision = line->decision;
-      hit(steer_[bench.model.bank(line->decision.epoch).steer()]);
+      count_decision(*line);
     }
     ++it;
   }
@@ -282,7 +296,7 @@ void CoverPoints::sample_apb(Bench& bench) {
   }
   if (addr == reg::kErrlogInfo && (data >> 31)) {
     int cause = int((data >> 24) & 0xF);
-    if (cause > kCauseNone && cause <= kCauseTagEccUncorrectable) hit(error_cause_[cause]);
+    if (cause > kCauseNone && cause <= kCauseScopeRange) hit(error_cause_[cause]);
   }
   if (addr == reg::kErrlogStatus && (data >> 16)) hit(errlog_lost_);
 }
@@ -530,6 +544,23 @@ void CoverPoints::sample_ports(Bench& bench) {
 }
 
 // The model counts what it saw of each ECC event, and each new count is a hit
+// Steering mode of the line and the class of the rule it hit
+void CoverPoints::count_decision(const ModelLine& line) {
+  const Classification& table = line.decision.table;
+  hit(steer_[table.steer]);
+  if (table.scope >= 0) hit(scope_steer_[table.steer]);
+  if (table.rule_skipped) hit(rule_skipped_by_class_);
+  if (table.rule_class >= 0 && table.rule_class < kClassNone) hit(rule_class_hit_[table.rule_class]);
+}
+
+void CoverPoints::sample_scopes(Bench& bench) {
+  const ScopeTracker& scopes = bench.model.scope_errors();
+  hit(scope_range_offered_, scopes.offered() - scope_offered_seen_);
+  hit(scope_range_filtered_, scopes.filtered() - scope_filtered_seen_);
+  scope_offered_seen_ = scopes.offered();
+  scope_filtered_seen_ = scopes.filtered();
+}
+
 void CoverPoints::sample_ecc(Bench& bench) {
   const EccObserved& now = bench.model.ecc_observed();
   EccObserved& seen = ecc_seen_;

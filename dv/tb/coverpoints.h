@@ -44,6 +44,8 @@ class CoverPoints {
   void sample_memory(Bench& bench);
   void on_memory_write(Bench& bench, uint64_t line_addr);
   void sample_ecc(Bench& bench);
+  void sample_scopes(Bench& bench);
+  void count_decision(const ModelLine& line);
   void sample_both_ports(Bench& bench);
   void sample_ports(Bench& bench);
 
@@ -57,7 +59,7 @@ class CoverPoints {
   int steer_[4];
   int burst_[4];
   int narrow_beat_, awsize_7_;
-  int error_cause_[kCauseTagEccUncorrectable + 1];
+  int error_cause_[kCauseScopeRange + 1];
   int memory_slverr_, memory_decerr_, errlog_lost_;
   int tracker_full_, memory_outstanding_full_, slice_outstanding_full_, records_full_bready_low_;
   int b_back_to_back_, b_held_record_complete_, b_after_first_beat_;
@@ -70,6 +72,10 @@ class CoverPoints {
   int both_ports_w_, held_line_[kPorts], ar_waits_held_line_, r_beat_port_1_;
   int same_line_other_port_, nack_port_1_, redirect_port_1_, ecc_port_1_[2], throttled_port_1_;
   int commit_held_line_, ports_alternate_;
+  int scope_steer_[4], scope_range_offered_, scope_range_filtered_, rule_skipped_by_class_;
+  int rule_class_hit_[3];  // UNSCOPED, ALL, SCOPE
+  uint64_t scope_offered_seen_ = 0;
+  uint64_t scope_filtered_seen_ = 0;
   uint64_t regulator_loads_seen_ = 0;
 
   // PORT STATE
