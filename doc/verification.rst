@@ -118,6 +118,17 @@ The registers are checked as follows:
 
 To see that these checks catch a count that is one off, we planted two faults in a copy of the model outside the repository and ran ``random_regulator`` at seed 1 against the RTL with each. A refill that adds RATE plus one gave 39 errors, the first at cycle 2,917 (a line written to memory that the model stashes). A refill one cycle late (the counter compared with PERIOD instead of PERIOD minus one) gave 40 errors, the first at cycle 2,887 (a stash that the model throttles). The model as committed passes the same run.
 
+Scopes
+~~~~~~
+
+The 32 scope entries of each bank and the CLASS and SCOPE fields of ``RULE_CTRL`` are held with the other shadow words, so they follow APB writes, the lock and commits, and the ``ACTIVE_SCOPE_*`` registers read the active bank. A test sets them in the ``Bank`` that it loads, with ``set_scope`` and ``set_rule_class``. The model finds a line's scope from its RID and PASID in its epoch's bank when the line is accepted, and the scope then gives the steering mode, the scoped TPH index with its size check, and the rules that apply. Windows and every other table stay shared by the bank's scopes.
+
+A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3, and the offer sets the bit at the end of h+4, winning over a clear in that cycle. Only offers set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
+
+- A bit of ``SCOPE_ERROR`` is 1 when an offer after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no such offer can be, and either otherwise. A clear shows from the next transfer on.
+- ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE line of scope s in its decision cycle, with the show lag and clear window of ``THROTTLE_COUNT``. An event in the 8 cycles up to a clearing write may count before or after it.
+- ``ERRLOG_INFO.SCOPE`` must name the line's scope for cause 10 and read 0 for every other cause.
+
 Scoreboard
 ----------
 
@@ -220,6 +231,18 @@ perf_acceptance_port1     ``perf_acceptance`` with ``port=1`` in the list, so po
 perf_dual_commit_stall    stalls after a commit under both saturated ports against a run without it        Performance targets
 dual_nack_shrink_ecc      NACKs, shrinking commits and flips in the entries in use, with both ports busy   Reconfiguration, Tag-table ECC
 random_dual               random streams on both ports, commits, NACKs, regulators, backpressure           Ingress arbitration, Ordering
+scope_rule_classes        R34: scoped lines skip UNSCOPED, class-3 and other scopes' rules, ALL hits all   Scopes
+scope_error_filter        R35: bad STs of one scope at line rate and a slice error, one entry, exact count Scope errors
+scope_error_timing        a bad line against a SCOPE_ERROR clear from h-2 to h+7, the bit set or clear     Scope errors
+scope_tag_size            ST at TAG_SIZE-1 and TAG_SIZE, TAG_SIZE 0, 1024, 1025 and 2047, wrap past 1023   Tag index
+scope_overlap             overlapping entries, the lowest valid match, invalid lower entries skipped       Scopes, Where scopes meet
+scope_masks               one VF by RID, VFs by an RID mask, PASID tenants under one RID, PASID masks      Scopes
+scope_modes               TPH, RULE, WINDOW and OFF scopes in a TPH bank and in a RULE bank                Tag index
+scope_commit_race         commits that delete a scope or a scoped rule or change a class, k from -3 to 6   Where scopes meet
+scope_ecc                 corrected and uncorrectable words at a scoped index, none read past the size     Lookups
+scope_two_ports           scoped lines of both ports, two scopes' errors in one cycle, a scope on both     Scope errors, Error log
+scope_reset_traffic       reset under scoped traffic, AW and W on both ports and an APB read at release    Clock and reset
+scope_registers           shadow and active scope words across a commit, the lock, W1C, RULE_CTRL, header  Registers
 ========================= ================================================================================ =======================================
 
 The lines ``smoke 1 port=1`` and ``random_stream 1 port=1`` run those tests on port 1 with port 0 idle.
@@ -474,7 +497,7 @@ b_held_same_id_complete     a later burst of the held B's ID lands its last line
 b_after_same_id_first_beat  a held B is taken in the cycle after the first beat of a burst with its ID
 ar_held_by_write            an AR is accepted while a write to one of its lines has not landed
 tracker_full                128 accepted lines have not landed
-error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the nine causes
+error_<cause>               an ERRLOG_INFO read returns a valid entry of that cause, for each of the ten causes
 errlog_lost                 an ERRLOG_STATUS read returns LOST above 0
 memory_slverr, _decerr      a memory B carries that response
 memory_outstanding_64       64 memory writes are outstanding
@@ -503,6 +526,11 @@ random_ecc_<kind>_port_1    a line of port 1 finds a corrected or an uncorrectab
 random_throttled_port_1     the model throttles a line of port 1 for certain
 perf_commit_held_line       a line accepted in the cycle of a COMMIT enters C0 in a later cycle
 perf_ports_alternate_1000   the two ports take one line each in turn for 1,000 cycles in a row
+scope_steer_<mode>          a scoped line is decided in that mode (tph, rule, window, off)
+scope_range_offered         a SCOPE_RANGE line is offered to the error log
+scope_range_filtered        a SCOPE_RANGE line is not offered, because its scope's bit stood at 1
+rule_skipped_by_class       a valid rule matches a line's key ahead of its hit, or without one, and does not apply to the line
+rule_class_<class>_hit      a line takes its tag index from a rule of that class (unscoped, all, scope)
 =========================== =====================================================================================
 
 Mutants
