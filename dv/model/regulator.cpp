@@ -393,14 +393,14 @@ std::string RegulatorTracker::describe_empty(uint64_t cycle) const {
   return text.empty() ? "0" : text;
 }
 
-// An event within the show lag before a clear may count before or after it
+// An event from eight cycles before a clear to its cycle may count before or after it
 void RegulatorTracker::throttle_range(int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const {
   *low = *high = 0;
   bool cleared = throttle_cleared_[partition];
   uint64_t clear = throttle_clear_[partition];
   for (const ThrottleEvent& event : throttles_[partition]) {
     if (event.state == Tri::kNo || event.cycle > cycle) continue;
-    if (!cleared || event.cycle + kShowLag > clear) (*high)++;
+    if (!cleared || event.cycle + kShowLag >= clear) (*high)++;
     if (event.state == Tri::kYes && event.cycle + kShowLag <= cycle && (!cleared || event.cycle > clear)) (*low)++;
   }
   *low = std::min<uint64_t>(*low, reg::kThrottleCountMax);
