@@ -877,7 +877,9 @@ BSS_TEST(scope_reset_traffic) {
       for (int p = 0; p < kPorts; p++) {
         if (bench.axi[size_t(p)].queued_bursts() >= 3) continue;
         uint16_t st = uint16_t(sent % 3 == 0 ? 20 : 3);
-        send_burst(bench, p, scoped_burst(uint8_t(sent), lines.take(), rid[p], 0, st, 1 + sent % 4));
+        uint64_t first_line = lines.take();
+        for (int extra = 0; extra < 3; extra++) lines.take();
+        send_burst(bench, p, scoped_burst(uint8_t(sent), first_line, rid[p], 0, st, 1 + sent % 4));
         sent++;
       }
       bench.step();
@@ -1081,12 +1083,12 @@ BSS_TEST(scope_error_timing) {
         bit = false;
       }
 
-      // Line offered in cycle x, clear planned for x + 1 + k (an idle port takes it in the cycle after)
+      // Line offered in cycle x, which an idle port takes at once, and the clear planned for x + k
       uint64_t x = bench.cycle() + 6;
       Sent line{bench.upstream().next_serial(), lines.take(), guest, bench.port()};
       BurstRequest burst = scoped_burst(0x20, line.line_addr, guest, 0, 2);
       watch.at(x, [&bench, burst] { bench.send(burst); });
-      ApbResult clear = access_at(bench, uint64_t(int64_t(x) + 1 + k), true, reg::kScopeError, 1u << scope);
+      ApbResult clear = access_at(bench, uint64_t(int64_t(x) + k), true, reg::kScopeError, 1u << scope);
       settle(bench);
       expected_count++;
 
