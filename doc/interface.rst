@@ -154,7 +154,7 @@ Tag index
 The line's steering mode selects how the tag index is found:
 
 - TPH (0), unscoped line: when TPH is 1 the tag index is ST. ST at or above 1024 is malformed sideband (kind ST_RANGE). When TPH is 0, with PH and ST both zero, the line goes to memory.
-- TPH (0), scoped line: when TPH is 1 and ST is below the scope's size, the tag index is ``(TAG_BASE + ST) mod 1024``. ST at or above the size is malformed sideband (kind SCOPE_RANGE). The size is TAG_SIZE, and a TAG_SIZE above 1024 acts as 1024, so with TAG_SIZE 0 every line of the scope with TPH = 1 is malformed. When TPH is 0, with PH and ST both zero, the line goes to memory.
+- TPH (0), scoped line: when TPH is 1 and ST is below the scope's size, the tag index is ``(TAG_BASE + ST) mod 1024``. ST at or above the size is malformed sideband (kind SCOPE_RANGE). The size is TAG_SIZE, and a TAG_SIZE above 1024 acts as 1024 (the register reads back as written), so with TAG_SIZE 0 every line of the scope with TPH = 1 is malformed. When TPH is 0, with PH and ST both zero, the line goes to memory.
 - RULE (1): the lowest-numbered valid rule of 64 that applies to the line and whose masked value equals the masked key gives the rule's tag index. A mask bit of 1 means the bit is compared. No match sends the line to memory.
 - WINDOW (2): the lowest-numbered valid window of 16 with base <= line address <= limit gives the window's tag index. Base and limit are line addresses. No match sends the line to memory.
 - OFF (3): every line goes to memory.

@@ -131,7 +131,7 @@ BSS_TEST(apb_across_reset) {
       {false, reg::kId, 0, false, "ID read"},
       {false, reg::kClusterMapLo, 0, false, "CLUSTER_MAP_LO read"},
       {false, 0x003C, 0, true, "unmapped read"},
-      {true, 0x0038, 0x12345678u, true, "unmapped write"},
+      {true, 0x003C, 0x12345678u, true, "unmapped write"},
   };
   for (const Transfer& transfer : transfers) {
     for (int setup_before_release = 1; setup_before_release <= 2; setup_before_release++) {
