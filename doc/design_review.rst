@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33, and a reading of the PASID scopes gave R34 and R35. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -225,3 +225,13 @@ Findings
      - low
      - The specification states that rules tell the ports apart by requester ID only and that the SoC gives the ports disjoint requester IDs. Every error-log entry with a requester ID names its port in ERRLOG_INFO.PORT.
      - ``dual_errlog_ports``; ``tb_regs``
+   * - R34
+     - The host keeps rule 10 (ST 5 to tag 5, partition 0) and a catch-all rule 63 at the reset scope field, then adds scope 4 for a VF with two scoped rules. The guest sets ST 5, or writes a buffer that no scoped rule covers. Rule 10 or 63 applies to the scoped line, and the tenant stashes into the host's partition 0 and takes its credits.
+     - high
+     - Every rule has a scope class. UNSCOPED, the reset value, applies to unscoped lines only, ALL to every line, and SCOPE s to lines of scope s only. Applicability is ANDed into the hit vector before the priority encode, so all classes share one priority order.
+     - ``scope_rule_classes``; ``scope_random``; ``make formal`` (``bss_scope_match``, applicability of each class)
+   * - R35
+     - A guest sends ST 40 with TAG_SIZE 16 at line rate. About 0.8 log offers per cycle fill the 16-entry log in about 20 cycles, and a slice protocol error meanwhile only counts as lost. Entries carry one RID, shared by every PASID tenant of the device.
+     - medium
+     - A sticky SCOPE_ERROR bit per scope gates the log, so each scope logs one entry per clear. The entry carries the scope number, and a saturating SCOPE_ERROR_COUNT per scope counts every occurrence.
+     - ``scope_error_filter`` (both ports), ``scope_error_timing``; ``tb_regs``
