@@ -170,6 +170,7 @@ module tb_slice_port;
     error.line_addr = '0;
     error.tag = '0;
     error.port = '0;  // slice causes carry no requester ID
+    error.scope = '0;
     return error;
   endfunction
 

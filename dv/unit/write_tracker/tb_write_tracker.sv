@@ -636,6 +636,7 @@ module tb_write_tracker;
             PORT_W'(lines[request.serial].port),
             16'(lines[request.serial].rid),
             lines[request.serial].line_addr,
+            '0,
             '0
         };
         cover_port_mem_error[lines[request.serial].port]++;
