@@ -40,7 +40,12 @@ module bss_classify
     // TAG-TABLE ECC
     output ecc_event_t        cls_rgs_ecc,
     output ecc_status_t       cls_rgs_ecc_status,
-    input  logic        [1:0] rgs_cls_ecc_clear    // [0] CORRECTED, [1] UNCORRECTABLE
+    input  logic        [1:0] rgs_cls_ecc_clear,   // [0] CORRECTED, [1] UNCORRECTABLE
+
+    // SCOPE ERRORS
+    output logic         [NUM_SCOPES-1:0] cls_rgs_scope_error,
+    input  logic         [NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
+    output scope_event_t                  cls_rgs_scope_count
 );
 
   typedef struct packed {
@@ -50,8 +55,9 @@ module bss_classify
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
     logic                   tph;
+    logic                   no_tph;     // TPH = 0 with PH or ST nonzero
+    logic                   st_high;    // ST at or above 1,024
     logic [TAG_INDEX_W-1:0] st_index;
-    err_cause_e             sideband;   // ERR_NONE for a well-formed line
   } stage_c2_t;
 
   typedef struct packed {
@@ -63,6 +69,7 @@ module bss_classify
     logic                   lookup;     // tag entry read for this line
     logic [TAG_INDEX_W-1:0] tag_index;
     err_cause_e             sideband;
+    logic [SCOPE_W-1:0]     scope;
   } stage_c3_t;
 
   typedef struct packed {
@@ -72,6 +79,7 @@ module bss_classify
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
     err_cause_e             sideband;
+    logic [SCOPE_W-1:0]     scope;
     logic                   reserved;
     logic                   corrected;       // ECC events of a line that uses an entry
     logic                   uncorrectable;
@@ -89,19 +97,18 @@ module bss_classify
   } stage_c4_t;
 
   awuser_t user_c1;
-  steer_mode_e steer_mode_c1;
   class_key_t key_c1;
-  err_cause_e sideband_c1;
 
   logic valid_c2_q;
   stage_c2_t stage_c2_q;
-  steer_mode_e steer_mode_c2;
+  scope_sel_t scope_c2;
   logic rule_hit_c2;
   logic [TAG_INDEX_W-1:0] rule_tag_index_c2;
   logic window_hit_c2;
   logic [TAG_INDEX_W-1:0] window_tag_index_c2;
   logic lookup_c2;
   logic [TAG_INDEX_W-1:0] tag_index_c2;
+  err_cause_e sideband_c2;
 
   logic valid_c3_q;
   stage_c3_t stage_c3_q;
@@ -144,6 +151,8 @@ module bss_classify
   decision_t decision_c4;
   part_event_t fallback_c4;
   part_event_t throttle_c4;
+  logic scope_range_c4;
+  logic scope_offer_c4;
   err_event_t sideband_event_c4;
   err_event_t entry_event_c4;
   ecc_event_t ecc_c4;
@@ -155,9 +164,8 @@ module bss_classify
   ecc_status_t ecc_status_next;
   logic ecc_status_update;
 
-  // C1 KEY AND SIDEBAND
+  // C1 KEY
   assign user_c1 = ing_cls_line_c1.user;
-  assign steer_mode_c1 = rgs_cls_bank_cfg[ing_cls_line_c1.epoch].mode.steer_mode;
 
   assign key_c1 = '{
           line_addr: ing_cls_line_c1.line_addr,
@@ -171,15 +179,8 @@ module bss_classify
           awcache: ing_cls_line_c1.awcache
       };
 
-  always_comb begin
-    sideband_c1 = ERR_NONE;
-    if (!user_c1.tph && (user_c1.ph != '0 || user_c1.st != '0)) begin
-      sideband_c1 = ERR_SIDEBAND_NO_TPH;
-    end else if (user_c1.tph && steer_mode_c1 == STEER_TPH
-                 && user_c1.st[ST_W-1:TAG_INDEX_W] != '0) begin
-      sideband_c1 = ERR_SIDEBAND_ST_RANGE;
-    end
-  end
+  // Every line is unscoped until the scope match is in place.
+  assign scope_c2 = '0;
 
   bss_rule_tcam u_rule_tcam (
       .clk                (clk),
@@ -213,6 +214,7 @@ module bss_classify
     end
   end
 
+  // The scope is known only in C2, so C1 registers the ST checks as flags.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_c2_q <= '0;
@@ -224,36 +226,33 @@ module bss_classify
           line_addr: ing_cls_line_c1.line_addr,
           rid: user_c1.rid,
           tph: user_c1.tph,
-          st_index: ing_cls_line_c1.user.st[TAG_INDEX_W-1:0],
-          sideband: sideband_c1
+          no_tph: !user_c1.tph && (user_c1.ph != '0 || user_c1.st != '0),
+          st_high: (user_c1.st[ST_W-1:TAG_INDEX_W] != '0),
+          st_index: user_c1.st[TAG_INDEX_W-1:0]
       };
     end
   end
 
-  // C2 TAG INDEX BY MODE
-  assign steer_mode_c2 = rgs_cls_bank_cfg[stage_c2_q.epoch].mode.steer_mode;
-
-  always_comb begin
-    lookup_c2 = 1'b0;
-    tag_index_c2 = stage_c2_q.st_index;
-    case (steer_mode_c2)
-      STEER_TPH: begin
-        lookup_c2 = stage_c2_q.tph;
-      end
-      STEER_RULE: begin
-        lookup_c2 = rule_hit_c2;
-        tag_index_c2 = rule_tag_index_c2;
-      end
-      STEER_WINDOW: begin
-        lookup_c2 = window_hit_c2;
-        tag_index_c2 = window_tag_index_c2;
-      end
-      STEER_OFF: begin
-        lookup_c2 = 1'b0;
-      end
-    endcase
-    lookup_c2 = lookup_c2 && valid_c2_q && (stage_c2_q.sideband == ERR_NONE);
-  end
+  // C2 TAG INDEX AND SIDEBAND
+  bss_tag_index u_tag_index (
+      .valid_c2           (valid_c2_q),
+      .bank_steer_mode_c2 (rgs_cls_bank_cfg[stage_c2_q.epoch].mode.steer_mode),
+      .scoped_c2          (scope_c2.scoped),
+      .scope_steer_mode_c2(scope_c2.steer_mode),
+      .tag_base_c2        (scope_c2.tag_base),
+      .tag_size_c2        (scope_c2.tag_size),
+      .tph_c2             (stage_c2_q.tph),
+      .no_tph_c2          (stage_c2_q.no_tph),
+      .st_high_c2         (stage_c2_q.st_high),
+      .st_index_c2        (stage_c2_q.st_index),
+      .rule_hit_c2        (rule_hit_c2),
+      .rule_tag_index_c2  (rule_tag_index_c2),
+      .window_hit_c2      (window_hit_c2),
+      .window_tag_index_c2(window_tag_index_c2),
+      .lookup_c2          (lookup_c2),
+      .tag_index_c2       (tag_index_c2),
+      .sideband_c2        (sideband_c2)
+  );
 
   bss_tag_table u_tag_table (
       .clk                      (clk),
@@ -293,7 +292,8 @@ module bss_classify
           rid: stage_c2_q.rid,
           lookup: lookup_c2,
           tag_index: tag_index_c2,
-          sideband: stage_c2_q.sideband
+          sideband: sideband_c2,
+          scope: scope_c2.number
       };
     end
   end
@@ -331,6 +331,7 @@ module bss_classify
         line_addr: stage_c3_q.line_addr,
         rid: stage_c3_q.rid,
         sideband: stage_c3_q.sideband,
+        scope: stage_c3_q.scope,
         reserved: reserved_c3,
         corrected: corrected_c3,
         uncorrectable: uncorrectable_c3,
@@ -498,6 +499,20 @@ module bss_classify
       };
   assign held_uncorrectable_c4 = ecc_status_q.uncorrectable;
 
+  // C4 SCOPE ERRORS
+  assign scope_range_c4 = valid_c4_q && (stage_c4_q.sideband == ERR_SIDEBAND_SCOPE_RANGE);
+
+  bss_scope_errors u_scope_errors (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .range_valid_c4           (scope_range_c4),
+      .range_scope_c4           (stage_c4_q.scope),
+      .offer_c4                 (scope_offer_c4),
+      .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
+      .cls_rgs_scope_error      (cls_rgs_scope_error),
+      .cls_rgs_scope_count      (cls_rgs_scope_count)
+  );
+
   // C4 ERROR EVENTS
   // A line with bad sideband never reads the tag table, and an uncorrectable
   // word is never taken as a reserved action, so each line raises one event
@@ -505,12 +520,13 @@ module bss_classify
   always_comb begin
     sideband_event_c4 = '0;
     entry_event_c4 = '0;
-    if (valid_c4_q && stage_c4_q.sideband != ERR_NONE) begin
+    if (valid_c4_q && stage_c4_q.sideband != ERR_NONE && (!scope_range_c4 || scope_offer_c4)) begin
       sideband_event_c4.valid = 1'b1;
       sideband_event_c4.cause = stage_c4_q.sideband;
       sideband_event_c4.port = stage_c4_q.port;
       sideband_event_c4.source = stage_c4_q.rid;
       sideband_event_c4.line_addr = stage_c4_q.line_addr;
+      sideband_event_c4.scope = scope_range_c4 ? stage_c4_q.scope : '0;
     end
     if (valid_c4_q && stage_c4_q.reserved) begin
       entry_event_c4.valid = 1'b1;

@@ -2,38 +2,51 @@
 module bss_classify_checker
   import bss_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             line_valid_c1,
-    input logic        [       INDEX_W-1:0] line_index_c1,
-    input logic                             line_epoch_c1,
-    input logic        [        PORT_W-1:0] line_port_c1,
-    input logic                             rcf_cls_shadow_locked,
-    input logic                             rcf_cls_active_bank,
-    input logic        [NUM_PARTITIONS-1:0] rcf_cls_shrink,
-    input logic                             stash_c4,
-    input logic                             epoch_c4,
-    input logic        [   PARTITION_W-1:0] partition_c4,
-    input decision_t                        cls_trk_decision_c5,
-    input logic                             fallback_valid,
-    input logic        [   PARTITION_W-1:0] fallback_partition,
-    input part_event_t                      throttle,
-    input logic                             sideband_valid,
-    input err_cause_e                       sideband_cause,
-    input logic        [        PORT_W-1:0] sideband_port,
-    input logic                             entry_valid,
-    input err_cause_e                       entry_cause,
-    input logic        [        PORT_W-1:0] entry_port,
-    input tag_ref_t                         entry_tag,
-    input logic                             lookup_c2,
-    input tag_ref_t                         tag_c4,
-    input ecc_event_t                       ecc_c4,
-    input logic                             read_corrected,
-    input logic                             read_uncorrectable,
-    input tag_ref_t                         read_tag,
-    input logic        [               1:0] ecc_clear,
-    input ecc_event_t                       cls_rgs_ecc,
-    input ecc_status_t                      cls_rgs_ecc_status
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              line_valid_c1,
+    input logic         [       INDEX_W-1:0] line_index_c1,
+    input logic                              line_epoch_c1,
+    input logic         [        PORT_W-1:0] line_port_c1,
+    input logic                              line_tph_c1,
+    input logic         [          PH_W-1:0] line_ph_c1,
+    input logic         [          ST_W-1:0] line_st_c1,
+    input steer_mode_e                       bank0_steer_mode,
+    input steer_mode_e                       bank1_steer_mode,
+    input logic                              rcf_cls_shadow_locked,
+    input logic                              rcf_cls_active_bank,
+    input logic         [NUM_PARTITIONS-1:0] rcf_cls_shrink,
+    input logic                              stash_c4,
+    input logic                              epoch_c4,
+    input logic         [   PARTITION_W-1:0] partition_c4,
+    input decision_t                         cls_trk_decision_c5,
+    input logic                              fallback_valid,
+    input logic         [   PARTITION_W-1:0] fallback_partition,
+    input part_event_t                       throttle,
+    input logic                              sideband_valid,
+    input err_cause_e                        sideband_cause,
+    input logic         [        PORT_W-1:0] sideband_port,
+    input logic         [       SCOPE_W-1:0] sideband_scope,
+    input logic                              entry_valid,
+    input err_cause_e                        entry_cause,
+    input logic         [        PORT_W-1:0] entry_port,
+    input tag_ref_t                          entry_tag,
+    input logic         [       SCOPE_W-1:0] entry_scope,
+    input scope_sel_t                        scope_c2,
+    input err_cause_e                        sideband_c2,
+    input logic                              lookup_c2,
+    input logic         [   TAG_INDEX_W-1:0] tag_index_c2,
+    input tag_ref_t                          tag_c4,
+    input ecc_event_t                        ecc_c4,
+    input logic                              read_corrected,
+    input logic                              read_uncorrectable,
+    input tag_ref_t                          read_tag,
+    input logic         [               1:0] ecc_clear,
+    input ecc_event_t                        cls_rgs_ecc,
+    input ecc_status_t                       cls_rgs_ecc_status,
+    input logic         [    NUM_SCOPES-1:0] cls_rgs_scope_error,
+    input logic         [    NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
+    input scope_event_t                      cls_rgs_scope_count
 );
 
   localparam int Depth = 4;  // C1 to C5
@@ -54,6 +67,18 @@ module bss_classify_checker
   tag_ref_t read_tag_q;
   ecc_status_t status_q;
   logic held_c5_q;  // UNCORRECTABLE held before the line
+
+  logic tph_c2_q;
+  logic [PH_W-1:0] ph_c2_q;
+  logic [ST_W-1:0] st_c2_q;
+  int scope_limit_c2;
+  logic st_over_c2;
+  err_cause_e expected_cause_c2;
+  logic [2:0] range_q;  // C3 to C5
+  logic [2:0][SCOPE_W-1:0] range_scope_q;
+  logic [NUM_SCOPES-1:0] scope_error_q;
+  logic [NUM_SCOPES-1:0] scope_clear_q;
+  logic [NUM_SCOPES-1:0] scope_set_c5;
 
   // LINE HISTORY
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,6 +131,51 @@ module bss_classify_checker
     read_tag_q <= read_tag;
     status_q   <= cls_rgs_ecc_status;
     held_c5_q  <= cls_rgs_ecc_status.uncorrectable;
+  end
+
+  // SCOPE HISTORY
+  always_ff @(posedge clk) begin
+    tph_c2_q <= line_tph_c1;
+    ph_c2_q  <= line_ph_c1;
+    st_c2_q  <= line_st_c1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_q <= '0;
+      range_scope_q <= '0;
+      scope_error_q <= '0;
+      scope_clear_q <= '0;
+    end else begin
+      range_q <= {range_q[1:0], valid_q[0] && expected_cause_c2 == ERR_SIDEBAND_SCOPE_RANGE};
+      range_scope_q <= {range_scope_q[1:0], scope_c2.number};
+      scope_error_q <= cls_rgs_scope_error;
+      scope_clear_q <= rgs_cls_scope_error_clear;
+    end
+  end
+
+  // EXPECTED SIDEBAND CAUSE
+  // The whole ST is compared with the size as integers, a different form
+  // from the design's flags and its bit 10 test.
+  always_comb begin
+    steer_mode_e mode;
+    mode = scope_c2.scoped ? scope_c2.steer_mode : epoch_q[0] ? bank1_steer_mode : bank0_steer_mode;
+    scope_limit_c2 = NUM_TAGS;
+    if (scope_c2.scoped && int'(scope_c2.tag_size) < NUM_TAGS) begin
+      scope_limit_c2 = int'(scope_c2.tag_size);
+    end
+    st_over_c2 = int'(st_c2_q) >= scope_limit_c2;
+    expected_cause_c2 = ERR_NONE;
+    if (!tph_c2_q && (ph_c2_q != '0 || st_c2_q != '0)) begin
+      expected_cause_c2 = ERR_SIDEBAND_NO_TPH;
+    end else if (tph_c2_q && mode == STEER_TPH && st_over_c2) begin
+      expected_cause_c2 = scope_c2.scoped ? ERR_SIDEBAND_SCOPE_RANGE : ERR_SIDEBAND_ST_RANGE;
+    end
+  end
+
+  always_comb begin
+    scope_set_c5 = '0;
+    scope_set_c5[cls_rgs_scope_count.scope] = cls_rgs_scope_count.valid;
   end
 
   // DECISION TIMING
@@ -173,7 +243,7 @@ module bss_classify_checker
   sideband_cause_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       sideband_valid |->
-      sideband_cause inside {ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH})
+      sideband_cause inside {ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH, ERR_SIDEBAND_SCOPE_RANGE})
   else $error("sideband event with cause %0d", sideband_cause);
 
   entry_cause_kind :
@@ -185,6 +255,84 @@ module bss_classify_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_valid && entry_cause == ERR_RESERVED_ACTION |-> entry_tag == '0)
   else $error("reserved-action event carries a tag");
+
+  // SCOPES IN C2
+  // The TPH index add takes TAG_BASE without a select on the scoped bit.
+  unscoped_fields_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[0] && !scope_c2.scoped |-> scope_c2 == '0)
+  else $error("unscoped line carries scope fields %h", scope_c2);
+
+  sideband_cause_in_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[0] |-> sideband_c2 == expected_cause_c2)
+  else $error("C2 sideband cause %0d, expected %0d", sideband_c2, expected_cause_c2);
+
+  scoped_tph_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_c2 && scope_c2.scoped && scope_c2.steer_mode == STEER_TPH
+      |-> tag_index_c2 == TAG_INDEX_W'(int'(scope_c2.tag_base) + int'(st_c2_q)))
+  else $error("scoped tag index %0d, base %0d, ST %0d", tag_index_c2, scope_c2.tag_base, st_c2_q);
+
+  // SCOPE ERRORS
+  scope_count_every_range_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_scope_count.valid == range_q[2]
+      && (!range_q[2] || cls_rgs_scope_count.scope == range_scope_q[2]))
+  else
+    $error(
+        "scope count %0b for scope %0d, SCOPE_RANGE line %0b of scope %0d",
+        cls_rgs_scope_count.valid,
+        cls_rgs_scope_count.scope,
+        range_q[2],
+        range_scope_q[2]
+    );
+
+  scope_range_offered_while_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_scope_count.valid |-> sideband_valid == !scope_error_q[cls_rgs_scope_count.scope])
+  else
+    $error(
+        "SCOPE_RANGE of scope %0d offered %0b with its bit at %0b",
+        cls_rgs_scope_count.scope,
+        sideband_valid,
+        scope_error_q[cls_rgs_scope_count.scope]
+    );
+
+  scope_range_event_names_scope :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sideband_valid && sideband_cause == ERR_SIDEBAND_SCOPE_RANGE
+      |-> cls_rgs_scope_count.valid && sideband_scope == cls_rgs_scope_count.scope)
+  else $error("SCOPE_RANGE event for scope %0d without its count", sideband_scope);
+
+  sideband_scope_only_for_scope_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sideband_valid && sideband_cause != ERR_SIDEBAND_SCOPE_RANGE |-> sideband_scope == '0)
+  else $error("sideband event of cause %0d carries scope %0d", sideband_cause, sideband_scope);
+
+  entry_has_no_scope :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> entry_scope == '0)
+  else $error("tag-entry event carries scope %0d", entry_scope);
+
+  scope_range_goes_to_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_scope_count.valid
+      |-> cls_trk_decision_c5.valid && !cls_trk_decision_c5.stash && !fallback_valid
+      && !throttle.valid && !entry_valid && !lookup_q[2])
+  else $error("SCOPE_RANGE line stashed, counted or given a tag entry");
+
+  // A set in the cycle of a clear wins.
+  scope_error_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_rgs_scope_error == ((scope_error_q & ~scope_clear_q) | scope_set_c5))
+  else
+    $error(
+        "SCOPE_ERROR %h, previous %h, clear %h, set %h",
+        cls_rgs_scope_error,
+        scope_error_q,
+        scope_clear_q,
+        scope_set_c5
+    );
 
   // ECC EVENTS
   ecc_needs_lookup :
@@ -285,7 +433,9 @@ module bss_classify_checker
         sideband_valid,
         entry_valid,
         cls_rgs_ecc,
-        cls_rgs_ecc_status
+        cls_rgs_ecc_status,
+        cls_rgs_scope_error,
+        cls_rgs_scope_count
       }
   ))
   else $error("classify output valid is unknown");
