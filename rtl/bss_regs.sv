@@ -40,6 +40,11 @@ module bss_regs
     input ecc_status_t cls_rgs_ecc_status,
     output logic [1:0] rgs_cls_ecc_clear,  // [0] CORRECTED, [1] UNCORRECTABLE
 
+    // SCOPES
+    input  logic         [NUM_SCOPES-1:0] cls_rgs_scope_error,
+    output logic         [NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
+    input  scope_event_t                  cls_rgs_scope_count,
+
     // COUNTER EVENTS
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_stash,
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_nack_fallback,
@@ -77,6 +82,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordErrlogAddrHi = 5'h0B;
   localparam logic [WordW-1:0] WordErrlogPop = 5'h0C;
   localparam logic [WordW-1:0] WordErrlogTag = 5'h0D;
+  localparam logic [WordW-1:0] WordScopeError = 5'h0E;
   localparam logic [WordW-1:0] WordEccStatus = 5'h18;
   localparam logic [WordW-1:0] WordEccCorrected = 5'h19;
   localparam logic [WordW-1:0] WordEccUncorrectable = 5'h1A;
@@ -84,7 +90,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0300;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0400;
 
   // FIELDS
   localparam int IrqErrlogBit = 0;
@@ -135,7 +141,9 @@ module bss_regs
     TARGET_ECC_UNCORRECTABLE,
     TARGET_ECC_INJECT_LO,
     TARGET_ECC_INJECT_HI,
-    TARGET_THROTTLE_COUNT
+    TARGET_THROTTLE_COUNT,
+    TARGET_SCOPE_ERROR,
+    TARGET_SCOPE_ERROR_COUNT
   } target_e;
 
   // Where the access phase takes PRDATA from
@@ -220,8 +228,8 @@ module bss_regs
     case (control_word)
       WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
       WordOldInflight, WordRegulatorEmpty, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
-      WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordEccStatus, WordEccCorrected,
-      WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
+      WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordScopeError, WordEccStatus,
+      WordEccCorrected, WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
       control_mapped = 1'b1;
       default: control_mapped = 1'b0;
     endcase
@@ -285,6 +293,7 @@ module bss_regs
           WordIrqEnable: setup_target = TARGET_IRQ_ENABLE;
           WordErrlogStatus: setup_target = TARGET_ERRLOG_STATUS;
           WordErrlogPop: setup_target = TARGET_ERRLOG_POP;
+          WordScopeError: setup_target = TARGET_SCOPE_ERROR;
           WordEccStatus: setup_target = TARGET_ECC_STATUS;
           WordEccCorrected: setup_target = TARGET_ECC_CORRECTED;
           WordEccUncorrectable: setup_target = TARGET_ECC_UNCORRECTABLE;
@@ -456,8 +465,9 @@ module bss_regs
       .count      (ecc_uncorrectable_count)
   );
 
-  // ECC STATUS CLEAR
+  // W1C PULSES
   assign rgs_cls_ecc_clear = (complete && target_q == TARGET_ECC_STATUS) ? apb_pwdata[1:0] : '0;
+  assign rgs_cls_scope_error_clear = (complete && target_q == TARGET_SCOPE_ERROR) ? apb_pwdata : '0;
 
   // INJECTION MASK
   // The mask clears when the tag-table write that carries it is issued. A
@@ -514,6 +524,7 @@ module bss_regs
           control_rdata[TagBankBit] = evt_rgs_head.tag.bank;
         end
       end
+      WordScopeError: control_rdata = cls_rgs_scope_error;
       WordEccStatus: begin
         control_rdata[0] = cls_rgs_ecc_status.corrected;
         control_rdata[1] = cls_rgs_ecc_status.uncorrectable;
