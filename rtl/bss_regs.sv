@@ -116,7 +116,7 @@ module bss_regs
 
   // Reserved bits of the TCAM words, cleared on read
   localparam logic [APB_DATA_W-1:0] TcamHighWordMask = 32'h0000_FFFF;
-  localparam logic [APB_DATA_W-1:0] TcamCtrlMask = 32'h8000_03FF;
+  localparam logic [APB_DATA_W-1:0] TcamCtrlMask = 32'h81F3_03FF;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -153,6 +153,7 @@ module bss_regs
     READ_BANK,
     READ_COUNTER,
     READ_THROTTLE,
+    READ_SCOPE_COUNT,
     READ_TCAM,
     READ_TAG
   } read_source_e;
@@ -182,6 +183,8 @@ module bss_regs
   logic [APB_DATA_W-1:0] counter_read_data;
   logic [APB_DATA_W-1:0] throttle_read_data;
   logic throttle_clear;
+  logic [APB_DATA_W-1:0] scope_count_read_data;
+  logic scope_count_clear;
   logic shadow_bank;
   logic [NUM_PARTITIONS-1:0] regulator_empty_q;
 
@@ -258,10 +261,14 @@ module bss_regs
       end else if (apb_paddr[15:8] == 8'h03) begin
         // 0x300 regulators, 0x380 their active copies
         region = apb_paddr[7] ? REGION_ACTIVE : REGION_SHADOW;
-      end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A) begin
+      end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A
+                   || apb_paddr[15:7] == 9'h00C) begin
         region = REGION_COUNTER;
       end else if (apb_paddr[15:9] == 7'h04) begin
         region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
+      end else if (apb_paddr[15:10] == 6'h03) begin
+        // 0xC00 scopes, 0xE00 their active copies
+        region = apb_paddr[9] ? REGION_ACTIVE : REGION_SHADOW;
       end else if (tcam_address) begin
         region = REGION_TCAM;
       end else if (tag_address) begin
@@ -284,6 +291,8 @@ module bss_regs
     if (apb_pwrite && !setup_error) begin
       if (region == REGION_SHADOW) begin
         setup_target = TARGET_BANK;
+      end else if (region == REGION_COUNTER && apb_paddr[9]) begin
+        setup_target = TARGET_SCOPE_ERROR_COUNT;
       end else if (region == REGION_COUNTER && apb_paddr[8]) begin
         setup_target = TARGET_THROTTLE_COUNT;
       end else if (region == REGION_CONTROL) begin
@@ -359,7 +368,13 @@ module bss_regs
       case (region)
         REGION_CONTROL: setup_read_source = READ_CONTROL;
         REGION_SHADOW, REGION_ACTIVE: setup_read_source = READ_BANK;
-        REGION_COUNTER: setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
+        REGION_COUNTER: begin
+          if (apb_paddr[9]) begin
+            setup_read_source = READ_SCOPE_COUNT;
+          end else begin
+            setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
+          end
+        end
         REGION_TCAM: setup_read_source = READ_TCAM;
         REGION_TAG: setup_read_source = READ_TAG;
         default: setup_read_source = READ_ZERO;
@@ -374,7 +389,8 @@ module bss_regs
   // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
       || (apb_paddr[15:8] == 8'h03 && apb_paddr[7])
-      || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
+      || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01)
+      || (apb_paddr[15:9] == 7'h07);
 
   always_comb begin
     bank_read_offset = apb_paddr;
@@ -384,6 +400,8 @@ module bss_regs
       bank_read_offset[7] = 1'b0;
     end else if (apb_paddr[15:6] == 10'h001) begin
       bank_read_offset[4] = 1'b0;
+    end else if (apb_paddr[15:9] == 7'h07) begin
+      bank_read_offset[9] = 1'b0;
     end
   end
 
@@ -428,6 +446,19 @@ module bss_regs
       .read_capture    (capture),
       .read_partition  (apb_paddr[6:2]),
       .read_data       (throttle_read_data)
+  );
+
+  assign scope_count_clear = complete && target_q == TARGET_SCOPE_ERROR_COUNT;
+
+  bss_regs_scope_count u_scope_count (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cls_rgs_scope_count(cls_rgs_scope_count),
+      .clear_valid        (scope_count_clear),
+      .clear_scope        (offset_q[6:2]),
+      .read_capture       (capture),
+      .read_scope         (apb_paddr[6:2]),
+      .read_data          (scope_count_read_data)
   );
 
   // REGULATOR STATUS
@@ -605,6 +636,7 @@ module bss_regs
       READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
       READ_THROTTLE: apb_prdata = throttle_read_data;
+      READ_SCOPE_COUNT: apb_prdata = scope_count_read_data;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_uncorrectable ? '0 : cls_rgs_tag_rdata;
       default: apb_prdata = '0;

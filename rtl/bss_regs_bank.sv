@@ -21,6 +21,7 @@ module bss_regs_bank
   localparam logic [7:0] PartitionPage = 8'h01;  // 0x0100 + 8p
   localparam logic [8:0] RegulatorPage = 9'h006;  // 0x0300 + 4p
   localparam logic [6:0] WindowPage = 7'h04;  // 0x0800 + 32w
+  localparam logic [6:0] ScopePage = 7'h06;  // 0x0C00 + 16s
 
   localparam int WordW = 3;
   localparam logic [WordW-1:0] WordBaseLo = 3'd0;
@@ -30,6 +31,13 @@ module bss_regs_bank
   localparam logic [WordW-1:0] WordCtrl = 3'd4;
   localparam int NumWindowWords = 5;
 
+  localparam int ScopeWordW = 2;
+  localparam logic [ScopeWordW-1:0] WordScopeRid = 2'd0;
+  localparam logic [ScopeWordW-1:0] WordScopePasid = 2'd1;
+  localparam logic [ScopeWordW-1:0] WordScopePasidMask = 2'd2;
+  localparam logic [ScopeWordW-1:0] WordScopeCtrl = 2'd3;
+  localparam int NumScopeWords = 4;
+
   // FIELDS
   localparam int ModeSteerLsb = 0;
   localparam int ModeFallbackBit = 4;
@@ -38,6 +46,9 @@ module bss_regs_bank
   localparam int RegulatorRateLsb = 0;
   localparam int RegulatorBurstLsb = 16;
   localparam int RegulatorEnableBit = 31;
+  localparam int RidMaskLsb = 16;
+  localparam int ScopeSteerLsb = 28;
+  localparam int ScopeSizeLsb = 16;
   localparam int HalfClusters = NUM_CLUSTERS / 2;
   localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
 
@@ -47,14 +58,18 @@ module bss_regs_bank
   window_t [NUM_WINDOWS-1:0] windows_q;
   logic [PERIOD_W-1:0] refill_period_q;
   regulator_part_t [NUM_PARTITIONS-1:0] regulators_q;
+  scope_t [NUM_SCOPES-1:0] scopes_q;
 
   logic write_partition_page;
   logic write_regulator_page;
   logic write_window_page;
+  logic write_scope_page;
   logic [PARTITION_W-1:0] write_partition;
   logic [PARTITION_W-1:0] write_regulator;
   logic [WINDOW_W-1:0] write_window;
   logic [WordW-1:0] write_word;
+  logic [SCOPE_W-1:0] write_scope;
+  logic [ScopeWordW-1:0] write_scope_word;
 
   // Read select, one-hot, decoded in the setup cycle
   logic read_mode;
@@ -65,6 +80,8 @@ module bss_regs_bank
   logic [NUM_PARTITIONS-1:0] read_regulator;
   logic [NUM_WINDOWS-1:0] read_window;
   logic [NumWindowWords-1:0] read_window_word;
+  logic [NUM_SCOPES-1:0] read_scope;
+  logic [NumScopeWords-1:0] read_scope_word;
   logic read_mode_q;
   logic [1:0] read_cluster_half_q;
   logic read_refill_period_q;
@@ -73,9 +90,12 @@ module bss_regs_bank
   logic [NUM_PARTITIONS-1:0] read_regulator_q;
   logic [NUM_WINDOWS-1:0] read_window_q;
   logic [NumWindowWords-1:0] read_window_word_q;
+  logic [NUM_SCOPES-1:0] read_scope_q;
+  logic [NumScopeWords-1:0] read_scope_word_q;
 
   logic [APB_DATA_W-1:0] partition_word;
   window_t selected_window;
+  scope_t selected_scope;
 
   // WRITE DECODE
   assign write_partition_page = (write_offset[15:8] == PartitionPage);
@@ -85,6 +105,9 @@ module bss_regs_bank
   assign write_regulator = write_offset[6:2];
   assign write_window = write_offset[8:5];
   assign write_word = write_offset[4:2];
+  assign write_scope_page = (write_offset[15:9] == ScopePage);
+  assign write_scope = write_offset[8:4];
+  assign write_scope_word = write_offset[3:2];
 
   // MODE AND CLUSTER MAP
   always_ff @(posedge clk or negedge rst_n) begin
@@ -205,6 +228,53 @@ module bss_regs_bank
     end
   end
 
+  // SCOPES
+  for (genvar s = 0; s < NUM_SCOPES; s++) begin : g_scope
+    localparam logic [SCOPE_W-1:0] Index = SCOPE_W'(s);
+    logic selected;
+    assign selected = write_valid && write_scope_page && (write_scope == Index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scopes_q[s].rid_value <= '0;
+        scopes_q[s].rid_mask  <= '0;
+      end else if (selected && write_scope_word == WordScopeRid) begin
+        scopes_q[s].rid_value <= write_data[RID_W-1:0];
+        scopes_q[s].rid_mask  <= write_data[RidMaskLsb+:RID_W];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scopes_q[s].pasid_value <= '0;
+      end else if (selected && write_scope_word == WordScopePasid) begin
+        scopes_q[s].pasid_value <= write_data[PASID_W-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scopes_q[s].pasid_mask <= '0;
+      end else if (selected && write_scope_word == WordScopePasidMask) begin
+        scopes_q[s].pasid_mask <= write_data[PASID_W-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scopes_q[s].valid <= 1'b0;
+        scopes_q[s].steer_mode <= STEER_TPH;
+        scopes_q[s].tag_size <= '0;
+        scopes_q[s].tag_base <= '0;
+      end else if (selected && write_scope_word == WordScopeCtrl) begin
+        scopes_q[s].valid <= write_data[CtrlValidBit];
+        scopes_q[s].steer_mode <= steer_mode_e'(write_data[ScopeSteerLsb+:2]);
+        scopes_q[s].tag_size <= write_data[ScopeSizeLsb+:TAG_SIZE_W];
+        scopes_q[s].tag_base <= write_data[TAG_INDEX_W-1:0];
+      end
+    end
+  end
+
   // READ DECODE
   // The address is decoded into one-hot selects in the APB setup cycle and
   // the data is picked from them in the access phase, so the wide table mux
@@ -233,6 +303,14 @@ module bss_regs_bank
     assign read_window_word[k] = (read_offset[4:2] == WordW'(k));
   end
 
+  for (genvar s = 0; s < NUM_SCOPES; s++) begin : g_read_scope
+    assign read_scope[s] = (read_offset[15:9] == ScopePage) && (read_offset[8:4] == SCOPE_W'(s));
+  end
+
+  for (genvar k = 0; k < NumScopeWords; k++) begin : g_read_scope_word
+    assign read_scope_word[k] = (read_offset[3:2] == ScopeWordW'(k));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_mode_q <= 1'b0;
@@ -243,6 +321,8 @@ module bss_regs_bank
       read_regulator_q <= '0;
       read_window_q <= '0;
       read_window_word_q <= '0;
+      read_scope_q <= '0;
+      read_scope_word_q <= '0;
     end else if (read_capture) begin
       read_mode_q <= read_mode;
       read_cluster_half_q <= read_cluster_half;
@@ -252,6 +332,8 @@ module bss_regs_bank
       read_regulator_q <= read_regulator;
       read_window_q <= read_window;
       read_window_word_q <= read_window_word;
+      read_scope_q <= read_scope;
+      read_scope_word_q <= read_scope_word;
     end
   end
 
@@ -277,6 +359,13 @@ module bss_regs_bank
     selected_window = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       selected_window |= read_window_q[w] ? windows_q[w] : '0;
+    end
+  end
+
+  always_comb begin
+    selected_scope = '0;
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      selected_scope |= read_scope_q[s] ? scopes_q[s] : '0;
     end
   end
 
@@ -315,6 +404,23 @@ module bss_regs_bank
       read_data[CtrlValidBit] |= selected_window.valid;
       read_data[TAG_INDEX_W-1:0] |= selected_window.tag_index;
     end
+
+    if (read_scope_word_q[WordScopeRid]) begin
+      read_data[RID_W-1:0] |= selected_scope.rid_value;
+      read_data[RidMaskLsb+:RID_W] |= selected_scope.rid_mask;
+    end
+    if (read_scope_word_q[WordScopePasid]) begin
+      read_data[PASID_W-1:0] |= selected_scope.pasid_value;
+    end
+    if (read_scope_word_q[WordScopePasidMask]) begin
+      read_data[PASID_W-1:0] |= selected_scope.pasid_mask;
+    end
+    if (read_scope_word_q[WordScopeCtrl]) begin
+      read_data[CtrlValidBit] |= selected_scope.valid;
+      read_data[ScopeSteerLsb+:2] |= selected_scope.steer_mode;
+      read_data[ScopeSizeLsb+:TAG_SIZE_W] |= selected_scope.tag_size;
+      read_data[TAG_INDEX_W-1:0] |= selected_scope.tag_base;
+    end
   end
 
   assign bank_cfg = '{
@@ -323,7 +429,7 @@ module bss_regs_bank
           partitions: partitions_q,
           windows: windows_q,
           regulator: '{refill_period: refill_period_q, partitions: regulators_q},
-          scopes: '0
+          scopes: scopes_q
       };
 
 endmodule

@@ -4,6 +4,7 @@ rtl/bss_sat_counter.sv
 rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
 rtl/bss_regs_throttle.sv
+rtl/bss_regs_scope_count.sv
 rtl/bss_regs.sv
 rtl/bss_rule_tcam.sv
 rtl/bss_event_log.sv
