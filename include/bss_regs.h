@@ -18,6 +18,7 @@
 #define BSS_REG_ERRLOG_ADDR_HI 0x002Cu
 #define BSS_REG_ERRLOG_POP 0x0030u
 #define BSS_REG_ERRLOG_TAG 0x0034u
+#define BSS_REG_SCOPE_ERROR 0x0038u
 #define BSS_REG_ECC_STATUS 0x0060u
 #define BSS_REG_ECC_CORRECTED 0x0064u
 #define BSS_REG_ECC_UNCORRECTABLE 0x0068u
@@ -25,7 +26,7 @@
 #define BSS_REG_ECC_INJECT_HI 0x0074u
 
 #define BSS_ID_VALUE 0x42535355u
-#define BSS_VERSION_VALUE 0x00010300u
+#define BSS_VERSION_VALUE 0x00010400u
 
 #define BSS_STATUS_INIT_DONE_SHIFT 0
 #define BSS_STATUS_INIT_DONE_MASK 0x00000001u
@@ -53,6 +54,9 @@
 /* REGULATOR_EMPTY has one bit per partition */
 #define BSS_REGULATOR_EMPTY_MASK 0xFFFFFFFFu
 
+/* SCOPE_ERROR has one bit per scope, cleared by writing 1 */
+#define BSS_SCOPE_ERROR_MASK 0xFFFFFFFFu
+
 #define BSS_ERRLOG_STATUS_LEVEL_SHIFT 0
 #define BSS_ERRLOG_STATUS_LEVEL_MASK 0x0000001Fu
 #define BSS_ERRLOG_STATUS_LOST_SHIFT 16
@@ -62,6 +66,8 @@
 #define BSS_ERRLOG_INFO_VALID_MASK 0x80000000u
 #define BSS_ERRLOG_INFO_CAUSE_SHIFT 24
 #define BSS_ERRLOG_INFO_CAUSE_MASK 0x0F000000u
+#define BSS_ERRLOG_INFO_SCOPE_SHIFT 18
+#define BSS_ERRLOG_INFO_SCOPE_MASK 0x007C0000u
 #define BSS_ERRLOG_INFO_PORT_SHIFT 16
 #define BSS_ERRLOG_INFO_PORT_MASK 0x00010000u
 #define BSS_ERRLOG_INFO_SOURCE_SHIFT 0
@@ -88,6 +94,7 @@
 #define BSS_ERR_CREDIT_UNDERFLOW 7u
 #define BSS_ERR_MEM_WRITE 8u
 #define BSS_ERR_TAG_ECC_UNCORRECTABLE 9u
+#define BSS_ERR_SIDEBAND_SCOPE_RANGE 10u
 
 /* SOURCE of slice errors: slice, and the response tag or credit partition */
 #define BSS_ERR_SOURCE_SLICE_SHIFT 0
@@ -189,6 +196,36 @@
 #define BSS_WIN_CTRL_TAG_INDEX_SHIFT 0
 #define BSS_WIN_CTRL_TAG_INDEX_MASK 0x000003FFu
 
+/* SCOPES */
+#define BSS_NUM_SCOPES 32u
+#define BSS_REG_SCOPE_RID_BASE 0x0C00u
+#define BSS_REG_SCOPE_PASID_BASE 0x0C04u
+#define BSS_REG_SCOPE_PASID_MASK_BASE 0x0C08u
+#define BSS_REG_SCOPE_CTRL_BASE 0x0C0Cu
+#define BSS_REG_ACTIVE_SCOPE_RID_BASE 0x0E00u
+#define BSS_REG_ACTIVE_SCOPE_PASID_BASE 0x0E04u
+#define BSS_REG_ACTIVE_SCOPE_PASID_MASK_BASE 0x0E08u
+#define BSS_REG_ACTIVE_SCOPE_CTRL_BASE 0x0E0Cu
+#define BSS_SCOPE_STRIDE 0x10u
+
+/* Mask bits of 1 are compared */
+#define BSS_SCOPE_RID_VALUE_SHIFT 0
+#define BSS_SCOPE_RID_VALUE_MASK 0x0000FFFFu
+#define BSS_SCOPE_RID_MASK_SHIFT 16
+#define BSS_SCOPE_RID_MASK_MASK 0xFFFF0000u
+#define BSS_SCOPE_PASID_SHIFT 0
+#define BSS_SCOPE_PASID_MASK 0x000FFFFFu
+
+/* STEER takes the BSS_STEER values, and a TAG_SIZE above 1024 acts as 1024 */
+#define BSS_SCOPE_CTRL_VALID_SHIFT 31
+#define BSS_SCOPE_CTRL_VALID_MASK 0x80000000u
+#define BSS_SCOPE_CTRL_STEER_SHIFT 28
+#define BSS_SCOPE_CTRL_STEER_MASK 0x30000000u
+#define BSS_SCOPE_CTRL_TAG_SIZE_SHIFT 16
+#define BSS_SCOPE_CTRL_TAG_SIZE_MASK 0x07FF0000u
+#define BSS_SCOPE_CTRL_TAG_BASE_SHIFT 0
+#define BSS_SCOPE_CTRL_TAG_BASE_MASK 0x000003FFu
+
 /* RULE TCAM */
 #define BSS_NUM_RULES 64u
 #define BSS_REG_RULE_VALUE_BASE 0x1000u
@@ -200,8 +237,17 @@
 
 #define BSS_RULE_CTRL_VALID_SHIFT 31
 #define BSS_RULE_CTRL_VALID_MASK 0x80000000u
+#define BSS_RULE_CTRL_SCOPE_SHIFT 20
+#define BSS_RULE_CTRL_SCOPE_MASK 0x01F00000u
+#define BSS_RULE_CTRL_CLASS_SHIFT 16
+#define BSS_RULE_CTRL_CLASS_MASK 0x00030000u
 #define BSS_RULE_CTRL_TAG_INDEX_SHIFT 0
 #define BSS_RULE_CTRL_TAG_INDEX_MASK 0x000003FFu
+
+#define BSS_RULE_CLASS_UNSCOPED 0u
+#define BSS_RULE_CLASS_ALL 1u
+#define BSS_RULE_CLASS_SCOPE 2u
+#define BSS_RULE_CLASS_NONE 3u
 
 /* Key fields, as bit positions in the 112-bit key */
 #define BSS_KEY_AWCACHE_SHIFT 0
@@ -243,7 +289,9 @@
 #define BSS_REG_FALLBACK_COUNT_BASE 0x0480u
 #define BSS_REG_THROTTLE_COUNT_BASE 0x0500u
 #define BSS_COUNT_STRIDE 0x4u
+#define BSS_REG_SCOPE_ERROR_COUNT_BASE 0x0600u
 #define BSS_THROTTLE_COUNT_MAX 0xFFFFFFFFu
+#define BSS_SCOPE_ERROR_COUNT_MAX 0xFFFFFFFFu
 
 /* ADDRESS HELPERS */
 static inline uint32_t bss_reg_part_ways(uint32_t p) {
@@ -282,6 +330,10 @@ static inline uint32_t bss_reg_throttle_count(uint32_t p) {
   return BSS_REG_THROTTLE_COUNT_BASE + BSS_COUNT_STRIDE * p;
 }
 
+static inline uint32_t bss_reg_scope_error_count(uint32_t s) {
+  return BSS_REG_SCOPE_ERROR_COUNT_BASE + BSS_COUNT_STRIDE * s;
+}
+
 static inline uint32_t bss_reg_win_base_lo(uint32_t w) {
   return BSS_REG_WIN_BASE_LO_BASE + BSS_WIN_STRIDE * w;
 }
@@ -300,6 +352,38 @@ static inline uint32_t bss_reg_win_limit_hi(uint32_t w) {
 
 static inline uint32_t bss_reg_win_ctrl(uint32_t w) {
   return BSS_REG_WIN_CTRL_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_scope_rid(uint32_t s) {
+  return BSS_REG_SCOPE_RID_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_scope_pasid(uint32_t s) {
+  return BSS_REG_SCOPE_PASID_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_scope_pasid_mask(uint32_t s) {
+  return BSS_REG_SCOPE_PASID_MASK_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_scope_ctrl(uint32_t s) {
+  return BSS_REG_SCOPE_CTRL_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_active_scope_rid(uint32_t s) {
+  return BSS_REG_ACTIVE_SCOPE_RID_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_active_scope_pasid(uint32_t s) {
+  return BSS_REG_ACTIVE_SCOPE_PASID_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_active_scope_pasid_mask(uint32_t s) {
+  return BSS_REG_ACTIVE_SCOPE_PASID_MASK_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_active_scope_ctrl(uint32_t s) {
+  return BSS_REG_ACTIVE_SCOPE_CTRL_BASE + BSS_SCOPE_STRIDE * s;
 }
 
 /* k selects the 32-bit key word, 0 to 3 */
