@@ -542,7 +542,9 @@ module bss_regs
       WordErrlogInfo: begin
         control_rdata[InfoValidBit] = evt_rgs_head.valid;
         control_rdata[InfoCauseLsb+:4] = evt_rgs_head.cause;
-        control_rdata[InfoScopeLsb+:SCOPE_W] = evt_rgs_head.scope;
+        if (evt_rgs_head.cause == ERR_SIDEBAND_SCOPE_RANGE) begin
+          control_rdata[InfoScopeLsb+:SCOPE_W] = evt_rgs_head.scope;
+        end
         control_rdata[InfoPortBit+:PORT_W] = evt_rgs_head.port;
         control_rdata[15:0] = evt_rgs_head.source;
       end
