@@ -9,6 +9,7 @@ bind bss_regs bss_regs_checker u_bss_regs_checker (
     .apb_pready               (apb_pready),
     .apb_pslverr              (apb_pslverr),
     .apb_prdata               (apb_prdata),
+    .apb_pwdata               (apb_pwdata),
     .init_done                (init_done),
     .rcf_rgs_active_bank      (rcf_rgs_active_bank),
     .rcf_rgs_shadow_locked    (rcf_rgs_shadow_locked),
@@ -27,5 +28,9 @@ bind bss_regs bss_regs_checker u_bss_regs_checker (
     .cls_rgs_throttle         (cls_rgs_throttle),
     .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
     .throttle_clear           (throttle_clear),
-    .throttle_clear_partition (offset_q[6:2])
+    .throttle_clear_partition (offset_q[6:2]),
+    .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
+    .cls_rgs_scope_count      (cls_rgs_scope_count),
+    .scope_count_clear        (scope_count_clear),
+    .scope_count_clear_scope  (offset_q[6:2])
 );

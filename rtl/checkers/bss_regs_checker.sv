@@ -2,38 +2,51 @@
 module bss_regs_checker
   import bss_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             apb_psel,
-    input logic                             apb_penable,
-    input logic                             apb_pwrite,
-    input logic        [    APB_ADDR_W-1:0] apb_paddr,
-    input logic                             apb_pready,
-    input logic                             apb_pslverr,
-    input logic        [    APB_DATA_W-1:0] apb_prdata,
-    input logic                             init_done,
-    input logic                             rcf_rgs_active_bank,
-    input logic                             rcf_rgs_shadow_locked,
-    input logic                             rgs_rcf_commit,
-    input bank_cfg_t   [     NUM_BANKS-1:0] rgs_all_bank_cfg,
-    input logic                             rgs_cls_tcam_valid,
-    input logic                             rgs_cls_tag_valid,
-    input logic                             rgs_cls_tag_write,
-    input logic        [    TAG_WORD_W-1:0] rgs_cls_tag_flip,
-    input logic                             cls_rgs_tag_uncorrectable,
-    input logic        [    TAG_WORD_W-1:0] inject_mask,
-    input logic        [               1:0] rgs_cls_ecc_clear,
-    input logic                             rgs_evt_pop,
-    input logic                             rgs_evt_clear_lost,
-    input logic                             irq,
-    input part_event_t                      cls_rgs_throttle,
-    input logic        [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
-    input logic                             throttle_clear,
-    input logic        [   PARTITION_W-1:0] throttle_clear_partition
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              apb_psel,
+    input logic                              apb_penable,
+    input logic                              apb_pwrite,
+    input logic         [    APB_ADDR_W-1:0] apb_paddr,
+    input logic                              apb_pready,
+    input logic                              apb_pslverr,
+    input logic         [    APB_DATA_W-1:0] apb_prdata,
+    input logic         [    APB_DATA_W-1:0] apb_pwdata,
+    input logic                              init_done,
+    input logic                              rcf_rgs_active_bank,
+    input logic                              rcf_rgs_shadow_locked,
+    input logic                              rgs_rcf_commit,
+    input bank_cfg_t    [     NUM_BANKS-1:0] rgs_all_bank_cfg,
+    input logic                              rgs_cls_tcam_valid,
+    input logic                              rgs_cls_tag_valid,
+    input logic                              rgs_cls_tag_write,
+    input logic         [    TAG_WORD_W-1:0] rgs_cls_tag_flip,
+    input logic                              cls_rgs_tag_uncorrectable,
+    input logic         [    TAG_WORD_W-1:0] inject_mask,
+    input logic         [               1:0] rgs_cls_ecc_clear,
+    input logic                              rgs_evt_pop,
+    input logic                              rgs_evt_clear_lost,
+    input logic                              irq,
+    input part_event_t                       cls_rgs_throttle,
+    input logic         [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
+    input logic                              throttle_clear,
+    input logic         [   PARTITION_W-1:0] throttle_clear_partition,
+    input logic         [    NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
+    input scope_event_t                      cls_rgs_scope_count,
+    input logic                              scope_count_clear,
+    input logic         [       SCOPE_W-1:0] scope_count_clear_scope
 );
 
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0300;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0400;
   localparam int EmptyHistory = 4;  // a read shows one of the cycles a-3 to a
+  localparam logic [APB_ADDR_W-1:0] AddrScopeError = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] AddrScopeErrorCount = 16'h0600;
+
+  // Fields of the scope words and RULE_CTRL, the rest reads 0
+  localparam logic [APB_DATA_W-1:0] ScopeRidMask = 32'hFFFF_FFFF;
+  localparam logic [APB_DATA_W-1:0] ScopePasidMask = 32'h000F_FFFF;
+  localparam logic [APB_DATA_W-1:0] ScopeCtrlMask = 32'hB7FF_03FF;
+  localparam logic [APB_DATA_W-1:0] RuleCtrlMask = 32'h81F3_03FF;
 
   logic armed_q;
   logic locked_q;
@@ -43,6 +56,13 @@ module bss_regs_checker
   logic table_issued_q;  // table access made by the transfer under way
   logic [EmptyHistory-1:1][NUM_PARTITIONS-1:0] empty_history_q;  // [k] is k cycles back
   logic empty_read;
+  logic scope_write;
+  logic scope_write_q;
+  logic [SCOPE_W-1:0] scope_write_entry_q;
+  logic [NUM_SCOPES-1:0] other_scope_changed;
+  logic scope_read;
+  logic [APB_DATA_W-1:0] scope_field_mask;
+  logic rule_ctrl_read;
 
   assign access_done = apb_psel && apb_penable && apb_pready;
 
@@ -157,6 +177,90 @@ module bss_regs_checker
       armed_q && locked_q |-> rgs_all_bank_cfg[!rcf_rgs_active_bank] == bank_cfg_q[!rcf_rgs_active_bank])
   else $error("shadow bank tables changed while locked");
 
+  // SCOPE TABLE
+  // Only an error-free write to the shadow scope window changes a scope
+  // entry, and only the entry it names. A refused write changes nothing.
+  assign scope_write = access_done && apb_pwrite && !apb_pslverr && apb_paddr[15:9] == 7'h06;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scope_write_q <= 1'b0;
+      scope_write_entry_q <= '0;
+    end else begin
+      scope_write_q <= scope_write;
+      scope_write_entry_q <= apb_paddr[8:4];
+    end
+  end
+
+  scopes_change_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && !scope_write_q |-> rgs_all_bank_cfg[0].scopes == bank_cfg_q[0].scopes
+          && rgs_all_bank_cfg[1].scopes == bank_cfg_q[1].scopes)
+  else $error("scope table changed without a scope write");
+
+  always_comb begin
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      other_scope_changed[s] = scope_write_entry_q != SCOPE_W'(s)
+          && rgs_all_bank_cfg[!rcf_rgs_active_bank].scopes[s]
+          != bank_cfg_q[!rcf_rgs_active_bank].scopes[s];
+    end
+  end
+
+  scope_write_touches_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && scope_write_q |-> rgs_all_bank_cfg[rcf_rgs_active_bank].scopes
+          == bank_cfg_q[rcf_rgs_active_bank].scopes
+          && other_scope_changed == '0)
+  else $error("scope write changed another entry or the active bank");
+
+  always_comb begin
+    case (apb_paddr[3:2])
+      2'd0: scope_field_mask = ScopeRidMask;
+      2'd3: scope_field_mask = ScopeCtrlMask;
+      default: scope_field_mask = ScopePasidMask;
+    endcase
+  end
+
+  assign scope_read = access_done && !apb_pwrite && apb_paddr[15:10] == 6'h03;
+  assign rule_ctrl_read = access_done && !apb_pwrite && apb_paddr[15:12] == 4'h1
+      && apb_paddr[5:2] == 4'd8;
+
+  scope_reserved_bits_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scope_read |-> (apb_prdata & ~scope_field_mask) == '0)
+  else $error("scope register %h reads reserved bits %h", apb_paddr, apb_prdata);
+
+  rule_ctrl_reserved_bits_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rule_ctrl_read |-> (apb_prdata & ~RuleCtrlMask) == '0)
+  else $error("RULE_CTRL at %h reads reserved bits %h", apb_paddr, apb_prdata);
+
+  // SCOPE ERRORS
+  scope_error_clear_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_scope_error_clear != '0 |-> access_done && apb_pwrite && apb_paddr == AddrScopeError)
+  else $error("SCOPE_ERROR clear outside a SCOPE_ERROR write access phase");
+
+  scope_error_clear_written_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_done && apb_pwrite && apb_paddr == AddrScopeError
+      |-> rgs_cls_scope_error_clear == apb_pwdata && !apb_pslverr)
+  else $error("SCOPE_ERROR write clears %h, wrote %h", rgs_cls_scope_error_clear, apb_pwdata);
+
+  scope_count_clear_in_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scope_count_clear |-> access_done && apb_pwrite && !apb_pslverr
+          && apb_paddr == AddrScopeErrorCount + 16'(scope_count_clear_scope) * 16'd4)
+  else $error("SCOPE_ERROR_COUNT clear outside a write access phase to its address");
+
+  scope_event_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      cls_rgs_scope_count.valid
+  ) && (!cls_rgs_scope_count.valid || !$isunknown(
+      cls_rgs_scope_count.scope
+  )))
+  else $error("scope count event is unknown");
+
   // REGULATOR REGISTERS
   version_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,6 +314,7 @@ module bss_regs_checker
         rgs_evt_pop,
         rgs_evt_clear_lost,
         rgs_cls_ecc_clear,
+        rgs_cls_scope_error_clear,
         irq
       }
   ))
