@@ -10,10 +10,15 @@ module tb_regs;
   localparam int CounterLatency = 8;  // a counter shows an event within 8 cycles
   localparam int EmptyHistory = 4;  // REGULATOR_EMPTY may show cycles a-3 to a
   localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
-  localparam int NumControl = 19;  // registers below 0x80, mode, cluster map and period aside
+  localparam int NumControl = 20;  // registers below 0x80, mode, cluster map and period aside
   localparam int NumBankWords = 4;  // MODE, CLUSTER_MAP_LO, CLUSTER_MAP_HI, REFILL_PERIOD
   localparam int NumPartitionWords = 9;  // mapped addresses of each partition
-  localparam logic [31:0] VersionValue = 32'h0001_0300;
+  localparam int NumScopeWords = 4;  // SCOPE_RID, SCOPE_PASID, SCOPE_PASID_MASK, SCOPE_CTRL
+  localparam int NumScopeAddresses = 2 * NumScopeWords + 1;  // shadow, active and the counter
+  localparam logic [31:0] VersionValue = 32'h0001_0400;
+  localparam logic [31:0] RuleCtrlMask = 32'h81F3_03FF;
+  localparam logic [31:0] ScopeCtrlMask = 32'hB7FF_03FF;
+  localparam logic [31:0] PasidMask = 32'h000F_FFFF;
   localparam logic [31:0] RegulatorMask = 32'h8FFF_0FFF;
   localparam logic [TAG_WORD_W-1:0] NoFlip = '0;
 
@@ -29,15 +34,16 @@ module tb_regs;
   };
 
   // Holes of the map next to mapped registers
-  localparam int HoleAddresses[16] = '{
-      'h0038,
+  localparam int HoleAddresses[17] = '{
       'h003C,
       'h0078,
       'h007C,
       'h0302,
       'h0580,
       'h05FC,
-      'h0600,
+      'h0680,
+      'h06FC,
+      'h0BFC,
       'h0814,
       'h081C,
       'h1024,
@@ -102,6 +108,10 @@ module tb_regs;
   ecc_event_t cls_rgs_ecc;
   ecc_status_t cls_rgs_ecc_status;
   logic [1:0] rgs_cls_ecc_clear;
+  logic [NUM_SCOPES-1:0] cls_rgs_scope_error;
+  logic [NUM_SCOPES-1:0] rgs_cls_scope_error_clear;
+  logic [NUM_SCOPES-1:0] scope_error_set;  // stimulus to the SCOPE_ERROR stand-in
+  scope_event_t cls_rgs_scope_count;
   tag_ref_t lookup_tag;  // bank and index of the lookup events in cls_rgs_ecc
   part_event_t [NUM_SLICES-1:0] trk_rgs_stash;
   part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
@@ -168,6 +178,9 @@ module tb_regs;
       .cls_rgs_ecc              (cls_rgs_ecc),
       .cls_rgs_ecc_status       (cls_rgs_ecc_status),
       .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
+      .cls_rgs_scope_error      (cls_rgs_scope_error),
+      .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
+      .cls_rgs_scope_count      (cls_rgs_scope_count),
       .trk_rgs_stash            (trk_rgs_stash),
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
@@ -303,6 +316,17 @@ module tb_regs;
     end
   end
 
+  // SCOPE ERROR STAND-IN
+  // Classify holds SCOPE_ERROR. Here a set from the stimulus in the cycle of
+  // a clear wins, as it does there.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_rgs_scope_error <= '0;
+    end else begin
+      cls_rgs_scope_error <= (cls_rgs_scope_error & ~rgs_cls_scope_error_clear) | scope_error_set;
+    end
+  end
+
   // REGISTER MAP MODEL
   // Built from the register tables of the interface specification. Shadow
   // and active registers are keyed by their shadow address.
@@ -321,6 +345,7 @@ module tb_regs;
     K_ERRLOG_ADDR_HI,
     K_ERRLOG_POP,
     K_ERRLOG_TAG,
+    K_SCOPE_ERROR,
     K_ECC_STATUS,
     K_ECC_CORRECTED,
     K_ECC_UNCORRECTABLE,
@@ -331,7 +356,8 @@ module tb_regs;
     K_ACTIVE,
     K_STASH_COUNT,
     K_FALLBACK_COUNT,
-    K_THROTTLE_COUNT
+    K_THROTTLE_COUNT,
+    K_SCOPE_ERROR_COUNT
   } reg_kind_e;
 
   typedef struct {
@@ -346,6 +372,7 @@ module tb_regs;
     logic [15:0] source;
     logic [LINE_ADDR_W-1:0] line_addr;
     tag_ref_t tag;
+    logic [SCOPE_W-1:0] scope;
   } log_entry_t;
 
   map_entry_t address_map[int];
@@ -376,6 +403,7 @@ module tb_regs;
     add_register('h002C, K_ERRLOG_ADDR_HI, 0, 0);
     add_register('h0030, K_ERRLOG_POP, 0, 0);
     add_register('h0034, K_ERRLOG_TAG, 0, 0);
+    add_register('h0038, K_SCOPE_ERROR, 0, 0);
     add_register('h0060, K_ECC_STATUS, 0, 0);
     add_register('h0064, K_ECC_CORRECTED, 0, 0);
     add_register('h0068, K_ECC_UNCORRECTABLE, 0, 0);
@@ -400,6 +428,13 @@ module tb_regs;
       for (int k = 0; k < 5; k++) begin
         add_register('h0800 + 32 * w + 4 * k, K_SHADOW, 'h0800 + 32 * w + 4 * k, w);
       end
+    end
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      for (int k = 0; k < NumScopeWords; k++) begin
+        add_register('h0C00 + 16 * s + 4 * k, K_SHADOW, 'h0C00 + 16 * s + 4 * k, s);
+        add_register('h0E00 + 16 * s + 4 * k, K_ACTIVE, 'h0C00 + 16 * s + 4 * k, s);
+      end
+      add_register('h0600 + 4 * s, K_SCOPE_ERROR_COUNT, 0, s);
     end
     for (int r = 0; r < NUM_RULES; r++) begin
       for (int k = 0; k < 9; k++) begin
@@ -426,9 +461,15 @@ module tb_regs;
       if (word == 1 || word == 3) return 32'h0000_03FF;
       return 32'h8000_03FF;
     end
+    if (address >= 'h0C00 && address < 'h0E00) begin
+      word = (address % 16) / 4;
+      if (word == 0) return 32'hFFFF_FFFF;
+      if (word == 3) return ScopeCtrlMask;
+      return PasidMask;
+    end
     if (address >= 'h1000 && address < 'h2000) begin
       word = (address % 64) / 4;
-      if (word == 8) return 32'h8000_03FF;
+      if (word == 8) return RuleCtrlMask;
       if (word == 3 || word == 7) return 32'h0000_FFFF;
       return 32'hFFFF_FFFF;
     end
@@ -459,9 +500,13 @@ module tb_regs;
   logic [31:0] m_stash[NUM_PARTITIONS];
   logic [31:0] m_fallback[NUM_PARTITIONS];
   logic [31:0] m_throttle[NUM_PARTITIONS];
+  logic [31:0] m_scope_count[NUM_SCOPES];
   logic [NUM_PARTITIONS-1:0] empty_history[EmptyHistory];  // [0] is the current cycle
   int empty_reads_seen;
   bit throttle_free;  // THROTTLE_COUNT[9] is not predicted while set
+  bit scope_count_free;  // nor SCOPE_ERROR_COUNT[9] while this is set
+  bit tcam_forced;  // TCAM read data is forced, so TCAM reads are checked by the scenario
+  int scope_clears_seen;
   log_entry_t m_log[$];
   int m_lost;
   int commits_seen;
@@ -495,6 +540,7 @@ module tb_regs;
       m_fallback[p] = '0;
       m_throttle[p] = '0;
     end
+    for (int s = 0; s < NUM_SCOPES; s++) m_scope_count[s] = '0;
     m_log.delete();
     m_lost = 0;
     m_irq_next = 1'b0;
@@ -544,6 +590,20 @@ module tb_regs;
       cfg.regulator.partitions[p].enable = word[31];
       cfg.regulator.partitions[p].burst = word[27:16];
       cfg.regulator.partitions[p].rate = word[11:0];
+    end
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      word = stored(bank, 'h0C00 + 16 * s);
+      cfg.scopes[s].rid_value = word[15:0];
+      cfg.scopes[s].rid_mask = word[31:16];
+      word = stored(bank, 'h0C04 + 16 * s);
+      cfg.scopes[s].pasid_value = word[19:0];
+      word = stored(bank, 'h0C08 + 16 * s);
+      cfg.scopes[s].pasid_mask = word[19:0];
+      word = stored(bank, 'h0C0C + 16 * s);
+      cfg.scopes[s].valid = word[31];
+      cfg.scopes[s].steer_mode = steer_mode_e'(word[29:28]);
+      cfg.scopes[s].tag_size = word[26:16];
+      cfg.scopes[s].tag_base = word[9:0];
     end
     return cfg;
   endfunction
@@ -600,6 +660,7 @@ module tb_regs;
         if (m_log.size() != 0) begin
           data = {1'b1, 3'b0, m_log[0].cause, 8'b0, m_log[0].source};
           data[16] = m_log[0].port;
+          if (m_log[0].cause == 4'd10) data[22:18] = m_log[0].scope;
         end
       end
       K_ERRLOG_ADDR_LO: if (m_log.size() != 0) data = m_log[0].line_addr[31:0];
@@ -609,6 +670,7 @@ module tb_regs;
           data = {15'b0, m_log[0].tag.bank, 6'b0, m_log[0].tag.index};
         end
       end
+      K_SCOPE_ERROR: data = cls_rgs_scope_error;
       K_ECC_STATUS: begin
         data[0] = m_ecc.corrected;
         data[1] = m_ecc.uncorrectable;
@@ -626,6 +688,7 @@ module tb_regs;
       K_STASH_COUNT: data = m_stash[entry.index];
       K_FALLBACK_COUNT: data = m_fallback[entry.index];
       K_THROTTLE_COUNT: data = m_throttle[entry.index];
+      K_SCOPE_ERROR_COUNT: data = m_scope_count[entry.index];
       default: data = '0;
     endcase
   endfunction
@@ -660,6 +723,7 @@ module tb_regs;
       end
       K_ERRLOG_STATUS: m_lost = 0;
       K_THROTTLE_COUNT: m_throttle[entry.index] = '0;
+      K_SCOPE_ERROR_COUNT: m_scope_count[entry.index] = '0;
       K_ERRLOG_POP: if (m_log.size() != 0) void'(m_log.pop_front());
       K_SHADOW: begin
         bank_store[int'(!m_active)*'h10000+address] = data & field_mask(address);
@@ -704,6 +768,7 @@ module tb_regs;
     bit expected_error;
     bit expected_done;
     logic [1:0] expected_clear;
+    logic [NUM_SCOPES-1:0] expected_scope_clear;
     int arrivals;
     int first;
     if (!rst_n) begin
@@ -753,6 +818,7 @@ module tb_regs;
 
       // APB
       expected_clear = '0;
+      expected_scope_clear = '0;
       if (apb_psel && !mon_busy) begin
         mon_busy = 1'b1;
         mon_write = apb_pwrite;
@@ -783,13 +849,19 @@ module tb_regs;
                 ));
             empty_reads_seen++;
           end else if (!mon_write && !(log_free && is_log_register(mon_address))) begin
-            if (!(throttle_free && mon_address == 'h0500 + 4 * 9)) begin
+            if (!(throttle_free && mon_address == 'h0500 + 4 * 9)
+                && !(scope_count_free && mon_address == 'h0600 + 4 * 9)
+                && !(tcam_forced && mon_address >= 'h1000 && mon_address < 'h2000)) begin
               check(apb_prdata == mon_data, $sformatf(
                     "read %h: %h, expected %h", mon_address, apb_prdata, mon_data));
             end
           end else if (!mon_error) begin
             apply_write(mon_address, apb_pwdata);
             if (mon_address == 'h0060) expected_clear = apb_pwdata[1:0];
+            if (mon_address == 'h0038) begin
+              expected_scope_clear = apb_pwdata;
+              scope_clears_seen++;
+            end
           end
           if (mon_tag_read) apply_tag_read(mon_address);
           mon_busy = 1'b0;
@@ -800,6 +872,8 @@ module tb_regs;
 
       check(rgs_cls_ecc_clear == expected_clear, $sformatf(
             "ECC status clear %b, expected %b", rgs_cls_ecc_clear, expected_clear));
+      check(rgs_cls_scope_error_clear == expected_scope_clear, $sformatf(
+            "SCOPE_ERROR clear %h, expected %h", rgs_cls_scope_error_clear, expected_scope_clear));
 
       // Lookup ECC events, after the APB write so a set beats a W1C
       if (cls_rgs_ecc.corrected) begin
@@ -831,6 +905,10 @@ module tb_regs;
         m_throttle[cls_rgs_throttle.partition] =
             saturated_add(m_throttle[cls_rgs_throttle.partition]);
       end
+      if (cls_rgs_scope_count.valid) begin
+        m_scope_count[cls_rgs_scope_count.scope] =
+            saturated_add(m_scope_count[cls_rgs_scope_count.scope]);
+      end
 
       // Error events
       arrivals = 0;
@@ -844,14 +922,14 @@ module tb_regs;
       if (first >= 0 && log_free) begin
         free_candidates.push_back('{all_evt_error[first].cause, all_evt_error[first].port,
                                   all_evt_error[first].source, all_evt_error[first].line_addr,
-                                  all_evt_error[first].tag});
+                                  all_evt_error[first].tag, all_evt_error[first].scope});
         free_arrivals += arrivals;
       end
       if (first >= 0) begin
         if (m_log.size() < ERRLOG_DEPTH) begin
           m_log.push_back('{all_evt_error[first].cause, all_evt_error[first].port,
                           all_evt_error[first].source, all_evt_error[first].line_addr,
-                          all_evt_error[first].tag});
+                          all_evt_error[first].tag, all_evt_error[first].scope});
           arrivals--;
         end
         m_lost = (m_lost + arrivals > 'hFFFF) ? 'hFFFF : m_lost + arrivals;
@@ -933,6 +1011,8 @@ module tb_regs;
     trk_rgs_redirect_fallback = '0;
     cls_rgs_fallback = '0;
     cls_rgs_throttle = '0;
+    cls_rgs_scope_count = '0;
+    scope_error_set = '0;
     all_evt_error = '0;
     cls_rgs_ecc = '0;
   endtask
@@ -940,10 +1020,13 @@ module tb_regs;
   function automatic err_event_t random_error(input int source);
     err_event_t event_value;
     event_value.valid = 1'b1;
-    event_value.cause = err_cause_e'($urandom_range(9, 1));
+    event_value.cause = err_cause_e'($urandom_range(10, 1));
     // Only causes whose SOURCE is a requester ID name a port
     event_value.port = (event_value.cause inside {ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH,
-        ERR_RESERVED_ACTION, ERR_MEM_WRITE, ERR_TAG_ECC_UNCORRECTABLE}) ? PORT_W'($urandom) : '0;
+        ERR_RESERVED_ACTION, ERR_MEM_WRITE, ERR_TAG_ECC_UNCORRECTABLE, ERR_SIDEBAND_SCOPE_RANGE})
+        ? PORT_W'($urandom) : '0;
+    // Other causes carry a scope too, which ERRLOG_INFO must not show
+    event_value.scope = SCOPE_W'($urandom);
     event_value.source = 16'(source * 'h101 + $urandom_range('hFF));
     event_value.line_addr = {10'($urandom), 32'($urandom)};
     // Other causes carry a tag too, which ERRLOG_TAG must not show
@@ -1125,6 +1208,8 @@ module tb_regs;
       while (position < free_candidates.size()
              && !(info[31] && info[27:24] == free_candidates[position].cause
                   && info[16] == free_candidates[position].port
+                  && info[22:18] == ((free_candidates[position].cause == 4'd10) ?
+                                     free_candidates[position].scope : 5'd0)
                   && info[15:0] == free_candidates[position].source
                   && {address_high[9:0], address_low} == free_candidates[position].line_addr)) begin
         position++;
@@ -1256,9 +1341,10 @@ module tb_regs;
           end else if (pick < 60) begin
             address = mapped_addresses[$urandom_range(mapped_addresses.size()-1)];
           end else begin
-            // The control, bank, partition, regulator, counter and window registers
+            // The control, bank, partition, regulator, counter, window and scope registers
             address = mapped_addresses[$urandom_range(NumControl+2*NumBankWords+NumPartitionWords*
-                                                      NUM_PARTITIONS+5*NUM_WINDOWS-1)];
+                                                      NUM_PARTITIONS+5*NUM_WINDOWS
+                                                      +NumScopeAddresses*NUM_SCOPES-1)];
           end
           apb_access(1'($urandom), address, (address == 'h000C) ? 32'($urandom_range(1)) : $urandom,
                      rdata, error);
@@ -1274,9 +1360,12 @@ module tb_regs;
             inflight_count[b] = ($urandom_range(1) == 0) ? '0 : 8'($urandom_range(128, 1));
           end
         end
+        scope_error_set = ($urandom_range(7) == 0) ? $urandom : '0;
       end
     join
-    #1 inflight_count = '0;
+    #1;
+    inflight_count  = '0;
+    scope_error_set = '0;
   endtask
 
   // TAG-TABLE ECC
@@ -1412,9 +1501,18 @@ module tb_regs;
         1'b1,
         16'h1234,
         42'h155,
-        '{1'b1, 10'h2A5}
+        '{1'b1, 10'h2A5},
+        5'd0
     };
-    all_evt_error[ERR_SRC_MEM] = '{1'b1, ERR_MEM_WRITE, 1'b0, 16'h5678, 42'h2AA, '{1'b1, 10'h3FF}};
+    all_evt_error[ERR_SRC_MEM] = '{
+        1'b1,
+        ERR_MEM_WRITE,
+        1'b0,
+        16'h5678,
+        42'h2AA,
+        '{1'b1, 10'h3FF},
+        5'd0
+    };
     @(posedge clk);
     clear_events();
     idle(QuietCycles);
@@ -1432,7 +1530,8 @@ module tb_regs;
         1'b1,
         16'h4321,
         42'h77,
-        '{1'b1, 10'h155}
+        '{1'b1, 10'h155},
+        5'd0
     };
     @(posedge clk);
     clear_events();
@@ -1710,6 +1809,358 @@ module tb_regs;
     idle(SweepCycles + 2);
   endtask
 
+  // SCOPES
+  // Fields of one scope entry from its four written words
+  function automatic scope_t scope_from_words(input logic [31:0] words[NumScopeWords]);
+    scope_t entry;
+    entry.rid_value = words[0][15:0];
+    entry.rid_mask = words[0][31:16];
+    entry.pasid_value = words[1][19:0];
+    entry.pasid_mask = words[2][19:0];
+    entry.valid = words[3][31];
+    entry.steer_mode = steer_mode_e'(words[3][29:28]);
+    entry.tag_size = words[3][26:16];
+    entry.tag_base = words[3][9:0];
+    return entry;
+  endfunction
+
+  task automatic expect_scope(input int address, input logic [31:0] words[NumScopeWords],
+                              input string step);
+    expect_read(address, words[0], {step, ", RID"});
+    expect_read(address + 4, words[1] & PasidMask, {step, ", PASID"});
+    expect_read(address + 8, words[2] & PasidMask, {step, ", PASID mask"});
+    expect_read(address + 12, words[3] & ScopeCtrlMask, {step, ", CTRL"});
+  endtask
+
+  task automatic test_scope_table();
+    logic [31:0] rdata;
+    bit error;
+    bit shadow;
+    logic [31:0] zero_words[NumScopeWords];
+    logic [31:0] first[NUM_SCOPES][NumScopeWords];
+    logic [31:0] second[NumScopeWords];
+    scope_t expected;
+    scope_t [NUM_SCOPES-1:0] held;
+
+    pulse_reset(2);
+    idle(SweepCycles + 2);
+    zero_words = '{default: '0};
+
+    // Both banks reset with every entry invalid and all fields zero
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      expect_scope('h0C00 + 16 * s, zero_words, $sformatf("scope %0d after reset", s));
+      expect_scope('h0E00 + 16 * s, zero_words, $sformatf("active scope %0d after reset", s));
+    end
+    check(rgs_all_bank_cfg[0].scopes == '0 && rgs_all_bank_cfg[1].scopes == '0,
+          "scope tables not zero after reset");
+
+    // Reserved bits read 0
+    shadow = !rcf_all_active_bank;
+    for (int k = 0; k < NumScopeWords; k++) apb_write('h0C00 + 16 * 4 + 4 * k, 32'hFFFF_FFFF);
+    expect_read('h0C00 + 16 * 4, 32'hFFFF_FFFF, "SCOPE_RID[4] of all ones");
+    expect_read('h0C04 + 16 * 4, 32'h000F_FFFF, "SCOPE_PASID[4] of all ones");
+    expect_read('h0C08 + 16 * 4, 32'h000F_FFFF, "SCOPE_PASID_MASK[4] of all ones");
+    expect_read('h0C0C + 16 * 4, 32'hB7FF_03FF, "SCOPE_CTRL[4] of all ones");
+    expected = '{
+        valid: 1'b1,
+        steer_mode: STEER_OFF,
+        tag_base: 10'h3FF,
+        tag_size: 11'h7FF,
+        rid_value: 16'hFFFF,
+        rid_mask: 16'hFFFF,
+        pasid_value: 20'hF_FFFF,
+        pasid_mask: 20'hF_FFFF
+    };
+    check(rgs_all_bank_cfg[shadow].scopes[4] == expected, $sformatf(
+          "scope 4 of all ones gives %p", rgs_all_bank_cfg[shadow].scopes[4]));
+    apb_write('h0C04 + 16 * 4, 32'hFFF0_0000);
+    apb_write('h0C08 + 16 * 4, 32'hFFF0_0000);
+    apb_write('h0C0C + 16 * 4, 32'h4800_FC00);
+    expect_read('h0C04 + 16 * 4, '0, "SCOPE_PASID[4] of reserved bits only");
+    expect_read('h0C08 + 16 * 4, '0, "SCOPE_PASID_MASK[4] of reserved bits only");
+    expect_read('h0C0C + 16 * 4, '0, "SCOPE_CTRL[4] of reserved bits only");
+
+    // Every entry written with its own values, which stay in the shadow bank
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      for (int k = 0; k < NumScopeWords; k++) begin
+        first[s][k] = $urandom;
+        apb_write('h0C00 + 16 * s + 4 * k, first[s][k]);
+      end
+    end
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      expect_scope('h0C00 + 16 * s, first[s], $sformatf("scope %0d written", s));
+      expect_scope('h0E00 + 16 * s, zero_words, $sformatf("active scope %0d before the commit", s));
+      check(rgs_all_bank_cfg[shadow].scopes[s] == scope_from_words(first[s]), $sformatf(
+            "scope %0d gives %p", s, rgs_all_bank_cfg[shadow].scopes[s]));
+      check(rgs_all_bank_cfg[!shadow].scopes[s] == '0, $sformatf(
+            "active scope %0d changed by a shadow write", s));
+    end
+
+    // Commit with old-epoch lines in flight: the written entries are active
+    // and the old bank is locked
+    inflight_count[!shadow] = 8'd6;
+    apb_write('h000C, 32'h1);
+    check(rcf_all_active_bank == shadow, "commit did not flip the active bank");
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      expect_scope('h0E00 + 16 * s, first[s], $sformatf("active scope %0d after the commit", s));
+    end
+
+    // Locked accesses are refused and change nothing
+    held = rgs_all_bank_cfg[!shadow].scopes;
+    for (int k = 0; k < NumScopeWords; k++) begin
+      apb_access(1'b1, 'h0C00 + 16 * 9 + 4 * k, 32'hFFFF_FFFF, rdata, error);
+      check(error, $sformatf("scope word %0d write while locked got no PSLVERR", k));
+      apb_access(1'b0, 'h0C00 + 16 * 9 + 4 * k, '0, rdata, error);
+      check(error && rdata == '0, $sformatf(
+            "scope word %0d read while locked: %h, error %0b", k, rdata, error));
+    end
+    check(rgs_all_bank_cfg[!shadow].scopes == held, "refused scope writes changed the old bank");
+    check(rgs_all_bank_cfg[shadow].scopes[9] == scope_from_words(first[9]),
+          "refused scope writes changed the active bank");
+
+    // Active copies are read-only and never locked
+    apb_access(1'b1, 'h0E0C + 16 * 9, 32'h0000_0000, rdata, error);
+    check(!error, "write to ACTIVE_SCOPE_CTRL got PSLVERR");
+    expect_scope('h0E00 + 16 * 9, first[9], "active scope 9 after a write to it");
+
+    // After the release the shadow bank is the old active bank
+    #1 inflight_count = '0;
+    idle(3);
+    check(!rcf_all_shadow_locked, "lock held after the old bank drained");
+    for (int s = 0; s < NUM_SCOPES; s += 7) begin
+      expect_scope('h0C00 + 16 * s, zero_words, $sformatf("scope %0d after the release", s));
+    end
+
+    // A second commit swaps the banks back
+    for (int k = 0; k < NumScopeWords; k++) begin
+      second[k] = $urandom;
+      apb_write('h0C00 + 16 * 30 + 4 * k, second[k]);
+    end
+    expect_scope('h0E00 + 16 * 30, first[30], "active scope 30 before the second commit");
+    apb_write('h000C, 32'h1);
+    idle(3);
+    check(!rcf_all_shadow_locked, "lock held after a commit with nothing in flight");
+    expect_scope('h0E00 + 16 * 30, second, "active scope 30 after the second commit");
+    expect_scope('h0E00 + 16 * 29, zero_words, "active scope 29 after the second commit");
+    expect_scope('h0C00 + 16 * 30, first[30], "scope 30 after the second commit");
+    check(rgs_all_bank_cfg[!shadow].scopes[30] == scope_from_words(second),
+          "scope 30 not exported after the second commit");
+  endtask
+
+  task automatic test_scope_error();
+    logic [31:0] rdata;
+    int clears;
+
+    // Bits set by classify read back, and a write clears exactly its ones
+    clears = scope_clears_seen;
+    #1 scope_error_set = 32'h8000_0421;
+    @(posedge clk);
+    #1 scope_error_set = '0;
+    expect_read('h0038, 32'h8000_0421, "SCOPE_ERROR after three sets");
+    apb_write('h0038, 32'h0000_0401);
+    expect_read('h0038, 32'h8000_0020, "SCOPE_ERROR after clearing bits 0 and 10");
+    apb_write('h0038, '0);
+    expect_read('h0038, 32'h8000_0020, "SCOPE_ERROR after a write of zero");
+    apb_write('h0038, 32'hFFFF_FFFF);
+    expect_read('h0038, '0, "SCOPE_ERROR after clearing every bit");
+    check(scope_clears_seen == clears + 3, "SCOPE_ERROR writes not seen by the monitor");
+
+    // A set in the access cycle of a clear of the same bit keeps the bit
+    #1 scope_error_set = 32'h0000_00A0;
+    @(posedge clk);
+    #1 scope_error_set = '0;
+    fork
+      apb_write('h0038, 32'h0000_00A0);
+      begin
+        @(posedge clk);
+        #1 scope_error_set = 32'h0000_0020;
+        @(posedge clk);
+        #1 scope_error_set = '0;
+      end
+    join
+    expect_read('h0038, 32'h0000_0020, "SCOPE_ERROR set in the cycle of its clear");
+
+    // A set in the setup cycle of the clear is cleared by it
+    fork
+      apb_write('h0038, 32'h0001_0000);
+      begin
+        #1 scope_error_set = 32'h0001_0000;
+        @(posedge clk);
+        #1 scope_error_set = '0;
+      end
+    join
+    expect_read('h0038, 32'h0000_0020, "SCOPE_ERROR set in the setup cycle of its clear");
+    apb_write('h0038, 32'h0000_0020);
+    expect_read('h0038, '0, "SCOPE_ERROR at the end");
+
+    // ERRLOG_INFO names the scope of a SCOPE_RANGE entry
+    #1;
+    all_evt_error[ERR_SRC_SIDEBAND] = '{
+        1'b1,
+        ERR_SIDEBAND_SCOPE_RANGE,
+        1'b1,
+        16'hBEEF,
+        42'h1,
+        '0,
+        5'd21
+    };
+    @(posedge clk);
+    clear_events();
+    idle(QuietCycles);
+    expect_read('h0024, 32'h8A55_BEEF, "ERRLOG_INFO of a SCOPE_RANGE entry of scope 21");
+    apb_write('h0030, '0);
+    expect_read('h0024, '0, "ERRLOG_INFO after the SCOPE_RANGE entry was popped");
+
+    // and of no other cause
+    #1;
+    all_evt_error[ERR_SRC_SIDEBAND] = '{1'b1, ERR_SIDEBAND_NO_TPH, 1'b0, 16'h1234, 42'h2, '0, 5'd9};
+    @(posedge clk);
+    clear_events();
+    idle(QuietCycles);
+    expect_read('h0024, 32'h8200_1234, "ERRLOG_INFO of a NO_TPH entry that carries a scope");
+    apb_write('h0030, '0);
+  endtask
+
+  task automatic scope_event(input int scope);
+    #1 cls_rgs_scope_count = '{1'b1, SCOPE_W'(scope)};
+    @(posedge clk);
+    #1 cls_rgs_scope_count = '0;
+  endtask
+
+  task automatic test_scope_count();
+    logic [31:0] rdata;
+    int outcomes[2];
+
+    for (int s = 0; s < NUM_SCOPES; s++) apb_write('h0600 + 4 * s, '0);
+
+    // Random events, then every counter against the model
+    for (int cycle = 0; cycle < CounterCycles; cycle++) begin
+      #1 cls_rgs_scope_count = '{1'($urandom), SCOPE_W'($urandom)};
+      @(posedge clk);
+    end
+    clear_events();
+    idle(CounterLatency);
+    for (int s = 0; s < NUM_SCOPES; s++) apb_read('h0600 + 4 * s, rdata);
+
+    // Any write clears its own counter only
+    apb_write('h0600 + 4 * 3, 32'hFFFF_FFFF);
+    expect_read('h0600 + 4 * 3, '0, "SCOPE_ERROR_COUNT[3] after a clear");
+    apb_write('h0600 + 4 * 31, 32'h0);
+    expect_read('h0600 + 4 * 31, '0, "SCOPE_ERROR_COUNT[31] after a clear");
+    expect_read('h0600 + 4 * 4, m_scope_count[4], "SCOPE_ERROR_COUNT[4] after clears of 3 and 31");
+
+    // Back-to-back events on one scope
+    for (int k = 0; k < 41; k++) scope_event(3);
+    idle(CounterLatency);
+    expect_read('h0600 + 4 * 3, 32'd41, "SCOPE_ERROR_COUNT[3] after 41 events");
+    expect_read('h0600 + 4 * 31, '0, "SCOPE_ERROR_COUNT[31] after events on 3");
+
+    // Counting goes on at once after a clear
+    apb_write('h0600 + 4 * 3, '0);
+    idle(CounterLatency);
+    for (int k = 0; k < 6; k++) begin
+      scope_event(3);
+      idle(1);
+    end
+    idle(CounterLatency);
+    expect_read('h0600 + 4 * 3, 32'd6, "SCOPE_ERROR_COUNT[3] after a clear and 6 events");
+
+    // An event up to 8 cycles before the clear may count either side of it
+    scope_count_free = 1'b1;
+    for (int lead = 0; lead <= CounterLatency; lead++) begin
+      apb_write('h0600 + 4 * 9, '0);
+      idle(CounterLatency);
+      fork
+        begin
+          idle(lead);
+          apb_write('h0600 + 4 * 9, '0);
+        end
+        begin
+          idle(1);
+          scope_event(9);
+        end
+      join
+      idle(CounterLatency);
+      apb_read('h0600 + 4 * 9, rdata);
+      check(rdata inside {32'd0, 32'd1}, $sformatf(
+            "event %0d cycles before a clear leaves SCOPE_ERROR_COUNT[9] at %0d", lead, rdata));
+      outcomes[rdata[0]]++;
+    end
+    apb_write('h0600 + 4 * 9, '0);
+    idle(CounterLatency);
+    scope_count_free = 1'b0;
+    $display("scope event before a clear: counted before it %0d times, after it %0d times",
+             outcomes[0], outcomes[1]);
+    expect_read('h0600 + 4 * 9, '0, "SCOPE_ERROR_COUNT[9] after the last clear");
+
+    // An event in the access cycle of the clear counts after it
+    scope_event(12);
+    idle(CounterLatency);
+    fork
+      apb_write('h0600 + 4 * 12, '0);
+      begin
+        @(posedge clk);
+        #1 cls_rgs_scope_count = '{1'b1, SCOPE_W'(12)};
+        @(posedge clk);
+        #1 cls_rgs_scope_count = '0;
+      end
+    join
+    idle(CounterLatency);
+    expect_read('h0600 + 4 * 12, 32'd1, "SCOPE_ERROR_COUNT[12] event in the clear's access cycle");
+  endtask
+
+  // Two counters start a few events below the maximum by a write into their
+  // flops between the last edge in reset and the release.
+  task automatic test_scope_count_saturation();
+    #1 rst_n = 1'b0;
+    clear_events();
+    repeat (2) @(posedge clk);
+    #1;
+    u_regs.u_scope_count.g_counter[2].u_counter.count_q = 32'hFFFF_FFFC;
+    u_regs.u_scope_count.g_counter[31].u_counter.count_q = 32'hFFFF_FFFF;
+    m_scope_count[2] = 32'hFFFF_FFFC;
+    m_scope_count[31] = 32'hFFFF_FFFF;
+    rst_n = 1'b1;
+    expect_read('h0600 + 4 * 2, 32'hFFFF_FFFC, "SCOPE_ERROR_COUNT[2] preset");
+    for (int k = 0; k < 7; k++) begin
+      scope_event(2);
+      scope_event(31);
+    end
+    idle(CounterLatency);
+    expect_read('h0600 + 4 * 2, 32'hFFFF_FFFF, "SCOPE_ERROR_COUNT[2] past its maximum");
+    expect_read('h0600 + 4 * 31, 32'hFFFF_FFFF, "SCOPE_ERROR_COUNT[31] past its maximum");
+    apb_write('h0600 + 4 * 2, 32'h1);
+    expect_read('h0600 + 4 * 2, '0, "SCOPE_ERROR_COUNT[2] cleared after saturation");
+    expect_read('h0600 + 4 * 31, 32'hFFFF_FFFF, "SCOPE_ERROR_COUNT[31] after the clear of 2");
+    scope_event(2);
+    idle(CounterLatency);
+    expect_read('h0600 + 4 * 2, 32'd1, "SCOPE_ERROR_COUNT[2] counting after saturation");
+    apb_write('h0600 + 4 * 31, '0);
+    idle(SweepCycles + 2);
+  endtask
+
+  // RULE_CTRL keeps VALID, SCOPE, CLASS and TAG_INDEX. With the TCAM read
+  // data forced to all ones, only the register block decides the mask.
+  task automatic test_rule_ctrl_mask();
+    tcam_forced = 1'b1;
+    force cls_rgs_tcam_rdata = '1;
+    expect_read('h1000 + 64 * 5 + 4 * 8, RuleCtrlMask, "RULE_CTRL[5] of all-ones TCAM data");
+    expect_read('h1000 + 64 * 5 + 4 * 3, 32'h0000_FFFF, "RULE_VALUE3[5] of all-ones TCAM data");
+    expect_read('h1000 + 64 * 5 + 4 * 7, 32'h0000_FFFF, "RULE_MASK3[5] of all-ones TCAM data");
+    expect_read('h1000 + 64 * 5 + 4 * 2, 32'hFFFF_FFFF, "RULE_VALUE2[5] of all-ones TCAM data");
+    release cls_rgs_tcam_rdata;
+    tcam_forced = 1'b0;
+    idle(2);
+
+    // Through the TCAM itself
+    apb_write('h1000 + 64 * 12 + 4 * 8, 32'hFFFF_FFFF);
+    expect_read('h1000 + 64 * 12 + 4 * 8, 32'h81F3_03FF, "RULE_CTRL[12] of all ones");
+    apb_write('h1000 + 64 * 12 + 4 * 8, 32'h0125_0155);
+    expect_read('h1000 + 64 * 12 + 4 * 8, 32'h0121_0155, "RULE_CTRL[12] with CLASS 1, SCOPE 18");
+    apb_write('h1000 + 64 * 12 + 4 * 8, 32'h8002_0000);
+    expect_read('h1000 + 64 * 12 + 4 * 8, 32'h8002_0000, "RULE_CTRL[12] with CLASS 2, SCOPE 0");
+  endtask
+
   // A transfer raised while reset is held. With release_in_setup set, reset
   // ends right after the setup phase, otherwise one access-phase cycle later.
   task automatic access_across_reset(input bit write, input int address, input logic [31:0] wdata,
@@ -1793,7 +2244,7 @@ module tb_regs;
       access_across_reset(1'b0, 'h006C, '0, 1'(release_in_setup), rdata, error);
       check(error && rdata == '0, $sformatf(
             "unmapped read across the reset release: %h, error %0b", rdata, error));
-      access_across_reset(1'b1, 'h0038, 32'hFFFF_FFFF, 1'(release_in_setup), rdata, error);
+      access_across_reset(1'b1, 'h003C, 32'hFFFF_FFFF, 1'(release_in_setup), rdata, error);
       check(error, "unmapped write across the reset release got no PSLVERR");
     end
     idle(SweepCycles + 2);
@@ -1821,6 +2272,10 @@ module tb_regs;
     trk_rgs_redirect_fallback = '0;
     cls_rgs_fallback = '0;
     cls_rgs_throttle = '0;
+    cls_rgs_scope_count = '0;
+    scope_error_set = '0;
+    scope_count_free = 1'b0;
+    tcam_forced = 1'b0;
     cls_rgs_regulator_empty = '0;
     all_evt_error = '0;
     cls_rgs_ecc = '0;
@@ -1930,6 +2385,18 @@ module tb_regs;
     test_throttle_count();
     read_all();
     test_throttle_saturation();
+    read_all();
+
+    $display("%0t: scopes", $time);
+    test_scope_table();
+    read_all();
+    test_scope_error();
+    test_scope_count();
+    read_all();
+    test_scope_count_saturation();
+    read_all();
+    test_rule_ctrl_mask();
+    expect_read('h0004, 32'h0001_0400, "VERSION");
     read_all();
 
     check(commits_seen >= 10 && releases_seen >= 10, $sformatf(
