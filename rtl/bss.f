@@ -12,6 +12,7 @@ rtl/bss_ingress_arb.sv
 rtl/bss_burst_record.sv
 rtl/bss_read_gate.sv
 rtl/bss_rule_tcam.sv
+rtl/bss_scope_match.sv
 rtl/bss_window_match.sv
 rtl/bss_ecc_encode.sv
 rtl/bss_ecc_decode.sv

@@ -181,6 +181,29 @@ module bss_classify
     end
   end
 
+  // C1 SCOPE AND RULES
+  rule_class_e [NUM_RULES-1:0] rule_class_c1;
+  logic [NUM_RULES-1:0][SCOPE_W-1:0] rule_scope_c1;
+  logic [NUM_RULES-1:0] rule_applies_c1;
+  // Unread until the C2 steering mode and scoped tag index take it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) scope_sel_t scope_c2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bss_scope_match u_scope_match (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scopes         ({rgs_cls_bank_cfg[1].scopes, rgs_cls_bank_cfg[0].scopes}),
+      .lookup_valid_c1(ing_cls_line_c1.valid),
+      .lookup_epoch_c1(ing_cls_line_c1.epoch),
+      .lookup_rid_c1  (user_c1.rid),
+      .lookup_pasid_c1(user_c1.pasid),
+      .rule_class_c1  (rule_class_c1),
+      .rule_scope_c1  (rule_scope_c1),
+      .rule_applies_c1(rule_applies_c1),
+      .scope_c2       (scope_c2)
+  );
+
   bss_rule_tcam u_rule_tcam (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -190,6 +213,9 @@ module bss_classify
       .lookup_key_c1      (key_c1),
       .hit_c2             (rule_hit_c2),
       .tag_index_c2       (rule_tag_index_c2),
+      .rule_class_c1      (rule_class_c1),
+      .rule_scope_c1      (rule_scope_c1),
+      .rule_applies_c1    (rule_applies_c1),
       .rgs_cls_tcam_access(rgs_cls_tcam_access),
       .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
   );

@@ -13,6 +13,11 @@ module bss_rule_tcam
     output logic                         hit_c2,
     output logic       [TAG_INDEX_W-1:0] tag_index_c2,
 
+    // SCOPE CLASSES OF THE LOOKUP BANK
+    output rule_class_e [NUM_RULES-1:0]              rule_class_c1,
+    output logic        [NUM_RULES-1:0][SCOPE_W-1:0] rule_scope_c1,
+    input  logic        [NUM_RULES-1:0]              rule_applies_c1,
+
     // APB ACCESS TO THE SHADOW BANK
     input  tcam_access_t                  rgs_cls_tcam_access,
     output logic         [APB_DATA_W-1:0] cls_rgs_tcam_rdata
@@ -23,11 +28,16 @@ module bss_rule_tcam
   localparam logic [3:0] WordMask0 = 4'd4;
   localparam logic [3:0] WordControl = 4'd8;
   localparam int ControlValidBit = 31;
+  localparam int ControlScopeLow = 20;
+  localparam int ControlClassLow = 16;
+  localparam int ClassW = $bits(rule_class_e);
   localparam int GroupSize = 8;
   localparam int NumGroups = NUM_RULES / GroupSize;
 
   logic [NUM_BANKS-1:0][NUM_RULES-1:0] valid_q;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][TAG_INDEX_W-1:0] tag_index_q;
+  rule_class_e [NUM_BANKS-1:0][NUM_RULES-1:0] class_q;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0][SCOPE_W-1:0] scope_q;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][KEY_W-1:0] value_q;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][KEY_W-1:0] mask_q;
 
@@ -127,9 +137,13 @@ module bss_rule_tcam
         if (!rst_n) begin
           valid_q[bank][rule] <= 1'b0;
           tag_index_q[bank][rule] <= '0;
+          class_q[bank][rule] <= RULE_UNSCOPED;
+          scope_q[bank][rule] <= '0;
         end else if (selected && write_word_q[WordControl]) begin
           valid_q[bank][rule] <= write_data_q[ControlValidBit];
           tag_index_q[bank][rule] <= write_data_q[TAG_INDEX_W-1:0];
+          class_q[bank][rule] <= rule_class_e'(write_data_q[ControlClassLow+:ClassW]);
+          scope_q[bank][rule] <= write_data_q[ControlScopeLow+:SCOPE_W];
         end
       end
     end
@@ -160,17 +174,23 @@ module bss_rule_tcam
     logic [ValueWords*APB_DATA_W-1:0] mask;
     logic valid;
     logic [TAG_INDEX_W-1:0] tag_index;
+    logic [ClassW-1:0] rule_class;
+    logic [SCOPE_W-1:0] scope;
 
     value = '0;
     mask = '0;
     valid = 1'b0;
     tag_index = '0;
+    rule_class = '0;
+    scope = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int rule = 0; rule < NUM_RULES; rule++) begin
         value[KEY_W-1:0] |= value_q[bank][rule] & {KEY_W{read_rule_q[bank][rule]}};
         mask[KEY_W-1:0] |= mask_q[bank][rule] & {KEY_W{read_rule_q[bank][rule]}};
         valid |= valid_q[bank][rule] & read_rule_q[bank][rule];
         tag_index |= tag_index_q[bank][rule] & {TAG_INDEX_W{read_rule_q[bank][rule]}};
+        rule_class |= class_q[bank][rule] & {ClassW{read_rule_q[bank][rule]}};
+        scope |= scope_q[bank][rule] & {SCOPE_W{read_rule_q[bank][rule]}};
       end
     end
 
@@ -182,15 +202,21 @@ module bss_rule_tcam
     end
     cls_rgs_tcam_rdata[ControlValidBit] |= valid & read_word_q[WordControl];
     cls_rgs_tcam_rdata[TAG_INDEX_W-1:0] |= tag_index & {TAG_INDEX_W{read_word_q[WordControl]}};
+    cls_rgs_tcam_rdata[ControlClassLow+:ClassW] |= rule_class & {ClassW{read_word_q[WordControl]}};
+    cls_rgs_tcam_rdata[ControlScopeLow+:SCOPE_W] |= scope & {SCOPE_W{read_word_q[WordControl]}};
   end
 
   // C1 COMPARE
+  // A rule that does not apply to the line's scope is skipped as if it were
+  // invalid.
   for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_compare
     logic rule_valid;
     logic [KEY_W-1:0] rule_value;
     logic [KEY_W-1:0] rule_mask;
 
-    assign rule_valid = valid_q[lookup_epoch_c1][rule];
+    assign rule_class_c1[rule] = class_q[lookup_epoch_c1][rule];
+    assign rule_scope_c1[rule] = scope_q[lookup_epoch_c1][rule];
+    assign rule_valid = valid_q[lookup_epoch_c1][rule] && rule_applies_c1[rule];
     assign rule_value = value_q[lookup_epoch_c1][rule];
     assign rule_mask = mask_q[lookup_epoch_c1][rule];
     assign match_c1[rule] = rule_valid && ((lookup_key_c1 ^ rule_value) & rule_mask) == '0;

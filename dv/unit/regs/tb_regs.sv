@@ -188,6 +188,8 @@ module tb_regs;
   // Lookups stay idle.
   logic tcam_hit;
   logic [TAG_INDEX_W-1:0] tcam_tag_index;
+  rule_class_e [NUM_RULES-1:0] tcam_rule_class;
+  logic [NUM_RULES-1:0][SCOPE_W-1:0] tcam_rule_scope;
 
   bss_rule_tcam u_rule_tcam (
       .clk                (clk),
@@ -198,6 +200,9 @@ module tb_regs;
       .lookup_key_c1      ('0),
       .hit_c2             (tcam_hit),
       .tag_index_c2       (tcam_tag_index),
+      .rule_class_c1      (tcam_rule_class),
+      .rule_scope_c1      (tcam_rule_scope),
+      .rule_applies_c1    ('1),
       .rgs_cls_tcam_access(rgs_cls_tcam_access),
       .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
   );

@@ -1,0 +1,110 @@
+// Scope of a line and the rules that apply to it, beside the rule TCAM.
+module bss_scope_match
+  import bss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input scope_t [NUM_BANKS-1:0][NUM_SCOPES-1:0] scopes,
+
+    input  logic                                     lookup_valid_c1,
+    input  logic                                     lookup_epoch_c1,
+    input  logic        [    RID_W-1:0]              lookup_rid_c1,
+    input  logic        [  PASID_W-1:0]              lookup_pasid_c1,
+    input  rule_class_e [NUM_RULES-1:0]              rule_class_c1,
+    input  logic        [NUM_RULES-1:0][SCOPE_W-1:0] rule_scope_c1,
+    output logic        [NUM_RULES-1:0]              rule_applies_c1,
+    output scope_sel_t                               scope_c2
+);
+
+  localparam int ModeW = $bits(steer_mode_e);
+
+  logic [NUM_SCOPES-1:0] match_c1;
+  logic [NUM_SCOPES-1:0] first_one_hot;  // lowest valid match
+  logic unscoped_c1;
+  scope_sel_t scope_c1;
+
+  // C1 COMPARE
+  for (genvar scope = 0; scope < NUM_SCOPES; scope++) begin : g_compare
+    logic [  RID_W-1:0] rid_differ;
+    logic [PASID_W-1:0] pasid_differ;
+
+    assign rid_differ = (lookup_rid_c1 ^ scopes[lookup_epoch_c1][scope].rid_value)
+        & scopes[lookup_epoch_c1][scope].rid_mask;
+    assign pasid_differ = (lookup_pasid_c1 ^ scopes[lookup_epoch_c1][scope].pasid_value)
+        & scopes[lookup_epoch_c1][scope].pasid_mask;
+    assign match_c1[scope] = scopes[lookup_epoch_c1][scope].valid && (rid_differ == '0)
+        && (pasid_differ == '0);
+  end
+
+  // LOWEST MATCH
+  // Each entry looks at every entry below it at once, so no carry chain
+  // forms as it would in the add-one form.
+  for (genvar scope = 0; scope < NUM_SCOPES; scope++) begin : g_first
+    localparam logic [NUM_SCOPES-1:0] Below = NUM_SCOPES'((64'd1 << scope) - 64'd1);
+    assign first_one_hot[scope] = match_c1[scope] && ((match_c1 & Below) == '0);
+  end
+
+  assign unscoped_c1 = (match_c1 == '0);
+
+  // RULE APPLICABILITY
+  // The rule's scope number comes from the TCAM's flops, so its decode is
+  // ready long before the match and only the AND-OR sits on the late path.
+  for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_rule
+    logic [NUM_SCOPES-1:0] number_one_hot;
+    logic in_scope;
+
+    always_comb begin
+      for (int scope = 0; scope < NUM_SCOPES; scope++) begin
+        number_one_hot[scope] = (rule_scope_c1[rule] == SCOPE_W'(scope));
+      end
+    end
+
+    assign in_scope = |(first_one_hot & number_one_hot);
+
+    always_comb begin
+      case (rule_class_c1[rule])
+        RULE_UNSCOPED: rule_applies_c1[rule] = unscoped_c1;
+        RULE_ALL: rule_applies_c1[rule] = 1'b1;
+        RULE_SCOPE: rule_applies_c1[rule] = in_scope;
+        default: rule_applies_c1[rule] = 1'b0;
+      endcase
+    end
+  end
+
+  // SCOPE FIELDS
+  always_comb begin
+    logic [SCOPE_W-1:0] number;
+    logic [ModeW-1:0] steer_mode;
+    logic [TAG_INDEX_W-1:0] tag_base;
+    logic [TAG_SIZE_W-1:0] tag_size;
+
+    number = '0;
+    steer_mode = '0;
+    tag_base = '0;
+    tag_size = '0;
+    for (int scope = 0; scope < NUM_SCOPES; scope++) begin
+      number |= SCOPE_W'(scope) & {SCOPE_W{first_one_hot[scope]}};
+      steer_mode |= scopes[lookup_epoch_c1][scope].steer_mode & {ModeW{first_one_hot[scope]}};
+      tag_base |= scopes[lookup_epoch_c1][scope].tag_base & {TAG_INDEX_W{first_one_hot[scope]}};
+      tag_size |= scopes[lookup_epoch_c1][scope].tag_size & {TAG_SIZE_W{first_one_hot[scope]}};
+    end
+
+    scope_c1 = '{
+        scoped: !unscoped_c1,
+        number: number,
+        steer_mode: steer_mode_e'(steer_mode),
+        tag_base: tag_base,
+        tag_size: tag_size
+    };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scope_c2 <= '0;
+    end else if (lookup_valid_c1) begin
+      scope_c2 <= scope_c1;
+    end
+  end
+
+endmodule
