@@ -179,17 +179,10 @@ module bss_classify
           awcache: ing_cls_line_c1.awcache
       };
 
-  // Every line is unscoped until the scope match is in place.
-  assign scope_c2 = '0;
-
   // C1 SCOPE AND RULES
   rule_class_e [NUM_RULES-1:0] rule_class_c1;
   logic [NUM_RULES-1:0][SCOPE_W-1:0] rule_scope_c1;
   logic [NUM_RULES-1:0] rule_applies_c1;
-  // Unread until the C2 steering mode and scoped tag index take it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *) scope_sel_t scope_c2;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bss_scope_match u_scope_match (
       .clk            (clk),

@@ -203,6 +203,9 @@ module bss_top
   ecc_event_t cls_rgs_ecc;
   ecc_status_t cls_rgs_ecc_status;
   logic [1:0] rgs_cls_ecc_clear;
+  logic [NUM_SCOPES-1:0] cls_rgs_scope_error;
+  logic [NUM_SCOPES-1:0] rgs_cls_scope_error_clear;
+  scope_event_t cls_rgs_scope_count;
 
   part_event_t [NUM_SLICES-1:0] trk_cls_nack_credit;
   credit_event_t trk_cls_redirect_credit;
@@ -445,7 +448,10 @@ module bss_top
       .cls_evt_credit           (cls_evt_credit),
       .cls_rgs_ecc              (cls_rgs_ecc),
       .cls_rgs_ecc_status       (cls_rgs_ecc_status),
-      .rgs_cls_ecc_clear        (rgs_cls_ecc_clear)
+      .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
+      .cls_rgs_scope_error      (cls_rgs_scope_error),
+      .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
+      .cls_rgs_scope_count      (cls_rgs_scope_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -670,6 +676,9 @@ module bss_top
       .cls_rgs_ecc              (cls_rgs_ecc),
       .cls_rgs_ecc_status       (cls_rgs_ecc_status),
       .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
+      .cls_rgs_scope_error      (cls_rgs_scope_error),
+      .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
+      .cls_rgs_scope_count      (cls_rgs_scope_count),
       .trk_rgs_stash            (trk_rgs_stash),
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
