@@ -39,7 +39,7 @@ Units
 unit                            modules
 =============================== ==================================================================
 Ingress                         ``bss_ingress`` (one per port), ``bss_ingress_arb``, ``bss_burst_record``, ``bss_read_gate`` (one per port)
-Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``
+Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_scope_match``, ``bss_window_match``, ``bss_tag_index``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``, ``bss_scope_errors``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
@@ -64,8 +64,8 @@ A winning new beat is in the C1 register at the end of its handshake cycle, so t
 
 The classify pipeline runs from C1 to C4 and never stalls:
 
-- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows. Each group of eight rules keeps its lowest hit and that rule's tag index. The hazard CAM compares the line's port and AXI ID, and its line address, against every unretired entry.
-- C2 picks the lowest group with a hit, picks the tag index for the steering mode and registers the tag-table address. The tracker sets the entry's chain links.
+- C1 compares the registered key against the 64 rules of the line's bank and its 16 windows, and the line's RID and PASID against the bank's 32 scopes. Each group of eight rules keeps its lowest hit among the rules that apply to the line, and that rule's tag index. The hazard CAM compares the line's port and AXI ID, and its line address, against every unretired entry.
+- C2 picks the lowest group with a hit, finds the line's steering mode and sideband cause, picks the tag index for the mode and registers the tag-table address. The tracker sets the entry's chain links.
 - C3 checks and corrects the tag word, chooses the slice and forms the effective way mask.
 - C4 reads the (slice, partition) used count, compares it with the bank's limit, checks the partition's token bucket, falls back to the donor or to memory and consumes a credit and a token.
 
@@ -116,6 +116,18 @@ Classify takes the flags only for a line that uses an entry (a valid TPH tag, a 
 
 ``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line reads the UNCORRECTABLE flag of the status register in its own C4, which already holds the update of the line before it. The flag alone decides, whatever bank and index it holds, so back-to-back lines need no bypass and only the first uncorrectable line after a clear is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
 
+Scopes
+------
+
+A scope gives one tenant of a device its own steering mode, its own rules and its own range of tag entries. The 32 scope entries are flop tables banked with the rest, so a line finds its scope in its epoch's bank and the pipeline keeps its eight cycles and one line per cycle.
+
+- C1. ``bss_scope_match`` compares the line's RID and PASID with the 32 entries beside the TCAM compare and keeps the lowest valid match. Each rule's class and scope number come from the TCAM's flops, so their decode is ready early and only an AND-OR with the match is on the late path. The TCAM ANDs the resulting applicability into its match vector ahead of the group encode, so a rule that does not apply is skipped like an invalid one and every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
+- C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
+- C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
+- C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
+
+A SCOPE_RANGE line goes to memory as any malformed sideband line does. It takes no credit and no token and counts in no partition counter. With every scope invalid and every rule at its reset class, each line is unscoped and is decided exactly as before.
+
 Bandwidth regulators
 --------------------
 
@@ -133,7 +145,7 @@ A slice that NACKs a request NACKs every later one until it sees a request with 
 Reconfiguration
 ---------------
 
-Both banks hold every steering input: rules, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines reaches zero.
+Both banks hold every steering input: rules and their scope classes, scopes, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines reaches zero.
 
 A line counts from its W handshake until its path is final. A stash is final at its ACK event. A memory write, whether decided, NACKed or redirected, is final when it is delivered to the memory port, because it can no longer be NACKed or redirected and reads no table. Its entry still lives until the B, for ordering, the read gate and the burst's response. The final paths of each cycle are summed and registered, and the sum is taken off the count in the next cycle, because the ACK index lookup and the sum of 17 terms leave no room for the count update in the same cycle. The lock therefore clears at the end of the third cycle after the last old-epoch line became final (its slice response or its memory pick). While the bank is locked:
 
