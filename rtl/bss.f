@@ -12,6 +12,7 @@ rtl/bss_ingress_arb.sv
 rtl/bss_burst_record.sv
 rtl/bss_read_gate.sv
 rtl/bss_rule_tcam.sv
+rtl/bss_scope_match.sv
 rtl/bss_window_match.sv
 rtl/bss_ecc_encode.sv
 rtl/bss_ecc_decode.sv
@@ -20,6 +21,8 @@ rtl/bss_slice_select.sv
 rtl/bss_credit_tracker.sv
 rtl/bss_bw_bucket_next.sv
 rtl/bss_bw_regulator.sv
+rtl/bss_tag_index.sv
+rtl/bss_scope_errors.sv
 rtl/bss_classify.sv
 rtl/bss_hazard_cam.sv
 rtl/bss_tracker_links.sv
@@ -34,6 +37,7 @@ rtl/bss_sat_counter.sv
 rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
 rtl/bss_regs_throttle.sv
+rtl/bss_regs_scope_count.sv
 rtl/bss_regs.sv
 rtl/bss_event_log.sv
 rtl/bss_top.sv
