@@ -22,6 +22,8 @@ rtl/checkers/bss_read_gate_checker.sv
 rtl/checkers/bss_read_gate_bind.sv
 rtl/checkers/bss_rule_tcam_checker.sv
 rtl/checkers/bss_rule_tcam_bind.sv
+rtl/checkers/bss_scope_match_checker.sv
+rtl/checkers/bss_scope_match_bind.sv
 rtl/checkers/bss_window_match_checker.sv
 rtl/checkers/bss_window_match_bind.sv
 rtl/checkers/bss_tag_table_checker.sv
@@ -68,3 +70,5 @@ rtl/checkers/bss_bw_regulator_formal_checker.sv
 rtl/checkers/bss_bw_regulator_formal_bind.sv
 rtl/checkers/bss_ingress_arb_formal_checker.sv
 rtl/checkers/bss_ingress_arb_formal_bind.sv
+rtl/checkers/bss_scope_match_formal_checker.sv
+rtl/checkers/bss_scope_match_formal_bind.sv

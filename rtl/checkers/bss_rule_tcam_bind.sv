@@ -9,5 +9,7 @@ bind bss_rule_tcam bss_rule_tcam_checker #(
     .lookup_valid_c2_q  (lookup_valid_c2_q),
     .hit_c2             (hit_c2),
     .first_one_hot      (first_one_hot),
+    .match_c1           (match_c1),
+    .rule_applies_c1    (rule_applies_c1),
     .rgs_cls_tcam_access(rgs_cls_tcam_access)
 );

@@ -11,6 +11,8 @@ module bss_rule_tcam_checker
     input logic                          lookup_valid_c2_q,
     input logic                          hit_c2,
     input logic         [NUM_GROUPS-1:0] first_one_hot,
+    input logic         [ NUM_RULES-1:0] match_c1,
+    input logic         [ NUM_RULES-1:0] rule_applies_c1,
     input tcam_access_t                  rgs_cls_tcam_access
 );
 
@@ -26,6 +28,10 @@ module bss_rule_tcam_checker
   first_match_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first_one_hot))
   else $error("priority encoder picked more than one rule group");
+
+  match_only_where_applies :
+  assert property (@(posedge clk) disable iff (!rst_n) (match_c1 & ~rule_applies_c1) == '0)
+  else $error("rules %h match without applying", $sampled(match_c1 & ~rule_applies_c1));
 
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -5,6 +5,7 @@ module tb_bss_rule_tcam;
   localparam int RandomLookups = 6000;
   localparam int RandomAccesses = 3000;
   localparam int WordControl = 8;
+  localparam int ScopesInUse = 4;  // SCOPE rules name scopes 0 to 3, so random lines hit them
 
   logic clk;
   logic rst_n;
@@ -18,6 +19,9 @@ module tb_bss_rule_tcam;
   class_key_t lookup_key_c1;
   logic hit_c2;
   logic [TAG_INDEX_W-1:0] tag_index_c2;
+  rule_class_e [NUM_RULES-1:0] rule_class_c1;
+  logic [NUM_RULES-1:0][SCOPE_W-1:0] rule_scope_c1;
+  logic [NUM_RULES-1:0] rule_applies_c1;
   tcam_access_t rgs_cls_tcam_access;
   logic [APB_DATA_W-1:0] cls_rgs_tcam_rdata;
 
@@ -30,6 +34,9 @@ module tb_bss_rule_tcam;
       .lookup_key_c1      (lookup_key_c1),
       .hit_c2             (hit_c2),
       .tag_index_c2       (tag_index_c2),
+      .rule_class_c1      (rule_class_c1),
+      .rule_scope_c1      (rule_scope_c1),
+      .rule_applies_c1    (rule_applies_c1),
       .rgs_cls_tcam_access(rgs_cls_tcam_access),
       .cls_rgs_tcam_rdata (cls_rgs_tcam_rdata)
   );
@@ -39,6 +46,8 @@ module tb_bss_rule_tcam;
   logic [KEY_W-1:0] model_mask[NUM_BANKS][NUM_RULES];
   bit model_valid[NUM_BANKS][NUM_RULES];
   logic [TAG_INDEX_W-1:0] model_tag[NUM_BANKS][NUM_RULES];
+  logic [1:0] model_class[NUM_BANKS][NUM_RULES];
+  logic [SCOPE_W-1:0] model_scope[NUM_BANKS][NUM_RULES];
 
   // Expectations two edges after the inputs were driven
   bit expect_lookup[2];
@@ -46,6 +55,11 @@ module tb_bss_rule_tcam;
   logic [TAG_INDEX_W-1:0] expect_tag[2];
   bit expect_read[2];
   logic [APB_DATA_W-1:0] expect_rdata[2];
+
+  // Class and scope number of every rule in the lookup bank, one edge later
+  bit expect_classes;
+  logic [NUM_RULES-1:0][1:0] expect_class;
+  logic [NUM_RULES-1:0][SCOPE_W-1:0] expect_scope;
 
   // A write lands in the rules at the end of the cycle after its access
   bit pending_write;
@@ -59,6 +73,8 @@ module tb_bss_rule_tcam;
   int dont_care_hits;
   int hits_by_bank[NUM_BANKS];
   int misses;
+  int skipped_first_match;  // the lowest matching rule did not apply
+  int class_hits[4];
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -80,17 +96,24 @@ module tb_bss_rule_tcam;
     end
   endfunction
 
+  // A rule that does not apply is passed over as if it were invalid
   function automatic int model_first_match(input bit bank, input logic [KEY_W-1:0] key,
-                                           output int match_count);
+                                           input logic [NUM_RULES-1:0] applies,
+                                           output int match_count, output bit skipped);
     int first;
     first = -1;
     match_count = 0;
+    skipped = 1'b0;
     for (int rule = 0; rule < NUM_RULES; rule++) begin
       logic [KEY_W-1:0] differ;
       differ = (key ^ model_value[bank][rule]) & model_mask[bank][rule];
       if (model_valid[bank][rule] && differ == '0) begin
-        match_count++;
-        if (first < 0) first = rule;
+        if (!applies[rule]) begin
+          if (first < 0) skipped = 1'b1;
+        end else begin
+          match_count++;
+          if (first < 0) first = rule;
+        end
       end
     end
     return first;
@@ -104,7 +127,17 @@ module tb_bss_rule_tcam;
     mask  = {16'b0, model_mask[bank][rule]};
     if (word < 4) return value[word*APB_DATA_W+:APB_DATA_W];
     if (word < 8) return mask[(word-4)*APB_DATA_W+:APB_DATA_W];
-    if (word == WordControl) return {model_valid[bank][rule], 21'b0, model_tag[bank][rule]};
+    if (word == WordControl) begin
+      return {
+        model_valid[bank][rule],
+        6'b0,
+        model_scope[bank][rule],
+        2'b0,
+        model_class[bank][rule],
+        6'b0,
+        model_tag[bank][rule]
+      };
+    end
     return '0;
   endfunction
 
@@ -118,6 +151,8 @@ module tb_bss_rule_tcam;
     else if (word < 8) mask[(word-4)*APB_DATA_W+:APB_DATA_W] = data;
     else if (word == WordControl) begin
       model_valid[bank][rule] = data[31];
+      model_scope[bank][rule] = data[24:20];
+      model_class[bank][rule] = data[17:16];
       model_tag[bank][rule]   = data[TAG_INDEX_W-1:0];
     end
     model_value[bank][rule] = value[KEY_W-1:0];
@@ -129,13 +164,20 @@ module tb_bss_rule_tcam;
   // the writes of two or more cycles before it, and a read also sees the
   // write of the cycle before it.
   task automatic step(input bit do_lookup, input bit epoch, input logic [KEY_W-1:0] key,
-                      input bit do_access, input bit write, input int rule, input int word,
-                      input logic [APB_DATA_W-1:0] data);
+                      input logic [NUM_RULES-1:0] applies, input bit do_access, input bit write,
+                      input int rule, input int word, input logic [APB_DATA_W-1:0] data);
     int first;
     int match_count;
+    bit skipped;
 
     @(posedge clk);
     cycle++;
+    if (expect_classes) begin
+      check(rule_class_c1 == expect_class, $sformatf(
+            "rule classes %h, expected %h", rule_class_c1, expect_class));
+      check(rule_scope_c1 == expect_scope, $sformatf(
+            "rule scope numbers %h, expected %h", rule_scope_c1, expect_scope));
+    end
     if (expect_lookup[1]) begin
       check(hit_c2 == expect_hit[1], $sformatf("hit %0b, expected %0b", hit_c2, expect_hit[1]));
       if (expect_hit[1]) begin
@@ -159,10 +201,17 @@ module tb_bss_rule_tcam;
     expect_lookup[0] = do_lookup;
     expect_hit[0] = 1'b0;
     expect_read[0] = do_access && !write;
+    expect_classes = 1'b1;
+    for (int index = 0; index < NUM_RULES; index++) begin
+      expect_class[index] = model_class[epoch][index];
+      expect_scope[index] = model_scope[epoch][index];
+    end
     if (do_lookup) begin
-      first = model_first_match(epoch, key, match_count);
+      first = model_first_match(epoch, key, applies, match_count, skipped);
       expect_hit[0] = (first >= 0);
       expect_tag[0] = (first >= 0) ? model_tag[epoch][first] : '0;
+      if (skipped) skipped_first_match++;
+      if (first >= 0) class_hits[model_class[epoch][first]]++;
       if (match_count > 1) multi_match_lookups++;
       if (first >= 0 && model_mask[epoch][first] == '0) dont_care_hits++;
       if (first >= 0) hits_by_bank[epoch]++;
@@ -183,6 +232,7 @@ module tb_bss_rule_tcam;
     lookup_valid_c1 <= do_lookup;
     lookup_epoch_c1 <= epoch;
     lookup_key_c1 <= key;
+    rule_applies_c1 <= applies;
     rgs_cls_tcam_access.valid <= do_access;
     rgs_cls_tcam_access.write <= write;
     rgs_cls_tcam_access.rule <= RULE_W'(rule);
@@ -191,24 +241,65 @@ module tb_bss_rule_tcam;
   endtask
 
   task automatic idle();
-    step(1'b0, 1'b0, '0, 1'b0, 1'b0, 0, 0, '0);
+    step(1'b0, 1'($urandom), '0, '1, 1'b0, 1'b0, 0, 0, '0);
   endtask
 
   task automatic write_word(input int rule, input int word, input logic [APB_DATA_W-1:0] data);
-    step(1'b0, 1'b0, '0, 1'b1, 1'b1, rule, word, data);
+    step(1'b0, 1'b0, '0, '1, 1'b1, 1'b1, rule, word, data);
   endtask
 
   task automatic read_word(input int rule, input int word);
-    step(1'b0, 1'b0, '0, 1'b1, 1'b0, rule, word, '0);
+    step(1'b0, 1'b0, '0, '1, 1'b1, 1'b0, rule, word, '0);
   endtask
 
+  task automatic lookup_applies(input bit epoch, input logic [KEY_W-1:0] key,
+                                input logic [NUM_RULES-1:0] applies);
+    step(1'b1, epoch, key, applies, 1'b0, 1'b0, 0, 0, '0);
+  endtask
+
+  // Every rule applies, as for an unscoped line with every rule UNSCOPED
   task automatic lookup(input bit epoch, input logic [KEY_W-1:0] key);
-    step(1'b1, epoch, key, 1'b0, 1'b0, 0, 0, '0);
+    lookup_applies(epoch, key, '1);
+  endtask
+
+  // The rules of the model's classes that apply to a line of the given
+  // scope, or to an unscoped line when the scope is negative
+  function automatic logic [NUM_RULES-1:0] applies_for_scope(input bit bank, input int scope);
+    logic [NUM_RULES-1:0] applies;
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      case (model_class[bank][rule])
+        2'd0: applies[rule] = (scope < 0);
+        2'd1: applies[rule] = 1'b1;
+        2'd2: applies[rule] = (scope >= 0) && (int'(model_scope[bank][rule]) == scope);
+        default: applies[rule] = 1'b0;
+      endcase
+    end
+    return applies;
+  endfunction
+
+  // Mostly the applicability of a random line scope, sometimes any vector
+  function automatic logic [NUM_RULES-1:0] random_applies(input bit bank);
+    case ($urandom_range(
+        7
+    ))
+      0: return {$urandom, $urandom};
+      1: return '1;
+      default: return applies_for_scope(bank, int'($urandom_range(ScopesInUse)) - 1);
+    endcase
+  endfunction
+
+  // Bits 30:25, 19:18 and 15:10 of the control word are not stored, so they
+  // are written with random values.
+  task automatic write_control(input int rule, input bit valid, input logic [1:0] rule_class,
+                               input logic [SCOPE_W-1:0] scope, input logic [TAG_INDEX_W-1:0] tag);
+    write_word(rule, WordControl, {
+               valid, 6'($urandom), scope, 2'($urandom), rule_class, 6'($urandom), tag});
   endtask
 
   task automatic write_rule(input int rule, input logic [KEY_W-1:0] value,
                             input logic [KEY_W-1:0] mask, input bit valid,
-                            input logic [TAG_INDEX_W-1:0] tag);
+                            input logic [TAG_INDEX_W-1:0] tag, input logic [1:0] rule_class = 2'd0,
+                            input logic [SCOPE_W-1:0] scope = '0);
     logic [4*APB_DATA_W-1:0] value_words;
     logic [4*APB_DATA_W-1:0] mask_words;
     value_words = {16'b0, value};
@@ -217,7 +308,7 @@ module tb_bss_rule_tcam;
       write_word(rule, word, value_words[word*APB_DATA_W+:APB_DATA_W]);
       write_word(rule, 4 + word, mask_words[word*APB_DATA_W+:APB_DATA_W]);
     end
-    write_word(rule, WordControl, {valid, 21'($urandom), tag});
+    write_control(rule, valid, rule_class, scope, tag);
   endtask
 
   // Idle cycles on both sides keep every expectation on one side of the flip.
@@ -259,10 +350,19 @@ module tb_bss_rule_tcam;
     return key;
   endfunction
 
+  function automatic logic [1:0] random_class();
+    int pick;
+    pick = $urandom_range(19);
+    if (pick < 8) return 2'd0;
+    if (pick < 13) return 2'd1;
+    if (pick < 18) return 2'd2;
+    return 2'd3;
+  endfunction
+
   task automatic program_random_bank();
     for (int rule = 0; rule < NUM_RULES; rule++) begin
       write_rule(rule, random_key(), random_mask(), ($urandom_range(7) != 0),
-                 TAG_INDEX_W'($urandom));
+                 TAG_INDEX_W'($urandom), random_class(), SCOPE_W'($urandom_range(ScopesInUse - 1)));
     end
   endtask
 
@@ -278,6 +378,7 @@ module tb_bss_rule_tcam;
     lookup_valid_c1 = 1'b0;
     lookup_epoch_c1 = 1'b0;
     lookup_key_c1 = '0;
+    rule_applies_c1 = '1;
     rgs_cls_tcam_access = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int rule = 0; rule < NUM_RULES; rule++) begin
@@ -285,10 +386,13 @@ module tb_bss_rule_tcam;
         model_mask[bank][rule]  = '0;
         model_valid[bank][rule] = 1'b0;
         model_tag[bank][rule]   = '0;
+        model_class[bank][rule] = 2'd0;
+        model_scope[bank][rule] = '0;
       end
     end
+    expect_classes = 1'b0;
     expect_lookup = '{default: 0};
-    expect_read   = '{default: 0};
+    expect_read = '{default: 0};
     pending_write = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -335,6 +439,43 @@ module tb_bss_rule_tcam;
       lookup(1'b0, model_value[0][rule]);
     end
 
+    // RULES THAT DO NOT APPLY
+    // With one rule per key, a rule left out of the applicability vector
+    // misses, and a rule that applies alone still hits.
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      logic [NUM_RULES-1:0] one_rule;
+      one_rule = '0;
+      one_rule[rule] = 1'b1;
+      lookup_applies(1'b0, model_value[0][rule], ~one_rule);
+      lookup_applies(1'b0, model_value[0][rule], one_rule);
+    end
+    lookup_applies(1'b0, model_value[0][17], '0);
+
+    // A lower rule that matches every key is skipped when it does not apply
+    write_rule(2, '0, '0, 1'b1, 10'd222, 2'd0);
+    repeat (2) idle();
+    lookup_applies(1'b0, model_value[0][20], '1);
+    lookup_applies(1'b0, model_value[0][20], ~(64'd1 << 2));
+    lookup_applies(1'b0, model_value[0][20], ~((64'd1 << 2) | (64'd1 << 20)));
+    lookup_applies(1'b0, model_value[0][1], ~(64'd1 << 2));
+
+    // Class and scope number of the control word, read back and exported for
+    // the lookup bank only
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      write_control(rule, 1'b1, 2'(rule), SCOPE_W'(rule * 7), TAG_INDEX_W'(rule * 13 + 1));
+    end
+    repeat (2) idle();
+    for (int rule = 0; rule < NUM_RULES; rule += 5) begin
+      read_word(rule, WordControl);
+      lookup(1'b0, model_value[0][rule]);
+      lookup(1'b1, model_value[0][rule]);
+    end
+    for (int rule = 0; rule < NUM_RULES; rule += 3) begin
+      write_control(rule, 1'b1, 2'd0, '0, TAG_INDEX_W'(rule * 13 + 1));
+      read_word(rule, WordControl);
+    end
+    repeat (2) idle();
+
     // BOTH BANKS, RANDOM RULES
     program_random_bank();
     set_active(1'b0);
@@ -344,15 +485,16 @@ module tb_bss_rule_tcam;
     for (int lookup_count = 0; lookup_count < RandomLookups; lookup_count++) begin
       bit epoch;
       epoch = 1'($urandom);
-      lookup(epoch, ($urandom_range(3) == 0) ? random_key() : key_near_rule(epoch));
+      lookup_applies(epoch, ($urandom_range(3) == 0) ? random_key() : key_near_rule(epoch),
+                     random_applies(epoch));
     end
 
     // APB ACCESS WHILE THE ACTIVE BANK IS LOOKED UP
     for (int access_count = 0; access_count < RandomAccesses; access_count++) begin
       bit epoch;
       epoch = active_bank;
-      step(1'($urandom), epoch, key_near_rule(epoch), 1'b1, 1'($urandom), $urandom_range(
-           NUM_RULES - 1), $urandom_range(WordControl), $urandom);
+      step(1'($urandom), epoch, key_near_rule(epoch), random_applies(epoch), 1'b1, 1'($urandom),
+           $urandom_range(NUM_RULES - 1), $urandom_range(WordControl), $urandom);
       if (access_count % 1000 == 999) set_active(!active_bank);
     end
     repeat (3) idle();
@@ -363,8 +505,16 @@ module tb_bss_rule_tcam;
     check(dont_care_hits > 10, $sformatf("only %0d all-don't-care hits", dont_care_hits));
     check(hits_by_bank[0] > 100 && hits_by_bank[1] > 100, "a bank saw few hits");
     check(misses > 100, $sformatf("only %0d misses", misses));
+    check(skipped_first_match > 100, $sformatf(
+          "only %0d lookups skipped a matching rule", skipped_first_match));
+    for (int rule_class = 0; rule_class < 3; rule_class++) begin
+      check(class_hits[rule_class] > 50, $sformatf(
+            "only %0d hits on rules of class %0d", class_hits[rule_class], rule_class));
+    end
     $display("lookups with several matches %0d, all-don't-care hits %0d, misses %0d",
              multi_match_lookups, dont_care_hits, misses);
+    $display("skipped matches %0d, hits by class %0d %0d %0d %0d", skipped_first_match,
+             class_hits[0], class_hits[1], class_hits[2], class_hits[3]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_bss_rule_tcam failed");
