@@ -39,7 +39,7 @@ Units
 unit                            modules
 =============================== ==================================================================
 Ingress                         ``bss_ingress`` (one per port), ``bss_ingress_arb``, ``bss_burst_record``, ``bss_read_gate`` (one per port)
-Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``
+Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_scope_match``, ``bss_window_match``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``

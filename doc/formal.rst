@@ -1,19 +1,29 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, and the order in which the ingress arbiter lets the two ports' lines into C0. Every property sits in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as a concurrent assertion. The same checker is bound into the design through ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Invariants that only serve an induction and name a unit's internal registers sit in the harness and run only in the proof.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, the order in which the ingress arbiter lets the two ports' lines into C0, and the scope and rule applicability of the scope match at full width.
 
-The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``.
+Most properties sit in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as concurrent assertions. Its bind file (``rtl/checkers/<module>_formal_bind.sv``) is listed in ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Three proofs bind the same checker through a file of their own in ``formal/``, which sets the proof's sizes and bounds: the burst record follows one record, the credit tracker watches one pair, and the write tracker takes the proof's response, landing and report bounds and its deep checks. The codec has no formal checker. Its properties sit in the harness, which also runs the simulation decode checker on each of its decoders.
+
+Each proof has a harness in ``formal/``, which holds the assumptions. Five harnesses besides the codec's also hold assertions, which run only in the proof:
+
+- Induction invariants that name the unit's internal registers, in the slice port, write tracker and ingress arbiter harnesses.
+- Invariants that tie harness state to the unit, namely the lines each burst record still owes and the regulator's copy of its own bank.
+- The write tracker harness's check that its environment makes every cycle count.
+
+Other induction invariants sit in the formal checker and run in simulation as well, because their bind hands the checker the unit's registers. These are the burst record's invariants, which tie the records to what the pins have shown, and the regulator's, which tie its registered settings, pending take and base flags to its inputs and counts.
+
+The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``. The scope match also has a simulation checker (``rtl/checkers/bss_scope_match_checker.sv``) that states the same properties with implications.
 
 Running
 -------
 
-``make formal`` runs every ``formal/<name>.sby`` with all its tasks, ``JOBS`` files at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Each proof has a harness in ``formal/`` that resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
+``make formal`` runs every ``formal/<name>.sby`` with all its tasks, ``JOBS`` files at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Every harness resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
 
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -38,6 +48,8 @@ bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     52 
 bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     49 s
 bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  9 s
 bss_ingress_arb     two ports, full width         cover, 6 cycles            4 s
+bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
+bss_scope_match     full size, both banks         cover, 4 cycles            79 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -137,6 +149,14 @@ bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts an
 - ``empty``, ``primary_allowed`` and ``donor_allowed`` follow the specified counts and the enables of the regulator's bank.
 - In a cycle with no switch and no refill, only the taken partition's count moves, and it moves down by exactly one. No count rises in such a cycle, so a count never wraps below zero and at most one token is taken per cycle. The same holds for the empty flags.
 
+bss_scope_match. The checker finds the specified scope by walking the 32 entries of the line's bank from the top down, so the last match it keeps is the lowest-numbered one. It derives each rule's applicability from the rule's class and scope number and that scope, and keeps the scope of the previous cycle's lookup in a flop.
+
+- ``rule_applies_c1`` equals the specified applicability in every cycle, whether or not a lookup is valid. An UNSCOPED rule applies exactly to unscoped lines, an ALL rule to every line, a SCOPE rule to lines whose scope is its number, and a rule of class 3 to none.
+- In the cycle after a lookup, ``scope_c2`` names the lowest-numbered valid entry whose masked RID and PASID equal the line's, with that entry's STEER, TAG_BASE and TAG_SIZE. For a line that matches no valid entry it is all zero.
+- In the cycle after a cycle without a lookup, ``scope_c2`` has not changed.
+
+Both banks' entries, the line's epoch, RID and PASID, and every rule's class and scope number are free in every cycle, so the proof holds for all of them at full size. No induction invariant is needed, because the checker's history is one cycle of the unit's own inputs. The cover task shows that 4 cycles reach a scope of entry 31 with STEER = WINDOW, a lookup that matches two valid entries of which entry 0 is neither, an UNSCOPED rule skipped beside SCOPE rules that do and do not apply, and an unscoped line with entries 0 and 31 valid.
+
 Assumptions
 -----------
 
@@ -145,6 +165,7 @@ Assumptions
 - Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
+- Scope match: none. Every input is free from the first cycle after reset.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 - Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
@@ -161,6 +182,7 @@ Limits
 - The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
 - The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
+- The scope match proof runs at depth 4. The assertions are clocked and so checked one step after their inputs, and the base case needs four steps to reach a check of a held scope after reset. At depth 2 the induction passes as well, but its base case then checks no cycle after reset, so the planted faults below gave an undecided result there instead of a trace.
 - The codec has no state, so the induction closes at once. The assertions are clocked, which checks them one step after their inputs, so the proof runs to depth 2. With the yices solver the base case at step 1 took 8 minutes, and with bitwuzla the whole proof takes 6 s.
 - The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 5 cycles from reset. Its steps grow fast at full size, and step 4 alone once took about 12 minutes on a loaded machine, so the depth stays at 5. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
 - The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. The specification drops a take of an enabled partition whose count is zero, so the count stays at zero. The task failed at step 4 on the unit before that rule, where such a take wrapped the count to 4,095, and passes since.
@@ -212,6 +234,10 @@ bss_ecc_encode      C0 and C1 left uninverted in both the encoder and the decode
 bss_ingress_arb     round-robin pointer never moves                                        harness invariant fails at step 2 (f)
 bss_ingress_arb     the younger of two held lines goes first                               take-held check fails at step 3 (g)
 bss_ingress_arb     a held line enters and clears the other port's holding register        hold check fails at step 4 (g)
+bss_scope_match     PASID mask left out of the entry compare                               applicability check fails at step 2
+bss_scope_match     a SCOPE rule applies for any matching entry, not only the lowest       applicability check fails at step 2
+bss_scope_match     ``scope_c2`` loaded without the lookup enable                          held check fails at step 3
+bss_scope_match     TAG_SIZE taken from the other bank                                     scope check fails at step 3
 =================== ====================================================================== =======================================
 
 The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.

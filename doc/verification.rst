@@ -380,6 +380,31 @@ gate readies raised whatever the skid's room                        18,154
 
 The first four were run without the memory master checker bound. The last one was run with it, and its rule that the readies match the skid's room fails as well.
 
+Scope match and rule TCAM unit testbenches
+------------------------------------------
+
+The scope match and the rule TCAM share a testbench group (``dv/unit/rule_tcam``), because classify joins them in C1 and the top-level tests write no scope yet. Each testbench has a model of its own, written from the specification.
+
+``tb_bss_rule_tcam.sv`` programs both banks through the APB access port and checks every hit, tag index and read-back against a rule list. Control words carry a random class and scope number, and random values in the bits that are not stored. The testbench drives ``rule_applies_c1`` itself, mostly as the classes of its own rule list give it for a random line scope (unscoped, or scope 0 to 3), sometimes as a random vector and sometimes as all ones. A rule that does not apply is passed over in the model as if it were invalid. In every cycle the exported classes and scope numbers must equal those of the lookup bank. Directed cases mask each rule off its own key and let it apply alone, skip a lower rule that matches every key, and read back every class and a spread of scope numbers.
+
+``tb_bss_scope_match.sv`` drives both banks' scope tables, the line and the rule classes directly. Its model compares every RID and PASID bit under its mask, takes the smallest valid match and derives each rule's applicability from the class table of the specification. Applicability is checked in every cycle, lookup or not, and ``scope_c2`` in the cycle after each lookup. The directed cases cover every entry invalid, invalid matching entries passed over, two valid matches, partial masks, each entry alone in both banks with a SCOPE rule for every number, and every single-bit miss of an exact entry. Random tables then draw RIDs and PASIDs from small sets, so lines often match several entries.
+
+At seed 1 the TCAM testbench passed 42,512 checks. In it 4,729 lookups passed over a matching rule that did not apply, and rules of classes 0, 1 and 2 gave 1,780, 2,601 and 2,425 hits. The scope testbench passed 37,874 checks, with 11,283 lookups that matched several entries and 3,251 that passed over a lower invalid match. Seven faults, each applied to a copy of ``rtl/`` outside the repository, were run at seed 1 with the checkers bound:
+
+=================================================================== ============= ================
+fault                                                               checks failed checker failures
+=================================================================== ============= ================
+TCAM match ignores ``rule_applies_c1``                              4,723         7,009
+class stored from bits 19:18 of the control word                    11,280        0
+scope numbers exported from the other bank                          10,325        0
+PASID mask left out of the scope compare                            21,599        46,000
+a SCOPE rule applies for any matching entry, not only the lowest    4,436         8,872
+``scope_c2`` loaded without the lookup enable                       0             3,722
+TAG_SIZE taken from the other bank                                  15,611        31,222
+=================================================================== ============= ================
+
+The specification says nothing of ``scope_c2`` in a cycle that follows no lookup, so the testbench does not check it there. The unit holds it, which only the checkers assert.
+
 Ingress unit testbenches
 ------------------------
 
