@@ -155,7 +155,7 @@ bss_scope_match. The checker finds the specified scope by walking the 32 entries
 - In the cycle after a lookup, ``scope_c2`` names the lowest-numbered valid entry whose masked RID and PASID equal the line's, with that entry's STEER, TAG_BASE and TAG_SIZE. For a line that matches no valid entry it is all zero.
 - In the cycle after a cycle without a lookup, ``scope_c2`` has not changed.
 
-Both banks' entries, the line's epoch, RID and PASID, and every rule's class and scope number are free in every cycle, so the proof holds for all of them at full size. No induction invariant is needed, because the checker's history is one cycle of the unit's own inputs. The cover task shows that 4 cycles reach a scope of entry 31 with STEER = WINDOW, a lookup that matches two valid entries of which entry 0 is neither, an UNSCOPED rule skipped beside SCOPE rules that do and do not apply, and an unscoped line with entries 0 and 31 valid.
+Both banks' entries, the line's epoch, RID and PASID, and every rule's class and scope number are free in every cycle, so the proof holds for all of them at full size. No induction invariant is needed, because the checker's history is one cycle of the unit's own inputs. The cover task shows that 4 cycles reach a scope of entry 31 with STEER = WINDOW, a lookup that matches two or more valid entries other than entry 0, an UNSCOPED rule skipped beside SCOPE rules that do and do not apply, and an unscoped line with entries 0 and 31 valid.
 
 Assumptions
 -----------
