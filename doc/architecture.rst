@@ -125,6 +125,15 @@ The bank for the next cycle is the epoch of the line in C3, else in C2, else ``n
 
 The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
 
+Scope match
+-----------
+
+``bss_scope_match`` finds the scope of the line in C1, beside the TCAM compare, and tells the TCAM which rules apply to it. It compares the line's RID and PASID with the 32 entries of the line's bank under their masks and marks the lowest valid match as a one-hot, with each entry checked against all the entries below it at once. The TCAM exports the class and scope number of every rule of the line's bank from its flops. The decode of each rule's scope number is therefore ready long before the match, and a rule's pick of its one-hot bit is only an AND-OR tree. An UNSCOPED rule applies when no entry matches, an ALL rule always and a rule of class 3 never.
+
+The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The line's scope, its number and its entry's STEER, TAG_BASE and TAG_SIZE are registered for C2 in every cycle with a lookup and held otherwise.
+
+We synthesized the TCAM and the scope match alone with the layout's port budgets (30% of the period on every input). The path from the C1 line through the scope compare and the TCAM into the group registers then misses by 272 ps, against 203 ps of slack for the TCAM alone. With the inputs 150 ps after the clock, as the C1 line register gives them, it meets with 82 ps. ``make synth`` of the whole design has no failing endpoint, and its worst classify endpoint is the credit check (+65.6 ps). The layout of classify alone takes every input 625 ps after the clock, so it will need a smaller budget on the C1 line and the bank tables, which come straight from flops, or the scope compare moved ahead of C1. It has not been run with the scope match.
+
 NACK and restart
 ----------------
 
