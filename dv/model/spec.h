@@ -151,7 +151,7 @@ constexpr uint16_t rule_ctrl(int r) { return uint16_t(0x1020 + 64 * r); }
 constexpr uint16_t tag_entry(int i) { return uint16_t(0x4000 + 4 * i); }
 
 constexpr uint32_t kIdValue = 0x42535355;
-constexpr uint32_t kVersionValue = 0x00010300;
+constexpr uint32_t kVersionValue = 0x00010400;
 constexpr uint32_t kClusterMapLoReset = 0x76543210;
 constexpr uint32_t kClusterMapHiReset = 0xFEDCBA98;
 constexpr uint32_t kPartWaysReset = 0xFFFF;
