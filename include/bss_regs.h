@@ -54,6 +54,9 @@
 /* REGULATOR_EMPTY has one bit per partition */
 #define BSS_REGULATOR_EMPTY_MASK 0xFFFFFFFFu
 
+/* SCOPE_ERROR has one bit per scope, cleared by writing 1 */
+#define BSS_SCOPE_ERROR_MASK 0xFFFFFFFFu
+
 #define BSS_ERRLOG_STATUS_LEVEL_SHIFT 0
 #define BSS_ERRLOG_STATUS_LEVEL_MASK 0x0000001Fu
 #define BSS_ERRLOG_STATUS_LOST_SHIFT 16
@@ -193,6 +196,36 @@
 #define BSS_WIN_CTRL_TAG_INDEX_SHIFT 0
 #define BSS_WIN_CTRL_TAG_INDEX_MASK 0x000003FFu
 
+/* SCOPES */
+#define BSS_NUM_SCOPES 32u
+#define BSS_REG_SCOPE_RID_BASE 0x0C00u
+#define BSS_REG_SCOPE_PASID_BASE 0x0C04u
+#define BSS_REG_SCOPE_PASID_MASK_BASE 0x0C08u
+#define BSS_REG_SCOPE_CTRL_BASE 0x0C0Cu
+#define BSS_REG_ACTIVE_SCOPE_RID_BASE 0x0E00u
+#define BSS_REG_ACTIVE_SCOPE_PASID_BASE 0x0E04u
+#define BSS_REG_ACTIVE_SCOPE_PASID_MASK_BASE 0x0E08u
+#define BSS_REG_ACTIVE_SCOPE_CTRL_BASE 0x0E0Cu
+#define BSS_SCOPE_STRIDE 0x10u
+
+/* Mask bits of 1 are compared */
+#define BSS_SCOPE_RID_VALUE_SHIFT 0
+#define BSS_SCOPE_RID_VALUE_MASK 0x0000FFFFu
+#define BSS_SCOPE_RID_MASK_SHIFT 16
+#define BSS_SCOPE_RID_MASK_MASK 0xFFFF0000u
+#define BSS_SCOPE_PASID_SHIFT 0
+#define BSS_SCOPE_PASID_MASK 0x000FFFFFu
+
+/* STEER takes the BSS_STEER values, and a TAG_SIZE above 1024 acts as 1024 */
+#define BSS_SCOPE_CTRL_VALID_SHIFT 31
+#define BSS_SCOPE_CTRL_VALID_MASK 0x80000000u
+#define BSS_SCOPE_CTRL_STEER_SHIFT 28
+#define BSS_SCOPE_CTRL_STEER_MASK 0x30000000u
+#define BSS_SCOPE_CTRL_TAG_SIZE_SHIFT 16
+#define BSS_SCOPE_CTRL_TAG_SIZE_MASK 0x07FF0000u
+#define BSS_SCOPE_CTRL_TAG_BASE_SHIFT 0
+#define BSS_SCOPE_CTRL_TAG_BASE_MASK 0x000003FFu
+
 /* RULE TCAM */
 #define BSS_NUM_RULES 64u
 #define BSS_REG_RULE_VALUE_BASE 0x1000u
@@ -215,33 +248,6 @@
 #define BSS_RULE_CLASS_ALL 1u
 #define BSS_RULE_CLASS_SCOPE 2u
 #define BSS_RULE_CLASS_NONE 3u
-
-/* SCOPES */
-#define BSS_NUM_SCOPES 32u
-#define BSS_REG_SCOPE_RID_BASE 0x0C00u
-#define BSS_REG_SCOPE_PASID_BASE 0x0C04u
-#define BSS_REG_SCOPE_PASID_MASK_BASE 0x0C08u
-#define BSS_REG_SCOPE_CTRL_BASE 0x0C0Cu
-#define BSS_REG_ACTIVE_SCOPE_RID_BASE 0x0E00u
-#define BSS_REG_ACTIVE_SCOPE_PASID_BASE 0x0E04u
-#define BSS_REG_ACTIVE_SCOPE_PASID_MASK_BASE 0x0E08u
-#define BSS_REG_ACTIVE_SCOPE_CTRL_BASE 0x0E0Cu
-#define BSS_SCOPE_STRIDE 0x10u
-
-#define BSS_SCOPE_RID_VALUE_SHIFT 0
-#define BSS_SCOPE_RID_VALUE_MASK 0x0000FFFFu
-#define BSS_SCOPE_RID_MASK_SHIFT 16
-#define BSS_SCOPE_RID_MASK_MASK 0xFFFF0000u
-#define BSS_SCOPE_PASID_SHIFT 0
-#define BSS_SCOPE_PASID_MASK 0x000FFFFFu
-#define BSS_SCOPE_CTRL_VALID_SHIFT 31
-#define BSS_SCOPE_CTRL_VALID_MASK 0x80000000u
-#define BSS_SCOPE_CTRL_STEER_SHIFT 28
-#define BSS_SCOPE_CTRL_STEER_MASK 0x30000000u
-#define BSS_SCOPE_CTRL_TAG_SIZE_SHIFT 16
-#define BSS_SCOPE_CTRL_TAG_SIZE_MASK 0x07FF0000u
-#define BSS_SCOPE_CTRL_TAG_BASE_SHIFT 0
-#define BSS_SCOPE_CTRL_TAG_BASE_MASK 0x000003FFu
 
 /* Key fields, as bit positions in the 112-bit key */
 #define BSS_KEY_AWCACHE_SHIFT 0
@@ -283,8 +289,8 @@
 #define BSS_REG_FALLBACK_COUNT_BASE 0x0480u
 #define BSS_REG_THROTTLE_COUNT_BASE 0x0500u
 #define BSS_COUNT_STRIDE 0x4u
-#define BSS_THROTTLE_COUNT_MAX 0xFFFFFFFFu
 #define BSS_REG_SCOPE_ERROR_COUNT_BASE 0x0600u
+#define BSS_THROTTLE_COUNT_MAX 0xFFFFFFFFu
 #define BSS_SCOPE_ERROR_COUNT_MAX 0xFFFFFFFFu
 
 /* ADDRESS HELPERS */
@@ -328,6 +334,26 @@ static inline uint32_t bss_reg_scope_error_count(uint32_t s) {
   return BSS_REG_SCOPE_ERROR_COUNT_BASE + BSS_COUNT_STRIDE * s;
 }
 
+static inline uint32_t bss_reg_win_base_lo(uint32_t w) {
+  return BSS_REG_WIN_BASE_LO_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_base_hi(uint32_t w) {
+  return BSS_REG_WIN_BASE_HI_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_limit_lo(uint32_t w) {
+  return BSS_REG_WIN_LIMIT_LO_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_limit_hi(uint32_t w) {
+  return BSS_REG_WIN_LIMIT_HI_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_ctrl(uint32_t w) {
+  return BSS_REG_WIN_CTRL_BASE + BSS_WIN_STRIDE * w;
+}
+
 static inline uint32_t bss_reg_scope_rid(uint32_t s) {
   return BSS_REG_SCOPE_RID_BASE + BSS_SCOPE_STRIDE * s;
 }
@@ -348,28 +374,16 @@ static inline uint32_t bss_reg_active_scope_rid(uint32_t s) {
   return BSS_REG_ACTIVE_SCOPE_RID_BASE + BSS_SCOPE_STRIDE * s;
 }
 
+static inline uint32_t bss_reg_active_scope_pasid(uint32_t s) {
+  return BSS_REG_ACTIVE_SCOPE_PASID_BASE + BSS_SCOPE_STRIDE * s;
+}
+
+static inline uint32_t bss_reg_active_scope_pasid_mask(uint32_t s) {
+  return BSS_REG_ACTIVE_SCOPE_PASID_MASK_BASE + BSS_SCOPE_STRIDE * s;
+}
+
 static inline uint32_t bss_reg_active_scope_ctrl(uint32_t s) {
   return BSS_REG_ACTIVE_SCOPE_CTRL_BASE + BSS_SCOPE_STRIDE * s;
-}
-
-static inline uint32_t bss_reg_win_base_lo(uint32_t w) {
-  return BSS_REG_WIN_BASE_LO_BASE + BSS_WIN_STRIDE * w;
-}
-
-static inline uint32_t bss_reg_win_base_hi(uint32_t w) {
-  return BSS_REG_WIN_BASE_HI_BASE + BSS_WIN_STRIDE * w;
-}
-
-static inline uint32_t bss_reg_win_limit_lo(uint32_t w) {
-  return BSS_REG_WIN_LIMIT_LO_BASE + BSS_WIN_STRIDE * w;
-}
-
-static inline uint32_t bss_reg_win_limit_hi(uint32_t w) {
-  return BSS_REG_WIN_LIMIT_HI_BASE + BSS_WIN_STRIDE * w;
-}
-
-static inline uint32_t bss_reg_win_ctrl(uint32_t w) {
-  return BSS_REG_WIN_CTRL_BASE + BSS_WIN_STRIDE * w;
 }
 
 /* k selects the 32-bit key word, 0 to 3 */
