@@ -161,7 +161,7 @@ BSS_TEST(random_dual) {
 
   Bank bank = random_bank(bench.rng, options, pool);
   randomize_regulators(bank, bench.rng, kPartitions);
-  draw_scopes_or_none(bank, bench.rng, scopes, 1.0 / 3);
+  int scoped = draw_scopes_or_none(bank, bench.rng, scopes, 1.0 / 3);
   bench.configure(bank);
 
   PortStreams streams(bench, profile);
@@ -187,7 +187,7 @@ BSS_TEST(random_dual) {
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
     mutate_bank(next, bench.rng, 24, options, pool);
     randomize_regulators(next, bench.rng, int(bench.rng.range(1, 8)));
-    draw_scopes_or_none(next, bench.rng, scopes, 1.0 / 3);
+    scoped += draw_scopes_or_none(next, bench.rng, scopes, 1.0 / 3);
     bench.load_shadow(next);
     uint64_t commit = bench.commit();
     commits++;
@@ -213,6 +213,7 @@ BSS_TEST(random_dual) {
                 (unsigned long long)regulator.throttled_certain(),
                 (unsigned long long)(regulator.throttled_lines() - regulator.throttled_certain()),
                 (unsigned long long)regulator.switches());
+  report().info("%d of %d configurations with scopes", scoped, commits + 1);
   check_both_ports(bench, lines, 1000);
   if (nacks == 0) report().error("no NACK in the run");
   if (commits < 10) report().error("only %d commits in the run", commits);

@@ -148,13 +148,16 @@ inline void mutate_scopes(Bank& bank, Random& rng, const ScopeDraw& draw, int ch
 
 // A scope table with the given chance, else no valid entry and every rule back to UNSCOPED.
 // A table that already has entries is changed a little half the time, which costs fewer shadow writes.
-inline void draw_scopes_or_none(Bank& bank, Random& rng, const ScopeDraw& draw, double chance) {
-  if (!rng.chance(chance))
+inline bool draw_scopes_or_none(Bank& bank, Random& rng, const ScopeDraw& draw, double chance) {
+  if (!rng.chance(chance)) {
     clear_scopes(bank);
-  else if (!valid_scopes(bank).empty() && rng.chance(0.5))
+    return false;
+  }
+  if (!valid_scopes(bank).empty() && rng.chance(0.5))
     mutate_scopes(bank, rng, draw, int(rng.range(1, 4)));
   else
     randomize_scopes(bank, rng, draw);
+  return true;
 }
 
 // Entries drawn against the requester IDs of both ports of a random stream and its tag range

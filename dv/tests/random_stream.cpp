@@ -84,7 +84,8 @@ void run_stream(Bench& bench, StreamOptions options) {
   ScopeDraw scope_draw = stream_scope_draw(options.bank, options.profile);
   Bank bank = random_bank(bench.rng, options.bank, pool);
   if (options.regulators) randomize_regulators(bank, bench.rng, kPartitions);
-  if (options.scopes > 0) draw_scopes_or_none(bank, bench.rng, scope_draw, options.scopes);
+  int scoped = 0;
+  if (options.scopes > 0) scoped += draw_scopes_or_none(bank, bench.rng, scope_draw, options.scopes);
   bench.configure(bank);
 
   // Traffic runs from the cycle hook while the test talks to the registers
@@ -124,7 +125,7 @@ void run_stream(Bench& bench, StreamOptions options) {
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
     mutate_bank(next, bench.rng, options.changes, options.bank, pool);
     if (options.regulators) randomize_regulators(next, bench.rng, int(bench.rng.range(1, 8)));
-    if (options.scopes > 0) draw_scopes_or_none(next, bench.rng, scope_draw, options.scopes);
+    if (options.scopes > 0) scoped += draw_scopes_or_none(next, bench.rng, scope_draw, options.scopes);
     bench.load_shadow(next);
     uint64_t commit = bench.commit();
     commits++;
@@ -141,6 +142,7 @@ void run_stream(Bench& bench, StreamOptions options) {
   feeding = false;
   bench.on_cycle = nullptr;
   report().info("%d commits, at most %zu lines in flight", commits, deepest);
+  if (options.scopes > 0) report().info("%d of %d configurations with scopes", scoped, commits + 1);
   if (commits > 0)
     report().info("measured old bank release under backpressure: worst %llu, mean %.1f cycles over %d commits "
                   "(target %d with every port ready, not bounded here)",
