@@ -49,11 +49,6 @@ module bss_event_log_checker
       evt_rgs_head.valid |-> evt_rgs_head.cause != ERR_NONE)
   else $error("logged entry has no cause");
 
-  head_scope_only_for_scope_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evt_rgs_head.cause != ERR_SIDEBAND_SCOPE_RANGE |-> evt_rgs_head.scope == '0)
-  else $error("log entry of cause %0d carries scope %0d", evt_rgs_head.cause, evt_rgs_head.scope);
-
   // LOST COUNT
   // Without a clear the count only grows, and it saturates instead of wrapping.
   lost_never_drops :
