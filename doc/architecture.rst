@@ -116,18 +116,6 @@ Classify takes the flags only for a line that uses an entry (a valid TPH tag, a 
 
 ``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line reads the UNCORRECTABLE flag of the status register in its own C4, which already holds the update of the line before it. The flag alone decides, whatever bank and index it holds, so back-to-back lines need no bypass and only the first uncorrectable line after a clear is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
 
-Scopes
-------
-
-A scope gives one tenant of a device its own steering mode, its own rules and its own range of tag entries. The 32 scope entries are flop tables banked with the rest, so a line finds its scope in its epoch's bank and the pipeline keeps its eight cycles and one line per cycle.
-
-- C1. ``bss_scope_match`` compares the line's RID and PASID with the 32 entries beside the TCAM compare and keeps the lowest valid match. Each rule's class and scope number come from the TCAM's flops, so their decode is ready early and only an AND-OR with the match is on the late path. The TCAM ANDs the resulting applicability into its match vector ahead of the group encode, so a rule that does not apply is skipped like an invalid one and every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
-- C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
-- C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
-- C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
-
-A SCOPE_RANGE line goes to memory as any malformed sideband line does. It takes no credit and no token and counts in no partition counter. With every scope invalid and every rule at its reset class, each line is unscoped and is decided exactly as before.
-
 Bandwidth regulators
 --------------------
 
@@ -136,6 +124,27 @@ Bandwidth regulators
 The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle. The ingress arbiter drives ``next_bank`` from registers with the epoch of the oldest held line, or else the active bank. That is the epoch of the line in C1 in the next cycle, or of the oldest line still held then, or of a line accepted in this cycle, so the registered copy stands in for all of them and neither the C1 line nor the holding registers, which arrive late from ingress, reach the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
 
 The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
+
+Scopes
+------
+
+A scope gives one tenant of a device its own steering mode, its own rules and its own range of tag entries. The 32 scope entries are flop tables banked with the rest, so a line finds its scope in its epoch's bank and the pipeline keeps its eight cycles and one line per cycle.
+
+- C1. ``bss_scope_match`` finds the line's scope beside the TCAM compare, and the TCAM ANDs each rule's applicability into its hit vector ahead of the group encode (see Scope match). A rule that does not apply is skipped like an invalid one, so every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
+- C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
+- C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
+- C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
+
+A SCOPE_RANGE line goes to memory as any malformed sideband line does. It takes no credit and no token and counts in no partition counter. With every scope invalid and every rule at its reset class, each line is unscoped and is decided exactly as before.
+
+Scope match
+-----------
+
+``bss_scope_match`` finds the scope of the line in C1, beside the TCAM compare, and tells the TCAM which rules apply to it. It compares the line's RID and PASID with the 32 entries of the line's bank under their masks and marks the lowest valid match as a one-hot, with each entry checked against all the entries below it at once. The TCAM exports the class and scope number of every rule of the line's bank from its flops. The decode of each rule's scope number is therefore ready long before the match, and a rule's pick of its one-hot bit is only an AND-OR tree. An UNSCOPED rule applies when no entry matches, an ALL rule always and a rule of class 3 never.
+
+The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The line's scope, its number and its entry's STEER, TAG_BASE and TAG_SIZE are registered for C2 in every cycle with a lookup and held otherwise.
+
+We synthesized the TCAM and the scope match alone with the layout's port budgets (30% of the period on every input). The path from the C1 line through the scope compare and the TCAM into the group registers then misses by 272 ps, against 203 ps of slack for the TCAM alone. With the inputs 150 ps after the clock, as the C1 line register gives them, it meets with 82 ps. ``make synth`` of the whole design has no failing endpoint, and its worst classify endpoint is the credit check (+65.6 ps). The layout of classify alone takes every input 625 ps after the clock, so it will need a smaller budget on the C1 line and the bank tables, which come straight from flops, or the scope compare moved ahead of C1. It has not been run with the scope match.
 
 NACK and restart
 ----------------
