@@ -6,11 +6,14 @@ repo=$PWD
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 out=${MUTANT_DIR:-build/mutants}
 wall=${MUTANT_WALL_SECONDS:-600}
+jobs=${MUTANT_JOBS:-$(nproc)}
 
-if ! [[ "$wall" =~ ^[1-9][0-9]*$ ]]; then
-  echo "run.sh: MUTANT_WALL_SECONDS must be a whole number of seconds"
-  exit 1
-fi
+for setting in "MUTANT_WALL_SECONDS=$wall" "MUTANT_JOBS=$jobs"; do
+  if ! [[ "${setting#*=}" =~ ^[1-9][0-9]*$ ]]; then
+    echo "run.sh: ${setting%%=*} must be a whole number"
+    exit 1
+  fi
+done
 
 if [ ! -f "$table" ]; then
   echo "run.sh: $table is missing"
@@ -26,6 +29,22 @@ fi
 mkdir -p "$out"
 results=$out/results.tsv
 : > "$results"
+
+# A copy of rtl/ with the repository's dv/, tools/ and Makefile beside it.
+make_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl "$1/rtl"
+  ln -s "$repo/dv" "$repo/tools" "$repo/Makefile" "$1/"
+}
+
+# An empty test list builds the harness and runs nothing.
+build_harness() {
+  echo '# build only' > "$1/out.list"
+  make -s --no-print-directory -C "$1" top-results TEST_LIST=out.list BUILD=out JOBS="$2" \
+    > "$1/build.log" 2>&1
+  [ ! -e "$1/out/top/results/harness.result" ] && [ -x "$1/out/top/obj/Vbss_top" ]
+}
 
 # A failing test kills the mutant. A copy that does not build or a run that
 # reaches the wall-clock limit kills nothing.
@@ -45,13 +64,7 @@ run_test() {
       echo KILLED
     fi
   else
-    # An empty test list builds the harness and runs nothing.
-    echo '# build only' > "$copy/out.list"
-    make -s --no-print-directory -C "$copy" top-results TEST_LIST=out.list BUILD=out > "$copy/build.log" 2>&1
-    if [ -e "$copy/out/top/results/harness.result" ] || [ ! -x "$copy/out/top/obj/Vbss_top" ]; then
-      echo NO_BUILD
-      return
-    fi
+    build_harness "$copy" 2 || { echo NO_BUILD; return; }
     timeout "$wall" "$copy/out/top/obj/Vbss_top" "+test=${test%%:*}" "+seed=${test##*:}" \
       > "$copy/run.log" 2>&1 < /dev/null
     status=$?
@@ -65,18 +78,14 @@ run_test() {
   fi
 }
 
-while IFS=$'\t' read -r id file line old new unit logic test waiver; do
-  [ "$id" = id ] && continue
-  [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
-
-  # COPY AND MUTATE
-  # The fault goes on the line that still holds the old text, nearest to the
-  # recorded number, so edits above it do not lose the row.
-  copy=$out/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl "$copy/rtl"
-  ln -s "$repo/dv" "$repo/tools" "$repo/Makefile" "$copy/"
+# COPY, MUTATE AND RUN
+# The fault goes on the line that still holds the old text, nearest to the
+# recorded number, so edits above it do not lose the row. The row's result
+# line is left in its copy as row.tsv.
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 unit=$6 test=$7 waiver=$8
+  local copy=$out/$id found status
+  make_copy "$copy"
   found=$(OLD=$old awk -v line="$line" '
     { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
     text == ENVIRON["OLD"] { distance = FNR > line ? FNR - line : line - FNR
@@ -95,10 +104,42 @@ while IFS=$'\t' read -r id file line old new unit logic test waiver; do
   if [ "$status" != KILLED ] && [ "$waiver" != "-" ]; then
     status="$status (waived: $waiver)"
   fi
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file:${found:-$line}" "$test" "$status" | tee -a "$results"
-done < "$table"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file:${found:-$line}" "$test" "$status" \
+    | tee "$copy/row.tsv"
+}
+
+# ROWS
+# Up to MUTANT_JOBS rows run at once. Rows with a top-level test start first,
+# because each builds the whole harness and runs longest.
+wanted=" $* "
+is_selected() {
+  [ "$1" != id ] && { [ "$wanted" = "  " ] || [[ "$wanted" == *" $1 "* ]]; }
+}
+
+for pass in top unit; do
+  while IFS=$'\t' read -r id file line old new unit logic test waiver; do
+    is_selected "$id" || continue
+    if [[ "$test" == */* ]]; then kind=unit; else kind=top; fi
+    [ "$kind" = "$pass" ] || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    run_row "$id" "$file" "$line" "$old" "$new" "$unit" "$test" "$waiver" < /dev/null &
+  done < "$table"
+done
+wait
 
 # SUMMARY
+# Rows are gathered in table order. A row that left no result line fails.
+while IFS=$'\t' read -r id _; do
+  is_selected "$id" || continue
+  if [ -s "$out/$id/row.tsv" ]; then
+    cat "$out/$id/row.tsv"
+  else
+    printf '%s\t-\t-\t-\tNO_RESULT\n' "$id"
+  fi
+done < "$table" > "$results"
+
 awk -F'\t' '
   { rows++ }
   $5 == "KILLED" { killed++ }
