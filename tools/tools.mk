@@ -7,8 +7,11 @@ sim_sv_build = $(SIM_SV) --lint-only -f $(1) $(2) --top $(3)
 
 # SIMULATOR, C++ HARNESS
 # $(call sim_cpp,FILE_LIST,TOP,SOURCES,OBJECT_DIR,BINARY_NAME,CFLAGS)
+# SIM_CPP_CACHE names a compiler cache (ccache) for the harness objects, which
+# the generated makefile takes as OBJCACHE.
 SIM_CPP := poppy verilate
-sim_cpp = $(SIM_CPP) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
+SIM_CPP_CACHE ?=
+sim_cpp = $(if $(SIM_CPP_CACHE),OBJCACHE=$(SIM_CPP_CACHE) )$(SIM_CPP) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
 	--top-module $(2) -f $(1) $(3) -CFLAGS "$(6)" -Mdir $(4) -o $(5)
 
 # SYNTHESIS READ-IN CHECK
