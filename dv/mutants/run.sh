@@ -30,6 +30,16 @@ mkdir -p "$out"
 results=$out/results.tsv
 : > "$results"
 
+# HARNESS CACHE
+# Top-level rows compile the same C++ testbench, so they share a compiler
+# cache. Paths under the repository are hashed relative to the build folder,
+# which is alike in every copy.
+cache=
+if command -v ccache > /dev/null; then
+  cache=ccache
+  export CCACHE_DIR=$(cd "$out" && pwd -P)/ccache CCACHE_BASEDIR=$(pwd -P)
+fi
+
 # A copy of rtl/ with the repository's dv/, tools/ and Makefile beside it.
 make_copy() {
   rm -rf "$1"
@@ -42,7 +52,7 @@ make_copy() {
 build_harness() {
   echo '# build only' > "$1/out.list"
   make -s --no-print-directory -C "$1" top-results TEST_LIST=out.list BUILD=out JOBS="$2" \
-    > "$1/build.log" 2>&1
+    SIM_CPP_CACHE="$cache" > "$1/build.log" 2>&1
   [ ! -e "$1/out/top/results/harness.result" ] && [ -x "$1/out/top/obj/Vbss_top" ]
 }
 
@@ -109,14 +119,29 @@ run_row() {
 }
 
 # ROWS
-# Up to MUTANT_JOBS rows run at once. Rows with a top-level test start first,
-# because each builds the whole harness and runs longest.
+# Up to MUTANT_JOBS rows run at once. The unchanged design is built first, in
+# the background, so that the top-level rows find its objects in the cache.
+# Unit rows run meanwhile, and the top-level rows follow.
 wanted=" $* "
 is_selected() {
   [ "$1" != id ] && { [ "$wanted" = "  " ] || [[ "$wanted" == *" $1 "* ]]; }
 }
 
-for pass in top unit; do
+top_rows=0
+while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+  is_selected "$id" && [[ "$test" != */* ]] && top_rows=$((top_rows + 1))
+done < "$table"
+
+base=
+if [ -n "$cache" ] && [ "$top_rows" -gt 0 ]; then
+  { make_copy "$out/base"
+    build_harness "$out/base" "$jobs" || echo "run.sh: the unchanged design did not build (see $out/base/build.log)"
+  } < /dev/null &
+  base=$!
+fi
+
+for pass in unit top; do
+  [ "$pass" = top ] && [ -n "$base" ] && wait "$base"
   while IFS=$'\t' read -r id file line old new unit logic test waiver; do
     is_selected "$id" || continue
     if [[ "$test" == */* ]]; then kind=unit; else kind=top; fi
