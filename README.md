@@ -51,7 +51,11 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, followed by `make coverage`, `make formal` and `make mutants`. A full `.ci/run` on a clean clone of this design, with all six targets, took 45 minutes on an 8-core machine. Other targets:
+This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine.
+
+Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 1,500 s. The `prove` task of `bss_bw_regulator` took 535 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
+
+Other targets:
 
 | target | what it does |
 |---|---|
