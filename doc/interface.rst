@@ -528,7 +528,7 @@ The error log is a FIFO of 16 entries. One error is logged per cycle. When sever
 ===== ====================== ====================================== ============================= ============
 cause name                   raised when                            SOURCE                        line address
 ===== ====================== ====================================== ============================= ============
-1     SIDEBAND_ST_RANGE      TPH mode, TPH = 1, ST >= 1024          RID                           the line's
+1     SIDEBAND_ST_RANGE      unscoped TPH line, TPH = 1, ST >= 1024 RID                           the line's
 2     SIDEBAND_NO_TPH        TPH = 0 with PH or ST nonzero          RID                           the line's
 3     RESERVED_ACTION        tag entry action 3                     RID                           the line's
 4     SLICE_RSP_IDLE         response with nothing outstanding      [3:0] slice, [14:8] tag       0
