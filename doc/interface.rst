@@ -164,9 +164,9 @@ The ST checks of the TPH mode apply only to lines whose steering mode is TPH. In
 Scope errors
 ~~~~~~~~~~~~
 
-A guest can send bad steering tags at line rate, so SCOPE_RANGE errors are filtered before the error log. ``SCOPE_ERROR`` holds one sticky bit per scope. A SCOPE_RANGE error of scope s is offered to the error log only while bit s is 0, and the offer sets bit s. Software clears bit s by writing 1 to it. A SCOPE_RANGE error that is offered and then finds the log full, or loses to an error of a lower source in its cycle, counts in LOST as any error does, and bit s is set all the same. ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE error of scope s, offered or not, and stops at 0xFFFFFFFF.
+A guest can send bad steering tags at line rate, so SCOPE_RANGE errors are filtered before the error log. ``SCOPE_ERROR`` holds one sticky bit per scope. A SCOPE_RANGE error of scope s is offered to the error log only while bit s is 0, and every SCOPE_RANGE error of scope s, offered or not, sets bit s. Software clears bit s by writing 1 to it. A SCOPE_RANGE error that is offered and then finds the log full, or loses to an error of a lower source in its cycle, counts in LOST as any error does, and bit s is set all the same. ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE error of scope s, offered or not, and stops at 0xFFFFFFFF.
 
-A line with entry cycle h (see Ingress arbitration) and a SCOPE_RANGE error of scope s is offered to the log in cycle h+4 exactly when bit s stood at 0 at the end of cycle h+3, and bit s is set at the end of cycle h+4. A ``SCOPE_ERROR`` write whose access phase is in cycle a clears its bits at the end of cycle a, except a bit that a line sets in cycle a, which stays set. So a line with entry cycle a-3 or later sees the clear. A read of ``SCOPE_ERROR`` shows a line's set no later than 12 cycles after the line's entry cycle and a clear from the next transfer on. A read within those 12 cycles may see the set or not. ``SCOPE_ERROR_COUNT`` follows the timing of ``THROTTLE_COUNT`` (see Counters), with the line's decision cycle as the event.
+A line with entry cycle h (see Ingress arbitration) and a SCOPE_RANGE error of scope s is offered to the log in cycle h+4 exactly when bit s stood at 0 at the end of cycle h+3, and bit s is set at the end of cycle h+4. A ``SCOPE_ERROR`` write whose access phase is in cycle a clears its bits at the end of cycle a, except a bit that a line sets in cycle a, which stays set. So a line with entry cycle a-3 or later sees the clear. Note that under back-to-back SCOPE_RANGE lines of one scope every clear loses to a set, so the log re-arms for that scope only after the first cycle without such a line, as it does for TAG_ECC_UNCORRECTABLE. A read of ``SCOPE_ERROR`` shows a line's set no later than 12 cycles after the line's entry cycle and a clear from the next transfer on. A read within those 12 cycles may see the set or not. ``SCOPE_ERROR_COUNT`` follows the timing of ``THROTTLE_COUNT`` (see Counters), with the line's decision cycle as the event.
 
 Where scopes meet
 ~~~~~~~~~~~~~~~~~
