@@ -40,6 +40,11 @@ module bss_regs
     input ecc_status_t cls_rgs_ecc_status,
     output logic [1:0] rgs_cls_ecc_clear,  // [0] CORRECTED, [1] UNCORRECTABLE
 
+    // SCOPES
+    input  logic         [NUM_SCOPES-1:0] cls_rgs_scope_error,
+    output logic         [NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
+    input  scope_event_t                  cls_rgs_scope_count,
+
     // COUNTER EVENTS
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_stash,
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_nack_fallback,
@@ -77,6 +82,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordErrlogAddrHi = 5'h0B;
   localparam logic [WordW-1:0] WordErrlogPop = 5'h0C;
   localparam logic [WordW-1:0] WordErrlogTag = 5'h0D;
+  localparam logic [WordW-1:0] WordScopeError = 5'h0E;
   localparam logic [WordW-1:0] WordEccStatus = 5'h18;
   localparam logic [WordW-1:0] WordEccCorrected = 5'h19;
   localparam logic [WordW-1:0] WordEccUncorrectable = 5'h1A;
@@ -84,7 +90,7 @@ module bss_regs
   localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0300;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0400;
 
   // FIELDS
   localparam int IrqErrlogBit = 0;
@@ -110,7 +116,7 @@ module bss_regs
 
   // Reserved bits of the TCAM words, cleared on read
   localparam logic [APB_DATA_W-1:0] TcamHighWordMask = 32'h0000_FFFF;
-  localparam logic [APB_DATA_W-1:0] TcamCtrlMask = 32'h8000_03FF;
+  localparam logic [APB_DATA_W-1:0] TcamCtrlMask = 32'h81F3_03FF;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -135,7 +141,9 @@ module bss_regs
     TARGET_ECC_UNCORRECTABLE,
     TARGET_ECC_INJECT_LO,
     TARGET_ECC_INJECT_HI,
-    TARGET_THROTTLE_COUNT
+    TARGET_THROTTLE_COUNT,
+    TARGET_SCOPE_ERROR,
+    TARGET_SCOPE_ERROR_COUNT
   } target_e;
 
   // Where the access phase takes PRDATA from
@@ -145,6 +153,7 @@ module bss_regs
     READ_BANK,
     READ_COUNTER,
     READ_THROTTLE,
+    READ_SCOPE_COUNT,
     READ_TCAM,
     READ_TAG
   } read_source_e;
@@ -174,6 +183,8 @@ module bss_regs
   logic [APB_DATA_W-1:0] counter_read_data;
   logic [APB_DATA_W-1:0] throttle_read_data;
   logic throttle_clear;
+  logic [APB_DATA_W-1:0] scope_count_read_data;
+  logic scope_count_clear;
   logic shadow_bank;
   logic [NUM_PARTITIONS-1:0] regulator_empty_q;
 
@@ -220,8 +231,8 @@ module bss_regs
     case (control_word)
       WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
       WordOldInflight, WordRegulatorEmpty, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
-      WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordEccStatus, WordEccCorrected,
-      WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
+      WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordScopeError, WordEccStatus,
+      WordEccCorrected, WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
       control_mapped = 1'b1;
       default: control_mapped = 1'b0;
     endcase
@@ -250,10 +261,14 @@ module bss_regs
       end else if (apb_paddr[15:8] == 8'h03) begin
         // 0x300 regulators, 0x380 their active copies
         region = apb_paddr[7] ? REGION_ACTIVE : REGION_SHADOW;
-      end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A) begin
+      end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A
+                   || apb_paddr[15:7] == 9'h00C) begin
         region = REGION_COUNTER;
       end else if (apb_paddr[15:9] == 7'h04) begin
         region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
+      end else if (apb_paddr[15:10] == 6'h03) begin
+        // 0xC00 scopes, 0xE00 their active copies
+        region = apb_paddr[9] ? REGION_ACTIVE : REGION_SHADOW;
       end else if (tcam_address) begin
         region = REGION_TCAM;
       end else if (tag_address) begin
@@ -276,6 +291,8 @@ module bss_regs
     if (apb_pwrite && !setup_error) begin
       if (region == REGION_SHADOW) begin
         setup_target = TARGET_BANK;
+      end else if (region == REGION_COUNTER && apb_paddr[9]) begin
+        setup_target = TARGET_SCOPE_ERROR_COUNT;
       end else if (region == REGION_COUNTER && apb_paddr[8]) begin
         setup_target = TARGET_THROTTLE_COUNT;
       end else if (region == REGION_CONTROL) begin
@@ -285,6 +302,7 @@ module bss_regs
           WordIrqEnable: setup_target = TARGET_IRQ_ENABLE;
           WordErrlogStatus: setup_target = TARGET_ERRLOG_STATUS;
           WordErrlogPop: setup_target = TARGET_ERRLOG_POP;
+          WordScopeError: setup_target = TARGET_SCOPE_ERROR;
           WordEccStatus: setup_target = TARGET_ECC_STATUS;
           WordEccCorrected: setup_target = TARGET_ECC_CORRECTED;
           WordEccUncorrectable: setup_target = TARGET_ECC_UNCORRECTABLE;
@@ -350,7 +368,13 @@ module bss_regs
       case (region)
         REGION_CONTROL: setup_read_source = READ_CONTROL;
         REGION_SHADOW, REGION_ACTIVE: setup_read_source = READ_BANK;
-        REGION_COUNTER: setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
+        REGION_COUNTER: begin
+          if (apb_paddr[9]) begin
+            setup_read_source = READ_SCOPE_COUNT;
+          end else begin
+            setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
+          end
+        end
         REGION_TCAM: setup_read_source = READ_TCAM;
         REGION_TAG: setup_read_source = READ_TAG;
         default: setup_read_source = READ_ZERO;
@@ -365,7 +389,8 @@ module bss_regs
   // because their bank data is never returned.
   assign active_read = (apb_paddr[15:8] == 8'h02)
       || (apb_paddr[15:8] == 8'h03 && apb_paddr[7])
-      || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01);
+      || (apb_paddr[15:6] == 10'h001 && apb_paddr[5:4] == 2'b01)
+      || (apb_paddr[15:9] == 7'h07);
 
   always_comb begin
     bank_read_offset = apb_paddr;
@@ -375,6 +400,8 @@ module bss_regs
       bank_read_offset[7] = 1'b0;
     end else if (apb_paddr[15:6] == 10'h001) begin
       bank_read_offset[4] = 1'b0;
+    end else if (apb_paddr[15:9] == 7'h07) begin
+      bank_read_offset[9] = 1'b0;
     end
   end
 
@@ -421,6 +448,19 @@ module bss_regs
       .read_data       (throttle_read_data)
   );
 
+  assign scope_count_clear = complete && target_q == TARGET_SCOPE_ERROR_COUNT;
+
+  bss_regs_scope_count u_scope_count (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cls_rgs_scope_count(cls_rgs_scope_count),
+      .clear_valid        (scope_count_clear),
+      .clear_scope        (offset_q[6:2]),
+      .read_capture       (capture),
+      .read_scope         (apb_paddr[6:2]),
+      .read_data          (scope_count_read_data)
+  );
+
   // REGULATOR STATUS
   // Registered once more on its way in from classify. With the sample taken
   // in the setup cycle the read is at most three cycles old, as allowed.
@@ -456,8 +496,9 @@ module bss_regs
       .count      (ecc_uncorrectable_count)
   );
 
-  // ECC STATUS CLEAR
+  // W1C PULSES
   assign rgs_cls_ecc_clear = (complete && target_q == TARGET_ECC_STATUS) ? apb_pwdata[1:0] : '0;
+  assign rgs_cls_scope_error_clear = (complete && target_q == TARGET_SCOPE_ERROR) ? apb_pwdata : '0;
 
   // INJECTION MASK
   // The mask clears when the tag-table write that carries it is issued. A
@@ -501,7 +542,9 @@ module bss_regs
       WordErrlogInfo: begin
         control_rdata[InfoValidBit] = evt_rgs_head.valid;
         control_rdata[InfoCauseLsb+:4] = evt_rgs_head.cause;
-        control_rdata[InfoScopeLsb+:SCOPE_W] = evt_rgs_head.scope;
+        if (evt_rgs_head.cause == ERR_SIDEBAND_SCOPE_RANGE) begin
+          control_rdata[InfoScopeLsb+:SCOPE_W] = evt_rgs_head.scope;
+        end
         control_rdata[InfoPortBit+:PORT_W] = evt_rgs_head.port;
         control_rdata[15:0] = evt_rgs_head.source;
       end
@@ -514,6 +557,7 @@ module bss_regs
           control_rdata[TagBankBit] = evt_rgs_head.tag.bank;
         end
       end
+      WordScopeError: control_rdata = cls_rgs_scope_error;
       WordEccStatus: begin
         control_rdata[0] = cls_rgs_ecc_status.corrected;
         control_rdata[1] = cls_rgs_ecc_status.uncorrectable;
@@ -594,6 +638,7 @@ module bss_regs
       READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
       READ_THROTTLE: apb_prdata = throttle_read_data;
+      READ_SCOPE_COUNT: apb_prdata = scope_count_read_data;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_uncorrectable ? '0 : cls_rgs_tag_rdata;
       default: apb_prdata = '0;
