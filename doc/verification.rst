@@ -123,9 +123,9 @@ Scopes
 
 The 32 scope entries of each bank and the CLASS and SCOPE fields of ``RULE_CTRL`` are held with the other shadow words, so they follow APB writes, the lock and commits, and the ``ACTIVE_SCOPE_*`` registers read the active bank. A test sets them in the ``Bank`` that it loads, with ``set_scope`` and ``set_rule_class``. The model finds a line's scope from its RID and PASID in its epoch's bank when the line is accepted, and the scope then gives the steering mode, the scoped TPH index with its size check, and the rules that apply. Windows and every other table stay shared by the bank's scopes.
 
-A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3, and the offer sets the bit at the end of h+4, winning over a clear in that cycle. Only offers set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
+A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3. Every SCOPE_RANGE line sets the bit at the end of h+4, offered or not, and the set wins over a clear in that cycle. Only these lines set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
 
-- A bit of ``SCOPE_ERROR`` is 1 when an offer after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no such offer can be, and either otherwise. A clear shows from the next transfer on.
+- A bit of ``SCOPE_ERROR`` is 1 when a set after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no such set can be, and either otherwise. A clear shows from the next transfer on.
 - ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE line of scope s in its decision cycle, with the show lag and clear window of ``THROTTLE_COUNT``. An event in the 8 cycles up to a clearing write may count before or after it.
 - ``ERRLOG_INFO.SCOPE`` must name the line's scope for cause 10 and read 0 for every other cause.
 

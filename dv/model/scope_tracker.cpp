@@ -21,7 +21,7 @@ void ScopeTracker::line(uint64_t serial, int scope, uint64_t early, uint64_t lat
   Filter& filter = filters_[scope];
   bool settled = late == early;
   pending_.push_back(Pending{serial, scope, early, late, settled, error});
-  filter.sets.push_back(Set{serial, early, late, Tri::kMaybe, false});
+  filter.sets.push_back(Set{serial, early, late, false});
   filter.counts.push_back(CountEvent{serial, early, late});
 }
 
@@ -49,8 +49,7 @@ void ScopeTracker::bits_clear(uint64_t cycle, uint32_t mask) {
     // A set certainly before the clear no longer shows
     filter.sets.erase(std::remove_if(filter.sets.begin(), filter.sets.end(),
                                      [cycle](const Set& set) {
-                                       return set.resolved && set.late != kLateUnknown &&
-                                              set.late + kOfferLag < cycle;
+                                       return set.late != kLateUnknown && set.late + kOfferLag < cycle;
                                      }),
                       filter.sets.end());
   }
@@ -103,7 +102,7 @@ ScopeTracker::Resolved ScopeTracker::resolve(Filter& filter, const Pending& pend
       bool offered = !seen.bit;
       World updated;
       expand(filter, seen, entry + kOfferLag, &updated);
-      if (offered) updated.bit = true;
+      updated.bit = true;
       checked.emplace_back(updated, offered);
     }
   }
@@ -129,15 +128,8 @@ ScopeTracker::Resolved ScopeTracker::resolve(Filter& filter, const Pending& pend
   close_group_if_settled(filter);
   prune(filter);
 
-  // The line's set, for reads of SCOPE_ERROR
-  for (Set& set : filter.sets) {
-    if (set.serial != pending.serial) continue;
-    set.state = outcome;
-    set.resolved = true;
-  }
-  filter.sets.erase(std::remove_if(filter.sets.begin(), filter.sets.end(),
-                                   [](const Set& set) { return set.resolved && set.state == Tri::kNo; }),
-                    filter.sets.end());
+  for (Set& set : filter.sets)
+    if (set.serial == pending.serial) set.resolved = true;
   if (outcome != Tri::kNo) offered_++;
   if (outcome != Tri::kYes) filtered_++;
   return resolved;
@@ -178,6 +170,20 @@ std::vector<ScopeTracker::Resolved> ScopeTracker::advance(uint64_t cycle) {
     resolved.push_back(resolve(filters_[pending.scope], pending));
   }
 
+  // A set that every later read shows makes the earlier ones redundant
+  for (Filter& filter : filters_) {
+    size_t latest = SIZE_MAX;
+    for (size_t i = 0; i < filter.sets.size(); i++) {
+      const Set& set = filter.sets[i];
+      if (set.late != kLateUnknown && set.late + kShowLag <= cycle) latest = i;
+    }
+    if (latest == SIZE_MAX || latest == 0) continue;
+    std::vector<Set> kept;
+    for (size_t i = 0; i < filter.sets.size(); i++)
+      if (i >= latest || filter.sets[i].late == kLateUnknown) kept.push_back(filter.sets[i]);
+    filter.sets.swap(kept);
+  }
+
   // Count events that no later clear can move fold into the base count
   for (Filter& filter : filters_) {
     auto folded = [&](const CountEvent& event) {
@@ -205,11 +211,8 @@ Tri ScopeTracker::bit(int scope, uint64_t cycle) const {
   int64_t clear = filter.last_clear < int64_t(cycle) ? filter.last_clear : -1;
   bool certain = false, possible = false;
   for (const Set& set : filter.sets) {
-    if (set.resolved && set.state == Tri::kNo) continue;
     bool known = set.late != kLateUnknown;
-    if (set.resolved && set.state == Tri::kYes && known && int64_t(set.early + kOfferLag) >= clear &&
-        set.late + kShowLag <= cycle)
-      certain = true;
+    if (known && int64_t(set.early + kOfferLag) >= clear && set.late + kShowLag <= cycle) certain = true;
     if ((!known || int64_t(set.late + kOfferLag) >= clear) && set.early <= cycle) possible = true;
   }
   return certain ? Tri::kYes : possible ? Tri::kMaybe : Tri::kNo;

@@ -12,8 +12,8 @@ namespace bss {
 // SCOPE_ERROR, its log filter and SCOPE_ERROR_COUNT, as seen from the ports.
 //
 // A SCOPE_RANGE line is offered to the log when the bit of its scope stood at 0 at the end of h + 3, for entry
-// cycle h, and the offer sets the bit at the end of h + 4, winning over a clear in that cycle. Clears come only
-// from APB writes at known cycles, so the filter is exact for a known entry cycle. A line held for a full tracker
+// cycle h, and every such line sets the bit at the end of h + 4, offered or not, winning over a clear in that
+// cycle. Clears come only from APB writes at known cycles, so the filter is exact for a known entry cycle. A line held for a full tracker
 // is resolved once its entry window is final, over every entry cycle in it, and the entries whose outcome
 // differs between those cycles form a group with a count range, as the ECC log filter does.
 class ScopeTracker {
@@ -64,12 +64,11 @@ class ScopeTracker {
     size_t error;
   };
 
-  // A line that may have set its bit
+  // A line's set of its bit, within its entry window plus four
   struct Set {
     uint64_t serial;
     uint64_t early;
     uint64_t late;
-    Tri state;
     bool resolved;
   };
 
