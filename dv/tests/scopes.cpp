@@ -652,6 +652,7 @@ void commit_race(Bench& bench, Watch& watch, const Bank banks[2], const Route ro
     check(!commit.slverr && commit.cycle == t, "%s k %d: COMMIT in cycle %llu, planned %llu, PSLVERR %d", what, k,
           ull(commit.cycle), ull(t), commit.slverr);
     t = commit.cycle;
+    step_to(bench, h + 1);
     settle(bench);
     bench.wait_unlocked();
     for (int beat = 0; beat < 4; beat++) {
@@ -1092,11 +1093,12 @@ BSS_TEST(scope_error_timing) {
       settle(bench);
       expected_count++;
 
-      // Offered when the bit stood 0 at the end of h + 3; the offer sets it at the end of h + 4, over a clear there
+      // Offered when the bit stood 0 at the end of h + 3. The line sets it at the end of h + 4, offered or not,
+      // and the set wins over a clear in that cycle.
       uint64_t h = history(bench, line.serial).accept_cycle;
       int64_t a = int64_t(clear.cycle);
       bool zero_at_check = !bit || a <= int64_t(h) + 3;
-      bool after = zero_at_check && a <= int64_t(h) + 4;
+      bool after = a <= int64_t(h) + 4;
       std::vector<ErrlogEntry> logged = pop_all(bench);
       char what[96];
       std::snprintf(what, sizeof(what), "bit %d before, clear at h%+lld", set_before, (long long)(a - int64_t(h)));
