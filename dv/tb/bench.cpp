@@ -428,6 +428,8 @@ void Bench::check_counters() {
     read(reg::fallback_count(p));
     read(reg::throttle_count(p));
   }
+  for (int s = 0; s < kScopes; s++) read(reg::scope_error_count(s));
+  read(reg::kScopeError);
   read(reg::kRegulatorEmpty);
   read(reg::kEccCorrected);
   read(reg::kEccUncorrectable);
