@@ -129,6 +129,8 @@ A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its 
 - ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE line of scope s in its decision cycle, with the show lag and clear window of ``THROTTLE_COUNT``. An event in the 8 cycles up to a clearing write may count before or after it.
 - ``ERRLOG_INFO.SCOPE`` must name the line's scope for cause 10 and read 0 for every other cause.
 
+The ``scope_`` tests also expect their results from their own reading of the specification. Each tag index that a test can reach holds a stash entry with a slice and partition of its own, so a line's landing names the index it found, and the tests count the log entries, ``SCOPE_ERROR`` bits and ``SCOPE_ERROR_COUNT`` values that their lines must give. The cover points for scopes (``scope_steer_<mode>``, ``scope_range_offered``, ``scope_range_filtered``, ``rule_skipped_by_class`` and ``rule_class_<class>_hit``) are listed under Coverage.
+
 Scoreboard
 ----------
 
@@ -234,6 +236,7 @@ random_dual               random streams on both ports, commits, NACKs, regulato
 scope_rule_classes        R34: scoped lines skip UNSCOPED, class-3 and other scopes' rules, ALL hits all   Scopes
 scope_error_filter        R35: bad STs of one scope at line rate and a slice error, one entry, exact count Scope errors
 scope_error_timing        a bad line against a SCOPE_ERROR clear from h-2 to h+7, the bit set or clear     Scope errors
+scope_error_log_full      an offer to a full log counts in LOST and sets the bit, held back until cleared  Scope errors
 scope_tag_size            ST at TAG_SIZE-1 and TAG_SIZE, TAG_SIZE 0, 1024, 1025 and 2047, wrap past 1023   Tag index
 scope_overlap             overlapping entries, the lowest valid match, invalid lower entries skipped       Scopes, Where scopes meet
 scope_masks               one VF by RID, VFs by an RID mask, PASID tenants under one RID, PASID masks      Scopes

@@ -405,7 +405,6 @@ BSS_TEST(scope_tag_size) {
     const Case& c = cases[i];
     expect_route(bench, watch, sent[i], c.tag < 0 ? kMemory : route_of(c.tag), c.what);
     int scope = int(c.rid - rid[0]);
-    bool scoped = c.rid != host;
     if (c.cause == kCauseScopeRange) {
       counts[size_t(scope)]++;
       if (!((bits >> scope) & 1)) {
@@ -421,7 +420,6 @@ BSS_TEST(scope_tag_size) {
       check(found, "%s: no entry of cause %d with scope 0 for line 0x%llx", c.what, c.cause,
             ull(sent[i].line_addr));
     }
-    (void)scoped;
   }
   check(logged.size() == expected_entries, "%zu error log entries, expected %zu", logged.size(), expected_entries);
   expect_scope_bits(bench, bits, "TAG_SIZE edges");
@@ -1115,4 +1113,60 @@ BSS_TEST(scope_error_timing) {
   counts[scope] = expected_count;
   expect_scope_counts(bench, counts, "timing");
   verdict("scope_error_timing");
+}
+
+// An offer that finds the log full counts in LOST and still sets the bit
+BSS_TEST(scope_error_log_full) {
+  begin(bench, "scope_error_log_full", 200000);
+  bench.start();
+  Watch watch(bench);
+  LineSource lines(4200);
+  const uint16_t guest = 0x0C0D;
+  const int scope = 13;
+  Bank bank = steering_bank();
+  rid_scope(bank, scope, kSteerTph, 0, 8, guest);
+  bench.configure(bank);
+
+  // Sixteen NO_TPH entries fill the log
+  std::vector<Sent> fill;
+  for (int i = 0; i < kErrlogDepth; i++) {
+    BurstRequest burst = scoped_burst(7, lines.take(), kHostRid, 0, 1);
+    burst.user.tph = false;
+    fill.push_back(send_burst(bench, bench.port(), burst));
+  }
+  settle(bench);
+  check((bench.read(reg::kErrlogStatus) & 0x1F) == uint32_t(kErrlogDepth), "log not full after 16 NO_TPH lines");
+
+  Sent lost_line = send(bench, lines, guest, 0, 8);
+  Sent filtered = send(bench, lines, guest, 0, 9);
+  settle(bench);
+  uint32_t status = bench.read(reg::kErrlogStatus);
+  check((status >> 16) == 1 && (status & 0x1F) == uint32_t(kErrlogDepth),
+        "ERRLOG_STATUS 0x%08x, expected LOST 1 and LEVEL 16 after an offer to a full log and a filtered line", status);
+  expect_scope_bits(bench, 1u << scope, "offer lost to a full log");
+  std::vector<uint32_t> counts(kScopes, 0);
+  counts[scope] = 2;
+  expect_scope_counts(bench, counts, "offer lost to a full log");
+  expect_route(bench, watch, lost_line, kMemory, "lost offer");
+  expect_route(bench, watch, filtered, kMemory, "filtered line");
+
+  // Room again, but the bit still holds the scope back until it is cleared
+  std::vector<ErrlogEntry> logged = pop_all(bench);
+  check(count_cause(logged, kCauseNoTph) == kErrlogDepth && logged.size() == size_t(kErrlogDepth),
+        "%zu entries popped, %d of cause NO_TPH, expected 16 of them", logged.size(), count_cause(logged, kCauseNoTph));
+  bench.errlog_lost();
+  Sent held_back = send(bench, lines, guest, 0, 10);
+  settle(bench);
+  check(bench.read(reg::kErrlogStatus) == 0, "a line of scope %d was logged while its bit was set", scope);
+  expect_route(bench, watch, held_back, kMemory, "line held back by the bit");
+  bench.write(reg::kScopeError, 1u << scope);
+  bench.step(8);
+  Sent logged_line = send(bench, lines, guest, 0, 11);
+  settle(bench);
+  logged = pop_all(bench);
+  expect_scope_entry(logged, scope, logged_line, "after the clear");
+  check(logged.size() == 1, "%zu entries after the clear, expected one", logged.size());
+  counts[scope] = 4;
+  expect_scope_counts(bench, counts, "after the clear");
+  verdict("scope_error_log_full");
 }
