@@ -116,18 +116,6 @@ Classify takes the flags only for a line that uses an entry (a valid TPH tag, a 
 
 ``ECC_STATUS`` is held in classify. Lookups update it at the end of C4, and APB reads at the end of their data cycle with the shadow bank of the access. The log check of a line reads the UNCORRECTABLE flag of the status register in its own C4, which already holds the update of the line before it. The flag alone decides, whatever bank and index it holds, so back-to-back lines need no bypass and only the first uncorrectable line after a clear is logged. When an APB read and a lookup find errors of one kind in the same cycle, the lookup's bank and index are kept. A new error in the cycle of a W1C clear leaves its flag set.
 
-Scopes
-------
-
-A scope gives one tenant of a device its own steering mode, its own rules and its own range of tag entries. The 32 scope entries are flop tables banked with the rest, so a line finds its scope in its epoch's bank and the pipeline keeps its eight cycles and one line per cycle.
-
-- C1. ``bss_scope_match`` compares the line's RID and PASID with the 32 entries beside the TCAM compare and keeps the lowest valid match. Each rule's class and scope number come from the TCAM's flops, so their decode is ready early and only an AND-OR with the match is on the late path. The TCAM ANDs the resulting applicability into its match vector ahead of the group encode, so a rule that does not apply is skipped like an invalid one and every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
-- C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
-- C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
-- C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
-
-A SCOPE_RANGE line goes to memory as any malformed sideband line does. It takes no credit and no token and counts in no partition counter. With every scope invalid and every rule at its reset class, each line is unscoped and is decided exactly as before.
-
 Bandwidth regulators
 --------------------
 
@@ -136,6 +124,18 @@ Bandwidth regulators
 The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle. The ingress arbiter drives ``next_bank`` from registers with the epoch of the oldest held line, or else the active bank. That is the epoch of the line in C1 in the next cycle, or of the oldest line still held then, or of a line accepted in this cycle, so the registered copy stands in for all of them and neither the C1 line nor the holding registers, which arrive late from ingress, reach the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
 
 The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
+
+Scopes
+------
+
+A scope gives one tenant of a device its own steering mode, its own rules and its own range of tag entries. The 32 scope entries are flop tables banked with the rest, so a line finds its scope in its epoch's bank and the pipeline keeps its eight cycles and one line per cycle.
+
+- C1. ``bss_scope_match`` finds the line's scope beside the TCAM compare, and the TCAM ANDs each rule's applicability into its hit vector ahead of the group encode (see Scope match). A rule that does not apply is skipped like an invalid one, so every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
+- C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
+- C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
+- C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
+
+A SCOPE_RANGE line goes to memory as any malformed sideband line does. It takes no credit and no token and counts in no partition counter. With every scope invalid and every rule at its reset class, each line is unscoped and is decided exactly as before.
 
 Scope match
 -----------
