@@ -476,6 +476,17 @@ BSS_TEST(scope_overlap) {
   settle(bench);
   expect_route(bench, watch, f, revived, "RID 0x0420 takes entry 1 once it is valid");
   expect_route(bench, watch, g, group, "RID 0x0410 still takes scope 2");
+
+  // Scope 2 in RULE mode: the SCOPE rules of the shadowed entry 5 play no part
+  bank.set_scope(2, true, kSteerRule, 300, 64, 0x0400, 0xFF00, 0, 0);
+  rule_on_awid(bank, 0, 0x50, 405, kClassScope, 5);
+  rule_on_awid(bank, 1, 0x51, 305, kClassScope, 2);
+  bench.configure(bank);
+  Sent shadowed_rule = send(bench, lines, 0x0410, 0, 5, 0x50);
+  Sent own_rule = send(bench, lines, 0x0410, 0, 5, 0x51);
+  settle(bench);
+  expect_route(bench, watch, shadowed_rule, kMemory, "RID 0x0410 skips the SCOPE rule of entry 5");
+  expect_route(bench, watch, own_rule, group, "RID 0x0410 hits the SCOPE rule of scope 2");
   verdict("scope_overlap");
 }
 
