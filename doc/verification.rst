@@ -237,6 +237,7 @@ scope_rule_classes        R34: scoped lines skip UNSCOPED, class-3 and other sco
 scope_error_filter        R35: bad STs of one scope at line rate and a slice error, one entry, exact count Scope errors
 scope_error_timing        a bad line against a SCOPE_ERROR clear from h-2 to h+7, the bit set or clear     Scope errors
 scope_error_log_full      an offer to a full log counts in LOST and sets the bit, held back until cleared  Scope errors
+scope_error_held_lines    bad lines held behind a full tracker with a clear among them, the count exact    Scope errors
 scope_tag_size            ST at TAG_SIZE-1 and TAG_SIZE, TAG_SIZE 0, 1024, 1025 and 2047, wrap past 1023   Tag index
 scope_overlap             overlapping entries, the lowest valid match, invalid lower entries skipped       Scopes, Where scopes meet
 scope_masks               one VF by RID, VFs by an RID mask, PASID tenants under one RID, PASID masks      Scopes

@@ -1181,3 +1181,49 @@ BSS_TEST(scope_error_log_full) {
   expect_scope_counts(bench, counts, "after the clear");
   verdict("scope_error_log_full");
 }
+
+// SCOPE_RANGE lines held behind a full tracker, with a clear of their bit among them
+BSS_TEST(scope_error_held_lines) {
+  begin(bench, "scope_error_held_lines", 300000);
+  bench.start();
+  Watch watch(bench);
+  LineSource lines(4300);
+  const uint16_t guest = 0x0C0E;
+  const int scope = 14;
+  const int bad_lines = 24;
+  Bank bank = steering_bank();
+  rid_scope(bank, scope, kSteerTph, 0, 4, guest);
+  bench.configure(bank);
+  bench.memory.config.write_latency = 400;
+  bench.memory.config.write_jitter = 0;
+
+  // Memory lines that fill the tracker, then bad lines that wait in the holding register
+  for (int burst = 0; burst < 9; burst++) {
+    uint64_t first = lines.take();
+    for (int beat = 1; beat < 16; beat++) lines.take();
+    send_burst(bench, bench.port(), scoped_burst(uint8_t(burst), first, kHostRid, 0, kMemoryTag, 16));
+  }
+  std::vector<Sent> bad;
+  for (int i = 0; i < bad_lines; i++) bad.push_back(send(bench, lines, guest, 0, uint16_t(4 + i), uint8_t(0x40 + i)));
+  bench.wait_until([&] { return bench.scoreboard.accepted_lines() >= 144 + bad_lines / 2; }, 20000,
+                   "half of the bad lines accepted");
+  // Lines that follow at line rate set the bit in every cycle, so the clear may be lost to them
+  bench.write(reg::kScopeError, 1u << scope);
+  settle(bench, 60000);
+
+  for (const Sent& line : bad) expect_route(bench, watch, line, kMemory, "held bad line");
+  std::vector<ErrlogEntry> logged = pop_all(bench);
+  int entries = count_cause(logged, kCauseScopeRange);
+  check(entries >= 1 && entries <= 2 && logged.size() == size_t(entries),
+        "%zu log entries, %d of them SCOPE_RANGE, expected one or two SCOPE_RANGE entries only", logged.size(), entries);
+  if (!logged.empty())
+    check(logged.front().line_addr == bad.front().line_addr, "first SCOPE_RANGE entry for line 0x%llx, expected 0x%llx",
+          ull(logged.front().line_addr), ull(bad.front().line_addr));
+  std::vector<uint32_t> counts(kScopes, 0);
+  counts[scope] = bad_lines;
+  expect_scope_counts(bench, counts, "held lines");
+  check(bench.model.scope_errors().open_checks() > 0, "no SCOPE_RANGE line was decided with an open entry window");
+  report().info("%d SCOPE_RANGE entries, %llu filter checks over an open entry window", entries,
+                ull(bench.model.scope_errors().open_checks()));
+  verdict("scope_error_held_lines");
+}
