@@ -131,6 +131,8 @@ A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its 
 
 The ``scope_`` tests also expect their results from their own reading of the specification. Each tag index that a test can reach holds a stash entry with a slice and partition of its own, so a line's landing names the index it found, and the tests count the log entries, ``SCOPE_ERROR`` bits and ``SCOPE_ERROR_COUNT`` values that their lines must give. The cover points for scopes (``scope_steer_<mode>``, ``scope_range_offered``, ``scope_range_filtered``, ``rule_skipped_by_class`` and ``rule_class_<class>_hit``) are listed under Coverage.
 
+Every ``scope_`` line of ``dv/tests/list.txt`` passes against the RTL with scopes, and seeds 2 and 3 of each ``scope_`` test pass as well, seed 3 on port 1. With a guest's bad lines at line rate, every cycle sets the bit, so a clear in that time is lost and the log stays closed to the scope until the stream pauses. ``scope_error_held_lines`` shows it with one entry for 24 lines and a clear among them.
+
 Scoreboard
 ----------
 
