@@ -123,11 +123,15 @@ Scopes
 
 The 32 scope entries of each bank and the CLASS and SCOPE fields of ``RULE_CTRL`` are held with the other shadow words, so they follow APB writes, the lock and commits, and the ``ACTIVE_SCOPE_*`` registers read the active bank. A test sets them in the ``Bank`` that it loads, with ``set_scope`` and ``set_rule_class``. The model finds a line's scope from its RID and PASID in its epoch's bank when the line is accepted, and the scope then gives the steering mode, the scoped TPH index with its size check, and the rules that apply. Windows and every other table stay shared by the bank's scopes.
 
-A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3, and the offer sets the bit at the end of h+4, winning over a clear in that cycle. Only offers set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
+A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3. Every SCOPE_RANGE line sets the bit at the end of h+4, offered or not, and the set wins over a clear in that cycle. Only these lines set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
 
-- A bit of ``SCOPE_ERROR`` is 1 when an offer after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no such offer can be, and either otherwise. A clear shows from the next transfer on.
+- A bit of ``SCOPE_ERROR`` is 1 when a set after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no such set can be, and either otherwise. A clear shows from the next transfer on.
 - ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE line of scope s in its decision cycle, with the show lag and clear window of ``THROTTLE_COUNT``. An event in the 8 cycles up to a clearing write may count before or after it.
 - ``ERRLOG_INFO.SCOPE`` must name the line's scope for cause 10 and read 0 for every other cause.
+
+The ``scope_`` tests also expect their results from their own reading of the specification. Each tag index that a test can reach holds a stash entry with a slice and partition of its own, so a line's landing names the index it found, and the tests count the log entries, ``SCOPE_ERROR`` bits and ``SCOPE_ERROR_COUNT`` values that their lines must give. The cover points for scopes (``scope_steer_<mode>``, ``scope_range_offered``, ``scope_range_filtered``, ``rule_skipped_by_class`` and ``rule_class_<class>_hit``) are listed under Coverage.
+
+Every ``scope_`` line of ``dv/tests/list.txt`` passes against the RTL with scopes, and seeds 2 and 3 of each ``scope_`` test pass as well, seed 3 on port 1. With a guest's bad lines at line rate, every cycle sets the bit, so a clear in that time is lost and the log stays closed to the scope until the stream pauses. ``scope_error_held_lines`` shows it with one entry for 24 lines and a clear among them.
 
 Scoreboard
 ----------
@@ -234,6 +238,8 @@ random_dual               random streams on both ports, commits, NACKs, regulato
 scope_rule_classes        R34: scoped lines skip UNSCOPED, class-3 and other scopes' rules, ALL hits all   Scopes
 scope_error_filter        R35: bad STs of one scope at line rate and a slice error, one entry, exact count Scope errors
 scope_error_timing        a bad line against a SCOPE_ERROR clear from h-2 to h+7, the bit set or clear     Scope errors
+scope_error_log_full      an offer to a full log counts in LOST and sets the bit, held back until cleared  Scope errors
+scope_error_held_lines    bad lines held behind a full tracker with a clear among them, the count exact    Scope errors
 scope_tag_size            ST at TAG_SIZE-1 and TAG_SIZE, TAG_SIZE 0, 1024, 1025 and 2047, wrap past 1023   Tag index
 scope_overlap             overlapping entries, the lowest valid match, invalid lower entries skipped       Scopes, Where scopes meet
 scope_masks               one VF by RID, VFs by an RID mask, PASID tenants under one RID, PASID masks      Scopes

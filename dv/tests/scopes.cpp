@@ -405,7 +405,6 @@ BSS_TEST(scope_tag_size) {
     const Case& c = cases[i];
     expect_route(bench, watch, sent[i], c.tag < 0 ? kMemory : route_of(c.tag), c.what);
     int scope = int(c.rid - rid[0]);
-    bool scoped = c.rid != host;
     if (c.cause == kCauseScopeRange) {
       counts[size_t(scope)]++;
       if (!((bits >> scope) & 1)) {
@@ -421,7 +420,6 @@ BSS_TEST(scope_tag_size) {
       check(found, "%s: no entry of cause %d with scope 0 for line 0x%llx", c.what, c.cause,
             ull(sent[i].line_addr));
     }
-    (void)scoped;
   }
   check(logged.size() == expected_entries, "%zu error log entries, expected %zu", logged.size(), expected_entries);
   expect_scope_bits(bench, bits, "TAG_SIZE edges");
@@ -478,6 +476,17 @@ BSS_TEST(scope_overlap) {
   settle(bench);
   expect_route(bench, watch, f, revived, "RID 0x0420 takes entry 1 once it is valid");
   expect_route(bench, watch, g, group, "RID 0x0410 still takes scope 2");
+
+  // Scope 2 in RULE mode: the SCOPE rules of the shadowed entry 5 play no part
+  bank.set_scope(2, true, kSteerRule, 300, 64, 0x0400, 0xFF00, 0, 0);
+  rule_on_awid(bank, 0, 0x50, 405, kClassScope, 5);
+  rule_on_awid(bank, 1, 0x51, 305, kClassScope, 2);
+  bench.configure(bank);
+  Sent shadowed_rule = send(bench, lines, 0x0410, 0, 5, 0x50);
+  Sent own_rule = send(bench, lines, 0x0410, 0, 5, 0x51);
+  settle(bench);
+  expect_route(bench, watch, shadowed_rule, kMemory, "RID 0x0410 skips the SCOPE rule of entry 5");
+  expect_route(bench, watch, own_rule, group, "RID 0x0410 hits the SCOPE rule of scope 2");
   verdict("scope_overlap");
 }
 
@@ -652,6 +661,7 @@ void commit_race(Bench& bench, Watch& watch, const Bank banks[2], const Route ro
     check(!commit.slverr && commit.cycle == t, "%s k %d: COMMIT in cycle %llu, planned %llu, PSLVERR %d", what, k,
           ull(commit.cycle), ull(t), commit.slverr);
     t = commit.cycle;
+    step_to(bench, h + 1);
     settle(bench);
     bench.wait_unlocked();
     for (int beat = 0; beat < 4; beat++) {
@@ -1092,11 +1102,12 @@ BSS_TEST(scope_error_timing) {
       settle(bench);
       expected_count++;
 
-      // Offered when the bit stood 0 at the end of h + 3; the offer sets it at the end of h + 4, over a clear there
+      // Offered when the bit stood 0 at the end of h + 3. The line sets it at the end of h + 4, offered or not,
+      // and the set wins over a clear in that cycle.
       uint64_t h = history(bench, line.serial).accept_cycle;
       int64_t a = int64_t(clear.cycle);
       bool zero_at_check = !bit || a <= int64_t(h) + 3;
-      bool after = zero_at_check && a <= int64_t(h) + 4;
+      bool after = a <= int64_t(h) + 4;
       std::vector<ErrlogEntry> logged = pop_all(bench);
       char what[96];
       std::snprintf(what, sizeof(what), "bit %d before, clear at h%+lld", set_before, (long long)(a - int64_t(h)));
@@ -1113,4 +1124,106 @@ BSS_TEST(scope_error_timing) {
   counts[scope] = expected_count;
   expect_scope_counts(bench, counts, "timing");
   verdict("scope_error_timing");
+}
+
+// An offer that finds the log full counts in LOST and still sets the bit
+BSS_TEST(scope_error_log_full) {
+  begin(bench, "scope_error_log_full", 200000);
+  bench.start();
+  Watch watch(bench);
+  LineSource lines(4200);
+  const uint16_t guest = 0x0C0D;
+  const int scope = 13;
+  Bank bank = steering_bank();
+  rid_scope(bank, scope, kSteerTph, 0, 8, guest);
+  bench.configure(bank);
+
+  // Sixteen NO_TPH entries fill the log
+  std::vector<Sent> fill;
+  for (int i = 0; i < kErrlogDepth; i++) {
+    BurstRequest burst = scoped_burst(7, lines.take(), kHostRid, 0, 1);
+    burst.user.tph = false;
+    fill.push_back(send_burst(bench, bench.port(), burst));
+  }
+  settle(bench);
+  check((bench.read(reg::kErrlogStatus) & 0x1F) == uint32_t(kErrlogDepth), "log not full after 16 NO_TPH lines");
+
+  Sent lost_line = send(bench, lines, guest, 0, 8);
+  Sent filtered = send(bench, lines, guest, 0, 9);
+  settle(bench);
+  uint32_t status = bench.read(reg::kErrlogStatus);
+  check((status >> 16) == 1 && (status & 0x1F) == uint32_t(kErrlogDepth),
+        "ERRLOG_STATUS 0x%08x, expected LOST 1 and LEVEL 16 after an offer to a full log and a filtered line", status);
+  expect_scope_bits(bench, 1u << scope, "offer lost to a full log");
+  std::vector<uint32_t> counts(kScopes, 0);
+  counts[scope] = 2;
+  expect_scope_counts(bench, counts, "offer lost to a full log");
+  expect_route(bench, watch, lost_line, kMemory, "lost offer");
+  expect_route(bench, watch, filtered, kMemory, "filtered line");
+
+  // Room again, but the bit still holds the scope back until it is cleared
+  std::vector<ErrlogEntry> logged = pop_all(bench);
+  check(count_cause(logged, kCauseNoTph) == kErrlogDepth && logged.size() == size_t(kErrlogDepth),
+        "%zu entries popped, %d of cause NO_TPH, expected 16 of them", logged.size(), count_cause(logged, kCauseNoTph));
+  bench.errlog_lost();
+  Sent held_back = send(bench, lines, guest, 0, 10);
+  settle(bench);
+  check(bench.read(reg::kErrlogStatus) == 0, "a line of scope %d was logged while its bit was set", scope);
+  expect_route(bench, watch, held_back, kMemory, "line held back by the bit");
+  bench.write(reg::kScopeError, 1u << scope);
+  bench.step(8);
+  Sent logged_line = send(bench, lines, guest, 0, 11);
+  settle(bench);
+  logged = pop_all(bench);
+  expect_scope_entry(logged, scope, logged_line, "after the clear");
+  check(logged.size() == 1, "%zu entries after the clear, expected one", logged.size());
+  counts[scope] = 4;
+  expect_scope_counts(bench, counts, "after the clear");
+  verdict("scope_error_log_full");
+}
+
+// SCOPE_RANGE lines held behind a full tracker, with a clear of their bit among them
+BSS_TEST(scope_error_held_lines) {
+  begin(bench, "scope_error_held_lines", 300000);
+  bench.start();
+  Watch watch(bench);
+  LineSource lines(4300);
+  const uint16_t guest = 0x0C0E;
+  const int scope = 14;
+  const int bad_lines = 24;
+  Bank bank = steering_bank();
+  rid_scope(bank, scope, kSteerTph, 0, 4, guest);
+  bench.configure(bank);
+  bench.memory.config.write_latency = 400;
+  bench.memory.config.write_jitter = 0;
+
+  // Memory lines that fill the tracker, then bad lines that wait in the holding register
+  for (int burst = 0; burst < 9; burst++) {
+    uint64_t first = lines.take();
+    for (int beat = 1; beat < 16; beat++) lines.take();
+    send_burst(bench, bench.port(), scoped_burst(uint8_t(burst), first, kHostRid, 0, kMemoryTag, 16));
+  }
+  std::vector<Sent> bad;
+  for (int i = 0; i < bad_lines; i++) bad.push_back(send(bench, lines, guest, 0, uint16_t(4 + i), uint8_t(0x40 + i)));
+  bench.wait_until([&] { return bench.scoreboard.accepted_lines() >= 144 + bad_lines / 2; }, 20000,
+                   "half of the bad lines accepted");
+  // Lines that follow at line rate set the bit in every cycle, so the clear may be lost to them
+  bench.write(reg::kScopeError, 1u << scope);
+  settle(bench, 60000);
+
+  for (const Sent& line : bad) expect_route(bench, watch, line, kMemory, "held bad line");
+  std::vector<ErrlogEntry> logged = pop_all(bench);
+  int entries = count_cause(logged, kCauseScopeRange);
+  check(entries >= 1 && entries <= 2 && logged.size() == size_t(entries),
+        "%zu log entries, %d of them SCOPE_RANGE, expected one or two SCOPE_RANGE entries only", logged.size(), entries);
+  if (!logged.empty())
+    check(logged.front().line_addr == bad.front().line_addr, "first SCOPE_RANGE entry for line 0x%llx, expected 0x%llx",
+          ull(logged.front().line_addr), ull(bad.front().line_addr));
+  std::vector<uint32_t> counts(kScopes, 0);
+  counts[scope] = bad_lines;
+  expect_scope_counts(bench, counts, "held lines");
+  check(bench.model.scope_errors().open_checks() > 0, "no SCOPE_RANGE line was decided with an open entry window");
+  report().info("%d SCOPE_RANGE entries, %llu filter checks over an open entry window", entries,
+                ull(bench.model.scope_errors().open_checks()));
+  verdict("scope_error_held_lines");
 }
