@@ -412,7 +412,7 @@ The first four were run without the memory master checker bound. The last one wa
 Scope match and rule TCAM unit testbenches
 ------------------------------------------
 
-The scope match and the rule TCAM share a testbench group (``dv/unit/rule_tcam``), because classify joins them in C1 and the top-level tests write no scope yet. Each testbench has a model of its own, written from the specification.
+The scope match and the rule TCAM share a testbench group (``dv/unit/rule_tcam``), because classify joins them in C1. Each testbench has a model of its own, written from the specification.
 
 ``tb_bss_rule_tcam.sv`` programs both banks through the APB access port and checks every hit, tag index and read-back against a rule list. Control words carry a random class and scope number, and random values in the bits that are not stored. The testbench drives ``rule_applies_c1`` itself, mostly as the classes of its own rule list give it for a random line scope (unscoped, or scope 0 to 3), sometimes as a random vector and sometimes as all ones. A rule that does not apply is passed over in the model as if it were invalid. In every cycle the exported classes and scope numbers must equal those of the lookup bank. Directed cases mask each rule off its own key and let it apply alone, skip a lower rule that matches every key, and read back every class and a spread of scope numbers.
 

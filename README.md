@@ -1,6 +1,6 @@
 # Bingley-SSU
 
-This is release 1.0 of the block with SECDED protection of the steering-tag table, per-partition bandwidth regulators and a second upstream port added. Its known issues are listed at the end of this file.
+This is release 1.0 of the block with SECDED protection of the steering-tag table, per-partition bandwidth regulators, a second upstream port and PASID-scoped rule tables added. Its known issues are listed at the end of this file.
 
 Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from two PCIe root ports' AXI4 bridges on two identical upstream ports, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
 
@@ -34,6 +34,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - Two identical AXI4 slave ports with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response, each port with its own 128 burst records.
 - An ingress arbiter with a one-line holding register per port: one line per cycle into the shared pipeline, older lines first and round robin between lines accepted in the same cycle, so lines enter in acceptance order across ports and two saturated ports share the pipeline evenly. No ready of one port depends on the other port's inputs, and one port alone keeps the full rate and latency. Order is kept per port and AXI ID, and per line across both ports.
 - Steering by TPH steering tag, by 64 ternary rules on a 112-bit key, or by 16 address windows, chosen at run time, with malformed sideband logged and sent to memory.
+- Scopes for virtual functions and PASID tenants: 32 banked scope entries, each matching a requester ID and a PASID under masks, with its own steering mode and a range of tag entries (TAG_BASE and TAG_SIZE). A scoped line in TPH mode uses tag index TAG_BASE + ST modulo 1,024, and an ST outside its scope's range is malformed sideband that goes to memory. Every rule has a scope class (unscoped lines only, every line, or one scope), applied inside the one rule priority order, so a host rule never reaches a tenant's lines unless software marks it for every line. A sticky per-scope bit lets each scope put one out-of-range entry in the error log per clear, and a per-scope counter counts every one. With no valid scope every line is decided as before, and the scope compare adds no stage.
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
 - SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, unless an earlier uncorrectable error is still flagged. Check bits C0 and C1 are stored inverted, so a RAM macro whose read data is stuck at 0 or at 1 reads as uncorrectable. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
