@@ -19,23 +19,30 @@ module bss_scope_match
 
   localparam int ModeW = $bits(steer_mode_e);
 
+  logic [NUM_BANKS-1:0][NUM_SCOPES-1:0] bank_match_c1;
   logic [NUM_SCOPES-1:0] match_c1;
   logic [NUM_SCOPES-1:0] first_one_hot;  // lowest valid match
   logic unscoped_c1;
   scope_sel_t scope_c1;
 
   // C1 COMPARE
-  for (genvar scope = 0; scope < NUM_SCOPES; scope++) begin : g_compare
-    logic [  RID_W-1:0] rid_differ;
-    logic [PASID_W-1:0] pasid_differ;
+  // Both banks are compared and the epoch picks the result, so the epoch
+  // selects 32 match bits rather than every compared bit of the entries.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    for (genvar scope = 0; scope < NUM_SCOPES; scope++) begin : g_compare
+      logic [  RID_W-1:0] rid_differ;
+      logic [PASID_W-1:0] pasid_differ;
 
-    assign rid_differ = (lookup_rid_c1 ^ scopes[lookup_epoch_c1][scope].rid_value)
-        & scopes[lookup_epoch_c1][scope].rid_mask;
-    assign pasid_differ = (lookup_pasid_c1 ^ scopes[lookup_epoch_c1][scope].pasid_value)
-        & scopes[lookup_epoch_c1][scope].pasid_mask;
-    assign match_c1[scope] = scopes[lookup_epoch_c1][scope].valid && (rid_differ == '0)
-        && (pasid_differ == '0);
+      assign rid_differ = (lookup_rid_c1 ^ scopes[bank][scope].rid_value)
+          & scopes[bank][scope].rid_mask;
+      assign pasid_differ = (lookup_pasid_c1 ^ scopes[bank][scope].pasid_value)
+          & scopes[bank][scope].pasid_mask;
+      assign bank_match_c1[bank][scope] = scopes[bank][scope].valid && (rid_differ == '0)
+          && (pasid_differ == '0);
+    end
   end
+
+  assign match_c1 = bank_match_c1[lookup_epoch_c1];
 
   // LOWEST MATCH
   // Each entry looks at every entry below it at once, so no carry chain
@@ -48,19 +55,23 @@ module bss_scope_match
   assign unscoped_c1 = (match_c1 == '0);
 
   // RULE APPLICABILITY
-  // The rule's scope number comes from the TCAM's flops, so its decode is
-  // ready long before the match and only the AND-OR sits on the late path.
+  // A SCOPE rule of scope n applies when entry n matches and no entry below
+  // it does. That is one compare of the match vector under a mask decoded
+  // from the rule's registered scope number, so the rules do not wait for
+  // the lowest-match one-hot.
   for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_rule
     logic [NUM_SCOPES-1:0] number_one_hot;
+    logic [NUM_SCOPES-1:0] number_and_below;
     logic in_scope;
 
     always_comb begin
       for (int scope = 0; scope < NUM_SCOPES; scope++) begin
-        number_one_hot[scope] = (rule_scope_c1[rule] == SCOPE_W'(scope));
+        number_one_hot[scope]   = (rule_scope_c1[rule] == SCOPE_W'(scope));
+        number_and_below[scope] = (rule_scope_c1[rule] >= SCOPE_W'(scope));
       end
     end
 
-    assign in_scope = |(first_one_hot & number_one_hot);
+    assign in_scope = ((match_c1 ^ number_one_hot) & number_and_below) == '0;
 
     always_comb begin
       case (rule_class_c1[rule])
