@@ -18,11 +18,18 @@ module bss_scope_match
 );
 
   localparam int ModeW = $bits(steer_mode_e);
+  localparam int FieldW = ModeW + TAG_INDEX_W + TAG_SIZE_W;
 
   logic [NUM_BANKS-1:0][NUM_SCOPES-1:0] bank_match_c1;
   logic [NUM_SCOPES-1:0] match_c1;
   logic [NUM_SCOPES-1:0] first_one_hot;  // lowest valid match
   logic unscoped_c1;
+  logic [NUM_BANKS-1:0] bank_scoped_c1;
+  logic [NUM_BANKS-1:0][FieldW-1:0] bank_fields_c1;  // STEER, TAG_BASE, TAG_SIZE
+  logic [SCOPE_W-1:0] number_c1;
+  logic [ModeW-1:0] steer_mode_c1;
+  logic [TAG_INDEX_W-1:0] tag_base_c1;
+  logic [TAG_SIZE_W-1:0] tag_size_c1;
   scope_sel_t scope_c1;
 
   // C1 COMPARE
@@ -84,31 +91,56 @@ module bss_scope_match
   end
 
   // SCOPE FIELDS
-  always_comb begin
-    logic [SCOPE_W-1:0] number;
-    logic [ModeW-1:0] steer_mode;
-    logic [TAG_INDEX_W-1:0] tag_base;
-    logic [TAG_SIZE_W-1:0] tag_size;
+  // Each bank picks the fields of its lowest match with a tree of two-way
+  // muxes that keeps the lower half whenever it has a match, and the epoch
+  // picks a bank at the end. The tree takes the top entry when nothing
+  // matches, so only that entry's fields are gated, and an unscoped line
+  // reads zero fields.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_fields
+    logic [2*NUM_SCOPES-2:0] node_match;
+    logic [2*NUM_SCOPES-2:0][FieldW-1:0] node_fields;
 
-    number = '0;
-    steer_mode = '0;
-    tag_base = '0;
-    tag_size = '0;
-    for (int scope = 0; scope < NUM_SCOPES; scope++) begin
-      number |= SCOPE_W'(scope) & {SCOPE_W{first_one_hot[scope]}};
-      steer_mode |= scopes[lookup_epoch_c1][scope].steer_mode & {ModeW{first_one_hot[scope]}};
-      tag_base |= scopes[lookup_epoch_c1][scope].tag_base & {TAG_INDEX_W{first_one_hot[scope]}};
-      tag_size |= scopes[lookup_epoch_c1][scope].tag_size & {TAG_SIZE_W{first_one_hot[scope]}};
+    for (genvar scope = 0; scope < NUM_SCOPES; scope++) begin : g_leaf
+      logic [FieldW-1:0] fields;
+
+      assign fields = {
+        scopes[bank][scope].steer_mode, scopes[bank][scope].tag_base, scopes[bank][scope].tag_size
+      };
+      assign node_match[NUM_SCOPES-1+scope] = bank_match_c1[bank][scope];
+
+      if (scope == NUM_SCOPES - 1) begin : g_top
+        assign node_fields[NUM_SCOPES-1+scope] = fields & {FieldW{bank_match_c1[bank][scope]}};
+      end else begin : g_lower
+        assign node_fields[NUM_SCOPES-1+scope] = fields;
+      end
     end
 
-    scope_c1 = '{
-        scoped: !unscoped_c1,
-        number: number,
-        steer_mode: steer_mode_e'(steer_mode),
-        tag_base: tag_base,
-        tag_size: tag_size
-    };
+    for (genvar node = 0; node < NUM_SCOPES - 1; node++) begin : g_node
+      assign node_match[node] = node_match[2*node+1] || node_match[2*node+2];
+      assign node_fields[node] = node_match[2*node+1] ? node_fields[2*node+1]
+          : node_fields[2*node+2];
+    end
+
+    assign bank_scoped_c1[bank] = node_match[0];
+    assign bank_fields_c1[bank] = node_fields[0];
   end
+
+  always_comb begin
+    number_c1 = '0;
+    for (int scope = 0; scope < NUM_SCOPES; scope++) begin
+      number_c1 |= SCOPE_W'(scope) & {SCOPE_W{first_one_hot[scope]}};
+    end
+  end
+
+  assign {steer_mode_c1, tag_base_c1, tag_size_c1} = bank_fields_c1[lookup_epoch_c1];
+
+  assign scope_c1 = '{
+          scoped: bank_scoped_c1[lookup_epoch_c1],
+          number: number_c1,
+          steer_mode: steer_mode_e'(steer_mode_c1),
+          tag_base: tag_base_c1,
+          tag_size: tag_size_c1
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
