@@ -121,7 +121,7 @@ Scopes
 
 A scope gives one tenant of a device its own steering mode, its own rules and its own range of tag entries. The 32 scope entries are flop tables banked with the rest, so a line finds its scope in its epoch's bank and the pipeline keeps its eight cycles and one line per cycle.
 
-- C1. ``bss_scope_match`` compares the line's RID and PASID with the 32 entries beside the TCAM compare and keeps the lowest valid match. Each rule's class and scope number come from the TCAM's flops, so their decode is ready early and only an AND-OR with the match is on the late path. The TCAM ANDs the resulting applicability into its match vector ahead of the group encode, so a rule that does not apply is skipped like an invalid one and every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
+- C1. ``bss_scope_match`` compares the line's RID and PASID with the 32 entries beside the TCAM compare and keeps the lowest valid match. Each rule's class and scope number come from the TCAM's flops, so their decode is ready early and only a masked compare of the match vector is on the late path. The TCAM ANDs the resulting applicability into its match vector ahead of the group encode, so a rule that does not apply is skipped like an invalid one and every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
 - C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
 - C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
 - C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
@@ -140,11 +140,11 @@ The C4 check is a 32-to-1 select of per-partition empty flags, made from registe
 Scope match
 -----------
 
-``bss_scope_match`` finds the scope of the line in C1, beside the TCAM compare, and tells the TCAM which rules apply to it. It compares the line's RID and PASID with the 32 entries of the line's bank under their masks and marks the lowest valid match as a one-hot, with each entry checked against all the entries below it at once. The TCAM exports the class and scope number of every rule of the line's bank from its flops. The decode of each rule's scope number is therefore ready long before the match, and a rule's pick of its one-hot bit is only an AND-OR tree. An UNSCOPED rule applies when no entry matches, an ALL rule always and a rule of class 3 never.
+``bss_scope_match`` finds the scope of the line in C1, beside the TCAM compare, and tells the TCAM which rules apply to it. It compares the line's RID and PASID with the 32 entries of both banks under their masks, and the line's epoch then picks one bank's 32 match bits. The epoch therefore drives 32 selects instead of every compared bit of the entries. A SCOPE rule of scope n applies when entry n matches and no entry below it does. The TCAM exports the class and scope number of every rule of the line's bank from its flops, so each rule's mask of entry n and the entries below it is decoded long before the match, and the rule needs only one masked compare of the match vector. An UNSCOPED rule applies when no entry matches, an ALL rule always and a rule of class 3 never.
 
-The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The line's scope, its number and its entry's STEER, TAG_BASE and TAG_SIZE are registered for C2 in every cycle with a lookup and held otherwise.
+The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The scope number is encoded from a one-hot of the lowest match. Each bank picks the STEER, TAG_BASE and TAG_SIZE of its lowest match with a mux tree of the same kind over its 32 entries, and the epoch picks a bank at the end. With no match the tree reaches the top entry, whose fields are gated by its match, so an unscoped line reads zero fields. The scope and its fields are registered for C2 in every cycle with a lookup and held otherwise.
 
-We synthesized the TCAM and the scope match alone with the layout's port budgets (30% of the period on every input). The path from the C1 line through the scope compare and the TCAM into the group registers then misses by 272 ps, against 203 ps of slack for the TCAM alone. With the inputs 150 ps after the clock, as the C1 line register gives them, it meets with 82 ps. ``make synth`` of the whole design has no failing endpoint, and its worst classify endpoint is the credit check (+65.6 ps). The layout of classify alone takes every input 625 ps after the clock, so it will need a smaller budget on the C1 line and the bank tables, which come straight from flops, or the scope compare moved ahead of C1. It has not been run with the scope match.
+We timed the scope path in three places. Before the two-bank compare, the masked compare per rule and the field trees, the synthesis of classify alone in ``make pnr-layout``, which takes every input 625 ps after the clock, missed by 47.9 ps from a PASID bit of the C1 line through the scope compare and the TCAM into the group registers. With them it has +84.0 ps, and the routed classify has +99.2 ps at WC, on the path from an RID bit of the C1 line to the registered TAG_BASE. ``make synth`` of the whole design misses by 20.4 ps at four TCAM group registers, from RID bit 0 of the C1 line register, which the synthesis drives through two inverters of the smallest size with 42 and then 33 loads. The run of ``make synth`` before these changes missed by 43.6 ps on the tag-table write data from PWDATA and had no failing scope endpoint, so the figure also moves with the buffering that the synthesis picks from run to run.
 
 NACK and restart
 ----------------
