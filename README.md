@@ -104,10 +104,14 @@ All figures below were measured on the design as committed. Targets are the requ
 | acceptance of the one-ID stream (one-line bursts, one slice) | at least 95% | 100.00% | `make test` (`perf_acceptance_one_id`) |
 | acceptance of the regulated 95% stream, every regulator on | at least 95% | 99.06% | `make test` (`perf_acceptance_regulated`) |
 | AW accepted to slice request, idle block, every regulator on | at most 8 cycles | 8 cycles | `make test` (`perf_latency_regulated`) |
+| AW accepted to slice request, idle block, every line scoped | at most 8 cycles | 8 cycles on either port | `make test` (`perf_latency_scoped`, also on port 1) |
+| acceptance of the 95% stream with every line scoped (ten scopes by RID and PASID, MODE.STEER off) | at least 95% | 99.00% | `make test` (`perf_acceptance_scoped`) |
 | acceptance of the 16-ID stream | none | 54.10% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
 | the same with both ports saturated, against the same run without the commit | 0 | 0 | `make test` (`perf_dual_commit_stall`) |
+| the same with every line scoped and each commit moving every scope | 0 | 0 | `make test` (`perf_commit_stall_scoped`) |
 | last old-epoch acceptance to old bank release | at most 256 cycles | 22 cycles | `make test` (`perf_release`) |
+| the same with every line scoped and the commit moving the scope's tag range | at most 256 cycles | 22 cycles | `make test` (`perf_release_scoped`) |
 | the same with both ports saturated | at most 256 cycles | 110 cycles (worst of four commits) | `make test` (`perf_dual_commit_stall`) |
 | the same when the last old-epoch line waits in a holding register behind a full tracker | at most 256 cycles | 140 cycles (worst round) | `make test` (`dual_release_held`) |
 | the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 142 cycles | `make test` (`perf_release_chain_80`) |
