@@ -23,6 +23,12 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# DESIGN RULES
+# The key bits of the C1 line reach about 200 compare inputs of the TCAM and
+# the scope match. Without a fan-out limit synthesis drove them through chains
+# of the smallest inverters, so every net is held to 24 loads.
+set_max_fanout 24 [current_design]
+
 # EXCEPTIONS
 # rst_n is asserted asynchronously and only reaches the two flops of the reset
 # synchronizer, which resolve its release, so no path from it is timed.
