@@ -3,6 +3,7 @@ module tb_write_tracker;
   import bss_pkg::*;
 
   localparam int MaxCycles = 120000;
+  localparam int MaxFailures = 100;
   localparam int StallLimit = 3000;
   localparam int DrainSlack = 140;  // cycles for the one-per-cycle redirects to reach a stash
 
@@ -102,6 +103,12 @@ module tb_write_tracker;
     end else begin
       failed++;
       $error("cycle %0d: %s", cycle, message);
+      // A broken tracker fails every later check, and printing them all
+      // takes longer than the run itself.
+      if (failed >= MaxFailures) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "stopped after %0d failures", failed);
+      end
     end
   endfunction
 

@@ -122,7 +122,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,137 of 2,137) of line points, 99.2% (7,097 of 7,151) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 50 of 52 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +44.0 ps, missed (see known issues) | `make synth` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +14.6 ps, 0 failing endpoints, margin missed (see known issues) | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 11 of 11, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
 | routed unit netlists proved equal to their RTL | all | 11 of 11 | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
@@ -133,41 +133,41 @@ Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-tabl
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| classify path (tag table with 16 macros, credits, regulators) | 217,711 | 37,852.3 | +44.0 | 0 |
-| write tracker (with its 2 payload macros) | 201,032 | 27,551.4 | +94.0 | 0 |
-| ingress, port 1 | 25,148 | 3,777.9 | +149.4 | 0 |
-| ingress, port 0 | 25,102 | 3,757.3 | +152.3 | 0 |
-| registers | 33,859 | 6,526.7 | +168.1 | 0 |
-| read gate, port 0 | 12,454 | 1,653.6 | +461.1 | 0 |
-| reconfiguration | 714 | 103.7 | +526.2 | 0 |
-| data buffer (macros) | 10 | 2,476.7 | +553.4 | 0 |
-| read gate, port 1 | 12,251 | 1,640.9 | +558.4 | 0 |
-| event log | 3,089 | 629.7 | +569.3 | 0 |
-| memory master | 11,018 | 1,679.2 | +663.1 | 0 |
-| slice ports (16) | 147,837 | 23,575.4 | +676.4 | 0 |
-| ingress arbiter | 6,609 | 1,110.6 | +706.9 | 0 |
-| top level and reset synchronizer | 50,798 | 4,576.7 | | 0 |
-| total | 747,632 | 116,912.3 | +44.0 | 0 |
+| ingress, port 0 | 25,816 | 3,818.6 | +14.6 | 0 |
+| write tracker (with its 2 payload macros) | 205,130 | 27,795.7 | +72.9 | 0 |
+| registers | 57,957 | 10,714.6 | +102.5 | 0 |
+| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators) | 239,832 | 40,222.3 | +136.4 | 0 |
+| ingress, port 1 | 25,856 | 3,826.6 | +175.0 | 0 |
+| read gate, port 1 | 12,908 | 1,679.5 | +333.5 | 0 |
+| read gate, port 0 | 13,217 | 1,694.7 | +338.6 | 0 |
+| slice ports (16) | 153,336 | 23,813.8 | +387.9 | 0 |
+| data buffer (macros) | 33 | 2,480.9 | +475.5 | 0 |
+| event log | 3,349 | 673.3 | +488.4 | 0 |
+| ingress arbiter | 6,908 | 1,125.0 | +649.2 | 0 |
+| memory master | 11,274 | 1,693.4 | +778.4 | 0 |
+| reconfiguration | 762 | 106.3 | +785.2 | 0 |
+| top level and reset synchronizer | 62,144 | 5,463.4 | | 0 |
+| total | 818,522 | 125,108.0 | +14.6 | 0 |
 
-The worst path groups are the classify path's credit check, from the registered one-hot slice of the line in C4 through the used-count select and the stash decision back into the used counts (+44.0 ps), the write tracker's egress scheduler from a list head into the register of the entry behind it (+94.0 ps), and the burst records' done bits in each ingress (+149.4 ps). The ingress arbiter, with the C0 select from the W handshakes into the C1 line register, has +706.9 ps. The AXI ARVALID path into the read gate, the worst group before the second port (+48.2 ps), now has +461.1 ps or more, because the gate registers the AR's line range in every cycle and the memory master registers the readies it gives the gates.
+The worst paths are the beat address increment of port 0's ingress, from its registered carry into the upper address bits (+14.6 ps), the write tracker's retire report from an entry state (+72.9 ps) and the registers' counter read data from PSEL (+102.5 ps). Port 1's ingress, with the same logic, has +175.0 ps, which shows how far the figure moves with the buffering that the synthesis picks. The classify path's worst endpoint is a TCAM group register, fed from the C1 line through the scope compare (+136.4 ps). The constraints hold every net to 24 loads. Without that limit, the same RTL missed by 20.4 ps at four TCAM group registers, whose path began at an RID bit of the C1 line that the synthesis drove through two of the smallest inverters with 42 and then 33 loads.
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 750,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. Every unit that the second port changed (the ingress, the new ingress arbiter, the read gate, the memory master, the classify path, the write tracker, the registers, the event log and the slice port, whose error events gained the port field) was laid out again on the design as committed, by one call of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The reconfiguration manager's row comes from the bandwidth regulator work and the data buffer's from release 1.0, and neither has changed since.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 820,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. Every unit that the scopes changed (the classify path, the registers and the event log, whose error events gained the scope field) was laid out again on the design as committed, by calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The slice port and the write tracker gained the scope field on their error event outputs, which their unchanged RTL ties to zero, and they were not laid out again. The rows of the ingress, the ingress arbiter, the read gate, the memory master, the slice port and the write tracker come from the second port's work, the reconfiguration manager's from the bandwidth regulators and the data buffer's from release 1.0.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
-| event log | full | 8,795 | 1,097.5 | +651.5 | +21.9 | 0 | 0 | yes |
+| event log | full | 9,475 | 1,174.0 | +659.6 | +21.2 | 0 | 0 | yes |
 | reconfiguration | full | 2,481 | 210.7 | +527.6 | +26.9 | 0 | 0 | yes |
 | memory master | full | 22,128 | 2,514.6 | +497.9 | +25.3 | 0 | 0 | yes |
 | slice port | full, `SLICE=0` | 13,923 | 1,841.5 | +973.1 | +21.9 | 0 | 0 | yes |
 | read gate | full | 19,789 | 2,308.4 | +633.4 | +23.7 | 0 | 0 | yes |
-| registers (with the throttle counters) | full | 77,938 | 10,318.5 | +122.0 | +13.3 | 0 | 0 | yes |
+| registers (with the throttle counters, scope tables and scope error counters) | full | 147,067 | 18,261.1 | +114.2 | +21.4 | 0 | 0 | yes |
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
-| classify path (TCAM, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 287,919 | 44,825.7 | +91.7 | +33.4 | 0 | 0 | yes |
+| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 325,024 | 48,487.4 | +99.2 | +31.5 | 0 | 0 | yes |
 | ingress with burst records | full | 32,319 | 4,344.7 | +413.8 | +22.5 | 0 | 0 | yes |
 | ingress arbiter (holding registers, C0 select, C1 line) | full | 12,544 | 1,533.2 | +578.5 | +22.0 | 0 | 0 | yes |
 | write tracker (2 payload macros) | full | 294,644 | 35,657.4 | +38.3 | +25.4 | 0 | 0 | yes |
 
-The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All eleven routed unit netlists were proved equal to their RTL. In this work the write tracker took 350 s, the classify path, with its 16 tag-table macros compared at their pins, 284 s, the registers 40 s, the memory master 23 s, the ingress 19 s and each of the other four units 8 s or less. The synthesized netlist of the whole design (747,632 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All eleven routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 319 s, the registers 145 s and the event log 20 s. The synthesized netlist of the whole design (818,522 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
