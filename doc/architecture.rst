@@ -144,7 +144,7 @@ Scope match
 
 The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The scope number is encoded from a one-hot of the lowest match. Each bank picks the STEER, TAG_BASE and TAG_SIZE of its lowest match with a mux tree of the same kind over its 32 entries, and the epoch picks a bank at the end. With no match the tree reaches the top entry, whose fields are gated by its match, so an unscoped line reads zero fields. The scope and its fields are registered for C2 in every cycle with a lookup and held otherwise.
 
-We timed the scope path in three places. Before the two-bank compare, the masked compare per rule and the field trees, the synthesis of classify alone in ``make pnr-layout``, which takes every input 625 ps after the clock, missed by 47.9 ps from a PASID bit of the C1 line through the scope compare and the TCAM into the group registers. With them it has +84.0 ps, and the routed classify has +99.2 ps at WC, on the path from an RID bit of the C1 line to the registered TAG_BASE. ``make synth`` of the whole design misses by 20.4 ps at four TCAM group registers, from RID bit 0 of the C1 line register, which the synthesis drives through two inverters of the smallest size with 42 and then 33 loads. The run of ``make synth`` before these changes missed by 43.6 ps on the tag-table write data from PWDATA and had no failing scope endpoint, so the figure also moves with the buffering that the synthesis picks from run to run.
+We timed the scope path in three places. Before the two-bank compare, the masked compare per rule and the field trees, the synthesis of classify alone in ``make pnr-layout``, which takes every input 625 ps after the clock, missed by 47.9 ps from a PASID bit of the C1 line through the scope compare and the TCAM into the group registers. With them it has +84.0 ps, and the routed classify has +99.2 ps at WC, on the path from an RID bit of the C1 line to the registered TAG_BASE. ``make synth`` of the whole design then missed by 20.4 ps at four TCAM group registers, from RID bit 0 of the C1 line register, which the synthesis drove through two inverters of the smallest size with 42 and then 33 loads. The constraints of the full synthesis now hold every net to 24 loads, and with that limit the same RTL has +136.4 ps at its worst classify endpoint, a TCAM group register behind the scope compare, and the design as a whole +14.6 ps, in the ingress.
 
 NACK and restart
 ----------------
