@@ -171,7 +171,7 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 
 ## Known issues
 
-- Synthesis closes 480 MHz with +44.0 ps of worst setup slack (`make synth`), short of the +100 ps margin target. Release 1.0 met it (+126.2 ps), and the regulators had brought it to +48.2 ps. The first synthesis with the second port gave +15.7 ps, on an AWID bit of the arbiter's C1 line that reached the rule TCAM's compares through one inverter with 136 loads, and on the credit check's select in C4 (+18.9 ps). The credit check now selects with one-hot slice, partition and donor registers loaded in C3. That run gave +66.7 ps, with the credit path at +163.4 ps and the TCAM path off the worst list, and the design as committed gives +44.0 ps, with the credit path worst again. The figure moves with small changes anywhere in the design, because the synthesis buffers high-fanout nets differently from run to run. This miss is listed after the two attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- Synthesis closes 480 MHz with +14.6 ps of worst setup slack and no failing endpoint (`make synth`), short of the +100 ps margin target. Release 1.0 met it (+126.2 ps), the regulators had brought it to +48.2 ps and the second port to +44.0 ps. The first synthesis with the scopes missed by 43.6 ps on the tag-table write data from PWDATA. Two changes of the scope match followed (both banks compared side by side with the epoch select at the end, and one masked compare of the match vector per rule), and that synthesis missed by 20.4 ps at TCAM group registers behind an RID bit of the C1 line, which it drove through chains of the smallest inverters. With the constraints' limit of 24 loads per net the same RTL gives +14.6 ps, with the classify path at +136.4 ps and the worst path in port 0's ingress, whose logic did not change. Port 1's ingress, with the same logic, has +175.0 ps, so the figure moves by well over 100 ps with the buffering that the synthesis picks. This miss is listed after those attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The reference model takes a tracker entry to be free again 56 cycles after its line lands, which the specification does not state. The tracker's checker asserts in every simulation that a landed entry waits at most 48 cycles for its retire report. The write tracker's unit testbench, which lands many lines in one cycle, reached 40 cycles. Lines held for a full tracker have an entry cycle that the ports show only within bounds, and the model checks them over that window. Every run prints how many lines it decided with an open window.
 - The two-port random test (`random_dual`) gave no old-epoch donor stash of an unshrunk donor while the old bank was locked, so mutant M74 (every donor stash taken as shrunk) survived it. `random_commit` kills that fault, and the row names it.
 - A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
@@ -181,3 +181,9 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 - The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In the regulator work both of its runs ran past the budget on the same machine with a load average near 38 on eight cores, so `make model` did not pass as a whole then. It was not run in this work, and the two-port changes are not in either Murphi model.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
+- The Murphi models were not run in this work, and neither includes the second port or the scopes. The scopes do not change the NACK exchange or the tracker pipeline that they model.
+- A scoped line whose TPH is 0 with PH or ST nonzero is logged as SIDEBAND_NO_TPH without the per-scope filter, as every line is. A guest that sends such lines at line rate can still fill the error log, and only the steering tags outside the scope's range are filtered.
+- Under back-to-back SCOPE_RANGE lines of one scope every SCOPE_ERROR clear loses to a set, so the log re-arms for that scope only after the first cycle without such a line (see Scope errors in the interface specification). `scope_error_held_lines` shows one entry for 24 lines with a clear among them.
+- The testbench reads LOST and then clears it (`Bench::errlog_lost`). An error counted between the read and the clear is missing from the testbench's total, and the model widens its range for this only when the block is idle. `scope_random` reads LOST under traffic, so it could report a false mismatch. It has not done so on its three seeds.
+- The scope match holds its registered scope in a cycle without a lookup. The specification does not say what it holds then, so the unit testbench does not check it, and only the checkers assert it.
+- There is no two-port test of acceptance or commit stall with every line scoped. The scoped targets are measured on each port alone.
