@@ -52,7 +52,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine.
+This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone with an empty HOME took 32 minutes (1,922 s) on that machine while a full synthesis with eight threads ran beside it for its first 17 minutes. The test, coverage and formal steps passed in that run. Its mutants step failed on one row whose copy of the tracker unit testbench printed every later failed check and reached the 600 s wall-clock limit under that load. The testbench now stops after 100 failed checks, and `make mutants` then passed alone on a clean clone in 350 s. The half-hour aim was therefore not shown in one clean run of the design as committed.
 
 Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 1,500 s. The `prove` task of `bss_bw_regulator` took 535 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
 
@@ -120,8 +120,8 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 123 to 246 cycles per test | `make test` (`random_*`) |
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,137 of 2,137) of line points, 99.2% (7,097 of 7,151) of branch points, every cover point hit | `make coverage` |
-| mutants killed | 30, at most two waived | 50 of 52 killed, 2 waived as equivalent | `make mutants` |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,271 of 2,271) of line points, 99.3% (7,409 of 7,463) of branch points, every cover point hit | `make coverage` |
+| mutants killed | 30, at most two waived | 58 of 60 killed, 2 waived as equivalent | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +14.6 ps, 0 failing endpoints, margin missed (see known issues) | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 11 of 11, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
 | routed unit netlists proved equal to their RTL | all | 11 of 11 | `make pnr-equiv` (see below) |
