@@ -52,7 +52,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone with an empty HOME took 32 minutes (1,922 s) on that machine while a full synthesis with eight threads ran beside it for its first 17 minutes. The test, coverage and formal steps passed in that run. Its mutants step failed on one row whose copy of the tracker unit testbench printed every later failed check and reached the 600 s wall-clock limit under that load. The testbench now stops after 100 failed checks, and `make mutants` then passed alone on a clean clone in 350 s. The half-hour aim was therefore not shown in one clean run of the design as committed.
+This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone of the design as committed, with an empty HOME and nothing else running, took 30.4 minutes (1,821 s) on that machine, with every step passing. That is just over the half-hour aim. The mutants step ends first, and the top-level tests and their coverage runs finish last.
 
 Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 1,500 s. The `prove` task of `bss_bw_regulator` took 535 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
 
