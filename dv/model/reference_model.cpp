@@ -1029,6 +1029,21 @@ void ReferenceModel::error_count_range(int* low, int* high) const {
   }
 }
 
+// A log entry already popped for a line that turned out filtered may belong to another line with the same
+// fields. It moves to such a line, and false means none is left.
+bool ReferenceModel::pass_log_entry(ExpectedError& error) {
+  error.logged = false;
+  for (ExpectedError& other : errors_) {
+    if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
+        other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag ||
+        other.port != error.port || other.scope != error.scope)
+      continue;
+    other.logged = true;
+    return true;
+  }
+  return false;
+}
+
 // The SCOPE_RANGE filter of a line is known once its entry window is final and every clear it may see is seen
 void ReferenceModel::resolve_scope(const ScopeTracker::Resolved& resolved) {
   ExpectedError& error = errors_[resolved.error];
@@ -1042,18 +1057,7 @@ void ReferenceModel::resolve_scope(const ScopeTracker::Resolved& resolved) {
     return;
   }
   error.excluded = true;
-  if (!error.logged) return;
-
-  // A log entry already popped may belong to another line with the same fields
-  error.logged = false;
-  for (ExpectedError& other : errors_) {
-    if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
-        other.source != error.source || other.line_addr != error.line_addr || other.port != error.port ||
-        other.scope != error.scope)
-      continue;
-    other.logged = true;
-    return;
-  }
+  if (!error.logged || pass_log_entry(error)) return;
   report().error("SIDEBAND_SCOPE_RANGE logged for RID 0x%04x line 0x%llx scope %d, but its SCOPE_ERROR bit stood "
                  "at 1 for its offer at every entry cycle the ports allow",
                  error.source, (unsigned long long)error.line_addr, error.scope);
@@ -1073,18 +1077,7 @@ void ReferenceModel::resolve_ecc(const EccTracker::Resolved& resolved) {
   }
   error.excluded = true;
   ecc_observed_.filtered++;
-  if (!error.logged) return;
-
-  // A log entry already popped may belong to another line with the same fields
-  error.logged = false;
-  for (ExpectedError& other : errors_) {
-    if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
-        other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag ||
-        other.port != error.port)
-      continue;
-    other.logged = true;
-    return;
-  }
+  if (!error.logged || pass_log_entry(error)) return;
   report().error("TAG_ECC_UNCORRECTABLE logged for RID 0x%04x line 0x%llx bank %u index %u, but ECC_STATUS held "
                  "UNCORRECTABLE with that bank and index in every order the specification allows",
                  error.source, (unsigned long long)error.line_addr, (error.tag >> 16) & 1, error.tag & 0x3FF);

@@ -232,6 +232,7 @@ class ReferenceModel {
   Decision decision_for(int bank, const Classification& table) const;
   void resolve_ecc(const EccTracker::Resolved& resolved);
   void resolve_scope(const ScopeTracker::Resolved& resolved);
+  bool pass_log_entry(ExpectedError& error);
   void apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata, uint32_t prdata,
                       bool pslverr);
   Tri has_credit(int slice, int partition, int limit) const;
