@@ -21,7 +21,7 @@ After reset the block sweeps both banks of the tag table to the reset entry (act
 Upstream AXI4 slave ports
 -------------------------
 
-There are two upstream ports, port 0 (``s0_axi_*``) and port 1 (``s1_axi_*``). Each is an AXI4 slave with 512-bit data, 48-bit addresses and 8-bit IDs, and the two are identical: everything in this section holds for each port on its own, and the places where the two meet are listed at its end. Below, ``s_axi_*`` stands for the signals of either port. The classify pipeline, the write tracker and the data buffer are shared, one line per cycle. ``s_axi_awuser`` carries the PCIe TPH fields:
+There are two upstream ports, port 0 (``s0_axi_*``) and port 1 (``s1_axi_*``). Each is an AXI4 slave with 512-bit data, 48-bit addresses and 8-bit IDs, and the two are identical: everything in this section holds for each port on its own, and the places where the two meet are listed at its end. Below, ``s_axi_*`` stands for the signals of either port. The classify pipeline, the write tracker and the data buffer are shared, one line per cycle. ``s_axi_awuser`` carries the PCIe TPH fields, and ``s_axi_aruser`` carries the same fields of a read (see Read hints):
 
 ============ ======= ==========================================
 bits         field   meaning
@@ -74,12 +74,12 @@ BRESP is the worst response of the burst's lines, where DECERR is worse than SLV
 Read path
 ~~~~~~~~~
 
-Reads pass through to the memory port. Each port has its own AR queue of four (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads of a port leave its queue in AR order, and a round-robin arbiter passes the two ports' reads to the memory port, one per cycle. An AR is held until every write line that it must wait for has landed, whichever port wrote it:
+Reads pass through to the memory port. Each port has its own AR queue of eight (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads of a port leave its queue in AR order, and a round-robin arbiter passes the two ports' reads to the memory port, one per cycle. A read also needs a free entry of the memory master's read table (128 entries, see Read hints), and a hint-eligible AR waits for its classification. An AR is held until every write line that it must wait for has landed, whichever port wrote it:
 
 - The AR waits for every unlanded line, of either port, accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container). Size, burst type and WRAP length are taken as in the write path. A line waiting in a holding register is unlanded and is waited for.
 - A line accepted in the same cycle as the AR, on either port, may or may not be waited for. Lines accepted after the AR are never waited for.
 
-All AR fields are passed to ``m_axi_ar*`` unchanged, except that ``m_axi_arid`` has the port number as its top bit above the 8-bit ARID. R beats go back to the port that the top bit of ``m_axi_rid`` names, unchanged and without delay, with ARID in ``s_axi_rid``. The other port's ``s_axi_rvalid`` stays low, and while ``m_axi_rvalid`` is high, ``m_axi_rready`` follows ``s_axi_rready`` of the named port. While it is low, ``m_axi_rready`` is low.
+All AR fields are passed to ``m_axi_ar*`` unchanged, except that ``m_axi_arid`` has the port number as its top bit above the 8-bit ARID, ARUSER is not passed on, and ``m_axi_aruser`` carries the read's hint (0 for an AR that is not hint-eligible). R beats go back to the port that the top bit of ``m_axi_rid`` names, unchanged and without delay, with ARID in ``s_axi_rid``. The other port's ``s_axi_rvalid`` stays low, and while ``m_axi_rvalid`` is high, ``m_axi_rready`` follows ``s_axi_rready`` of the named port. While it is low, ``m_axi_rready`` is low.
 
 R backpressure. R beats pass through without a buffer, so a port that holds RREADY low with read data pending stalls the memory port's R channel, and with it the other port's read data. The other port's reads go on being issued while the memory port takes them, and its ARREADY drops once its AR queue is full. Both ports face PCIe bridges, which sink completions without limit, so such stalls are short. The block has no per-port R buffer.
 
@@ -159,14 +159,16 @@ The line's steering mode selects how the tag index is found:
 - WINDOW (2): the lowest-numbered valid window of 16 with base <= line address <= limit gives the window's tag index. Base and limit are line addresses. No match sends the line to memory.
 - OFF (3): every line goes to memory.
 
-The ST checks of the TPH mode apply only to lines whose steering mode is TPH. In every mode, TPH = 0 with PH or ST nonzero is malformed sideband (kind NO_TPH), for scoped and unscoped lines alike. A line with malformed sideband is logged (SCOPE_RANGE only as Scope errors allows) and goes to memory, and its B is the memory response. Lines that go to memory for these reasons touch no credit and count in no counter but ``SCOPE_ERROR_COUNT``.
+The ST checks of the TPH mode apply only to lines whose steering mode is TPH. In every mode, TPH = 0 with PH or ST nonzero is malformed sideband (kind NO_TPH), for scoped and unscoped lines alike. A line with malformed sideband is logged (a scoped line only as Scope errors allows) and goes to memory, and its B is the memory response. Lines that go to memory for these reasons touch no credit and count in no counter but ``SCOPE_ERROR_COUNT``.
 
 Scope errors
 ~~~~~~~~~~~~
 
-A guest can send bad steering tags at line rate, so SCOPE_RANGE errors are filtered before the error log. ``SCOPE_ERROR`` holds one sticky bit per scope. A SCOPE_RANGE error of scope s is offered to the error log only while bit s is 0, and every SCOPE_RANGE error of scope s, offered or not, sets bit s. Software clears bit s by writing 1 to it. A SCOPE_RANGE error that is offered and then finds the log full, or loses to an error of a lower source in its cycle, counts in LOST as any error does, and bit s is set all the same. ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE error of scope s, offered or not, and stops at 0xFFFFFFFF.
+A guest can send bad sideband at line rate, so the errors that a scoped line's own sideband or tag entry raises are filtered before the error log. These are SIDEBAND_SCOPE_RANGE, and SIDEBAND_NO_TPH and RESERVED_ACTION of a scoped line, raised by a write line or by a read's classification. TAG_ECC_UNCORRECTABLE keeps its own once-per-clear rule (see Lookups) and is not filtered by scope, and errors of unscoped lines are not filtered.
 
-A line with entry cycle h (see Ingress arbitration) and a SCOPE_RANGE error of scope s is offered to the log in cycle h+4 exactly when bit s stood at 0 at the end of cycle h+3, and bit s is set at the end of cycle h+4. A ``SCOPE_ERROR`` write whose access phase is in cycle a clears its bits at the end of cycle a, except a bit that a line sets in cycle a, which stays set. So a line with entry cycle a-3 or later sees the clear. Note that under back-to-back SCOPE_RANGE lines of one scope every clear loses to a set, so the log re-arms for that scope only after the first cycle without such a line, as it does for TAG_ECC_UNCORRECTABLE. A read of ``SCOPE_ERROR`` shows a line's set no later than 12 cycles after the line's entry cycle and a clear from the next transfer on. A read within those 12 cycles may see the set or not. ``SCOPE_ERROR_COUNT`` follows the timing of ``THROTTLE_COUNT`` (see Counters), with the line's decision cycle as the event.
+``SCOPE_ERROR`` holds one sticky bit per scope. A filtered error of scope s is offered to the error log only while bit s is 0, and only an offered error sets bit s. Software clears bit s by writing 1 to it. An offered error that finds the log full, or loses to an error of a lower source in its cycle, counts in LOST as any error does, and bit s is set all the same. ``SCOPE_ERROR_COUNT[s]`` counts every filtered error of scope s, offered or not, and stops at 0xFFFFFFFF. The log entry of an offered error names its scope in ``ERRLOG_INFO.SCOPE`` with ``ERRLOG_INFO.SCOPED`` = 1.
+
+A line or AR with entry cycle h (see Ingress arbitration and Read hints) and a filtered error of scope s is offered to the log in cycle h+4 exactly when bit s stood at 0 at the end of cycle h+3, and then sets bit s at the end of cycle h+4. A ``SCOPE_ERROR`` write whose access phase is in cycle a clears its bits at the end of cycle a. An error that is not offered sets nothing, so the clear always takes effect, and the first filtered error of scope s with entry cycle a-3 or later is offered. Under a bad line of one scope in every cycle the log therefore takes one entry of that scope per clear. A read of ``SCOPE_ERROR`` shows a line's set no later than 12 cycles after the line's entry cycle and a clear from the next transfer on. A read within those 12 cycles may see the set or not. ``SCOPE_ERROR_COUNT`` follows the timing of ``THROTTLE_COUNT`` (see Counters), with the line's decision cycle as the event.
 
 Where scopes meet
 ~~~~~~~~~~~~~~~~~
@@ -185,9 +187,10 @@ two valid entries match a line                                  the lower-number
 a lower-numbered matching entry is invalid                      it is skipped, the next valid match is the scope
 an UNSCOPED rule of lower number than the scope's rule matches  the UNSCOPED rule is skipped for the scoped line, and it applies to
                                                                 unscoped lines
-SCOPE_RANGE errors of two scopes in consecutive cycles          each is offered while its own bit is 0, so both can be logged
-SCOPE_RANGE error in the cycle of a SCOPE_ERROR clear of its    the bit stays set, and the error is offered only if the bit was 0
-bit                                                             at the end of the previous cycle
+filtered errors of two scopes in consecutive cycles             each is offered while its own bit is 0, so both can be logged
+filtered error decided in the cycle of a SCOPE_ERROR clear of   offered only if the bit was 0 at the end of the previous cycle, and
+its bit                                                         then the bit is set, otherwise the clear takes effect
+a NO_TPH line and a SCOPE_RANGE line of one scope               both filtered by the one bit, both counted
 =============================================================== ====================================================================
 
 Tag entry and action
@@ -231,7 +234,7 @@ Credit timing is exact for the credit port. Lines are decided in acceptance orde
 Bandwidth regulators
 ~~~~~~~~~~~~~~~~~~~~
 
-Every partition has a token bucket that limits the rate of its stashes, so one tenant's I/O cannot take all of the slices' stash bandwidth. A token is one line, whatever its strobe. The settings are banked with the other partition registers: an enable, RATE and BURST per partition (``REGULATOR[p]``), and one ``REFILL_PERIOD`` for all partitions. The 32 token counts (12 bits each) and a free-running period counter (16 bits) are shared by both banks. A reset clears the counts and the period counter, and every regulator resets to off.
+Every partition has a token bucket that limits the rate of its stashes, so one tenant's I/O cannot take all of the slices' stash bandwidth. A token is one line, whatever its strobe. The settings are banked with the other partition registers: an enable, RATE and BURST per partition (``REGULATOR[p]``), and one ``REFILL_PERIOD`` for all partitions. The 32 token counts and a free-running period counter (16 bits) are shared by both banks. A count runs from -63 to 4,095, because a hinted read may take more tokens than are left (see Read hints). A reset clears the counts and the period counter, and every regulator resets to off.
 
 The regulator's bank
 ^^^^^^^^^^^^^^^^^^^^
@@ -243,12 +246,12 @@ A line is decided in cycle h+4 when its entry cycle is h, and it is then the old
 Decision
 ^^^^^^^^
 
-A line decided in cycle c sees the token counts as they stand at the start of cycle c. A stash line (one whose entry action is STASH_NEAR or STASH_HOME, with a clean or corrected word) with entry partition p is throttled when EN[p] is 1 in its epoch's bank and the token count of p is zero. This is checked whatever its credit, way mask and shrink, so a throttled line of a shrunk partition also counts as throttled. A throttled line:
+A line decided in cycle c sees the token counts as they stand at the start of cycle c. A stash line (one whose entry action is STASH_NEAR or STASH_HOME, with a clean or corrected word) with entry partition p is throttled when EN[p] is 1 in its epoch's bank and the token count of p is zero or below. This is checked whatever its credit, way mask and shrink, so a throttled line of a shrunk partition also counts as throttled. A throttled line:
 
 - goes to memory in both fallback modes, and takes no credit and no token,
 - counts in ``THROTTLE_COUNT[p]`` and in ``FALLBACK_COUNT[p]``.
 
-A line that is not throttled is decided by credit and way mask as in Credits and fallback, with one more condition on the donor. In fallback mode DONOR, the donor partition d must also pass its own regulator (EN[d] is 0, or the token count of d is nonzero), otherwise the line goes to memory. A line refused by the donor's regulator counts in ``FALLBACK_COUNT`` of its entry partition and in no ``THROTTLE_COUNT``.
+A line that is not throttled is decided by credit and way mask as in Credits and fallback, with one more condition on the donor. In fallback mode DONOR, the donor partition d must also pass its own regulator (EN[d] is 0, or the token count of d is above zero), otherwise the line goes to memory. A line refused by the donor's regulator counts in ``FALLBACK_COUNT`` of its entry partition and in no ``THROTTLE_COUNT``.
 
 A line whose decision is a stash in partition q (the entry partition or the donor) takes one token of q when EN[q] is 1 in its epoch's bank. A line held back by a shrink (see Reconfiguration) is decided to memory and takes no token. Tokens are never returned. A NACK or a redirect returns the stash's credit, but not its token, because the regulator charges decisions.
 
@@ -257,15 +260,15 @@ Counts and refills
 
 At the end of every cycle c the counts are updated in this order:
 
-1. Take. The line decided in cycle c takes its token, if it takes one.
-2. Switch. When R(c+1) differs from R(c), every partition with EN = 1 in R(c+1) and EN = 0 in R(c) is loaded to its BURST of R(c+1), and every other count is limited to its BURST of R(c+1).
+1. Take. The line decided in cycle c takes its token, if it takes one. A hinted read takes one token for every line it covers.
+2. Switch. When R(c+1) differs from R(c), every partition with EN = 1 in R(c+1) and EN = 0 in R(c) is loaded to its BURST of R(c+1), and every other count is limited to its BURST of R(c+1) (a negative count stays as it is).
 3. Refill. The period counter is compared with PERIOD of R(c+1). When the counter plus one is at least PERIOD, the counter restarts at 0 and every partition with EN = 1 in R(c+1) adds its RATE of R(c+1) to its count, limited to its BURST of R(c+1). Otherwise the counter counts up by one.
 
 A count with EN = 0 changes only by the limit of a switch. PERIOD 0 acts as 1, which refills at the end of every cycle. The period counter is not restarted by a commit, so commits cannot starve refills, and a counter that is already past a new, shorter period refills at the end of the switch cycle. Because both banks reset with PERIOD 0, the counter stays at 0 until the regulator's bank first has a nonzero PERIOD.
 
 A line with entry cycle h therefore sees every token taken by lines accepted before it, and every switch and refill at the end of cycle h+3 or earlier. One decision per cycle takes at most one token per cycle. A count never exceeds BURST of the regulator's bank.
 
-The regulator raises no error and no interrupt. ``REGULATOR_EMPTY`` shows the partitions that are enabled in the regulator's bank and whose count is zero.
+The regulator raises no error and no interrupt. ``REGULATOR_EMPTY`` shows the partitions that are enabled in the regulator's bank and whose count is zero or below. ARs in the classify pipeline count as lines for the regulator's bank, because they are decided in C4 in epoch order with the lines.
 
 Slice ports
 -----------
@@ -312,7 +315,7 @@ A response that has the wrong tag and is also an ACK inside a window is logged o
 Memory port
 -----------
 
-The memory port (``m_axi_*``) is an AXI4 master with 512-bit data and 9-bit IDs (``m_axi_awid``, ``m_axi_bid``, ``m_axi_arid``, ``m_axi_rid``). Every write uses AWID 0, AWLEN 0, AWSIZE 6 and AWBURST INCR, with the line-aligned address, the line's strobe, and the AWCACHE and AWPROT of the line's burst. AW and W of a write are offered in the same cycle, and the block does not wait for one handshake before offering the other. At most 64 writes are outstanding. Because all writes use one ID, the memory controller completes them in issue order, and the block takes every B as the response to its oldest outstanding write. A line written to memory lands at its B. SLVERR or DECERR is logged (MEM_WRITE) with the line's RID and address and merged into the burst's BRESP on the line's own port. The line is not retried. ``m_axi_bready`` is always high after reset, and BID is not checked. Reads carry the port number above their 8-bit ARID, and R beats return by it (see Read path).
+The memory port (``m_axi_*``) is an AXI4 master with 512-bit data and 9-bit IDs (``m_axi_awid``, ``m_axi_bid``, ``m_axi_arid``, ``m_axi_rid``). Every write uses AWID 0, AWLEN 0, AWSIZE 6 and AWBURST INCR, with the line-aligned address, the line's strobe, and the AWCACHE and AWPROT of the line's burst. AW and W of a write are offered in the same cycle, and the block does not wait for one handshake before offering the other. At most 64 writes are outstanding. Because all writes use one ID, the memory controller completes them in issue order, and the block takes every B as the response to its oldest outstanding write. A line written to memory lands at its B. SLVERR or DECERR is logged (MEM_WRITE) with the line's RID and address and merged into the burst's BRESP on the line's own port. The line is not retried. ``m_axi_bready`` is always high after reset, and BID is not checked. Reads carry the port number above their 8-bit ARID, and R beats return by it (see Read path). ``m_axi_aruser`` (27 bits) carries a read's hint, and at most 128 reads are outstanding (see Read hints).
 
 Ordering
 --------
@@ -352,7 +355,7 @@ Every banked table and register has two banks. One is active and is used by new 
 
 If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
 
-The old bank stays locked while any old-epoch line is in flight, from its acceptance until its path is final. A stash is final when it lands, in the cycle of its ACK on the slice response port. A write to memory (a line decided to memory, a NACKed stash or a redirected one) is final when the block picks it for the memory port, because after that it can no longer be NACKed or redirected and reads no table. Its tracker entry still lives until its B, for ordering, the read gate and the burst's response. The pick is not seen at the ports. It comes at least two cycles before the write's AW is first valid on the memory port, and exactly two cycles before it when every earlier memory write has completed both its AW and W handshakes by the end of the cycle after the pick. The block holds at most four memory writes between their pick and the end of their AW and W handshakes. While the old bank is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line becomes final in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When no old-epoch line is in flight at the commit, that cycle is t+1. STATUS and IRQ_STATUS show the change from the next cycle, and ``irq`` a cycle after that. Once COMMIT_DONE is set, no old-epoch line is sent to a slice, but up to 64 old-epoch memory writes may still be outstanding on the memory port, and up to four of them may not yet have been offered there.
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until its path is final, and while an old-epoch AR is between its entry cycle and its decision (see Read hints). A stash is final when it lands, in the cycle of its ACK on the slice response port. A write to memory (a line decided to memory, a NACKed stash or a redirected one) is final when the block picks it for the memory port, because after that it can no longer be NACKed or redirected and reads no table. Its tracker entry still lives until its B, for ordering, the read gate and the burst's response. The pick is not seen at the ports. It comes at least two cycles before the write's AW is first valid on the memory port, and exactly two cycles before it when every earlier memory write has completed both its AW and W handshakes by the end of the cycle after the pick. The block holds at most four memory writes between their pick and the end of their AW and W handshakes. While the old bank is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line becomes final in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When no old-epoch line is in flight at the commit, that cycle is t+1. STATUS and IRQ_STATUS show the change from the next cycle, and ``irq`` a cycle after that. Once COMMIT_DONE is set, no old-epoch line is sent to a slice, but up to 64 old-epoch memory writes may still be outstanding on the memory port, and up to four of them may not yet have been offered there.
 
 Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
@@ -363,6 +366,133 @@ NACK drain. While the old bank is locked, a NACK on a slice port also redirects 
 Release bound. The old bank is released within 256 cycles of the last old-epoch acceptance while every slice port and the memory port are ready, slices answer within 29 cycles and memory within about 96 cycles, at any NACK rate. A slice that holds its ready low can hold the old bank for as long as it does so, so under ready backpressure the release time is measured and reported, not bounded.
 
 A redirected stash returns its credit, counts in ``FALLBACK_COUNT`` of its partition, and is written to memory in its original order position.
+
+Read hints
+----------
+
+A device read that carries TPH can ask for the data it reads to be kept in the LLC, in the slice near the core that will use it next and in its tenant's ways. With ``MODE.READ_HINT`` set, the block classifies each such AR once, through the tables that steer writes, and sends the result to the memory side as a hint on the read (``m_axi_aruser``). The memory side fills the read's lines into the LLC as it returns the data. The block never writes read data into a slice itself.
+
+``MODE.READ_HINT`` is banked and resets to 0 in both banks. An AR is hint-eligible when ``READ_HINT`` is 1 in the active bank in its AR handshake cycle. Every other AR passes through as the Read path section describes, with no added latency, and carries ``m_axi_aruser`` = 0.
+
+Memory side
+~~~~~~~~~~~
+
+``m_axi_aruser`` has 27 bits:
+
+======== ============= ================================================================
+bits     field         meaning
+======== ============= ================================================================
+[26]     HINT          1 = fill the read's lines into the LLC as below
+[25]     HOME          1 = each line goes to its own home slice, 0 = every line to SLICE
+[24:21]  SLICE         slice of every line when HOME is 0, the home slice of the first line when HOME is 1
+[20:16]  PARTITION     partition of the fill
+[15:0]   WAY_MASK      ways the fill may use, never zero with HINT = 1
+======== ============= ================================================================
+
+With HINT = 0 every other field is 0. The memory side must apply a hint coherently, as one memory with the slices, before it returns the read's last R beat, and must never fill outside WAY_MASK. A read without a hint is not allocated. A write to memory that arrives while a hinted read of its line is outstanding is ordered after the fill, as the memory side orders core writes. The home slice is the XOR-fold of the line address given in Tag entry and action. The lines of a read are those its beats touch.
+
+Classification
+~~~~~~~~~~~~~~
+
+A hint-eligible AR is classified as one line: the line of its start address (ARADDR[47:6]), with ARID, ARPROT, ARCACHE and ARUSER in the key positions of AWID, AWPROT, AWCACHE and AWUSER. ``s_axi_aruser`` has the layout of ``s_axi_awuser``. Its scope and steering mode are found as for a write line. A rule applies to a read only when ``RULE_DIR.READ`` is 1, and to a write only when ``RULE_DIR.WRITE`` is 1, besides its scope class. A window applies likewise by ``WIN_DIR``. Both registers reset to WRITE = 1 and READ = 0, so an existing configuration never hints a read.
+
+The AR's epoch, timing and lock are given in Read entry into C0 below. In its decision cycle (C4) the AR gets a hint or none, from its epoch's bank only:
+
+1. ``READ_HINT`` of its epoch's bank is 0: no hint, no event, no token.
+2. Malformed sideband (any of the three kinds): no hint. The error is logged and counted as for a write line, with ``ERRLOG_INFO.READ`` = 1.
+3. A tag entry is used (as in Lookups) and its word is uncorrectable: no hint. It counts and is logged as for a write line, under the same once-per-clear rule, with READ = 1. A corrected word counts as for a write line and the corrected entry is used.
+4. No entry used (a rule or window miss, TPH = 0, steering mode OFF), or action MEMORY: no hint.
+5. Reserved action: no hint, logged with READ = 1 (RESERVED_ACTION).
+6. STASH_NEAR or STASH_HOME: a candidate hint with the entry's partition p and effective way mask ``WAY_MASK AND PART_WAYS[p]``. SLICE and HOME follow the action: a valid forced slice gives HOME = 0 and SLICE = FORCED_SLICE, STASH_NEAR gives HOME = 0 and ``CLUSTER_MAP[CLUSTER]``, STASH_HOME gives HOME = 1 and the home slice of the first line. The candidate is then checked in this order:
+
+   a. Throttled: ``EN[p]`` is 1 in the epoch's bank and the token count of p is zero or below. No hint, and the AR counts once in ``THROTTLE_COUNT[p]``.
+   b. The effective way mask is zero: no hint.
+   c. The old bank is locked, the AR has the old epoch and p lost a way at the commit (see Reconfiguration): no hint.
+   d. Otherwise the hint is given, and when ``EN[p]`` is 1 the AR takes one token for every line it covers.
+
+A read takes no credit, has no donor and counts in no ``FALLBACK_COUNT``. The lines an AR covers are its line range below, at most 64, so a token count that was above zero stays at -63 or above. A refill adds RATE to a negative count as to any other, limited to BURST, so reads repay their excess from later refills.
+
+The line range of an AR is its 4 KB page with a first and a last line: for FIXED the start line alone, for WRAP (length 2, 4, 8 or 16) its wrap container, otherwise from the start line to the line of its last beat, cut at the end of the page. Size and burst type are taken as in the write path. This is the range the read gate already compares against earlier writes.
+
+Read entry into C0
+~~~~~~~~~~~~~~~~~~
+
+An AR and the write lines share the classify pipeline, one entry per cycle. Each read gate offers its oldest hint-eligible AR that has not entered C0 yet, from the cycle after that AR's handshake on. A write candidate (the held line or the new W beat that Ingress arbitration ranks first) wants C0 when a tracker entry is free.
+
+- When both gates offer an AR, the one that the read pointer names is offered to C0. The read pointer names port 0 after reset and, at the end of every cycle in which an AR enters C0, names the other port than that AR's.
+- When an AR is offered and no write candidate wants C0, the AR enters. When a write candidate wants C0 and no AR is offered, the write enters.
+- When both want C0, the kind that did not enter C0 most recently enters. After reset a write goes first. Each kind therefore waits at most one cycle for the other.
+- A write candidate that does not enter waits in its port's holding register, as a line that loses to the other port does. An AR that does not enter is offered again in the next cycle.
+
+The AR takes the epoch that a write line would take there: the epoch of the oldest held line when a holding register is full at the start of the cycle, else the active bank. Decisions therefore reach C4 in epoch order. An AR with entry cycle c is decided in cycle c+4, and its decision is written into its gate entry at the end of cycle c+5. From its entry cycle until its decision it counts toward its epoch's lock as a line does, so the old bank's lock holds while an old-epoch AR is between C0 and C4. A write accepted in the cycle an AR enters C0 and that loses to it enters C0 in a later cycle, with a higher entry cycle. The regulator's bank follows the ARs as it follows lines.
+
+Leaving the gate
+~~~~~~~~~~~~~~~~
+
+An AR leaves its read gate in AR order once the earlier writes to its lines have landed (as in Read path), its decision is back when it is hint-eligible, and the memory master has a free read-table entry. So a hint-eligible AR gains the classify latency, about six cycles. Each port's AR queue holds 8. The two gates' ARs are passed round robin, one per cycle, as before.
+
+Shrink. If a commit with its access phase in cycle t takes ways from partition p, then from cycle t+1 until the old bank's lock clears no AR leaves a gate with an old-epoch hint for p: the hint of every such AR still in a gate is cleared, including a decision written into the gate at the end of cycle t, and an old-epoch AR decided after cycle t for p gets no hint (rule 6c). Such an AR leaves with HINT = 0, counts in no ``READ_HINT_COUNT`` and in no ``HINT_DROPPED``.
+
+Read table and hint slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory master keeps a table of 128 outstanding reads, in order per memory ID, so that every last R beat ends the oldest outstanding read of its RID. A read holds its entry from the cycle it leaves its gate, while its AR may still wait for ARREADY, until its last R beat's handshake. At most 128 reads are therefore outstanding on the memory port, and with 128 held the next AR leaves its gate no earlier than the cycle after a last R beat.
+
+A read that leaves its gate with a hint also takes one of 32 hint slots in that cycle. A slot holds the read's line range, its partition and a shrink mark until the read's last R beat, and is free for a read leaving in the next cycle. When no slot is free, the read goes out with ``m_axi_aruser`` = 0 and counts once in ``HINT_DROPPED``. A read that goes out with HINT = 1 counts once in ``READ_HINT_COUNT`` of its partition.
+
+A read that leaves its gate in cycle g is offered on the memory port from cycle g+1 when the memory port's AR channel was empty or handshaking in cycle g. At most two reads wait between their gate and the AR handshake. The ports therefore show the cycle a read left its gate exactly while ARREADY is high, and within those two places otherwise. A check of ``HINT_DROPPED`` counts the slots held at the read's gate cycle: those of hinted reads that left before it and whose last R beat came before that cycle.
+
+Shrink mark and HINT_DRAIN. At a commit whose access phase is in cycle t, every slot that holds a read of a partition that lost a way at the end of cycle t+1 is marked. A hinted read that has left its gate fills with the mask it carries. ``STATUS.HINT_DRAIN`` reads 1 from cycle t+2 until the cycle after the last marked read's last R beat. The old bank's lock does not wait for these reads, so the release bound stands. Software that gives taken ways to another partition waits for ``COMMIT_DONE`` and then for ``HINT_DRAIN`` = 0:
+
+1. write the shadow bank with the smaller mask and commit,
+2. wait for ``IRQ_STATUS.COMMIT_DONE``,
+3. poll ``STATUS`` until ``HINT_DRAIN`` is 0,
+4. write the freed ways into the other partition's mask and commit.
+
+Writes after a hinted read
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write accepted after a hinted AR is free to pass it, so its stash could reach the LLC before the fill of the read's older data, and the fill would then hide it. Every write line is therefore compared in C1 with the line ranges of the hint-eligible ARs in both gates that are waiting for their decision or hold a hint, and with the line ranges of the 32 hint slots. A line whose address lies in one of these ranges (same 4 KB page, line index from first to last inclusive) is not stashed:
+
+- it goes to memory in both fallback modes, takes no credit and no token, and counts in ``FALLBACK_COUNT`` of its entry partition when its entry action is a stash,
+- a throttled line is still counted as throttled, because the regulator check comes first (as for a shrink).
+
+The match is exact in these terms. Let an AR's handshake be in cycle a, its last R beat in cycle r, and let a write line have entry cycle h (see Ingress arbitration).
+
+- A hinted read (HINT = 1 on the memory port) redirects every write line with a ≤ h ≤ r-1. A write with h ≥ r is stashed as usual.
+- A hint-eligible AR that goes out with HINT = 0 (no hint decided, a cleared hint, or no slot) may redirect a write line with a ≤ h < v, where v is the first cycle its AR is valid on the memory port, and redirects none with h ≥ v.
+- A write line accepted in cycle a itself, on either port, may or may not be redirected. A line held in a holding register is compared at its entry cycle, so a held line accepted before the AR but entering C0 at or after a is redirected like a later line.
+
+Where reads and writes meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================================================== ====================================================================
+case                                                            outcome
+=============================================================== ====================================================================
+a hint-eligible AR and a W to one of its lines in one cycle     free: the AR may or may not wait for the write, and the write may or
+                                                                may not go to memory
+a hinted read, then a write to a line of its range, any ID or   the write goes to memory and counts as a fallback, the memory side
+port, entry cycle before the read's last R beat                 orders it after the fill, so the fill never hides it
+the same write with its entry cycle at or after the last beat   decided as usual, it may stash
+an AR and a write line both want C0                             the kind that did not enter C0 most recently enters, the other waits
+                                                                one cycle
+both gates offer an AR                                          the read pointer's port goes first
+an AR enters C0 while an old-epoch line is held, COMMIT earlier the AR takes the held line's old epoch and holds the old bank's lock
+                                                                until its decision
+an AR enters C0 in the COMMIT cycle t, no line held             old epoch, decided with the old bank
+an AR enters C0 in cycle t+1, no line held                      new epoch
+hinted AR of partition p still in its gate, the commit in t     hint cleared from cycle t+1, the AR goes out with HINT = 0
+takes a way from p
+hinted AR of p decided in cycle t-1 and written into its gate   hint cleared, as above
+at the end of cycle t
+old-epoch AR of p decided after cycle t while locked            no hint (rule 6c)
+hinted read of p left its gate at or before t+1, the commit in  slot marked, HINT_DRAIN is 1 from t+2 until the cycle after its last
+t takes a way from p                                            R beat, and it fills with its old mask
+32 hint slots held when a hinted AR leaves its gate             the read goes with HINT = 0 and counts in HINT_DROPPED
+128 reads held                                                  the next AR waits in its gate until a last R beat
+a hinted AR of a regulated partition with a token count of 1    hinted, the count goes to 1 minus the lines it covers (down to -63)
+a hinted AR whose partition's count is 0 or below               no hint, THROTTLE_COUNT counts it once
+=============================================================== ====================================================================
 
 Tag-table ECC
 -------------
@@ -432,34 +562,37 @@ Control and status
 address  name              access reset         fields
 ======== ================= ====== ============= =====================================================
 0x0000   ID                RO     0x42535355    block identifier
-0x0004   VERSION           RO     0x00010400    [31:16] major 1, [15:8] minor 4, [7:0] 0
-0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED
+0x0004   VERSION           RO     0x00010500    [31:16] major 1, [15:8] minor 5, [7:0] 0
+0x0008   STATUS            RO     0             [0] INIT_DONE, [1] ACTIVE_BANK, [2] SHADOW_LOCKED, [3] HINT_DRAIN
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
 0x0014   IRQ_ENABLE        RW     0             [3:0] enables for IRQ_STATUS bits
 0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
 0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
-0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [22:18] SCOPE, [16] PORT, [15:0] SOURCE
+0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [23] SCOPED, [22:18] SCOPE, [17] READ, [16] PORT, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
 0x002C   ERRLOG_ADDR_HI    RO     0             head entry line address [41:32] in [9:0]
 0x0030   ERRLOG_POP        WO     0             any write removes the head entry, no effect when empty
 0x0034   ERRLOG_TAG        RO     0             head entry of cause TAG_ECC_UNCORRECTABLE: [9:0] INDEX, [16] BANK, else 0
-0x0038   SCOPE_ERROR       RW1C   0             bit s: scope s has offered a SCOPE_RANGE error to the log since the bit was cleared (W1C)
+0x0038   SCOPE_ERROR       RW1C   0             bit s: scope s has offered a filtered error to the log since the bit was cleared (W1C)
 0x0060   ECC_STATUS        RW1C   0             [0] CORRECTED (W1C), [1] UNCORRECTABLE (W1C), [13:4] CORR_INDEX, [15] CORR_BANK, [29:20] UNC_INDEX, [31] UNC_BANK
 0x0064   ECC_CORRECTED     RW     0             corrected words found by lookups, stops at 0xFFFFFFFF, any write clears
 0x0068   ECC_UNCORRECTABLE RW     0             uncorrectable words found by lookups, stops at 0xFFFFFFFF, any write clears
 0x0070   ECC_INJECT_LO     RW     0             flip mask for codeword bits [31:0] of the next TAG_ENTRY write
 0x0074   ECC_INJECT_HI     RW     0             [6:0] flip mask for codeword bits [38:32]
+0x0078   HINT_DROPPED      RW     0             hinted reads sent without a hint for want of a slot, stops at 0xFFFFFFFF, any write clears
 ======== ================= ====== ============= =====================================================
 
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
 
-``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), 2 added the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage, 3 added the second upstream port, with the PORT field of ``ERRLOG_INFO``, and 4 adds the scopes (0x0038, 0x0600 to 0x067C, 0x0C00 to 0x0FFC, the CLASS and SCOPE fields of ``RULE_CTRL`` and the SCOPE field of ``ERRLOG_INFO``).
+``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), 2 added the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage, 3 added the second upstream port, with the PORT field of ``ERRLOG_INFO``, 4 added the scopes (0x0038, 0x0600 to 0x067C, 0x0C00 to 0x0FFC, the CLASS and SCOPE fields of ``RULE_CTRL`` and the SCOPE field of ``ERRLOG_INFO``), and 5 adds the read hints (``MODE.READ_HINT``, ``STATUS.HINT_DRAIN``, 0x0078, 0x0700 to 0x077C, ``WIN_DIR`` and ``RULE_DIR``, and the READ field of ``ERRLOG_INFO``) and the scope filter of NO_TPH and RESERVED_ACTION with its SCOPED field.
 
 A read of ``REGULATOR_EMPTY`` whose access phase is in cycle a shows the regulator's bank and the token counts as they stood at the start of one of the cycles a-3 to a.
 
-The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's entry cycle, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
+The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. A read of ``STATUS`` whose access phase is in cycle a shows HINT_DRAIN as it stood at the start of cycle a. ``HINT_DROPPED`` and ``READ_HINT_COUNT`` follow the timing of ``THROTTLE_COUNT``, with the cycle the read leaves its gate as the event.
+
+``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's entry cycle, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
 
 Shadow and active registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -469,7 +602,7 @@ Shadow registers are RW, read the shadow bank, and are locked while SHADOW_LOCKE
 ================== ====================== ====== =========== ===============================================
 address            name                   access reset       fields
 ================== ====================== ====== =========== ===============================================
-0x0040             MODE                   shadow 0           [1:0] STEER, [4] FALLBACK (0 MEMORY, 1 DONOR), [12:8] DONOR
+0x0040             MODE                   shadow 0           [1:0] STEER, [4] FALLBACK (0 MEMORY, 1 DONOR), [12:8] DONOR, [16] READ_HINT
 0x0044             CLUSTER_MAP_LO         shadow 0x76543210  slice of cluster c at [4c+3:4c], clusters 0 to 7
 0x0048             CLUSTER_MAP_HI         shadow 0xFEDCBA98  clusters 8 to 15
 0x004C             REFILL_PERIOD          shadow 0           [15:0] regulator refill period in cycles, 0 acts as 1
@@ -488,6 +621,7 @@ address            name                   access reset       fields
 0x0808 + 32w       WIN_LIMIT_LO[w]        shadow 0           limit line address [31:0]
 0x080C + 32w       WIN_LIMIT_HI[w]        shadow 0           [9:0] limit line address [41:32]
 0x0810 + 32w       WIN_CTRL[w]            shadow 0           [31] VALID, [9:0] TAG_INDEX
+0x0814 + 32w       WIN_DIR[w]             shadow 0x1         [0] WRITE, [1] READ: the window applies to writes, to reads
 0x0C00 + 16s       SCOPE_RID[s]           shadow 0           [15:0] RID value, [31:16] RID mask, scope s (0 to 31)
 0x0C04 + 16s       SCOPE_PASID[s]         shadow 0           [19:0] PASID value
 0x0C08 + 16s       SCOPE_PASID_MASK[s]    shadow 0           [19:0] PASID mask
@@ -496,6 +630,7 @@ address            name                   access reset       fields
 0x1000 + 64r       RULE_VALUE0..3[r]      shadow 0           key bits [31:0], [63:32], [95:64], [111:96] in [15:0]
 0x1010 + 64r       RULE_MASK0..3[r]       shadow 0           mask bits, same layout, 1 = compared
 0x1020 + 64r       RULE_CTRL[r]           shadow 0           [31] VALID, [24:20] SCOPE, [17:16] CLASS (0 UNSCOPED, 1 ALL, 2 SCOPE, 3 none), [9:0] TAG_INDEX, rule r (0 to 63)
+0x1024 + 64r       RULE_DIR[r]            shadow 0x1         [0] WRITE, [1] READ: the rule applies to writes, to reads
 0x4000 + 4i        TAG_ENTRY[i]           shadow 0           tag entry i (0 to 1023)
 ================== ====================== ====== =========== ===============================================
 
@@ -508,7 +643,8 @@ address       name                  access reset fields
 0x0400 + 4p   STASH_COUNT[p]        RO     0     ACKed stashes with partition p, wraps at 2^32
 0x0480 + 4p   FALLBACK_COUNT[p]     RO     0     stash lines of partition p that went to memory, wraps at 2^32
 0x0500 + 4p   THROTTLE_COUNT[p]     RW     0     lines of partition p throttled, stops at 0xFFFFFFFF, any write clears
-0x0600 + 4s   SCOPE_ERROR_COUNT[s]  RW     0     SCOPE_RANGE errors of scope s, stops at 0xFFFFFFFF, any write clears
+0x0600 + 4s   SCOPE_ERROR_COUNT[s]  RW     0     filtered errors of scope s, stops at 0xFFFFFFFF, any write clears
+0x0700 + 4p   READ_HINT_COUNT[p]    RW     0     reads sent with a hint for partition p, stops at 0xFFFFFFFF, any write clears
 ============= ===================== ====== ===== ================================================
 
 A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly once:
@@ -518,7 +654,9 @@ A line whose tag entry action is STASH_NEAR or STASH_HOME is counted exactly onc
 
 A throttled line (see Bandwidth regulators) counts in THROTTLE_COUNT of its entry partition in its decision cycle, as well as in FALLBACK_COUNT.
 
-A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]`` or ``SCOPE_ERROR_COUNT[s]`` whose access phase is in cycle a clears it. An event in cycles a-8 to a may be counted before or after the clear, an earlier event is counted before it and a later one after it.
+A hinted AR that is throttled counts once in THROTTLE_COUNT of its partition and in no FALLBACK_COUNT.
+
+A counter shows an event no later than 8 cycles after it. Counters read after the block is idle are exact. A write to ``THROTTLE_COUNT[p]``, ``SCOPE_ERROR_COUNT[s]``, ``READ_HINT_COUNT[p]`` or ``HINT_DROPPED`` whose access phase is in cycle a clears it. An event in cycles a-8 to a may be counted before or after the clear, an earlier event is counted before it and a later one after it.
 
 Error log
 ~~~~~~~~~
@@ -529,8 +667,10 @@ The error log is a FIFO of 16 entries. One error is logged per cycle. When sever
 cause name                   raised when                            SOURCE                        line address
 ===== ====================== ====================================== ============================= ============
 1     SIDEBAND_ST_RANGE      unscoped TPH line, TPH = 1, ST >= 1024 RID                           the line's
-2     SIDEBAND_NO_TPH        TPH = 0 with PH or ST nonzero          RID                           the line's
-3     RESERVED_ACTION        tag entry action 3                     RID                           the line's
+2     SIDEBAND_NO_TPH        TPH = 0 with PH or ST nonzero, see     RID                           the line's
+                             Scope errors for a scoped line
+3     RESERVED_ACTION        tag entry action 3, see Scope errors   RID                           the line's
+                             for a scoped line
 4     SLICE_RSP_IDLE         response with nothing outstanding      [3:0] slice, [14:8] tag       0
 5     SLICE_RSP_TAG          response tag not the oldest            [3:0] slice, [14:8] tag       0
 6     SLICE_ACK_IN_WINDOW    ACK inside a go-back-N window          [3:0] slice, [14:8] tag       0
@@ -541,7 +681,7 @@ cause name                   raised when                            SOURCE      
                              scope's size, see Scope errors
 ===== ====================== ====================================== ============================= ============
 
-Every entry whose SOURCE is a RID (causes 1, 2, 3, 8, 9 and 10) names the upstream port of its line in PORT. The other causes have PORT 0. An entry of cause 10 names the line's scope in ``ERRLOG_INFO.SCOPE``, which reads 0 for every other cause. Sources in priority order: sideband errors (causes 1, 2 and 10), the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
+Every entry whose SOURCE is a RID (causes 1, 2, 3, 8, 9 and 10) names the upstream port of its line in PORT. The other causes have PORT 0. An entry of causes 1, 2, 3, 9 or 10 raised by a read's classification (see Read hints) has READ = 1, with the AR's RID and the line of its start address, and every other entry has READ = 0. An entry of cause 10, and of cause 2 or 3 for a scoped line, has SCOPED = 1 and names the line's scope in ``ERRLOG_INFO.SCOPE``. Both fields read 0 for every other entry. Sources in priority order: sideband errors (causes 1, 2 and 10), the tag entry (reserved action or TAG_ECC_UNCORRECTABLE), memory write error, slice responses of slices 0 to 15, credit underflow of slices 0 to 15. The tag in SOURCE is the tag on the response. ``ERRLOG_TAG`` reads 0 for every cause but TAG_ECC_UNCORRECTABLE.
 
 Performance targets
 -------------------
@@ -564,7 +704,7 @@ two-port acceptance              W handshakes of both ports / cycles over 20,000
 two-port share                   W handshakes of one port / W handshakes of both, same run    48% to 52%
 ================================ ============================================================ ========
 
-The acceptance, one-ID acceptance, latency, commit stall, release and regulated acceptance targets hold on each port alone, with the other port idle. The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on, and the latency, acceptance, commit stall and release bound with every line scoped.
+The acceptance, one-ID acceptance, latency, commit stall, release and regulated acceptance targets hold on each port alone, with the other port idle. The latency, acceptance and commit stall targets also hold with ``MODE.READ_HINT`` = 1 in both banks and no reads, and the release bound with hinted reads in flight. The latency, one decision per cycle, the commit stall and the release bound also hold with regulators on, and the latency, acceptance, commit stall and release bound with every line scoped.
 
 Both ports saturated: each port runs its own 95% stream (AWIDs, bursts and addresses drawn independently, with disjoint requester IDs), and together they offer two lines per cycle, so the block takes one line per cycle while the tracker has room and the ports share it.
 
@@ -573,6 +713,8 @@ The 95% stream: AWID uniform over all 256 IDs, INCR bursts of 1 to 4 full lines,
 The regulated 95% stream is the 95% stream with the regulator of every partition on. For each partition, RATE is at least 1.25 times the partition's share of the stream's lines times PERIOD, counted at one line per cycle, and BURST is at least 16 lines and at least RATE. A smaller bucket would throttle the later lines of every burst and push the memory share past what the memory port sustains.
 
 The one-ID stream: every burst has the same AWID and is one full line (INCR) to a random line address, every line is stashed to the same slice with ample credit, the slice is always ready and answers every request 4 cycles after it, without NACK, credits come back 8 cycles after the ACK, AW and W are always offered and BREADY is always high. Nothing in it waits on another channel, so it has the same 95% acceptance limit as the 95% stream, measured over 20,000 cycles. B responses of one AWID are sent back to back, one per cycle, once their lines have landed, so the B path never limits this stream.
+
+Reads share the classify pipeline with writes while ``READ_HINT`` is set, so a stream that mixes reads and writes loses write acceptance by its AR rate. It is measured and reported without a target, and so is the rate of single-line reads of one port (ARs accepted per cycle over 20,000 cycles, ARVALID always high, RREADY always high, memory answering in about 96 cycles) with read hints off and on.
 
 The latency is measured on an idle block with the AW and its first W beat offered in the same cycle on one port and a stash decision. AW accepted in cycle 0 gives a slice request valid in cycle 8, on either port.
 
@@ -589,8 +731,8 @@ Pipeline
 ===== ======================================================================================
 cycle work
 ===== ======================================================================================
-C0    entry: the held line or the W handshake's beat is selected, pre-selected tracker index taken
-C1    line register valid, scope compare and rule applicability, TCAM and window compare, hazard compare, tracker allocate, data buffer write
+C0    entry: an AR, the held line or the W handshake's beat is selected, pre-selected tracker index taken by a write
+C1    line register valid, scope compare and rule applicability, TCAM and window compare, hazard compare, hinted read compare, tracker allocate, data buffer write
 C2    TCAM priority encode, scoped TPH index and range check, tag index select, tag-table read address, chain links set
 C3    tag word check and correction, slice select, effective mask
 C4    credit check and consume, fallback, decision
@@ -719,3 +861,27 @@ Registers and tables
 - A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory, ``cls_rgs_throttle`` for a throttled line. Each is a one-cycle pulse and all may arrive in one cycle.
 - Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order. The ``tag`` field (bank and index) is nonzero only for TAG_ECC_UNCORRECTABLE, and the log keeps it with the entry for ``ERRLOG_TAG``. The ``port`` field names the line's upstream port for causes whose SOURCE is a RID and is 0 otherwise. The log keeps it for ``ERRLOG_INFO.PORT``.
+
+Read hints
+~~~~~~~~~~
+
+``bss_hint_guard`` is the unit of its own in C1 beside the hazard CAM that compares each write line with the ranges of hinted reads (see Writes after a hinted read). The nets of the read hints:
+
+- ``rgs_rgt_read_hint``: ``MODE.READ_HINT`` of the active bank. An AR is hint-eligible when it is high in the AR's handshake cycle. The gate keeps an eligible bit per entry.
+- ``rgt_ing_read_valid[p]``, ``rgt_ing_read[p]`` (``read_request_t``): registered. Gate p offers its oldest hint-eligible AR that has not entered C0, from the cycle after its handshake. ``slot`` names the gate entry, ``span`` is the last line minus the first line of the AR's line range, and ``user`` is its ARUSER.
+- ``ing_rgt_read_take[p]``: combinational, the AR offered by gate p enters C0 in this cycle. The gate may offer its next eligible AR in the next cycle.
+- ``ing_all_line_c1`` carries an AR with ``valid`` = 0 and ``read`` = 1, its port, ``read_slot``, ``read_span``, its epoch, the line of its start address, ARID in ``awid``, ARUSER in ``user``, ARPROT in ``awprot`` and ARCACHE in ``awcache``. ``index`` and ``record`` are unused. The tracker, the data buffer and the gates' wait capture look at ``valid`` only. ``read`` is never high with ``valid``.
+- ``cls_rgt_decision_c5`` (``read_decision_t``): registered, valid exactly five cycles after the AR's entry cycle, with its port, slot, epoch and hint. Every AR that enters C0 gets exactly one decision. The hint is already cleared for rule 6c of Read hints.
+- ``cls_rcf_read_inflight[b]``: registered, an AR of epoch b is in C1, C2, C3 or C4 in this cycle. ``bss_reconfig`` keeps the old bank locked while it is high for the old bank, as it does for a nonzero ``trk_rcf_inflight_count``.
+- ``rgt_hgd_watch[p][k]``, ``rgt_hgd_range[p][k]`` (``line_range_t``): registered. Entry k of gate p holds a hint-eligible AR that is waiting for its decision or holds a hint that has not been cleared, and its line range. An entry filled at the end of cycle a is watched from cycle a+1 and stops being watched in the cycle after it leaves.
+- ``rgt_mm_ar_hint[p]`` (``hint_t``) and ``rgt_mm_ar_range[p]`` (``line_range_t``): valid with ``rgt_mm_ar_valid[p]``, the hint the AR leaves with, after the shrink clear, and its range.
+- ``mm_hgd_slot_busy``, ``mm_hgd_slot_range`` (32 each): registered, hint slot k is held, and its range. A slot taken in cycle g is busy from g+1, and a slot whose read's last R beat is in cycle r is free from r+1.
+- ``hgd_cls_match_c2``: registered, the write line now in C2 matched a watched entry or a busy slot in its C1 cycle. It is low for ARs and in cycles without a write line.
+- ``mm_rgs_read_hint`` (``part_event_t``): a read left its gate in this cycle with a hint and took a slot, for ``READ_HINT_COUNT``. ``mm_rgs_hint_dropped``: a read left with a hint and found no slot. ``mm_rgs_hint_drain``: registered, ``STATUS.HINT_DRAIN``.
+- The read gates take ``rcf_all_active_bank`` and ``rcf_all_shrink``, and clear the hint of an entry whose epoch differs from the active bank while the shrink bit of its partition is set, including a decision written in that cycle. The memory master takes ``rcf_trk_commit`` and ``rcf_all_shrink`` for the marks.
+- ``mm_rgt_ar_ready[p]`` also waits for a free read-table entry. ``m_axi_aruser`` is the hint of the read, 0 when it found no slot.
+- The rule TCAM and the window match take ``lookup_read_c1`` with the C1 line and apply the READ or WRITE enable of each rule and window. The TCAM stores ``RULE_DIR`` as word 9 of its access and reads it back.
+- The regulator takes ``take_lines`` (7 bits, 1 to 64) with ``take_valid``: the number of tokens taken, 1 for a write line. ``primary_allowed`` and ``donor_allowed`` mean EN is 0 or the count is above zero.
+
+Read table bounds, checked by the memory master's checker and proved: the read ended by a last R beat is the oldest outstanding read of its RID, every read that leaves a gate is ended exactly once, and no more than 128 are held. The C0 alternation bound, checked by the arbiter's checker and proved: a write candidate that wants C0 in cycle c and in every cycle after it enters no later than cycle c+1, and an AR first offered by its gate in cycle c enters no later than cycle c+3 (behind a write, the other gate's AR and a write again).
+
