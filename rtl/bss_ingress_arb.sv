@@ -173,6 +173,9 @@ module bss_ingress_arb
 
   assign ing_all_line_c1 = '{
           valid: line_valid_q,
+          read: 1'b0,
+          read_slot: '0,
+          read_span: '0,
           port: line_q.port,
           index: line_index_q,
           record: line_q.beat.record,

@@ -11,6 +11,7 @@ package bss_pkg;
   localparam int WAY_W = 16;
   localparam int CREDIT_W = 12;
   localparam int TOKEN_W = 12;
+  localparam int READ_CHARGE_MAX = 64;  // lines of one read inside its 4 KB page
   localparam int PERIOD_W = 16;
 
   localparam int NUM_ENTRIES = 128;
@@ -47,7 +48,12 @@ package bss_pkg;
   localparam int PORT_W = 1;
 
   localparam int AW_QUEUE_DEPTH = 4;
-  localparam int AR_QUEUE_DEPTH = 4;
+  localparam int AR_QUEUE_DEPTH = 8;
+  localparam int AR_SLOT_W = 3;
+  localparam int NUM_READS = 128;  // outstanding read table
+  localparam int READ_W = 7;
+  localparam int NUM_HINT_SLOTS = 32;
+  localparam int HINT_SLOT_W = 5;
   localparam int ERRLOG_DEPTH = 16;
   localparam int INIT_SWEEP_CYCLES = 128;
 
@@ -73,6 +79,7 @@ package bss_pkg;
   localparam int ST_W = 16;
   localparam int PH_W = 2;
   localparam int AWUSER_W = PASID_W + RID_W + ST_W + PH_W + 1;
+  localparam int PAGE_W = ADDR_W - PAGE_LINE_W - LINE_OFFSET_W;  // 4 KB page number
 
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
@@ -166,6 +173,35 @@ package bss_pkg;
     logic [AXI_CACHE_W-1:0] awcache;
   } class_key_t;
 
+  // READ HINT, ALSO THE MEMORY PORT'S ARUSER
+  typedef struct packed {
+    logic                   valid;
+    logic                   home;      // every line to its own home slice
+    logic [SLICE_W-1:0]     slice;
+    logic [PARTITION_W-1:0] partition;
+    logic [WAY_W-1:0]       way_mask;  // effective mask
+  } hint_t;
+
+  localparam int ARUSER_MEM_W = $bits(hint_t);
+
+  // Lines of a read inside its 4 KB page, first and last inclusive
+  typedef struct packed {
+    logic [PAGE_W-1:0]      page;
+    logic [PAGE_LINE_W-1:0] first;
+    logic [PAGE_LINE_W-1:0] last;
+  } line_range_t;
+
+  // AR OFFERED BY A READ GATE FOR CLASSIFICATION
+  typedef struct packed {
+    logic [AR_SLOT_W-1:0]   slot;       // gate entry that takes the decision
+    logic [LINE_ADDR_W-1:0] line_addr;  // line of the start address
+    logic [PAGE_LINE_W-1:0] span;       // lines covered minus one
+    logic [AXI_ID_W-1:0]    arid;
+    awuser_t                user;
+    logic [AXI_PROT_W-1:0]  arprot;
+    logic [AXI_CACHE_W-1:0] arcache;
+  } read_request_t;
+
   // BEAT FROM A PORT'S INGRESS TO THE ARBITER
   typedef struct packed {
     logic [RECORD_W-1:0]    record;  // the port's burst record for the B response
@@ -177,8 +213,13 @@ package bss_pkg;
   } beat_t;
 
   // LINE FROM INGRESS
+  // A read classification uses the same register with valid low and read
+  // high, its ARID, ARPROT and ARCACHE in the AW fields and no tracker index.
   typedef struct packed {
-    logic                   valid;
+    logic                   valid;   // write line, owns a tracker entry
+    logic                   read;    // AR of read_slot on port
+    logic [AR_SLOT_W-1:0]   read_slot;
+    logic [PAGE_LINE_W-1:0] read_span;  // lines the read covers minus one
     logic [PORT_W-1:0]      port;    // upstream port that accepted the line
     logic [INDEX_W-1:0]     index;   // tracker entry and data buffer slot
     logic [RECORD_W-1:0]    record;  // burst record for the B response
@@ -207,6 +248,8 @@ package bss_pkg;
 
   typedef struct packed {
     logic                   valid;
+    logic                   read_enable;   // applies to reads
+    logic                   write_enable;  // applies to writes
     logic [TAG_INDEX_W-1:0] tag_index;
     logic [KEY_W-1:0]       value;
     logic [KEY_W-1:0]       mask;  // 1 = bit is compared
@@ -214,6 +257,8 @@ package bss_pkg;
 
   typedef struct packed {
     logic                   valid;
+    logic                   read_enable;
+    logic                   write_enable;
     logic [TAG_INDEX_W-1:0] tag_index;
     logic [LINE_ADDR_W-1:0] base;
     logic [LINE_ADDR_W-1:0] limit;
@@ -259,6 +304,7 @@ package bss_pkg;
     steer_mode_e            steer_mode;
     fallback_mode_e         fallback_mode;
     logic [PARTITION_W-1:0] donor;
+    logic                   read_hint;  // classify reads
   } mode_cfg_t;
 
   typedef struct packed {
@@ -280,6 +326,15 @@ package bss_pkg;
     logic [PARTITION_W-1:0] partition;  // partition charged, donor included
     logic [WAY_W-1:0]       way_mask;   // effective mask sent with the stash
   } decision_t;
+
+  // READ DECISION (C4 -> C5, back to the AR's gate entry)
+  typedef struct packed {
+    logic                 valid;
+    logic [PORT_W-1:0]    port;
+    logic [AR_SLOT_W-1:0] slot;
+    logic                 epoch;
+    hint_t                hint;
+  } read_decision_t;
 
   // EGRESS PICK (C6, shared by every port)
   typedef struct packed {
@@ -344,7 +399,9 @@ package bss_pkg;
     logic [15:0]            source;
     logic [LINE_ADDR_W-1:0] line_addr;
     tag_ref_t               tag;        // TAG_ECC_UNCORRECTABLE only, else zero
-    logic [SCOPE_W-1:0]     scope;      // SIDEBAND_SCOPE_RANGE only, else zero
+    logic                   scoped;     // filtered error of a scoped line
+    logic [SCOPE_W-1:0]     scope;      // its scope when scoped, else zero
+    logic                   read;       // raised by a read's classification
   } err_event_t;
 
   typedef struct packed {
@@ -372,7 +429,7 @@ package bss_pkg;
     logic                   valid;
     logic                   write;
     logic [RULE_W-1:0]      rule;
-    logic [3:0]             word;   // 0..3 value, 4..7 mask, 8 control
+    logic [3:0]             word;   // 0..3 value, 4..7 mask, 8 control, 9 direction
     logic [APB_DATA_W-1:0]  wdata;
   } tcam_access_t;
 

@@ -59,7 +59,9 @@ module bss_regs
     // ERROR LOG
     output logic                                    rgs_evt_pop,
     output logic                                    rgs_evt_clear_lost,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  err_event_t                              evt_rgs_head,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [$clog2(ERRLOG_DEPTH+1)-1:0] evt_rgs_level,
     input  logic       [                      15:0] evt_rgs_lost,
 

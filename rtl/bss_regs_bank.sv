@@ -112,7 +112,7 @@ module bss_regs_bank
   // MODE AND CLUSTER MAP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q <= '{steer_mode: STEER_TPH, fallback_mode: FALLBACK_MEMORY, donor: '0};
+      mode_q <= '{steer_mode: STEER_TPH, fallback_mode: FALLBACK_MEMORY, donor: '0, read_hint: 1'b0};
     end else if (write_valid && write_offset == AddrMode) begin
       mode_q.steer_mode <= steer_mode_e'(write_data[ModeSteerLsb+:2]);
       mode_q.fallback_mode <= fallback_mode_e'(write_data[ModeFallbackBit]);

@@ -36,6 +36,7 @@ module bss_top
     input  logic                   s0_axi_arlock,
     input  logic [AXI_CACHE_W-1:0] s0_axi_arcache,
     input  logic [ AXI_PROT_W-1:0] s0_axi_arprot,
+    input  logic [   AWUSER_W-1:0] s0_axi_aruser,
     output logic                   s0_axi_rvalid,
     input  logic                   s0_axi_rready,
     output logic [   AXI_ID_W-1:0] s0_axi_rid,
@@ -74,6 +75,7 @@ module bss_top
     input  logic                   s1_axi_arlock,
     input  logic [AXI_CACHE_W-1:0] s1_axi_arcache,
     input  logic [ AXI_PROT_W-1:0] s1_axi_arprot,
+    input  logic [   AWUSER_W-1:0] s1_axi_aruser,
     output logic                   s1_axi_rvalid,
     input  logic                   s1_axi_rready,
     output logic [   AXI_ID_W-1:0] s1_axi_rid,
@@ -127,6 +129,7 @@ module bss_top
     output logic                   m_axi_arlock,
     output logic [AXI_CACHE_W-1:0] m_axi_arcache,
     output logic [ AXI_PROT_W-1:0] m_axi_arprot,
+    output logic [ARUSER_MEM_W-1:0] m_axi_aruser,
     input  logic                   m_axi_rvalid,
     output logic                   m_axi_rready,
     input  logic [   MEM_ID_W-1:0] m_axi_rid,
@@ -598,6 +601,14 @@ module bss_top
       .s_axi_rresp         (mm_s_axi_rresp),
       .s_axi_rlast         (mm_s_axi_rlast)
   );
+
+  // READ HINTS
+  // Not yet connected: the ARUSER inputs are unread and no read carries a hint.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) logic [NUM_PORTS-1:0][AWUSER_W-1:0] unused_aruser;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_aruser = {s1_axi_aruser, s0_axi_aruser};
+  assign m_axi_aruser = '0;
 
   // READ DATA BY PORT
   assign mm_s_axi_rready = {s1_axi_rready, s0_axi_rready};

@@ -16,7 +16,10 @@ module bss_write_tracker
     // INGRESS
     input  logic                          ing_trk_take_valid_c0,
     input  logic          [NUM_PORTS-1:0] ing_trk_accept_valid,
+    // The read fields of the C1 line belong to classify.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  line_t                         ing_trk_line_c1,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          trk_ing_free_valid,
     output logic          [   IndexW-1:0] trk_ing_free_index,
     output retire_event_t [          1:0] trk_ing_retire,

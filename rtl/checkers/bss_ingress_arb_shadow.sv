@@ -143,6 +143,9 @@ module bss_ingress_arb_shadow
       expect_line_q.user <= candidate_beat[enter_port].user;
       expect_line_q.awprot <= candidate_beat[enter_port].awprot;
       expect_line_q.awcache <= candidate_beat[enter_port].awcache;
+      expect_line_q.read <= 1'b0;
+      expect_line_q.read_slot <= '0;
+      expect_line_q.read_span <= '0;
       expect_word_q <= candidate_word[enter_port];
     end
   end

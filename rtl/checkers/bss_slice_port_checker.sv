@@ -183,7 +183,8 @@ module bss_slice_port_checker
       sp_evt_error.valid |-> sp_evt_error.cause inside {ERR_SLICE_RSP_IDLE, ERR_SLICE_RSP_TAG,
                                                        ERR_SLICE_ACK_IN_WINDOW}
       && sp_evt_error.source[3:0] == SliceNumber && sp_evt_error.line_addr == '0
-      && sp_evt_error.tag == '0 && sp_evt_error.port == '0 && sp_evt_error.scope == '0)
+      && sp_evt_error.tag == '0 && sp_evt_error.port == '0 && sp_evt_error.scope == '0
+      && !sp_evt_error.scoped && !sp_evt_error.read)
   else $error("slice %0d error event malformed", SLICE);
 
   // KNOWN CONTROLS
