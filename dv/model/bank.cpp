@@ -9,6 +9,8 @@ void Bank::reset() {
   cluster_lo = reg::kClusterMapLoReset;
   cluster_hi = reg::kClusterMapHiReset;
   for (int p = 0; p < kPartitions; p++) part_ways[p] = reg::kPartWaysReset;
+  for (int w = 0; w < kWindows; w++) win_dir[w] = reg::kDirWrite;
+  for (int r = 0; r < kRules; r++) rule_dir[r] = reg::kDirWrite;
   for (int index = 0; index < kTags; index++) store(index, ecc_codeword(0));
 }
 
@@ -42,7 +44,7 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
   uint32_t* result = nullptr;
   if (addr == reg::kMode) {
     result = &mode;
-    mask = 0x1F13;
+    mask = 0x11F13;
   } else if (addr == reg::kClusterMapLo) {
     result = &cluster_lo;
   } else if (addr == reg::kClusterMapHi) {
@@ -70,6 +72,7 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
       case 0x08: result = &win_limit_lo[w]; break;
       case 0x0C: result = &win_limit_hi[w]; mask = 0x3FF; break;
       case 0x10: result = &win_ctrl[w]; mask = 0x800003FF; break;
+      case 0x14: result = &win_dir[w]; mask = 0x3; break;
       default: break;
     }
   } else if (addr >= reg::scope_rid(0) && addr <= reg::scope_ctrl(kScopes - 1)) {
@@ -92,6 +95,9 @@ uint32_t* Bank::word(uint16_t addr, uint32_t* writable) {
     } else if (offset == 0x20) {
       result = &rule_ctrl[r];
       mask = reg::kRuleCtrlMask;
+    } else if (offset == 0x24) {
+      result = &rule_dir[r];
+      mask = 0x3;
     }
   } else if (addr >= 0x4000 && addr < 0x5000) {
     result = &tag[(addr - 0x4000) / 4];
@@ -146,7 +152,8 @@ void build_key(const LineKey& key, uint32_t words[4]) {
   words[3] &= 0xFFFF;
 }
 
-Classification Bank::classify(const LineKey& key) const {
+Classification Bank::classify(const LineKey& key, bool read) const {
+  const uint32_t direction = read ? reg::kDirRead : reg::kDirWrite;
   Classification result;
   const Sideband& user = key.user;
   int scope = scope_of(user.rid, user.pasid & reg::kScopePasidMask);
@@ -178,7 +185,7 @@ Classification Bank::classify(const LineKey& key) const {
       uint32_t words[4];
       build_key(key, words);
       for (int r = 0; r < kRules && !result.found; r++) {
-        if (!(rule_ctrl[r] >> 31)) continue;
+        if (!(rule_ctrl[r] >> 31) || !(rule_dir[r] & direction)) continue;
         bool match = true;
         for (int i = 0; i < 4; i++)
           if ((words[i] & rule_mask[r][i]) != (rule_value[r][i] & rule_mask[r][i])) match = false;
@@ -197,7 +204,7 @@ Classification Bank::classify(const LineKey& key) const {
     }
     case kSteerWindow:
       for (int w = 0; w < kWindows && !result.found; w++) {
-        if (!(win_ctrl[w] >> 31)) continue;
+        if (!(win_ctrl[w] >> 31) || !(win_dir[w] & direction)) continue;
         uint64_t line = key.line_addr & kLineAddrMask;
         if (window_base(w) <= line && line <= window_limit(w)) {
           result.found = true;

@@ -50,9 +50,11 @@ struct Bank {
   uint32_t win_limit_lo[kWindows];
   uint32_t win_limit_hi[kWindows];
   uint32_t win_ctrl[kWindows];
+  uint32_t win_dir[kWindows];  // WIN_DIR[w]: [0] WRITE, [1] READ
   uint32_t rule_value[kRules][4];
   uint32_t rule_mask[kRules][4];
   uint32_t rule_ctrl[kRules];
+  uint32_t rule_dir[kRules];  // RULE_DIR[r]
   uint32_t scope_rid[kScopes];  // [15:0] value, [31:16] mask
   uint32_t scope_pasid[kScopes];
   uint32_t scope_pasid_mask[kScopes];
@@ -69,6 +71,7 @@ struct Bank {
   int steer() const { return int(mode & 3); }
   bool donor_mode() const { return (mode >> 4) & 1; }
   int donor() const { return int((mode >> 8) & 0x1F); }
+  bool read_hint() const { return mode & reg::kModeReadHint; }
   int cluster_slice(int cluster) const;
   uint64_t window_base(int w) const;
   uint64_t window_limit(int w) const;
@@ -103,7 +106,8 @@ struct Bank {
   uint32_t* word(uint16_t addr, uint32_t* writable);
   const uint32_t* word(uint16_t addr) const;
 
-  Classification classify(const LineKey& key) const;
+  // A read's classification applies only the rules and windows with their READ enable
+  Classification classify(const LineKey& key, bool read = false) const;
 };
 
 // Key bits [111:0] as four words in the RULE_VALUE layout

@@ -112,6 +112,7 @@ void ReferenceModel::reset(uint64_t cycle) {
   errors_.clear();
   ecc_.reset();
   scope_.reset();
+  hints_.reset();
   inject_mask_ = 0;
   regulator_.reset();
   regulator_cycle_ = cycle;
@@ -232,6 +233,16 @@ void ReferenceModel::commit(uint64_t cycle) {
     }
   }
   lock_.old_lines = lock_.pending;
+  hints_.on_commit(cycle, old, lock_.shrunk.data());
+
+  // An old-epoch AR between C0 and C4 holds the lock until its decision
+  uint64_t read_low = 0, read_high = 0;
+  bool read_certain = false;
+  if (hints_.old_read_window(cycle, old, &read_low, &read_high, &read_certain)) {
+    lock_.old_lines++;
+    lock_.final_high = std::max(lock_.final_high, read_high);
+    if (read_certain) lock_.final_low = std::max(lock_.final_low, read_low);
+  }
   for (auto& [serial, line] : lines_)
     if (line.redirect_candidate && !line.landed) add_pending_partition(line, line.pairs[0].second, cycle + 1);
   report().debug("model: commit, bank %d active, %d old lines in flight", active_bank_, lock_.pending);
@@ -626,6 +637,13 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
   line.entry_high = kEntryUnknown;
   if (line.free_entry && (!any_line_ || last_entry_high_ != kEntryUnknown))
     line.entry_high = any_line_ ? std::max(cycle, last_entry_high_ + 1) : cycle;
+
+  // An eligible AR may take C0 ahead of the line, which then waits in its holding register
+  if (hints_.may_contend(cycle)) {
+    line.free_entry = false;
+    line.entry_high = kEntryUnknown;
+    hints_.count_contention();
+  }
   last_entry_low_ = line.entry_low;
   last_entry_high_ = line.entry_high;
   any_line_ = true;
@@ -718,7 +736,19 @@ void ReferenceModel::decide(ModelLine& line) {
       request.donor_credit = has_credit_window(slice, donor_partition, bank.limit(donor_partition), low, high);
     request.primary_shrunk = shrink_applies && lock_.shrunk[partition];
     request.donor_shrunk = shrink_applies && lock_.shrunk[donor_partition];
+
+    // A line in the range of a hinted read goes to memory without a token, after the throttle check
+    Tri redirect = hints_.redirect(line.serial, line.accept_cycle, low, high, line.key.line_addr);
+    if (redirect == Tri::kYes) {
+      request.primary_credit = Tri::kNo;
+      request.donor_path = false;
+      line.hint_memory = true;
+    } else if (redirect == Tri::kMaybe) {
+      request.primary_shrunk = true;
+      request.donor_shrunk = true;
+    }
     RegulatorTracker::Choice choice = regulator_.decide(request, bank);
+    if (redirect == Tri::kMaybe) decision.memory_allowed = true;
     decision.memory_allowed = choice.memory;
     decision.throttled = choice.throttled;
     if (choice.primary)
@@ -822,6 +852,7 @@ int ReferenceModel::regulator_bank(uint64_t cycle, bool* uncertain) const {
 // and refill at the end of c
 void ReferenceModel::catch_up(uint64_t cycle) {
   for (; regulator_cycle_ <= cycle; regulator_cycle_++) {
+    if (!hints_.decide_due(regulator_cycle_)) return;
     if (!decide_due(regulator_cycle_)) return;
     bool uncertain = false;
     int next = regulator_bank(regulator_cycle_ + 1, &uncertain);
@@ -875,6 +906,11 @@ void ReferenceModel::slice_request(uint64_t serial, int slice, int partition, ui
   ModelLine& line = found->second;
   if (line.on_slice) return;
   regulator_.resolve_slice(serial, partition);
+  if (line.hint_memory)
+    report().error("line %llu (line 0x%llx) first valid on slice %d in cycle %llu, but a hinted read of its line "
+                   "redirects it to memory",
+                   (unsigned long long)serial, (unsigned long long)line.key.line_addr, slice,
+                   (unsigned long long)cycle);
   if (line.final_by != UINT64_MAX)
     report().error("line %llu of an old epoch first valid on slice %d in cycle %llu, after its commit's lock was "
                    "seen clear (COMMIT_DONE set), so its path was final by cycle %llu",
@@ -990,16 +1026,18 @@ void ReferenceModel::add_pending_partition(ModelLine& line, int partition, uint6
 }
 
 void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain,
-                               int port) {
+                               int port, bool read) {
   errors_.push_back(ExpectedError{cause, source, line_addr & kLineAddrMask, cycle, certain});
   errors_.back().port = port;
+  errors_.back().read = read;
 }
 
 bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port,
-                                        int scope) {
+                                        int scope, bool read) {
   for (ExpectedError& error : errors_) {
     if (error.logged || error.excluded || error.cause != cause || error.source != source ||
-        error.line_addr != line_addr || error.tag != tag || error.port != port || error.scope != scope)
+        error.line_addr != line_addr || error.tag != tag || error.port != port || error.scope != scope ||
+        error.read != read)
       continue;
     error.logged = true;
     return true;
@@ -1036,7 +1074,7 @@ bool ReferenceModel::pass_log_entry(ExpectedError& error) {
   for (ExpectedError& other : errors_) {
     if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
         other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag ||
-        other.port != error.port || other.scope != error.scope)
+        other.port != error.port || other.scope != error.scope || other.read != error.read)
       continue;
     other.logged = true;
     return true;
@@ -1179,7 +1217,12 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
                        (unsigned long long)lock_.final_low, (unsigned long long)lock_.final_high);
       if (!(prdata & reg::kStatusShadowLocked)) seen_clear(cycle);
       expected = active_bank_ ? reg::kStatusActiveBank : 0;
-      known_bits = ~(reg::kStatusInitDone | reg::kStatusShadowLocked);
+      known_bits = ~(reg::kStatusInitDone | reg::kStatusShadowLocked | reg::kStatusHintDrain);
+
+      // HINT_DRAIN as it stood at the start of the access cycle
+      Tri drain = hints_.hint_drain(cycle);
+      if (!tri_allows(drain, prdata & reg::kStatusHintDrain))
+        report().error("STATUS.HINT_DRAIN %d, expected %s", bool(prdata & reg::kStatusHintDrain), tri_name(drain));
     }
   } else if (addr == reg::kCommit) {
     if (write) {
@@ -1264,7 +1307,27 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       known_bits = 0x0000FFE0;
     }
   } else if (addr == reg::kErrlogInfo) {
-    known_bits = 0x70820000;
+    known_bits = 0x70000000;
+  } else if (addr == reg::kHintDropped ||
+             (addr >= reg::read_hint_count(0) && addr <= reg::read_hint_count(kPartitions - 1) && !(addr & 3))) {
+    bool dropped = addr == reg::kHintDropped;
+    int partition = dropped ? 0 : (addr - reg::read_hint_count(0)) / 4;
+    if (write) {
+      if (dropped)
+        hints_.dropped_clear(cycle);
+      else
+        hints_.count_clear(partition, cycle);
+    } else {
+      uint64_t low, high;
+      if (dropped)
+        hints_.dropped_range(cycle, &low, &high);
+      else
+        hints_.count_range(partition, cycle, &low, &high);
+      if (prdata < low || prdata > high)
+        report().error("%s %u, expected %llu to %llu", dropped ? "HINT_DROPPED" : "READ_HINT_COUNT", prdata,
+                       (unsigned long long)low, (unsigned long long)high);
+      known_bits = 0;
+    }
   } else if (addr == reg::kErrlogAddrLo) {
     known_bits = 0;
   } else if (addr == reg::kErrlogAddrHi) {

@@ -10,6 +10,7 @@
 
 #include "bank.h"
 #include "ecc_tracker.h"
+#include "hint_tracker.h"
 #include "regulator.h"
 #include "scope_tracker.h"
 #include "spec.h"
@@ -79,6 +80,8 @@ struct ModelLine {
   bool count_pending = false;
   uint64_t count_from = 0;
   std::vector<int> count_partitions;
+
+  bool hint_memory = false;  // a hinted read of its line redirects it to memory
 };
 
 // Cycles within which a line's path became final
@@ -100,6 +103,7 @@ struct ExpectedError {
   bool excluded = false;   // filtered, so never logged
   int port = 0;            // ERRLOG_INFO.PORT: the line's port when SOURCE is a RID
   int scope = 0;           // ERRLOG_INFO.SCOPE: the line's scope for SIDEBAND_SCOPE_RANGE
+  bool read = false;       // ERRLOG_INFO.READ: raised by a read's classification
 };
 
 // Running counts of ECC events, for the cover points
@@ -179,7 +183,8 @@ class ReferenceModel {
   // Range that a counter read in the given cycle may return
   void counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
   const std::vector<ExpectedError>& expected_errors() const { return errors_; }
-  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port, int scope = 0);
+  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port, int scope = 0,
+                          bool read = false);
   void error_count_range(int* low, int* high) const;
   uint32_t irq_enable() const { return irq_enable_; }
   Tri commit_done_at(uint64_t cycle) const;
@@ -197,6 +202,10 @@ class ReferenceModel {
 
   // SCOPES
   const ScopeTracker& scope_errors() const { return scope_; }
+
+  // READ HINTS
+  ReadHintTracker& read_hints() { return hints_; }
+  const ReadHintTracker& read_hints() const { return hints_; }
 
   // ENTRY WINDOWS
   uint64_t open_windows() const { return open_windows_; }  // lines decided with an entry window of two cycles or more
@@ -248,7 +257,8 @@ class ReferenceModel {
   bool memory_candidate(const ModelLine& line, uint64_t* earliest) const;
   bool may_be_final_by(uint64_t cycle) const;
   void inflight_range(uint64_t cycle, int* low, int* high) const;
-  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain, int port = 0);
+  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain, int port = 0,
+                 bool read = false);
   void add_pending_partition(ModelLine& line, int partition, uint64_t from);
   int undecided_events(int partition, uint64_t cycle, bool throttle) const;
 
@@ -350,6 +360,8 @@ class ReferenceModel {
 
   EccTracker ecc_;
   ScopeTracker scope_;
+  ReadHintTracker hints_{*this};
+  friend class ReadHintTracker;
   uint64_t inject_mask_ = 0;
   EccObserved ecc_observed_;
 };

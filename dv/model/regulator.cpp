@@ -115,12 +115,12 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
   // until the window ends, because the refills before the take may be clipped at BURST
   const bool window = request.window_open;
   if (window) {
-    if (primary_enabled) pinned_.emplace_back(primary, request.latest);
-    if (donor_enabled && request.donor_path) pinned_.emplace_back(donor, request.latest);
+    if (primary_enabled) pinned_.push_back(Pin{primary, request.latest, 0});
+    if (donor_enabled && request.donor_path) pinned_.push_back(Pin{donor, request.latest, 0});
   }
   auto take = [window](World world, int token) {
     if (token >= 0 && window) {
-      world.low[token] = 0;
+      world.low[token] = std::min<int16_t>(world.low[token], 0);
     } else if (token >= 0) {
       world.low[token]--;
       world.high[token]--;
@@ -134,11 +134,11 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
       World base = world;
       if (primary_enabled && throttled) {
         if (base.low[primary] > 0) continue;
-        base.high[primary] = 0;
+        base.high[primary] = std::min<int16_t>(base.high[primary], 0);
       } else if (primary_enabled) {
         // In an open window a refill before the decision may fill an empty bucket
-        if (base.high[primary] == 0 && !window) continue;
-        if (!window) base.low[primary] = std::max<uint16_t>(base.low[primary], 1);
+        if (base.high[primary] <= 0 && !window) continue;
+        if (!window) base.low[primary] = std::max<int16_t>(base.low[primary], 1);
       } else if (throttled) {
         continue;
       }
@@ -166,10 +166,10 @@ RegulatorTracker::Choice RegulatorTracker::decide(const Request& request, const 
         World split = base;
         if (donor_enabled && refused) {
           if (split.low[donor] > 0) continue;
-          split.high[donor] = 0;
+          split.high[donor] = std::min<int16_t>(split.high[donor], 0);
         } else if (donor_enabled) {
-          if (split.high[donor] == 0 && !window) continue;
-          if (!window) split.low[donor] = std::max<uint16_t>(split.low[donor], 1);
+          if (split.high[donor] <= 0 && !window) continue;
+          if (!window) split.low[donor] = std::max<int16_t>(split.low[donor], 1);
         } else if (refused) {
           continue;
         }
@@ -224,8 +224,8 @@ void RegulatorTracker::blur(const Bank banks[2]) {
   for (World& world : worlds_) {
     for (int p = 0; p < kPartitions; p++) {
       if (!banks[0].regulated(p) && !banks[1].regulated(p)) continue;
-      world.low[p] = 0;
-      world.high[p] = uint16_t(std::max({int(world.high[p]), banks[0].burst(p), banks[1].burst(p)}));
+      world.low[p] = std::min<int16_t>(world.low[p], 0);
+      world.high[p] = int16_t(std::max({int(world.high[p]), banks[0].burst(p), banks[1].burst(p)}));
     }
   }
   if (banks[0].period() != banks[1].period()) counter_known_ = false;
@@ -247,7 +247,7 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int next, 
     }
     for (World& world : worlds_) {
       for (int p = 0; p < kPartitions; p++) {
-        uint16_t burst = uint16_t(after.burst(p));
+        int16_t burst = int16_t(after.burst(p));
         if (after.regulated(p) && !now.regulated(p)) {
           world.low[p] = world.high[p] = burst;
         } else {
@@ -266,7 +266,7 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int next, 
     for (World& world : worlds_) {
       for (int p = 0; p < kPartitions; p++) {
         if (!after.regulated(p)) continue;
-        world.high[p] = uint16_t(std::min(world.high[p] + after.rate(p), after.burst(p)));
+        world.high[p] = int16_t(std::min(world.high[p] + after.rate(p), after.burst(p)));
       }
     }
   } else if (counter_ + 1 >= uint32_t(after.period())) {
@@ -275,18 +275,18 @@ void RegulatorTracker::end_cycle(uint64_t cycle, const Bank banks[2], int next, 
       for (int p = 0; p < kPartitions; p++) {
         if (!after.regulated(p)) continue;
         int burst = after.burst(p);
-        world.low[p] = uint16_t(std::min(world.low[p] + after.rate(p), burst));
-        world.high[p] = uint16_t(std::min(world.high[p] + after.rate(p), burst));
+        world.low[p] = int16_t(std::min(world.low[p] + after.rate(p), burst));
+        world.high[p] = int16_t(std::min(world.high[p] + after.rate(p), burst));
       }
     }
   } else {
     counter_++;
   }
-  for (const auto& [partition, until] : pinned_)
-    for (World& world : worlds_) world.low[partition] = 0;
-  pinned_.erase(std::remove_if(pinned_.begin(), pinned_.end(),
-                               [cycle](const std::pair<int, uint64_t>& pin) { return pin.second <= cycle; }),
-                pinned_.end());
+  for (const Pin& pin : pinned_)
+    for (World& world : worlds_) world.low[pin.partition] = std::min(world.low[pin.partition], pin.floor);
+  pinned_.erase(
+      std::remove_if(pinned_.begin(), pinned_.end(), [cycle](const Pin& pin) { return pin.until <= cycle; }),
+      pinned_.end());
   if (switched || worlds_.size() > 1) tidy();
   record_empty(cycle + 1, after, uncertain ? &banks[next ^ 1] : nullptr);
 }
@@ -300,7 +300,7 @@ void RegulatorTracker::record_empty(uint64_t cycle, const Bank& bank, const Bank
     for (const World& world : worlds_) {
       if (!enabled || world.low[p] > 0) {
         no = true;
-      } else if (world.high[p] == 0) {
+      } else if (world.high[p] <= 0) {
         yes = true;
       } else {
         yes = no = true;
@@ -356,6 +356,73 @@ void RegulatorTracker::resolve_memory(uint64_t serial, bool redirected) {
     resolve(serial, [](int, int) { return true; }, 0);
   else
     resolve(serial, [](int outcome, int) { return outcome < 0; }, 0);
+}
+
+// READS
+
+Tri RegulatorTracker::decide_read(uint64_t serial, uint64_t cycle, int partition, int lines, bool charge,
+                                  const Bank& bank, bool window_open, uint64_t latest) {
+  if (!bank.regulated(partition)) return Tri::kNo;
+  const int16_t take = int16_t(charge ? lines : 0);
+  bool throttled_yes = false, throttled_no = false;
+  std::vector<World> kept;
+  std::vector<int> outcomes;
+  for (const World& world : worlds_) {
+    if (world.low[partition] <= 0 || window_open) {
+      World base = world;
+      base.high[partition] = std::min<int16_t>(base.high[partition], 0);
+      kept.push_back(base);
+      outcomes.push_back(kThrottled);
+      throttled_yes = true;
+    }
+    if (world.high[partition] > 0 || window_open) {
+      World base = world;
+      int16_t low = window_open ? std::min<int16_t>(base.low[partition], 1) : std::max<int16_t>(base.low[partition], 1);
+      base.low[partition] = int16_t(std::max<int>(low - take, kTokenFloor));
+      if (!window_open) base.high[partition] = int16_t(base.high[partition] - take);
+      kept.push_back(base);
+      outcomes.push_back(take ? partition : kNoToken);
+      throttled_no = true;
+    }
+  }
+  if (window_open) pinned_.push_back(Pin{partition, latest, int16_t(std::max(1 - take, kTokenFloor))});
+  bool differ = false;
+  for (int outcome : outcomes) differ |= outcome != outcomes[0];
+  if (differ) open_decisions_++;
+  for (size_t i = 0; i < kept.size(); i++)
+    if (differ) kept[i].assumed.emplace_back(serial, outcomes[i]);
+  worlds_.swap(kept);
+  if (worlds_.empty()) worlds_.push_back(World());
+  tidy();
+  bool negative = !worlds_.empty();
+  for (const World& world : worlds_) negative &= world.high[partition] < 0;
+  negative_reads_ += negative;
+
+  Tri throttled = tri_of(throttled_yes, throttled_no);
+  if (throttled != Tri::kNo) throttled_lines_++;
+  if (throttled == Tri::kYes) throttled_certain_++;
+  size_t event = SIZE_MAX;
+  if (throttled != Tri::kNo) {
+    throttles_[partition].push_back(ThrottleEvent{cycle, throttled});
+    event = throttles_[partition].size() - 1;
+  }
+  if (differ) {
+    Pending& read = pending_[serial];
+    read.enabled = 1u << partition;
+    read.partition = partition;
+    read.event = throttled == Tri::kMaybe ? event : SIZE_MAX;
+  }
+  return throttled;
+}
+
+void RegulatorTracker::resolve_read(uint64_t serial, bool took) {
+  auto found = pending_.find(serial);
+  if (found == pending_.end()) return;
+  int partition = found->second.partition;
+  if (took)
+    resolve(serial, [](int outcome, int shown) { return outcome == shown; }, partition);
+  else
+    resolve(serial, [](int outcome, int shown) { return outcome != shown; }, partition);
 }
 
 // REGISTERS

@@ -61,6 +61,15 @@ class RegulatorTracker {
   void resolve_slice(uint64_t serial, int partition);
   void resolve_memory(uint64_t serial, bool redirected);
 
+  // READS
+  // A hint-eligible read with a stash candidate in partition p. Throttled when EN[p] is set and the count is
+  // zero or below, else it takes a token for each of its lines when charge is set (no zero mask and no
+  // shrink), so the count may go below zero.
+  Tri decide_read(uint64_t serial, uint64_t cycle, int partition, int lines, bool charge, const Bank& bank,
+                  bool window_open, uint64_t latest);
+  // What the memory port showed: took (HINT = 1), or not took (HINT = 0 with no dropped or cleared hint possible)
+  void resolve_read(uint64_t serial, bool took);
+
   // REGISTERS
   bool empty_allows(uint64_t cycle, uint32_t value) const;
   std::string describe_empty(uint64_t cycle) const;
@@ -77,6 +86,7 @@ class RegulatorTracker {
   uint64_t merges() const { return merges_; }
   size_t worlds() const { return worlds_.size(); }
   uint64_t blurs() const { return blurs_; }  // the bank or a decision cycle was open
+  uint64_t negative_reads() const { return negative_reads_; }  // hinted reads that surely left a count below zero
 
   static constexpr size_t kMaxWorlds = 64;
   static constexpr int kThrottled = -2;  // outcome of a throttled line
@@ -84,8 +94,8 @@ class RegulatorTracker {
 
  private:
   struct World {
-    std::array<uint16_t, kPartitions> low{};
-    std::array<uint16_t, kPartitions> high{};
+    std::array<int16_t, kPartitions> low{};  // a hinted read may take a count below zero
+    std::array<int16_t, kPartitions> high{};
     std::vector<std::pair<uint64_t, int>> assumed;  // (line serial, outcome)
 
     bool operator==(const World& other) const;
@@ -113,7 +123,12 @@ class RegulatorTracker {
   uint32_t counter_ = 0;
   int bank_ = 0;
   std::deque<uint64_t> commits_;
-  std::vector<std::pair<int, uint64_t>> pinned_;  // partition whose low count stays 0 until the end of a cycle
+  struct Pin {
+    int partition;
+    uint64_t until;
+    int16_t floor;
+  };
+  std::vector<Pin> pinned_;  // partition whose low count stays at or below a floor until the end of a cycle
   bool counter_known_ = true;  // false once the refill period may have come from either bank
   std::unordered_map<uint64_t, Pending> pending_;
 
@@ -136,6 +151,7 @@ class RegulatorTracker {
   uint64_t loads_ = 0;
   uint64_t merges_ = 0;
   uint64_t blurs_ = 0;
+  uint64_t negative_reads_ = 0;
 };
 
 }  // namespace bss

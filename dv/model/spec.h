@@ -23,6 +23,11 @@ constexpr int kMemoryOutstanding = 64;
 constexpr int kTrackerEntries = 128;
 constexpr int kBurstRecords = 128;  // per upstream port
 constexpr int kLineBytes = 64;
+constexpr int kArQueueDepth = 8;     // per upstream port
+constexpr int kReadTable = 128;      // outstanding reads on the memory port
+constexpr int kHintSlots = 32;
+constexpr int kReadLinesMax = 64;    // lines of one read's range, one 4 KB page
+constexpr int kTokenFloor = -63;
 constexpr uint64_t kLineAddrMask = (uint64_t(1) << 42) - 1;
 constexpr uint64_t kAddrMask = (uint64_t(1) << 48) - 1;
 
@@ -129,6 +134,7 @@ constexpr uint16_t kEccCorrected = 0x0064;
 constexpr uint16_t kEccUncorrectable = 0x0068;
 constexpr uint16_t kEccInjectLo = 0x0070;
 constexpr uint16_t kEccInjectHi = 0x0074;
+constexpr uint16_t kHintDropped = 0x0078;
 constexpr uint16_t kMode = 0x0040;
 constexpr uint16_t kClusterMapLo = 0x0044;
 constexpr uint16_t kClusterMapHi = 0x0048;
@@ -151,6 +157,8 @@ constexpr uint16_t win_base_hi(int w) { return uint16_t(0x0804 + 32 * w); }
 constexpr uint16_t win_limit_lo(int w) { return uint16_t(0x0808 + 32 * w); }
 constexpr uint16_t win_limit_hi(int w) { return uint16_t(0x080C + 32 * w); }
 constexpr uint16_t win_ctrl(int w) { return uint16_t(0x0810 + 32 * w); }
+constexpr uint16_t win_dir(int w) { return uint16_t(0x0814 + 32 * w); }
+constexpr uint16_t read_hint_count(int p) { return uint16_t(0x0700 + 4 * p); }
 constexpr uint16_t scope_error_count(int s) { return uint16_t(0x0600 + 4 * s); }
 constexpr uint16_t scope_rid(int s) { return uint16_t(0x0C00 + 16 * s); }
 constexpr uint16_t scope_pasid(int s) { return uint16_t(0x0C04 + 16 * s); }
@@ -163,10 +171,11 @@ constexpr uint16_t active_scope_ctrl(int s) { return uint16_t(0x0E0C + 16 * s); 
 constexpr uint16_t rule_value(int r, int word) { return uint16_t(0x1000 + 64 * r + 4 * word); }
 constexpr uint16_t rule_mask(int r, int word) { return uint16_t(0x1010 + 64 * r + 4 * word); }
 constexpr uint16_t rule_ctrl(int r) { return uint16_t(0x1020 + 64 * r); }
+constexpr uint16_t rule_dir(int r) { return uint16_t(0x1024 + 64 * r); }
 constexpr uint16_t tag_entry(int i) { return uint16_t(0x4000 + 4 * i); }
 
 constexpr uint32_t kIdValue = 0x42535355;
-constexpr uint32_t kVersionValue = 0x00010400;
+constexpr uint32_t kVersionValue = 0x00010500;
 constexpr uint32_t kClusterMapLoReset = 0x76543210;
 constexpr uint32_t kClusterMapHiReset = 0xFEDCBA98;
 constexpr uint32_t kPartWaysReset = 0xFFFF;
@@ -174,6 +183,12 @@ constexpr uint32_t kPartWaysReset = 0xFFFF;
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusActiveBank = 1u << 1;
 constexpr uint32_t kStatusShadowLocked = 1u << 2;
+constexpr uint32_t kStatusHintDrain = 1u << 3;
+constexpr uint32_t kModeReadHint = 1u << 16;
+constexpr uint32_t kDirWrite = 1u << 0;  // WIN_DIR and RULE_DIR
+constexpr uint32_t kDirRead = 1u << 1;
+constexpr uint32_t kErrlogInfoRead = 1u << 17;
+constexpr uint32_t kHintCountMax = 0xFFFFFFFF;
 constexpr uint32_t kIrqErrlogNotEmpty = 1u << 0;
 constexpr uint32_t kIrqCommitDone = 1u << 1;
 constexpr uint32_t kIrqEccCorrected = 1u << 2;
