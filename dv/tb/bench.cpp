@@ -36,6 +36,7 @@ std::vector<uint16_t> shadow_addresses() {
     addresses.push_back(reg::win_limit_lo(w));
     addresses.push_back(reg::win_limit_hi(w));
     addresses.push_back(reg::win_ctrl(w));
+    addresses.push_back(reg::win_dir(w));
   }
   for (int s = 0; s < kScopes; s++) {
     addresses.push_back(reg::scope_rid(s));
@@ -49,6 +50,7 @@ std::vector<uint16_t> shadow_addresses() {
       addresses.push_back(reg::rule_mask(r, i));
     }
     addresses.push_back(reg::rule_ctrl(r));
+    addresses.push_back(reg::rule_dir(r));
   }
   for (int i = 0; i < kTags; i++) addresses.push_back(reg::tag_entry(i));
   return addresses;
@@ -371,6 +373,7 @@ ErrlogEntry Bench::pop_errlog() {
   entry.source = uint16_t(info);
   entry.port = int((info >> 16) & 1);
   entry.scope = int((info >> reg::kErrlogInfoScopeShift) & 0x1F);
+  entry.read = info & reg::kErrlogInfoRead;
   uint32_t low = read(reg::kErrlogAddrLo);
   uint32_t high = read(reg::kErrlogAddrHi);
   entry.line_addr = (uint64_t(high & 0x3FF) << 32) | low;
@@ -380,10 +383,11 @@ ErrlogEntry Bench::pop_errlog() {
     report().error("ERRLOG_TAG 0x%08x for an entry of cause %d", entry.tag, entry.cause);
   if (entry.cause != kCauseScopeRange && entry.scope != 0)
     report().error("ERRLOG_INFO.SCOPE %d for an entry of cause %d", entry.scope, entry.cause);
-  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port, entry.scope))
-    report().error("error log entry cause %d port %d scope %d source 0x%04x line 0x%llx tag 0x%05x matches no "
-                   "expected error",
-                   entry.cause, entry.port, entry.scope, entry.source, ull(entry.line_addr), entry.tag);
+  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port, entry.scope,
+                                entry.read))
+    report().error("error log entry cause %d port %d scope %d read %d source 0x%04x line 0x%llx tag 0x%05x matches "
+                   "no expected error",
+                   entry.cause, entry.port, entry.scope, entry.read, entry.source, ull(entry.line_addr), entry.tag);
   errlog_logged_++;
   return entry;
 }

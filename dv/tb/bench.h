@@ -37,6 +37,7 @@ struct ErrlogEntry {
   uint32_t tag = 0;  // ERRLOG_TAG
   int port = 0;      // ERRLOG_INFO.PORT
   int scope = 0;     // ERRLOG_INFO.SCOPE
+  bool read = false;  // ERRLOG_INFO.READ
 };
 
 // The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time.

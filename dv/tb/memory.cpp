@@ -3,6 +3,7 @@
 #include <algorithm>
 
 #include "Vbss_top.h"
+#include "report.h"
 #include "scoreboard.h"
 #include "signals.h"
 
@@ -23,11 +24,18 @@ MemoryImage::Line MemoryImage::read(uint64_t line_addr) const {
   return line;
 }
 
-void MemoryImage::write(uint64_t line_addr, const uint8_t bytes[kLineBytes], uint64_t strobe) {
+void MemoryImage::write(uint64_t line_addr, const uint8_t bytes[kLineBytes], uint64_t strobe, uint64_t cycle,
+                        bool stash) {
   Line line = read(line_addr);
   for (int i = 0; i < kLineBytes; i++)
     if ((strobe >> i) & 1) line[size_t(i)] = bytes[i];
   lines_[line_addr] = line;
+  if (stash) stashes_[line_addr] = cycle;
+}
+
+uint64_t MemoryImage::last_stash(uint64_t line_addr) const {
+  auto found = stashes_.find(line_addr);
+  return found == stashes_.end() ? 0 : found->second;
 }
 
 // MEMORY PORT
@@ -39,6 +47,8 @@ void MemoryModel::reset() {
   reads_.clear();
   injected_.clear();
   last_b_due_ = 0;
+  for (auto& slice : llc_) slice.fill(0);
+  if (image) image->clear_stashes();
   awready_ = wready_ = arready_ = bvalid_ = rvalid_ = false;
 }
 
@@ -124,15 +134,25 @@ void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, 
     read.request.len = top->m_axi_arlen;
     read.request.size = top->m_axi_arsize;
     read.request.burst = top->m_axi_arburst;
-    for (uint64_t address : beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst))
-      read.beats.push_back(image->read((address >> 6) & kLineAddrMask));
+    read.ar_cycle = cycle;
+    read.hint = top->m_axi_aruser;
+    for (uint64_t address :
+         beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst)) {
+      read.lines.push_back((address >> 6) & kLineAddrMask);
+      read.beats.push_back(image->read(read.lines.back()));
+    }
+    read.issued = issued_.size();
+    issued_.push_back(MemoryRead{cycle, read.id, read.request.addr, read.hint});
     read.ready_at = cycle + uint64_t(rng.range(config.read_latency_min, config.read_latency_max));
     reads_.push_back(read);
   }
 
   if (rvalid_ && top->m_axi_rready) {
     Read& read = reads_.front();
-    if (++read.next_beat == read.beats.size()) reads_.pop_front();
+    if (++read.next_beat == read.beats.size()) {
+      fill(read, cycle);
+      reads_.pop_front();
+    }
     rvalid_ = false;
   } else if (rvalid_) {
     int held = reads_.front().id >> 8;
@@ -140,6 +160,50 @@ void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, 
     for (size_t i = 1; i < reads_.size() && !waiting; i++)
       waiting = (reads_[i].id >> 8) != held && reads_[i].ready_at <= cycle;
     if (waiting) r_blocked_cycles[held ^ 1]++;
+  }
+}
+
+// A hinted read's lines go into the LLC at its last R beat. A memory write of a line that arrived while the read
+// was outstanding is ordered after the fill, as core writes are, but a stash ACKed after the read's data was
+// taken would be hidden by the fill's older data.
+void MemoryModel::fill(const Read& read, uint64_t cycle) {
+  MemoryRead& issued = issued_[read.issued];
+  issued.last_beat = cycle;
+  uint32_t hint = read.hint;
+  if (!(hint >> 26)) return;
+  bool home = (hint >> 25) & 1;
+  int slice_field = int((hint >> 21) & 0xF);
+  int partition = int((hint >> 16) & 0x1F);
+  uint16_t mask = uint16_t(hint);
+  if (mask == 0) {
+    report().error("hinted read 0x%llx (RID 0x%03x) with an empty way mask", (unsigned long long)read.request.addr,
+                   read.id);
+    return;
+  }
+  if (home && slice_field != home_slice(read.lines.front()))
+    report().error("hinted read 0x%llx (RID 0x%03x): HOME with SLICE %d, the home slice of its first line is %d",
+                   (unsigned long long)read.request.addr, read.id, slice_field, home_slice(read.lines.front()));
+
+  std::vector<uint64_t> lines = read.lines;
+  std::sort(lines.begin(), lines.end());
+  lines.erase(std::unique(lines.begin(), lines.end()), lines.end());
+  issued.lines = int(lines.size());
+  std::vector<int> ways;
+  for (int way = 0; way < 16; way++)
+    if ((mask >> way) & 1) ways.push_back(way);
+  for (uint64_t line : lines) {
+    int slice = home ? home_slice(line) : slice_field;
+    int way = ways[size_t(mix64(line) % ways.size())];
+    uint64_t stash = image->last_stash(line);
+    if (stash > read.ar_cycle) {
+      hidden_++;
+      report().error("the fill of hinted read 0x%llx (RID 0x%03x, AR in cycle %llu, last beat in cycle %llu) hides the "
+                     "stash of line 0x%llx ACKed in cycle %llu",
+                     (unsigned long long)read.request.addr, read.id, (unsigned long long)read.ar_cycle,
+                     (unsigned long long)cycle, (unsigned long long)line, (unsigned long long)stash);
+    }
+    llc_[size_t(slice)][size_t(way)] = line + 1;
+    fills_.push_back(Fill{cycle, line, slice, way, partition, mask});
   }
 }
 

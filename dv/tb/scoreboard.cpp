@@ -52,6 +52,7 @@ void Scoreboard::reset(uint64_t cycle) {
     b_cycles_[port].clear();
   }
   ar_offered_ = false;
+  ar_valid_before_ = false;
   progress_cycle_ = cycle;
 }
 
@@ -216,6 +217,16 @@ void Scoreboard::on_ar(int port, const ReadRequest& request, uint64_t cycle) {
   }
   reads_[port].push_back(read);
   progress_cycle_ = cycle;
+
+  // The read is classified as the line of its start address
+  LineKey key;
+  key.line_addr = (request.addr & kAddrMask) >> 6;
+  key.awid = request.arid;
+  key.prot = request.prot;
+  key.cache = request.cache;
+  key.user = request.user;
+  model_.read_hints().on_ar(port, key, read_line_range(request.addr, request.len, request.size, request.burst),
+                            cycle);
 }
 
 // The memory returns reads in AR order, and each port's reads reach it in the port's AR order
@@ -229,6 +240,7 @@ void Scoreboard::on_r(int port, uint8_t rid, bool last, uint64_t cycle) {
     return;
   }
   if (!reads.front().forwarded) report().error("port %d: R burst for ARID %d before its AR reached memory", port, rid);
+  model_.read_hints().on_last_beat(port, cycle);
   if (reads.front().request.arid != rid)
     report().error("port %d: R burst for ARID %d, oldest read has ARID %d", port, rid, reads.front().request.arid);
   reads.pop_front();
@@ -469,7 +481,7 @@ void Scoreboard::on_slice_response(int slice, bool nack, uint64_t cycle) {
     model_.nack(line->serial, cycle);
     return;
   }
-  image_.write(line->line_addr, line->data.bytes.data(), line->data.strobe);
+  image_.write(line->line_addr, line->data.bytes.data(), line->data.strobe, cycle, true);
   land(*line, slice, cycle, request.first_valid, request.seq, kRespOkay);
   model_.landed(line->serial, cycle, false, request.partition);
 }
@@ -649,6 +661,7 @@ void Scoreboard::sample_reads(Vbss_top* top, uint64_t cycle, bool settled) {
       } else {
         ReadState& read = reads[reads_forwarded_[port]++];
         read.forwarded = true;
+        model_.read_hints().on_issue(port, top->m_axi_aruser, cycle, ar_valid_before_);
         const ReadRequest& request = read.request;
         if ((top->m_axi_arid & 0xFF) != request.arid || top->m_axi_araddr != (request.addr & kAddrMask) ||
             top->m_axi_arlen != request.len || top->m_axi_arsize != request.size ||
@@ -673,6 +686,7 @@ void Scoreboard::sample_reads(Vbss_top* top, uint64_t cycle, bool settled) {
     report().error("memory AR withdrawn before it was taken");
     ar_offered_ = false;
   }
+  ar_valid_before_ = top->m_axi_arvalid;
 
   // R passes through unchanged to the port that the top bit of RID names, and the other port stays quiet
   if (!settled) return;

@@ -101,6 +101,7 @@ ReadRequest make_read(const TrafficProfile& profile, Random& rng) {
     if (index + read.len > 63) line -= index + read.len - 63;
     read.addr = line << 6;
   }
+  if (profile.read_sideband) read.user = make_sideband(profile, rng);
   return read;
 }
 

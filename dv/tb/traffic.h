@@ -29,6 +29,7 @@ struct TrafficProfile {
   int rid_base = 0x100;  // requester IDs rid_base to rid_base + rid_count - 1, disjoint per port
 
   double read_chance = 0;  // chance of a read with each burst
+  bool read_sideband = false;  // reads carry ARUSER drawn as AWUSER is
 };
 
 BurstRequest make_burst(const TrafficProfile& profile, Random& rng);

@@ -92,6 +92,7 @@ struct ReadRequest {
   uint8_t cache = 0;
   uint8_t prot = 0;
   bool lock = false;
+  Sideband user;  // ARUSER, in the AWUSER layout
 };
 
 // Beat addresses by the AXI rules, with AWSIZE above 6 taken as 6 and burst type 3 as INCR

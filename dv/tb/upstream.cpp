@@ -16,8 +16,9 @@ namespace bss {
         top->prefix##wdata, top->prefix##wstrb, top->prefix##wlast, top->prefix##bvalid, top->prefix##bready,  \
         top->prefix##bid, top->prefix##bresp, top->prefix##arvalid, top->prefix##arready, top->prefix##arid,   \
         top->prefix##araddr, top->prefix##arlen, top->prefix##arsize, top->prefix##arburst,                    \
-        top->prefix##arlock, top->prefix##arcache, top->prefix##arprot, top->prefix##rvalid,                   \
-        top->prefix##rready, top->prefix##rid, top->prefix##rdata, top->prefix##rresp, top->prefix##rlast      \
+        top->prefix##arlock, top->prefix##arcache, top->prefix##arprot, top->prefix##aruser,                   \
+        top->prefix##rvalid, top->prefix##rready, top->prefix##rid, top->prefix##rdata, top->prefix##rresp,    \
+        top->prefix##rlast                                                                                     \
   }
 
 UpstreamPins upstream_pins(Vbss_top* top, int port) {
@@ -161,6 +162,7 @@ void UpstreamMaster::drive(const UpstreamPins& pins, Random& rng, uint64_t cycle
     pins.arlock = ar_current_.lock;
     pins.arcache = ar_current_.cache;
     pins.arprot = ar_current_.prot;
+    pins.aruser = ar_current_.user.pack();
   }
 }
 

@@ -46,6 +46,7 @@ struct UpstreamPins {
   CData& arlock;
   CData& arcache;
   CData& arprot;
+  QData& aruser;
   CData& rvalid;
   CData& rready;
   CData& rid;
