@@ -100,6 +100,31 @@ CoverPoints::CoverPoints() {
   regulator_throttled_ = add("regulator_throttled");
   regulator_load_ = add("regulator_load");
 
+  // READ HINTS
+  hint_action_[0] = add("read_hint_forced_slice");
+  hint_action_[1] = add("read_hint_stash_near");
+  hint_action_[2] = add("read_hint_stash_home");
+  static const char* kNoHintNames[int(NoHint::kCount)] = {
+      nullptr,
+      "read_no_hint_disabled",
+      "read_no_hint_sideband",
+      "read_no_hint_uncorrectable",
+      "read_no_hint_no_entry",
+      "read_no_hint_memory",
+      "read_no_hint_reserved",
+      "read_no_hint_throttled",
+      "read_no_hint_zero_mask",
+      "read_no_hint_shrink",
+      "read_no_hint_dropped",
+      "read_no_hint_cleared",
+  };
+  for (int reason = 1; reason < int(NoHint::kCount); reason++) no_hint_[reason] = add(kNoHintNames[reason]);
+  hint_redirect_ = add("read_hint_write_redirect");
+  hint_dropped_ = add("read_hint_dropped");
+  hint_marked_ = add("read_hint_slot_marked");
+  hint_contention_ = add("read_hint_c0_contention");
+  hint_negative_ = add("read_hint_negative_count");
+
   // BOTH PORTS
   same_line_other_port_ = add("random_same_line_other_port");
   nack_port_1_ = add("random_nack_port_1");
@@ -196,6 +221,7 @@ void CoverPoints::sample(Bench& bench) {
   previous_rst_n_ = rst_n;
   sample_ecc(bench);
   sample_scopes(bench);
+  sample_read_hints(bench);
   if (!bench.active()) return;
 
   sample_apb(bench);
@@ -559,6 +585,22 @@ void CoverPoints::sample_scopes(Bench& bench) {
   hit(scope_range_filtered_, scopes.filtered() - scope_filtered_seen_);
   scope_offered_seen_ = scopes.offered();
   scope_filtered_seen_ = scopes.filtered();
+}
+
+void CoverPoints::sample_read_hints(Bench& bench) {
+  const ReadHintTracker& hints = bench.model.read_hints();
+  auto take = [this](int point, uint64_t now, uint64_t& seen) {
+    if (now > seen) hit(point, now - seen);
+    seen = now;
+  };
+  for (int action = 0; action < 3; action++) take(hint_action_[action], hints.hinted(action), hint_seen_[action]);
+  for (int reason = 1; reason < int(NoHint::kCount); reason++)
+    take(no_hint_[reason], hints.no_hint(NoHint(reason)), no_hint_seen_[reason]);
+  take(hint_redirect_, hints.redirects(), hint_redirect_seen_);
+  take(hint_dropped_, hints.dropped_certain(), hint_dropped_seen_);
+  take(hint_marked_, hints.marked(), hint_marked_seen_);
+  take(hint_contention_, hints.contentions(), hint_contention_seen_);
+  take(hint_negative_, bench.model.regulator().negative_reads(), hint_negative_seen_);
 }
 
 void CoverPoints::sample_ecc(Bench& bench) {

@@ -45,6 +45,7 @@ class CoverPoints {
   void on_memory_write(Bench& bench, uint64_t line_addr);
   void sample_ecc(Bench& bench);
   void sample_scopes(Bench& bench);
+  void sample_read_hints(Bench& bench);
   void count_decision(const ModelLine& line);
   void sample_both_ports(Bench& bench);
   void sample_ports(Bench& bench);
@@ -77,6 +78,15 @@ class CoverPoints {
   uint64_t scope_offered_seen_ = 0;
   uint64_t scope_filtered_seen_ = 0;
   uint64_t regulator_loads_seen_ = 0;
+
+  // READ HINTS, with the model's running counts already taken
+  int hint_action_[3];  // forced slice, STASH_NEAR, STASH_HOME
+  int no_hint_[int(NoHint::kCount)];
+  int hint_redirect_, hint_dropped_, hint_marked_, hint_contention_, hint_negative_;
+  uint64_t hint_seen_[3] = {};
+  uint64_t no_hint_seen_[int(NoHint::kCount)] = {};
+  uint64_t hint_redirect_seen_ = 0, hint_dropped_seen_ = 0, hint_marked_seen_ = 0;
+  uint64_t hint_contention_seen_ = 0, hint_negative_seen_ = 0;
 
   // PORT STATE
   bool previous_rst_n_ = false;
