@@ -133,6 +133,17 @@ The ``scope_`` tests also expect their results from their own reading of the spe
 
 Every ``scope_`` line of ``dv/tests/list.txt`` passes against the RTL with scopes, and seeds 2 and 3 of each ``scope_`` test pass as well, seed 3 on port 1. With a guest's bad lines at line rate, every cycle sets the bit, so a clear in that time is lost and the log stays closed to the scope until the stream pauses. ``scope_error_held_lines`` shows it with one entry for 24 lines and a clear among them.
 
+Read hints
+~~~~~~~~~~
+
+The upstream masters drive ARUSER in the AWUSER layout, and the memory model records ``m_axi_aruser`` of every read with its AR handshake and its last R beat. At a hinted read's last R beat the memory model fills each line of the read into one way of WAY_MASK in its slice (the home slice of the line for HOME = 1, SLICE otherwise), and keeps the fills for the tests. A read takes its data from the image at its AR handshake, so a slice ACK of one of its lines after that handshake and before the fill would be hidden by the fill, and the memory model reports it. A memory write in that time is ordered after the fill, as the specification has the memory side do, and is not an error. The one-image coherence check is unchanged.
+
+The model takes an AR as hint-eligible when ``READ_HINT`` of the active bank is set in its handshake cycle. Its entry cycle is bounded by the C0 rules: no earlier than the cycle after its handshake and after its port's previous eligible AR, and no later than three cycles after its first offer. The model classifies the AR in every epoch that the window allows (the active bank in each cycle of the window, and the old epoch of a line that may still be held after a commit) and accepts any of the outcomes, so a decision with an open window is counted, as for held lines. Within one epoch the hint is exact: the tables, the effective mask, rule 6c, and the regulator, which keeps the read's token charge of one token per line in its worlds and lets the count go to -63. When the memory port shows the AR, the model also allows HINT = 0 where the 32 hint slots may all be held in the window of its gate cycle, and where the gate may have cleared the hint after a shrink. From what was seen it counts ``READ_HINT_COUNT``, ``HINT_DROPPED`` and ``THROTTLE_COUNT`` with the show lag and clear window of ``THROTTLE_COUNT``, and ``STATUS.HINT_DRAIN`` from the slots held at the end of t+1 and their last beats, either value being allowed where a gate cycle or a last beat falls on a boundary. Log entries of an AR's classification carry ``READ`` = 1.
+
+A stash line is redirected for certain when its entry window lies between the handshake of a hinted read of its line and the cycle before that read's last beat, and may be redirected where the rules leave it free: a write accepted in the AR's own cycle, an unhinted eligible AR before its first ARVALID, and an AR still in its gate. A line judged while its AR is in the gate is kept on a list, and if the AR then goes out hinted the line must go to memory. A write accepted while an eligible AR may take C0 has no exact entry cycle until its port's WREADY or its first request bounds it. The old bank's lock also covers an old-epoch AR until its decision.
+
+Not modelled: the memory model serves reads in AR order, so the order of reads of one ARID is checked against a memory that does not reorder other IDs. A read that may take two epochs does not narrow the regulator of its partition, and a scoped read error is counted as an open log entry.
+
 Scoreboard
 ----------
 
@@ -197,6 +208,21 @@ ecc_inject_commit_traffic an injected word made active by a commit while traffic
 ecc_inject_locked         a TAG_ENTRY write refused by the lock keeps the mask for the next write          APB reads and error injection
 ecc_reset_traffic         reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
 ecc_reset_sweep           every word of both banks read and used by a line after reset, twice              Tag-table ECC, Clock and reset
+read_hint_actions         each action hinted, every reason for no hint, READ = 1 log entries, counters      Read hints
+read_hint_directions      RULE_DIR and WIN_DIR for reads and writes, a scoped TPH read and its TAG_SIZE     Read hints, Scopes
+read_hint_r36             writes to an outstanding hinted read's lines, another ID and port, and after     Writes after a hinted read
+read_hint_r37             commits with both ports saturated, a held line, an AR waiting, new regulators    Read entry into C0
+read_hint_r38             64-line hinted reads of a regulated partition, fill rate over many periods       Bandwidth regulators, Read hints
+read_hint_r39             a commit near a read's decision, with ARREADY low, and with reads outstanding    Shrink, Read table and hint slots
+read_hint_capacity        read order per ARID, 128 reads outstanding, 32 hint slots and HINT_DROPPED        Read table and hint slots
+read_hint_reset           reset under hinted read traffic, a write and a read on each port after the sweep Clock and reset, Read hints
+read_hint_random          both ports, shared lines, hinted reads, commits and shrinks under backpressure   Read hints, Ordering
+perf_latency_read_hint    latency with READ_HINT on and no reads                                           Performance targets
+perf_acceptance_read_hint the 95% stream with READ_HINT on and no reads                                    Performance targets
+perf_stall_read_hint      the commit stall with READ_HINT on and no reads                                  Performance targets
+perf_release_read_hint    the release bound with hinted reads in flight                                    Performance targets
+perf_mixed_read_hint      the 95% stream with one hinted read for four bursts, reported without a target   Performance targets
+perf_read_rate            single-line reads of one port with hints off and on, reported without a target   Performance targets
 ecc_alternating_entries   two bad entries hit in turn, one log entry before and one after a clear          Repair and a bad hot entry
 ecc_stuck_zero_bank0      a tag macro stuck at 0 in bank 0 under a stream with a slice error               Tag-table ECC, Repair and a bad hot entry
 ecc_stuck_zero_bank1      the same in bank 1                                                               Tag-table ECC, Repair and a bad hot entry
@@ -562,6 +588,15 @@ scope_range_offered         a SCOPE_RANGE line is offered to the error log
 scope_range_filtered        a SCOPE_RANGE line is not offered, because its scope's bit stood at 1
 rule_skipped_by_class       a valid rule matches a line's key ahead of its hit, or without one, and does not apply to the line
 rule_class_<class>_hit      a line takes its tag index from a rule of that class (unscoped, all, scope)
+read_hint_<action>          an AR goes out with the hint of that action (forced_slice, stash_near, stash_home)
+read_no_hint_<reason>       an eligible AR goes out without a hint for that reason alone (disabled, sideband,
+                            uncorrectable, no_entry, memory, reserved, throttled, zero_mask, shrink, dropped,
+                            cleared)
+read_hint_write_redirect    a stash line is redirected to memory by a hinted read of its line for certain
+read_hint_dropped           a hinted decision goes out without a hint because every slot is held
+read_hint_slot_marked       a commit marks the slot of an outstanding hinted read of a shrunk partition
+read_hint_c0_contention     a write line is accepted while an eligible AR may take C0
+read_hint_negative_count    a hinted read surely leaves its partition's token count below zero
 =========================== =====================================================================================
 
 Mutants
