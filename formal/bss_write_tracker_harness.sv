@@ -227,6 +227,7 @@ module bss_write_tracker_harness
       .rgs_rcf_commit        (commit_request),
       .rgs_rcf_bank_cfg      (bank_cfg),
       .trk_rcf_inflight_count(reconfig_count),
+      .cls_rcf_read_inflight ('0),
       .rcf_all_active_bank   (active_bank),
       .rcf_all_shadow_locked (shadow_locked),
       .rcf_trk_commit        (commit_pulse),

@@ -7,6 +7,7 @@ module bss_reconfig
     input  logic                                      rgs_rcf_commit,
     input  bank_cfg_t [     NUM_BANKS-1:0]            rgs_rcf_bank_cfg,
     input  logic      [     NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count,
+    input  logic      [     NUM_BANKS-1:0]            cls_rcf_read_inflight,
     output logic                                      rcf_all_active_bank,
     output logic                                      rcf_all_shadow_locked,
     output logic                                      rcf_trk_commit,
@@ -26,7 +27,9 @@ module bss_reconfig
   // A commit while locked is refused by the registers, and is dropped here as
   // well so a stray pulse cannot flip the bank under old-epoch lines.
   assign commit = rgs_rcf_commit && !locked_q;
-  assign release_lock = locked_q && (trk_rcf_inflight_count[!active_bank_q] == '0);
+  // An old-epoch AR between C1 and its decision reads the old tables too.
+  assign release_lock = locked_q && (trk_rcf_inflight_count[!active_bank_q] == '0)
+      && !cls_rcf_read_inflight[!active_bank_q];
 
   // SHRINK MASK
   // The bank being committed is the shadow bank, !active_bank_q.

@@ -6,6 +6,7 @@ module bss_reconfig_checker
     input logic                                 rst_n,
     input logic                                 rgs_rcf_commit,
     input logic [     NUM_BANKS-1:0][INDEX_W:0] trk_rcf_inflight_count,
+    input logic [     NUM_BANKS-1:0]            cls_rcf_read_inflight,
     input logic                                 rcf_all_active_bank,
     input logic                                 rcf_all_shadow_locked,
     input logic                                 rcf_trk_commit,
@@ -21,7 +22,8 @@ module bss_reconfig_checker
   logic [NUM_PARTITIONS-1:0] shrink_q;
   logic old_bank_empty;
 
-  assign old_bank_empty = (trk_rcf_inflight_count[!rcf_all_active_bank] == '0);
+  assign old_bank_empty = (trk_rcf_inflight_count[!rcf_all_active_bank] == '0)
+      && !cls_rcf_read_inflight[!rcf_all_active_bank];
 
   // PREVIOUS CYCLE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +65,7 @@ module bss_reconfig_checker
   done_when_old_bank_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcf_rgs_commit_done == (rcf_all_shadow_locked && old_bank_empty))
-  else $error("commit done disagrees with the lock and the old-bank count");
+  else $error("commit done disagrees with the lock, the old-bank count and the old-epoch reads");
 
   lock_clears_only_on_done :
   assert property (@(posedge clk) disable iff (!rst_n)
