@@ -133,6 +133,7 @@ module tb_regs;
       .rgs_rcf_commit        (rgs_rcf_commit),
       .rgs_rcf_bank_cfg      (rgs_all_bank_cfg),
       .trk_rcf_inflight_count(inflight_count),
+      .cls_rcf_read_inflight ('0),
       .rcf_all_active_bank   (rcf_all_active_bank),
       .rcf_all_shadow_locked (rcf_all_shadow_locked),
       .rcf_trk_commit        (rcf_trk_commit),

@@ -171,6 +171,8 @@ module tb_slice_port;
     error.tag = '0;
     error.port = '0;  // slice causes carry no requester ID
     error.scope = '0;
+    error.scoped = 1'b0;
+    error.read = 1'b0;
     return error;
   endfunction
 

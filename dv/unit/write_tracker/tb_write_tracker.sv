@@ -644,7 +644,9 @@ module tb_write_tracker;
             16'(lines[request.serial].rid),
             lines[request.serial].line_addr,
             '0,
-            '0
+            1'b0,
+            '0,
+            1'b0
         };
         cover_port_mem_error[lines[request.serial].port]++;
       end
