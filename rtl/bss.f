@@ -36,8 +36,8 @@ rtl/bss_reconfig.sv
 rtl/bss_sat_counter.sv
 rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
-rtl/bss_regs_throttle.sv
-rtl/bss_regs_scope_count.sv
+rtl/bss_regs_count_bank.sv
+rtl/bss_regs_event_counts.sv
 rtl/bss_regs.sv
 rtl/bss_event_log.sv
 rtl/bss_top.sv

@@ -45,6 +45,11 @@ module bss_regs
     output logic         [NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
     input  scope_event_t                  cls_rgs_scope_count,
 
+    // READ HINTS
+    input logic        mm_rgs_hint_drain,
+    input logic        mm_rgs_hint_dropped,
+    input part_event_t mm_rgs_read_hint,
+
     // COUNTER EVENTS
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_stash,
     input part_event_t [NUM_SLICES-1:0]            trk_rgs_nack_fallback,
@@ -59,9 +64,7 @@ module bss_regs
     // ERROR LOG
     output logic                                    rgs_evt_pop,
     output logic                                    rgs_evt_clear_lost,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  err_event_t                              evt_rgs_head,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [$clog2(ERRLOG_DEPTH+1)-1:0] evt_rgs_level,
     input  logic       [                      15:0] evt_rgs_lost,
 
@@ -90,11 +93,13 @@ module bss_regs
   localparam logic [WordW-1:0] WordEccUncorrectable = 5'h1A;
   localparam logic [WordW-1:0] WordEccInjectLo = 5'h1C;
   localparam logic [WordW-1:0] WordEccInjectHi = 5'h1D;
+  localparam logic [WordW-1:0] WordHintDropped = 5'h1E;
 
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4253_5355;  // "BSSU"
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0400;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0500;
 
   // FIELDS
+  localparam int StatusHintDrainBit = 3;
   localparam int IrqErrlogBit = 0;
   localparam int IrqCommitDoneBit = 1;
   localparam int IrqEccCorrectedBit = 2;
@@ -104,8 +109,10 @@ module bss_regs
   localparam int LostLsb = 16;
   localparam int InfoValidBit = 31;
   localparam int InfoCauseLsb = 24;
-  localparam int InfoPortBit = 16;
+  localparam int InfoScopedBit = 23;
   localparam int InfoScopeLsb = 18;
+  localparam int InfoReadBit = 17;
+  localparam int InfoPortBit = 16;
   localparam int AddrHighW = LINE_ADDR_W - APB_DATA_W;
   localparam int TagBankBit = 16;
   localparam int EccCorrIndexLsb = 4;
@@ -113,12 +120,14 @@ module bss_regs
   localparam int EccUncIndexLsb = 20;
   localparam int EccUncBankBit = 31;
   localparam int InjectHighW = TAG_WORD_W - APB_DATA_W;
-  localparam logic [3:0] TcamLastWord = 4'd8;
-  localparam logic [2:0] WindowLastWord = 3'd4;
+  localparam logic [3:0] TcamCtrlWord = 4'd8;
+  localparam logic [3:0] TcamDirWord = 4'd9;
+  localparam logic [2:0] WindowLastWord = 3'd5;
 
   // Reserved bits of the TCAM words, cleared on read
   localparam logic [APB_DATA_W-1:0] TcamHighWordMask = 32'h0000_FFFF;
   localparam logic [APB_DATA_W-1:0] TcamCtrlMask = 32'h81F3_03FF;
+  localparam logic [APB_DATA_W-1:0] TcamDirMask = 32'h0000_0003;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -143,9 +152,8 @@ module bss_regs
     TARGET_ECC_UNCORRECTABLE,
     TARGET_ECC_INJECT_LO,
     TARGET_ECC_INJECT_HI,
-    TARGET_THROTTLE_COUNT,
-    TARGET_SCOPE_ERROR,
-    TARGET_SCOPE_ERROR_COUNT
+    TARGET_EVENT_COUNT,
+    TARGET_SCOPE_ERROR
   } target_e;
 
   // Where the access phase takes PRDATA from
@@ -154,8 +162,7 @@ module bss_regs
     READ_CONTROL,
     READ_BANK,
     READ_COUNTER,
-    READ_THROTTLE,
-    READ_SCOPE_COUNT,
+    READ_EVENT_COUNT,
     READ_TCAM,
     READ_TAG
   } read_source_e;
@@ -183,10 +190,9 @@ module bss_regs
   logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_read_data;
   logic [NUM_BANKS-1:0] bank_write_valid;
   logic [APB_DATA_W-1:0] counter_read_data;
-  logic [APB_DATA_W-1:0] throttle_read_data;
-  logic throttle_clear;
-  logic [APB_DATA_W-1:0] scope_count_read_data;
-  logic scope_count_clear;
+  logic [APB_DATA_W-1:0] event_count_read_data;
+  logic event_count_clear;
+  logic [APB_DATA_W-1:0] hint_dropped_count;
   logic shadow_bank;
   logic [NUM_PARTITIONS-1:0] regulator_empty_q;
 
@@ -200,6 +206,7 @@ module bss_regs
   logic bank_select_q;
   logic [APB_DATA_W-1:0] counter_rdata_q;
   logic [APB_ADDR_W-1:0] offset_q;
+  logic hint_drain_read_q;
   logic tag_wait_q;
   tag_access_t tag_pending_q;
   logic tag_issue_late;
@@ -234,7 +241,7 @@ module bss_regs
       WordId, WordVersion, WordStatus, WordCommit, WordIrqStatus, WordIrqEnable,
       WordOldInflight, WordRegulatorEmpty, WordErrlogStatus, WordErrlogInfo, WordErrlogAddrLo,
       WordErrlogAddrHi, WordErrlogPop, WordErrlogTag, WordScopeError, WordEccStatus,
-      WordEccCorrected, WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi:
+      WordEccCorrected, WordEccUncorrectable, WordEccInjectLo, WordEccInjectHi, WordHintDropped:
       control_mapped = 1'b1;
       default: control_mapped = 1'b0;
     endcase
@@ -243,7 +250,7 @@ module bss_regs
   // The table windows are decoded on their own as well, so the table access
   // outputs do not wait for the region's priority chain.
   assign tcam_address = (apb_paddr[1:0] == 2'b00) && (apb_paddr[15:12] == 4'h1)
-      && (apb_paddr[5:2] <= TcamLastWord);
+      && (apb_paddr[5:2] <= TcamDirWord);
   assign tag_address = (apb_paddr[1:0] == 2'b00) && (apb_paddr[15:12] == 4'h4);
 
   // Control registers sit at 0x00 to 0x3F and 0x60 to 0x7F, around the
@@ -264,7 +271,7 @@ module bss_regs
         // 0x300 regulators, 0x380 their active copies
         region = apb_paddr[7] ? REGION_ACTIVE : REGION_SHADOW;
       end else if (apb_paddr[15:8] == 8'h04 || apb_paddr[15:7] == 9'h00A
-                   || apb_paddr[15:7] == 9'h00C) begin
+                   || apb_paddr[15:7] == 9'h00C || apb_paddr[15:7] == 9'h00E) begin
         region = REGION_COUNTER;
       end else if (apb_paddr[15:9] == 7'h04) begin
         region = (apb_paddr[4:2] <= WindowLastWord) ? REGION_SHADOW : REGION_NONE;
@@ -293,10 +300,8 @@ module bss_regs
     if (apb_pwrite && !setup_error) begin
       if (region == REGION_SHADOW) begin
         setup_target = TARGET_BANK;
-      end else if (region == REGION_COUNTER && apb_paddr[9]) begin
-        setup_target = TARGET_SCOPE_ERROR_COUNT;
-      end else if (region == REGION_COUNTER && apb_paddr[8]) begin
-        setup_target = TARGET_THROTTLE_COUNT;
+      end else if (region == REGION_COUNTER && apb_paddr[9:8] != 2'b00) begin
+        setup_target = TARGET_EVENT_COUNT;
       end else if (region == REGION_CONTROL) begin
         case (control_word)
           WordCommit: setup_target = TARGET_COMMIT;
@@ -310,6 +315,7 @@ module bss_regs
           WordEccUncorrectable: setup_target = TARGET_ECC_UNCORRECTABLE;
           WordEccInjectLo: setup_target = TARGET_ECC_INJECT_LO;
           WordEccInjectHi: setup_target = TARGET_ECC_INJECT_HI;
+          WordHintDropped: setup_target = TARGET_EVENT_COUNT;
           default: setup_target = TARGET_NONE;
         endcase
       end
@@ -356,8 +362,10 @@ module bss_regs
 
   always_comb begin
     setup_table_mask = '1;
-    if (apb_paddr[5:2] == TcamLastWord) begin
+    if (apb_paddr[5:2] == TcamCtrlWord) begin
       setup_table_mask = TcamCtrlMask;
+    end else if (apb_paddr[5:2] == TcamDirWord) begin
+      setup_table_mask = TcamDirMask;
     end else if (apb_paddr[3:2] == 2'b11) begin
       setup_table_mask = TcamHighWordMask;
     end
@@ -371,11 +379,7 @@ module bss_regs
         REGION_CONTROL: setup_read_source = READ_CONTROL;
         REGION_SHADOW, REGION_ACTIVE: setup_read_source = READ_BANK;
         REGION_COUNTER: begin
-          if (apb_paddr[9]) begin
-            setup_read_source = READ_SCOPE_COUNT;
-          end else begin
-            setup_read_source = apb_paddr[8] ? READ_THROTTLE : READ_COUNTER;
-          end
+          setup_read_source = (apb_paddr[9:8] != 2'b00) ? READ_EVENT_COUNT : READ_COUNTER;
         end
         REGION_TCAM: setup_read_source = READ_TCAM;
         REGION_TAG: setup_read_source = READ_TAG;
@@ -425,8 +429,6 @@ module bss_regs
   end
 
   // COUNTERS
-  assign throttle_clear = complete && target_q == TARGET_THROTTLE_COUNT;
-
   bss_regs_counters u_counters (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -439,28 +441,24 @@ module bss_regs
       .read_data                (counter_read_data)
   );
 
-  bss_regs_throttle u_throttle (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cls_rgs_throttle(cls_rgs_throttle),
-      .clear_valid     (throttle_clear),
-      .clear_partition (offset_q[6:2]),
-      .read_capture    (capture),
-      .read_partition  (apb_paddr[6:2]),
-      .read_data       (throttle_read_data)
-  );
+  // THROTTLE, SCOPE ERROR AND READ HINT COUNTS, HINT_DROPPED
+  assign event_count_clear = complete && target_q == TARGET_EVENT_COUNT;
 
-  assign scope_count_clear = complete && target_q == TARGET_SCOPE_ERROR_COUNT;
-
-  bss_regs_scope_count u_scope_count (
+  bss_regs_event_counts u_event_counts (
       .clk                (clk),
       .rst_n              (rst_n),
+      .cls_rgs_throttle   (cls_rgs_throttle),
       .cls_rgs_scope_count(cls_rgs_scope_count),
-      .clear_valid        (scope_count_clear),
-      .clear_scope        (offset_q[6:2]),
+      .mm_rgs_read_hint   (mm_rgs_read_hint),
+      .mm_rgs_hint_dropped(mm_rgs_hint_dropped),
+      .clear_valid        (event_count_clear),
+      .clear_group        (offset_q[9:8]),
+      .clear_index        (offset_q[6:2]),
       .read_capture       (capture),
-      .read_scope         (apb_paddr[6:2]),
-      .read_data          (scope_count_read_data)
+      .read_group         (apb_paddr[9:8]),
+      .read_index         (apb_paddr[6:2]),
+      .read_data          (event_count_read_data),
+      .hint_dropped_count (hint_dropped_count)
   );
 
   // REGULATOR STATUS
@@ -544,9 +542,14 @@ module bss_regs
       WordErrlogInfo: begin
         control_rdata[InfoValidBit] = evt_rgs_head.valid;
         control_rdata[InfoCauseLsb+:4] = evt_rgs_head.cause;
-        if (evt_rgs_head.cause == ERR_SIDEBAND_SCOPE_RANGE) begin
+        if (evt_rgs_head.scoped && evt_rgs_head.cause inside {ERR_SIDEBAND_NO_TPH,
+            ERR_RESERVED_ACTION, ERR_SIDEBAND_SCOPE_RANGE}) begin
+          control_rdata[InfoScopedBit] = 1'b1;
           control_rdata[InfoScopeLsb+:SCOPE_W] = evt_rgs_head.scope;
         end
+        control_rdata[InfoReadBit] = evt_rgs_head.read && evt_rgs_head.cause inside {
+            ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH, ERR_RESERVED_ACTION,
+            ERR_TAG_ECC_UNCORRECTABLE, ERR_SIDEBAND_SCOPE_RANGE};
         control_rdata[InfoPortBit+:PORT_W] = evt_rgs_head.port;
         control_rdata[15:0] = evt_rgs_head.source;
       end
@@ -572,6 +575,7 @@ module bss_regs
       WordEccUncorrectable: control_rdata = ecc_uncorrectable_count;
       WordEccInjectLo: control_rdata = inject_q[APB_DATA_W-1:0];
       WordEccInjectHi: control_rdata[InjectHighW-1:0] = inject_q[TAG_WORD_W-1:APB_DATA_W];
+      WordHintDropped: control_rdata = hint_dropped_count;
       default: control_rdata = '0;
     endcase
   end
@@ -607,13 +611,15 @@ module bss_regs
   // them and the active bank can only flip at the end of an access phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      control_rdata_q <= '0;
-      bank_select_q   <= 1'b0;
-      counter_rdata_q <= '0;
+      control_rdata_q   <= '0;
+      bank_select_q     <= 1'b0;
+      counter_rdata_q   <= '0;
+      hint_drain_read_q <= 1'b0;
     end else if (capture) begin
-      control_rdata_q <= control_rdata;
-      bank_select_q   <= active_read ? rcf_rgs_active_bank : shadow_bank;
-      counter_rdata_q <= counter_read_data;
+      control_rdata_q   <= control_rdata;
+      bank_select_q     <= active_read ? rcf_rgs_active_bank : shadow_bank;
+      counter_rdata_q   <= counter_read_data;
+      hint_drain_read_q <= !apb_pwrite && region == REGION_CONTROL && control_word == WordStatus;
     end
   end
 
@@ -634,13 +640,17 @@ module bss_regs
   end
 
   // APB OUTPUTS
+  // HINT_DRAIN is taken in the access phase rather than the setup cycle,
+  // because a STATUS read must show it as it stood at the start of that phase.
   always_comb begin
     case (read_source_q)
-      READ_CONTROL: apb_prdata = control_rdata_q;
+      READ_CONTROL: begin
+        apb_prdata = control_rdata_q;
+        apb_prdata[StatusHintDrainBit] |= hint_drain_read_q && mm_rgs_hint_drain;
+      end
       READ_BANK: apb_prdata = bank_read_data[bank_select_q];
       READ_COUNTER: apb_prdata = counter_rdata_q;
-      READ_THROTTLE: apb_prdata = throttle_read_data;
-      READ_SCOPE_COUNT: apb_prdata = scope_count_read_data;
+      READ_EVENT_COUNT: apb_prdata = event_count_read_data;
       READ_TCAM: apb_prdata = cls_rgs_tcam_rdata & table_mask_q;
       READ_TAG: apb_prdata = cls_rgs_tag_uncorrectable ? '0 : cls_rgs_tag_rdata;
       default: apb_prdata = '0;

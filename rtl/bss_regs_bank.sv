@@ -29,7 +29,8 @@ module bss_regs_bank
   localparam logic [WordW-1:0] WordLimitLo = 3'd2;
   localparam logic [WordW-1:0] WordLimitHi = 3'd3;
   localparam logic [WordW-1:0] WordCtrl = 3'd4;
-  localparam int NumWindowWords = 5;
+  localparam logic [WordW-1:0] WordDir = 3'd5;
+  localparam int NumWindowWords = 6;
 
   localparam int ScopeWordW = 2;
   localparam logic [ScopeWordW-1:0] WordScopeRid = 2'd0;
@@ -42,6 +43,9 @@ module bss_regs_bank
   localparam int ModeSteerLsb = 0;
   localparam int ModeFallbackBit = 4;
   localparam int ModeDonorLsb = 8;
+  localparam int ModeReadHintBit = 16;
+  localparam int DirWriteBit = 0;
+  localparam int DirReadBit = 1;
   localparam int CtrlValidBit = 31;
   localparam int RegulatorRateLsb = 0;
   localparam int RegulatorBurstLsb = 16;
@@ -117,6 +121,7 @@ module bss_regs_bank
       mode_q.steer_mode <= steer_mode_e'(write_data[ModeSteerLsb+:2]);
       mode_q.fallback_mode <= fallback_mode_e'(write_data[ModeFallbackBit]);
       mode_q.donor <= write_data[ModeDonorLsb+:PARTITION_W];
+      mode_q.read_hint <= write_data[ModeReadHintBit];
     end
   end
 
@@ -224,6 +229,17 @@ module bss_regs_bank
       end else if (selected && write_word == WordCtrl) begin
         windows_q[w].valid <= write_data[CtrlValidBit];
         windows_q[w].tag_index <= write_data[TAG_INDEX_W-1:0];
+      end
+    end
+
+    // A window applies to writes only until software enables reads
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windows_q[w].write_enable <= 1'b1;
+        windows_q[w].read_enable <= 1'b0;
+      end else if (selected && write_word == WordDir) begin
+        windows_q[w].write_enable <= write_data[DirWriteBit];
+        windows_q[w].read_enable <= write_data[DirReadBit];
       end
     end
   end
@@ -375,6 +391,7 @@ module bss_regs_bank
       read_data[ModeSteerLsb+:2] = mode_q.steer_mode;
       read_data[ModeFallbackBit] = mode_q.fallback_mode;
       read_data[ModeDonorLsb+:PARTITION_W] = mode_q.donor;
+      read_data[ModeReadHintBit] = mode_q.read_hint;
     end
 
     for (int c = 0; c < HalfClusters; c++) begin
@@ -403,6 +420,10 @@ module bss_regs_bank
     if (read_window_word_q[WordCtrl]) begin
       read_data[CtrlValidBit] |= selected_window.valid;
       read_data[TAG_INDEX_W-1:0] |= selected_window.tag_index;
+    end
+    if (read_window_word_q[WordDir]) begin
+      read_data[DirWriteBit] |= selected_window.write_enable;
+      read_data[DirReadBit] |= selected_window.read_enable;
     end
 
     if (read_scope_word_q[WordScopeRid]) begin

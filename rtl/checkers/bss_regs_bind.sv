@@ -16,6 +16,7 @@ bind bss_regs bss_regs_checker u_bss_regs_checker (
     .rgs_rcf_commit           (rgs_rcf_commit),
     .rgs_all_bank_cfg         (rgs_all_bank_cfg),
     .rgs_cls_tcam_valid       (rgs_cls_tcam_access.valid),
+    .rgs_cls_tcam_word        (rgs_cls_tcam_access.word),
     .rgs_cls_tag_valid        (rgs_cls_tag_access.valid),
     .rgs_cls_tag_write        (rgs_cls_tag_access.write),
     .rgs_cls_tag_flip         (rgs_cls_tag_access.flip),
@@ -27,10 +28,11 @@ bind bss_regs bss_regs_checker u_bss_regs_checker (
     .irq                      (irq),
     .cls_rgs_throttle         (cls_rgs_throttle),
     .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
-    .throttle_clear           (throttle_clear),
-    .throttle_clear_partition (offset_q[6:2]),
     .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
     .cls_rgs_scope_count      (cls_rgs_scope_count),
-    .scope_count_clear        (scope_count_clear),
-    .scope_count_clear_scope  (offset_q[6:2])
+    .event_count_clear        (event_count_clear),
+    .event_count_offset       (offset_q),
+    .mm_rgs_hint_drain        (mm_rgs_hint_drain),
+    .mm_rgs_hint_dropped      (mm_rgs_hint_dropped),
+    .mm_rgs_read_hint         (mm_rgs_read_hint)
 );

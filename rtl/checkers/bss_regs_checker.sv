@@ -18,6 +18,7 @@ module bss_regs_checker
     input logic                              rgs_rcf_commit,
     input bank_cfg_t    [     NUM_BANKS-1:0] rgs_all_bank_cfg,
     input logic                              rgs_cls_tcam_valid,
+    input logic         [               3:0] rgs_cls_tcam_word,
     input logic                              rgs_cls_tag_valid,
     input logic                              rgs_cls_tag_write,
     input logic         [    TAG_WORD_W-1:0] rgs_cls_tag_flip,
@@ -29,24 +30,29 @@ module bss_regs_checker
     input logic                              irq,
     input part_event_t                       cls_rgs_throttle,
     input logic         [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
-    input logic                              throttle_clear,
-    input logic         [   PARTITION_W-1:0] throttle_clear_partition,
     input logic         [    NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
     input scope_event_t                      cls_rgs_scope_count,
-    input logic                              scope_count_clear,
-    input logic         [       SCOPE_W-1:0] scope_count_clear_scope
+    input logic                              event_count_clear,
+    input logic         [    APB_ADDR_W-1:0] event_count_offset,
+    input logic                              mm_rgs_hint_drain,
+    input logic                              mm_rgs_hint_dropped,
+    input part_event_t                       mm_rgs_read_hint
 );
 
-  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0400;
+  localparam logic [APB_DATA_W-1:0] VersionValue = 32'h0001_0500;
   localparam int EmptyHistory = 4;  // a read shows one of the cycles a-3 to a
   localparam logic [APB_ADDR_W-1:0] AddrScopeError = 16'h0038;
-  localparam logic [APB_ADDR_W-1:0] AddrScopeErrorCount = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] AddrStatus = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] AddrErrlogInfo = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] AddrHintDropped = 16'h0078;
+  localparam int StatusHintDrainBit = 3;
 
   // Fields of the scope words and RULE_CTRL, the rest reads 0
   localparam logic [APB_DATA_W-1:0] ScopeRidMask = 32'hFFFF_FFFF;
   localparam logic [APB_DATA_W-1:0] ScopePasidMask = 32'h000F_FFFF;
   localparam logic [APB_DATA_W-1:0] ScopeCtrlMask = 32'hB7FF_03FF;
   localparam logic [APB_DATA_W-1:0] RuleCtrlMask = 32'h81F3_03FF;
+  localparam logic [APB_DATA_W-1:0] DirMask = 32'h0000_0003;
 
   logic armed_q;
   logic locked_q;
@@ -63,6 +69,9 @@ module bss_regs_checker
   logic scope_read;
   logic [APB_DATA_W-1:0] scope_field_mask;
   logic rule_ctrl_read;
+  logic direction_read;
+  logic event_count_address;
+  logic info_read;
 
   assign access_done = apb_psel && apb_penable && apb_pready;
 
@@ -106,6 +115,11 @@ module bss_regs_checker
   else $error("commit raised outside an error-free write access phase");
 
   // TABLE ACCESSES
+  tcam_access_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tcam_valid |-> rgs_cls_tcam_word <= 4'd9)
+  else $error("TCAM access to word %0d", rgs_cls_tcam_word);
+
   tcam_access_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       rgs_cls_tcam_valid |-> !rcf_rgs_shadow_locked)
@@ -230,6 +244,16 @@ module bss_regs_checker
       scope_read |-> (apb_prdata & ~scope_field_mask) == '0)
   else $error("scope register %h reads reserved bits %h", apb_paddr, apb_prdata);
 
+  // RULE_DIR and WIN_DIR
+  assign direction_read = access_done && !apb_pwrite
+      && ((apb_paddr[15:12] == 4'h1 && apb_paddr[5:2] == 4'd9)
+          || (apb_paddr[15:9] == 7'h04 && apb_paddr[4:2] == 3'd5));
+
+  direction_reserved_bits_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direction_read |-> (apb_prdata & ~DirMask) == '0)
+  else $error("direction register at %h reads reserved bits %h", apb_paddr, apb_prdata);
+
   rule_ctrl_reserved_bits_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       rule_ctrl_read |-> (apb_prdata & ~RuleCtrlMask) == '0)
@@ -246,12 +270,6 @@ module bss_regs_checker
       access_done && apb_pwrite && apb_paddr == AddrScopeError
       |-> rgs_cls_scope_error_clear == apb_pwdata && !apb_pslverr)
   else $error("SCOPE_ERROR write clears %h, wrote %h", rgs_cls_scope_error_clear, apb_pwdata);
-
-  scope_count_clear_in_access_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scope_count_clear |-> access_done && apb_pwrite && !apb_pslverr
-          && apb_paddr == AddrScopeErrorCount + 16'(scope_count_clear_scope) * 16'd4)
-  else $error("SCOPE_ERROR_COUNT clear outside a write access phase to its address");
 
   scope_event_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -279,11 +297,21 @@ module bss_regs_checker
           || apb_prdata == empty_history_q[3])
   else $error("REGULATOR_EMPTY reads %h, older than three cycles", apb_prdata);
 
-  throttle_clear_in_access_phase :
+  // THROTTLE_COUNT, SCOPE_ERROR_COUNT, READ_HINT_COUNT and HINT_DROPPED
+  assign event_count_address = apb_paddr == AddrHintDropped
+      || (apb_paddr[1:0] == 2'b00 && apb_paddr[7] == 1'b0
+          && (apb_paddr[15:8] == 8'h05 || apb_paddr[15:8] == 8'h06 || apb_paddr[15:8] == 8'h07));
+
+  event_count_clear_in_access_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      throttle_clear |-> access_done && apb_pwrite && !apb_pslverr
-          && apb_paddr == 16'h0500 + 16'(throttle_clear_partition) * 16'd4)
-  else $error("THROTTLE_COUNT clear outside a write access phase to its address");
+      event_count_clear |-> access_done && apb_pwrite && !apb_pslverr
+          && apb_paddr == event_count_offset && event_count_address)
+  else $error("counter clear outside a write access phase to a clearable counter");
+
+  event_count_write_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_done && apb_pwrite && event_count_address |-> event_count_clear)
+  else $error("write to counter %h did not clear it", apb_paddr);
 
   throttle_event_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -292,6 +320,42 @@ module bss_regs_checker
       cls_rgs_throttle.partition
   )))
   else $error("throttle event is unknown");
+
+  // READ HINTS
+  // A STATUS read shows HINT_DRAIN as it stands in its access phase.
+  assign info_read = access_done && !apb_pwrite && apb_paddr == AddrErrlogInfo;
+
+  hint_drain_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_done && !apb_pwrite && apb_paddr == AddrStatus
+      |-> apb_prdata[StatusHintDrainBit] == mm_rgs_hint_drain)
+  else $error("STATUS reads HINT_DRAIN %0b, input %0b", apb_prdata[StatusHintDrainBit],
+              mm_rgs_hint_drain);
+
+  hint_events_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mm_rgs_hint_drain, mm_rgs_hint_dropped, mm_rgs_read_hint.valid}
+  ) && (!mm_rgs_read_hint.valid || !$isunknown(
+      mm_rgs_read_hint.partition
+  )))
+  else $error("read hint event is unknown");
+
+  // SCOPED only for causes 2, 3 and 10, READ only for causes 1, 2, 3, 9
+  // and 10, and SCOPE zero without SCOPED
+  errlog_scoped_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_read && apb_prdata[23] |-> apb_prdata[27:24] inside {4'd2, 4'd3, 4'd10})
+  else $error("ERRLOG_INFO %h has SCOPED with another cause", apb_prdata);
+
+  errlog_scope_without_scoped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_read && !apb_prdata[23] |-> apb_prdata[22:18] == '0)
+  else $error("ERRLOG_INFO %h has a SCOPE without SCOPED", apb_prdata);
+
+  errlog_read_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_read && apb_prdata[17] |-> apb_prdata[27:24] inside {4'd1, 4'd2, 4'd3, 4'd9, 4'd10})
+  else $error("ERRLOG_INFO %h has READ with another cause", apb_prdata);
 
   // ERROR LOG STROBES
   pop_in_access_phase :
