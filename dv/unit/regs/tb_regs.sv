@@ -10,12 +10,16 @@ module tb_regs;
   localparam int CounterLatency = 8;  // a counter shows an event within 8 cycles
   localparam int EmptyHistory = 4;  // REGULATOR_EMPTY may show cycles a-3 to a
   localparam int LevelW = $clog2(ERRLOG_DEPTH + 1);
-  localparam int NumControl = 20;  // registers below 0x80, mode, cluster map and period aside
+  localparam int NumControl = 21;  // registers below 0x80, mode, cluster map and period aside
   localparam int NumBankWords = 4;  // MODE, CLUSTER_MAP_LO, CLUSTER_MAP_HI, REFILL_PERIOD
-  localparam int NumPartitionWords = 9;  // mapped addresses of each partition
+  localparam int NumPartitionWords = 10;  // mapped addresses of each partition
+  localparam int NumWindowWords = 6;  // BASE_LO, BASE_HI, LIMIT_LO, LIMIT_HI, CTRL, DIR
+  localparam int NumRuleWords = 10;  // VALUE0..3, MASK0..3, CTRL, DIR
   localparam int NumScopeWords = 4;  // SCOPE_RID, SCOPE_PASID, SCOPE_PASID_MASK, SCOPE_CTRL
   localparam int NumScopeAddresses = 2 * NumScopeWords + 1;  // shadow, active and the counter
-  localparam logic [31:0] VersionValue = 32'h0001_0400;
+  localparam logic [31:0] VersionValue = 32'h0001_0500;
+  localparam logic [31:0] DirMask = 32'h0000_0003;
+  localparam logic [31:0] ModeMask = 32'h0001_1F13;
   localparam logic [31:0] RuleCtrlMask = 32'h81F3_03FF;
   localparam logic [31:0] ScopeCtrlMask = 32'hB7FF_03FF;
   localparam logic [31:0] PasidMask = 32'h000F_FFFF;
@@ -34,19 +38,21 @@ module tb_regs;
   };
 
   // Holes of the map next to mapped registers
-  localparam int HoleAddresses[17] = '{
+  localparam int HoleAddresses[19] = '{
       'h003C,
-      'h0078,
       'h007C,
+      'h0780,
+      'h07FC,
+      'h1028,
       'h0302,
       'h0580,
       'h05FC,
       'h0680,
       'h06FC,
       'h0BFC,
-      'h0814,
+      'h0818,
       'h081C,
-      'h1024,
+      'h1034,
       'h103C,
       'h2000,
       'h5000,
@@ -112,6 +118,9 @@ module tb_regs;
   logic [NUM_SCOPES-1:0] rgs_cls_scope_error_clear;
   logic [NUM_SCOPES-1:0] scope_error_set;  // stimulus to the SCOPE_ERROR stand-in
   scope_event_t cls_rgs_scope_count;
+  logic mm_rgs_hint_drain;
+  logic mm_rgs_hint_dropped;
+  part_event_t mm_rgs_read_hint;
   tag_ref_t lookup_tag;  // bank and index of the lookup events in cls_rgs_ecc
   part_event_t [NUM_SLICES-1:0] trk_rgs_stash;
   part_event_t [NUM_SLICES-1:0] trk_rgs_nack_fallback;
@@ -181,6 +190,9 @@ module tb_regs;
       .cls_rgs_scope_error      (cls_rgs_scope_error),
       .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
       .cls_rgs_scope_count      (cls_rgs_scope_count),
+      .mm_rgs_hint_drain        (mm_rgs_hint_drain),
+      .mm_rgs_hint_dropped      (mm_rgs_hint_dropped),
+      .mm_rgs_read_hint         (mm_rgs_read_hint),
       .trk_rgs_stash            (trk_rgs_stash),
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
@@ -286,7 +298,7 @@ module tb_regs;
       read_tag_q <= '0;
     end else begin
       if (rgs_cls_tcam_access.valid) begin
-        check(rgs_cls_tcam_access.word <= 8, "TCAM access to a word above 8");
+        check(rgs_cls_tcam_access.word <= 9, "TCAM access to a word above 9");
       end
       check(!tcam_hit, "TCAM hit with lookups idle");
 
@@ -362,7 +374,9 @@ module tb_regs;
     K_STASH_COUNT,
     K_FALLBACK_COUNT,
     K_THROTTLE_COUNT,
-    K_SCOPE_ERROR_COUNT
+    K_SCOPE_ERROR_COUNT,
+    K_HINT_DROPPED,
+    K_READ_HINT_COUNT
   } reg_kind_e;
 
   typedef struct {
@@ -377,7 +391,9 @@ module tb_regs;
     logic [15:0] source;
     logic [LINE_ADDR_W-1:0] line_addr;
     tag_ref_t tag;
+    logic scoped;
     logic [SCOPE_W-1:0] scope;
+    logic read;
   } log_entry_t;
 
   map_entry_t address_map[int];
@@ -414,6 +430,7 @@ module tb_regs;
     add_register('h0068, K_ECC_UNCORRECTABLE, 0, 0);
     add_register('h0070, K_ECC_INJECT_LO, 0, 0);
     add_register('h0074, K_ECC_INJECT_HI, 0, 0);
+    add_register('h0078, K_HINT_DROPPED, 0, 0);
     for (int k = 0; k < NumBankWords; k++) begin
       add_register('h0040 + 4 * k, K_SHADOW, 'h0040 + 4 * k, 0);
       add_register('h0050 + 4 * k, K_ACTIVE, 'h0040 + 4 * k, 0);
@@ -428,9 +445,10 @@ module tb_regs;
       add_register('h0400 + 4 * p, K_STASH_COUNT, 0, p);
       add_register('h0480 + 4 * p, K_FALLBACK_COUNT, 0, p);
       add_register('h0500 + 4 * p, K_THROTTLE_COUNT, 0, p);
+      add_register('h0700 + 4 * p, K_READ_HINT_COUNT, 0, p);
     end
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 0; k < NumWindowWords; k++) begin
         add_register('h0800 + 32 * w + 4 * k, K_SHADOW, 'h0800 + 32 * w + 4 * k, w);
       end
     end
@@ -442,7 +460,7 @@ module tb_regs;
       add_register('h0600 + 4 * s, K_SCOPE_ERROR_COUNT, 0, s);
     end
     for (int r = 0; r < NUM_RULES; r++) begin
-      for (int k = 0; k < 9; k++) begin
+      for (int k = 0; k < NumRuleWords; k++) begin
         add_register('h1000 + 64 * r + 4 * k, K_SHADOW, 'h1000 + 64 * r + 4 * k, r);
       end
     end
@@ -453,7 +471,7 @@ module tb_regs;
 
   function automatic logic [31:0] field_mask(input int address);
     int word;
-    if (address == 'h0040) return 32'h0000_1F13;
+    if (address == 'h0040) return ModeMask;
     if (address == 'h0044 || address == 'h0048) return 32'hFFFF_FFFF;
     if (address == 'h004C) return 32'h0000_FFFF;
     if (address >= 'h0300 && address < 'h0380) return RegulatorMask;
@@ -464,6 +482,7 @@ module tb_regs;
       word = (address % 32) / 4;
       if (word == 0 || word == 2) return 32'hFFFF_FFFF;
       if (word == 1 || word == 3) return 32'h0000_03FF;
+      if (word == 5) return DirMask;
       return 32'h8000_03FF;
     end
     if (address >= 'h0C00 && address < 'h0E00) begin
@@ -475,6 +494,7 @@ module tb_regs;
     if (address >= 'h1000 && address < 'h2000) begin
       word = (address % 64) / 4;
       if (word == 8) return RuleCtrlMask;
+      if (word == 9) return DirMask;
       if (word == 3 || word == 7) return 32'h0000_FFFF;
       return 32'hFFFF_FFFF;
     end
@@ -485,6 +505,9 @@ module tb_regs;
     if (address == 'h0044) return 32'h7654_3210;
     if (address == 'h0048) return 32'hFEDC_BA98;
     if (address >= 'h0100 && address < 'h0200 && address % 8 == 0) return 32'h0000_FFFF;
+    // WIN_DIR and RULE_DIR reset to WRITE alone
+    if (address >= 'h0800 && address < 'h0A00 && address % 32 == 'h14) return 32'h0000_0001;
+    if (address >= 'h1000 && address < 'h2000 && address % 64 == 'h24) return 32'h0000_0001;
     return '0;
   endfunction
 
@@ -506,6 +529,10 @@ module tb_regs;
   logic [31:0] m_fallback[NUM_PARTITIONS];
   logic [31:0] m_throttle[NUM_PARTITIONS];
   logic [31:0] m_scope_count[NUM_SCOPES];
+  logic [31:0] m_read_hint[NUM_PARTITIONS];
+  logic [31:0] m_hint_dropped;
+  int free_counter_address;  // a counter that is not predicted while it is cleared under events
+  int hint_drain_reads_seen[2];
   logic [NUM_PARTITIONS-1:0] empty_history[EmptyHistory];  // [0] is the current cycle
   int empty_reads_seen;
   bit throttle_free;  // THROTTLE_COUNT[9] is not predicted while set
@@ -546,6 +573,8 @@ module tb_regs;
       m_throttle[p] = '0;
     end
     for (int s = 0; s < NUM_SCOPES; s++) m_scope_count[s] = '0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) m_read_hint[p] = '0;
+    m_hint_dropped = '0;
     m_log.delete();
     m_lost = 0;
     m_irq_next = 1'b0;
@@ -572,6 +601,7 @@ module tb_regs;
     cfg.mode.steer_mode = steer_mode_e'(word[1:0]);
     cfg.mode.fallback_mode = fallback_mode_e'(word[4]);
     cfg.mode.donor = word[12:8];
+    cfg.mode.read_hint = word[16];
     cfg.cluster_map = {stored(bank, 'h0048), stored(bank, 'h0044)};
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       word = stored(bank, 'h0100 + 8 * p);
@@ -587,6 +617,9 @@ module tb_regs;
       word = stored(bank, 'h0810 + 32 * w);
       cfg.windows[w].valid = word[31];
       cfg.windows[w].tag_index = word[9:0];
+      word = stored(bank, 'h0814 + 32 * w);
+      cfg.windows[w].write_enable = word[0];
+      cfg.windows[w].read_enable = word[1];
     end
     word = stored(bank, 'h004C);
     cfg.regulator.refill_period = word[15:0];
@@ -611,6 +644,25 @@ module tb_regs;
       cfg.scopes[s].tag_base = word[9:0];
     end
     return cfg;
+  endfunction
+
+  // SCOPED and SCOPE for causes 2, 3 and 10 of a scoped entry, READ for
+  // causes 1, 2, 3, 9 and 10 of a read's entry, zero otherwise
+  function automatic logic [31:0] expected_info(input log_entry_t entry);
+    logic [31:0] data;
+    data = {1'b1, 3'b0, entry.cause, 8'b0, entry.source};
+    data[16] = entry.port;
+    if (entry.scoped && entry.cause inside {4'd2, 4'd3, 4'd10}) begin
+      data[23] = 1'b1;
+      data[22:18] = entry.scope;
+    end
+    data[17] = entry.read && entry.cause inside {4'd1, 4'd2, 4'd3, 4'd9, 4'd10};
+    return data;
+  endfunction
+
+  function automatic log_entry_t log_entry(input err_event_t error);
+    return '{error.cause, error.port, error.source, error.line_addr, error.tag, error.scoped,
+             error.scope, error.read};
   endfunction
 
   function automatic bit is_log_register(input int address);
@@ -661,13 +713,7 @@ module tb_regs;
       K_IRQ_ENABLE: data = {28'b0, m_irq_enable};
       K_OLD_INFLIGHT: data = m_locked ? 32'(inflight_count[!m_active]) : '0;
       K_ERRLOG_STATUS: data = {16'(m_lost), 11'b0, 5'(m_log.size())};
-      K_ERRLOG_INFO: begin
-        if (m_log.size() != 0) begin
-          data = {1'b1, 3'b0, m_log[0].cause, 8'b0, m_log[0].source};
-          data[16] = m_log[0].port;
-          if (m_log[0].cause == 4'd10) data[22:18] = m_log[0].scope;
-        end
-      end
+      K_ERRLOG_INFO: if (m_log.size() != 0) data = expected_info(m_log[0]);
       K_ERRLOG_ADDR_LO: if (m_log.size() != 0) data = m_log[0].line_addr[31:0];
       K_ERRLOG_ADDR_HI: if (m_log.size() != 0) data = {22'b0, m_log[0].line_addr[41:32]};
       K_ERRLOG_TAG: begin
@@ -694,6 +740,8 @@ module tb_regs;
       K_FALLBACK_COUNT: data = m_fallback[entry.index];
       K_THROTTLE_COUNT: data = m_throttle[entry.index];
       K_SCOPE_ERROR_COUNT: data = m_scope_count[entry.index];
+      K_HINT_DROPPED: data = m_hint_dropped;
+      K_READ_HINT_COUNT: data = m_read_hint[entry.index];
       default: data = '0;
     endcase
   endfunction
@@ -729,6 +777,8 @@ module tb_regs;
       K_ERRLOG_STATUS: m_lost = 0;
       K_THROTTLE_COUNT: m_throttle[entry.index] = '0;
       K_SCOPE_ERROR_COUNT: m_scope_count[entry.index] = '0;
+      K_HINT_DROPPED: m_hint_dropped = '0;
+      K_READ_HINT_COUNT: m_read_hint[entry.index] = '0;
       K_ERRLOG_POP: if (m_log.size() != 0) void'(m_log.pop_front());
       K_SHADOW: begin
         bank_store[int'(!m_active)*'h10000+address] = data & field_mask(address);
@@ -821,6 +871,22 @@ module tb_regs;
               ));
       end
 
+      // Table accesses carry the transfer's rule, word and data in its first
+      // cycle, RULE_DIR as word 9
+      if (rgs_cls_tcam_access.valid) begin
+        check(rgs_cls_tcam_access.rule == apb_paddr[11:6] && rgs_cls_tcam_access.word == apb_paddr[5:2]
+              && rgs_cls_tcam_access.write == apb_pwrite
+              && (!apb_pwrite || rgs_cls_tcam_access.wdata == apb_pwdata), $sformatf(
+              "TCAM access rule %0d word %0d write %0b data %h for %s of %h",
+              rgs_cls_tcam_access.rule,
+              rgs_cls_tcam_access.word,
+              rgs_cls_tcam_access.write,
+              rgs_cls_tcam_access.wdata,
+              apb_pwrite ? "a write" : "a read",
+              apb_paddr
+              ));
+      end
+
       // APB
       expected_clear = '0;
       expected_scope_clear = '0;
@@ -854,7 +920,13 @@ module tb_regs;
                 ));
             empty_reads_seen++;
           end else if (!mon_write && !(log_free && is_log_register(mon_address))) begin
+            // HINT_DRAIN as it stands in the access phase
+            if (mon_address == 'h0008 && !mon_error) begin
+              mon_data[3] = mm_rgs_hint_drain;
+              hint_drain_reads_seen[mm_rgs_hint_drain]++;
+            end
             if (!(throttle_free && mon_address == 'h0500 + 4 * 9)
+                && mon_address != free_counter_address
                 && !(scope_count_free && mon_address == 'h0600 + 4 * 9)
                 && !(tcam_forced && mon_address >= 'h1000 && mon_address < 'h2000)) begin
               check(apb_prdata == mon_data, $sformatf(
@@ -914,6 +986,11 @@ module tb_regs;
         m_scope_count[cls_rgs_scope_count.scope] =
             saturated_add(m_scope_count[cls_rgs_scope_count.scope]);
       end
+      if (mm_rgs_read_hint.valid) begin
+        m_read_hint[mm_rgs_read_hint.partition] =
+            saturated_add(m_read_hint[mm_rgs_read_hint.partition]);
+      end
+      if (mm_rgs_hint_dropped) m_hint_dropped = saturated_add(m_hint_dropped);
 
       // Error events
       arrivals = 0;
@@ -925,16 +1002,12 @@ module tb_regs;
         end
       end
       if (first >= 0 && log_free) begin
-        free_candidates.push_back('{all_evt_error[first].cause, all_evt_error[first].port,
-                                  all_evt_error[first].source, all_evt_error[first].line_addr,
-                                  all_evt_error[first].tag, all_evt_error[first].scope});
+        free_candidates.push_back(log_entry(all_evt_error[first]));
         free_arrivals += arrivals;
       end
       if (first >= 0) begin
         if (m_log.size() < ERRLOG_DEPTH) begin
-          m_log.push_back('{all_evt_error[first].cause, all_evt_error[first].port,
-                          all_evt_error[first].source, all_evt_error[first].line_addr,
-                          all_evt_error[first].tag, all_evt_error[first].scope});
+          m_log.push_back(log_entry(all_evt_error[first]));
           arrivals--;
         end
         m_lost = (m_lost + arrivals > 'hFFFF) ? 'hFFFF : m_lost + arrivals;
@@ -1017,6 +1090,8 @@ module tb_regs;
     cls_rgs_fallback = '0;
     cls_rgs_throttle = '0;
     cls_rgs_scope_count = '0;
+    mm_rgs_read_hint = '0;
+    mm_rgs_hint_dropped = 1'b0;
     scope_error_set = '0;
     all_evt_error = '0;
     cls_rgs_ecc = '0;
@@ -1030,8 +1105,11 @@ module tb_regs;
     event_value.port = (event_value.cause inside {ERR_SIDEBAND_ST_RANGE, ERR_SIDEBAND_NO_TPH,
         ERR_RESERVED_ACTION, ERR_MEM_WRITE, ERR_TAG_ECC_UNCORRECTABLE, ERR_SIDEBAND_SCOPE_RANGE})
         ? PORT_W'($urandom) : '0;
-    // Other causes carry a scope too, which ERRLOG_INFO must not show
+    // Other causes carry a scope and the scoped and read marks too, which
+    // ERRLOG_INFO must not show. SCOPE_RANGE is always scoped.
+    event_value.scoped = (event_value.cause == ERR_SIDEBAND_SCOPE_RANGE) || 1'($urandom);
     event_value.scope = SCOPE_W'($urandom);
+    event_value.read = 1'($urandom);
     event_value.source = 16'(source * 'h101 + $urandom_range('hFF));
     event_value.line_addr = {10'($urandom), 32'($urandom)};
     // Other causes carry a tag too, which ERRLOG_TAG must not show
@@ -1211,11 +1289,7 @@ module tb_regs;
       apb_read('h002C, address_high);
       apb_write('h0030, '0);
       while (position < free_candidates.size()
-             && !(info[31] && info[27:24] == free_candidates[position].cause
-                  && info[16] == free_candidates[position].port
-                  && info[22:18] == ((free_candidates[position].cause == 4'd10) ?
-                                     free_candidates[position].scope : 5'd0)
-                  && info[15:0] == free_candidates[position].source
+             && !(info == expected_info(free_candidates[position])
                   && {address_high[9:0], address_low} == free_candidates[position].line_addr)) begin
         position++;
       end
@@ -1348,7 +1422,7 @@ module tb_regs;
           end else begin
             // The control, bank, partition, regulator, counter, window and scope registers
             address = mapped_addresses[$urandom_range(NumControl+2*NumBankWords+NumPartitionWords*
-                                                      NUM_PARTITIONS+5*NUM_WINDOWS
+                                                      NUM_PARTITIONS+NumWindowWords*NUM_WINDOWS
                                                       +NumScopeAddresses*NUM_SCOPES-1)];
           end
           apb_access(1'($urandom), address, (address == 'h000C) ? 32'($urandom_range(1)) : $urandom,
@@ -1507,7 +1581,9 @@ module tb_regs;
         16'h1234,
         42'h155,
         '{1'b1, 10'h2A5},
-        5'd0
+        1'b0,
+        5'd0,
+        1'b0
     };
     all_evt_error[ERR_SRC_MEM] = '{
         1'b1,
@@ -1516,7 +1592,9 @@ module tb_regs;
         16'h5678,
         42'h2AA,
         '{1'b1, 10'h3FF},
-        5'd0
+        1'b0,
+        5'd0,
+        1'b0
     };
     @(posedge clk);
     clear_events();
@@ -1536,7 +1614,9 @@ module tb_regs;
         16'h4321,
         42'h77,
         '{1'b1, 10'h155},
-        5'd0
+        1'b0,
+        5'd0,
+        1'b0
     };
     @(posedge clk);
     clear_events();
@@ -1791,8 +1871,8 @@ module tb_regs;
     clear_events();
     repeat (2) @(posedge clk);
     #1;
-    u_regs.u_throttle.g_counter[2].u_counter.count_q = 32'hFFFF_FFFD;
-    u_regs.u_throttle.g_counter[30].u_counter.count_q = 32'hFFFF_FFFF;
+    u_regs.u_event_counts.u_throttle.g_counter[2].u_counter.count_q = 32'hFFFF_FFFD;
+    u_regs.u_event_counts.u_throttle.g_counter[30].u_counter.count_q = 32'hFFFF_FFFF;
     m_throttle[2] = 32'hFFFF_FFFD;
     m_throttle[30] = 32'hFFFF_FFFF;
     rst_n = 1'b1;
@@ -2007,22 +2087,56 @@ module tb_regs;
         16'hBEEF,
         42'h1,
         '0,
-        5'd21
+        1'b1,
+        5'd21,
+        1'b0
     };
     @(posedge clk);
     clear_events();
     idle(QuietCycles);
-    expect_read('h0024, 32'h8A55_BEEF, "ERRLOG_INFO of a SCOPE_RANGE entry of scope 21");
+    expect_read('h0024, 32'h8AD5_BEEF, "ERRLOG_INFO of a SCOPE_RANGE entry of scope 21");
     apb_write('h0030, '0);
     expect_read('h0024, '0, "ERRLOG_INFO after the SCOPE_RANGE entry was popped");
 
     // and of no other cause
     #1;
-    all_evt_error[ERR_SRC_SIDEBAND] = '{1'b1, ERR_SIDEBAND_NO_TPH, 1'b0, 16'h1234, 42'h2, '0, 5'd9};
+    all_evt_error[ERR_SRC_SIDEBAND] = '{1'b1, ERR_SIDEBAND_NO_TPH, 1'b0, 16'h1234, 42'h2, '0, 1'b0,
+                                        5'd9, 1'b0};
     @(posedge clk);
     clear_events();
     idle(QuietCycles);
-    expect_read('h0024, 32'h8200_1234, "ERRLOG_INFO of a NO_TPH entry that carries a scope");
+    expect_read('h0024, 32'h8200_1234, "ERRLOG_INFO of an unscoped NO_TPH entry that carries a scope");
+    apb_write('h0030, '0);
+
+    // SCOPED and READ of the causes that carry them, one entry at a time
+    log_fields('{1'b1, ERR_SIDEBAND_NO_TPH, 1'b1, 16'h1234, 42'h3, '0, 1'b1, 5'd9, 1'b0},
+               32'h82A5_1234, "scoped NO_TPH");
+    log_fields('{1'b1, ERR_RESERVED_ACTION, 1'b0, 16'h0042, 42'h4, '0, 1'b1, 5'd31, 1'b1},
+               32'h83FE_0042, "scoped RESERVED_ACTION of a read");
+    log_fields('{1'b1, ERR_SIDEBAND_SCOPE_RANGE, 1'b1, 16'h7777, 42'h5, '0, 1'b1, 5'd0, 1'b1},
+               32'h8A83_7777, "SCOPE_RANGE of scope 0 from a read");
+    log_fields('{1'b1, ERR_SIDEBAND_ST_RANGE, 1'b0, 16'h0101, 42'h6, '0, 1'b0, 5'd0, 1'b1},
+               32'h8102_0101, "ST_RANGE of a read");
+    log_fields('{1'b1, ERR_TAG_ECC_UNCORRECTABLE, 1'b1, 16'h0202, 42'h7, '{1'b1, 10'h3}, 1'b0,
+                 5'd0, 1'b1}, 32'h8903_0202, "TAG_ECC_UNCORRECTABLE of a read");
+    log_fields('{1'b1, ERR_SIDEBAND_NO_TPH, 1'b0, 16'h0303, 42'h8, '0, 1'b0, 5'd0, 1'b1},
+               32'h8202_0303, "unscoped NO_TPH of a read");
+    // Causes without the fields read 0 in them, whatever the event carries
+    log_fields('{1'b1, ERR_MEM_WRITE, 1'b1, 16'h0404, 42'h9, '0, 1'b1, 5'd17, 1'b1},
+               32'h8801_0404, "memory write error marked scoped and read");
+    log_fields('{1'b1, ERR_SLICE_RSP_TAG, 1'b0, 16'h0505, 42'h0, '0, 1'b1, 5'd5, 1'b1},
+               32'h8500_0505, "slice response error marked scoped and read");
+    log_fields('{1'b1, ERR_TAG_ECC_UNCORRECTABLE, 1'b0, 16'h0606, 42'h1, '0, 1'b1, 5'd6, 1'b0},
+               32'h8900_0606, "TAG_ECC_UNCORRECTABLE marked scoped");
+  endtask
+
+  // Logs one sideband-source error and checks the head's ERRLOG_INFO
+  task automatic log_fields(input err_event_t error, input logic [31:0] expected, input string step);
+    #1 all_evt_error[ERR_SRC_SIDEBAND] = error;
+    @(posedge clk);
+    clear_events();
+    idle(QuietCycles);
+    expect_read('h0024, expected, {"ERRLOG_INFO of a ", step});
     apb_write('h0030, '0);
   endtask
 
@@ -2121,8 +2235,8 @@ module tb_regs;
     clear_events();
     repeat (2) @(posedge clk);
     #1;
-    u_regs.u_scope_count.g_counter[2].u_counter.count_q = 32'hFFFF_FFFC;
-    u_regs.u_scope_count.g_counter[31].u_counter.count_q = 32'hFFFF_FFFF;
+    u_regs.u_event_counts.u_scope_count.g_counter[2].u_counter.count_q = 32'hFFFF_FFFC;
+    u_regs.u_event_counts.u_scope_count.g_counter[31].u_counter.count_q = 32'hFFFF_FFFF;
     m_scope_count[2] = 32'hFFFF_FFFC;
     m_scope_count[31] = 32'hFFFF_FFFF;
     rst_n = 1'b1;
@@ -2153,6 +2267,7 @@ module tb_regs;
     expect_read('h1000 + 64 * 5 + 4 * 3, 32'h0000_FFFF, "RULE_VALUE3[5] of all-ones TCAM data");
     expect_read('h1000 + 64 * 5 + 4 * 7, 32'h0000_FFFF, "RULE_MASK3[5] of all-ones TCAM data");
     expect_read('h1000 + 64 * 5 + 4 * 2, 32'hFFFF_FFFF, "RULE_VALUE2[5] of all-ones TCAM data");
+    expect_read('h1000 + 64 * 5 + 4 * 9, DirMask, "RULE_DIR[5] of all-ones TCAM data");
     release cls_rgs_tcam_rdata;
     tcam_forced = 1'b0;
     idle(2);
@@ -2164,6 +2279,327 @@ module tb_regs;
     expect_read('h1000 + 64 * 12 + 4 * 8, 32'h0121_0155, "RULE_CTRL[12] with CLASS 1, SCOPE 18");
     apb_write('h1000 + 64 * 12 + 4 * 8, 32'h8002_0000);
     expect_read('h1000 + 64 * 12 + 4 * 8, 32'h8002_0000, "RULE_CTRL[12] with CLASS 2, SCOPE 0");
+  endtask
+
+  // READ HINTS
+  // MODE.READ_HINT, WIN_DIR and RULE_DIR: reset values, read-back, the bank
+  // tables they feed, the shadow lock and the commit
+  task automatic test_read_hint_settings();
+    logic [31:0] rdata;
+    bit error;
+    bit shadow;
+    logic [31:0] window_dir[NUM_WINDOWS];
+    logic [31:0] rule_dir[NUM_RULES];
+
+    pulse_reset(2);
+    idle(SweepCycles + 2);
+
+    // Both banks reset with READ_HINT 0 and every rule and window at WRITE alone
+    expect_read('h0040, '0, "MODE after reset");
+    expect_read('h0050, '0, "ACTIVE_MODE after reset");
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      expect_read('h0814 + 32 * w, 32'h1, $sformatf("WIN_DIR[%0d] after reset", w));
+    end
+    for (int r = 0; r < NUM_RULES; r++) begin
+      expect_read('h1024 + 64 * r, 32'h1, $sformatf("RULE_DIR[%0d] after reset", r));
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      check(!rgs_all_bank_cfg[b].mode.read_hint, $sformatf("bank %0d READ_HINT after reset", b));
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        check(rgs_all_bank_cfg[b].windows[w].write_enable
+              && !rgs_all_bank_cfg[b].windows[w].read_enable, $sformatf(
+              "bank %0d window %0d enables after reset", b, w));
+      end
+    end
+
+    // READ_HINT beside the other MODE fields, and reserved bits
+    shadow = !rcf_all_active_bank;
+    apb_write('h0040, 32'hFFFF_FFFF);
+    expect_read('h0040, ModeMask, "MODE of all ones");
+    check(rgs_all_bank_cfg[shadow].mode.read_hint, "MODE.READ_HINT did not reach the shadow bank");
+    apb_write('h0040, 32'h0001_0000);
+    expect_read('h0040, 32'h0001_0000, "MODE with READ_HINT alone");
+    check(rgs_all_bank_cfg[shadow].mode == mode_cfg_t'{STEER_TPH, FALLBACK_MEMORY, 5'd0, 1'b1}, $sformatf(
+          "MODE with READ_HINT alone gives %p", rgs_all_bank_cfg[shadow].mode));
+    apb_write('h0040, 32'hFFFE_E0EC);
+    expect_read('h0040, '0, "MODE of reserved bits only");
+    apb_write('h0040, 32'h0001_0711);
+    expect_read('h0050, '0, "ACTIVE_MODE before the commit");
+    check(!rgs_all_bank_cfg[!shadow].mode.read_hint, "READ_HINT reached the active bank early");
+
+    // Every window and rule direction with its own value
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      window_dir[w] = $urandom;
+      apb_write('h0814 + 32 * w, window_dir[w]);
+    end
+    for (int r = 0; r < NUM_RULES; r++) begin
+      rule_dir[r] = $urandom;
+      apb_write('h1024 + 64 * r, rule_dir[r]);
+    end
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      expect_read('h0814 + 32 * w, window_dir[w] & DirMask, $sformatf("WIN_DIR[%0d] written", w));
+      check({rgs_all_bank_cfg[shadow].windows[w].read_enable,
+             rgs_all_bank_cfg[shadow].windows[w].write_enable} == window_dir[w][1:0], $sformatf(
+            "WIN_DIR[%0d] of %h gives read %0b write %0b", w, window_dir[w],
+            rgs_all_bank_cfg[shadow].windows[w].read_enable,
+            rgs_all_bank_cfg[shadow].windows[w].write_enable));
+      check(rgs_all_bank_cfg[!shadow].windows[w].write_enable
+            && !rgs_all_bank_cfg[!shadow].windows[w].read_enable, $sformatf(
+            "WIN_DIR[%0d] reached the active bank", w));
+    end
+    for (int r = 0; r < NUM_RULES; r++) begin
+      expect_read('h1024 + 64 * r, rule_dir[r] & DirMask, $sformatf("RULE_DIR[%0d] written", r));
+    end
+
+    // The commit makes them active, and the old bank is locked
+    inflight_count[!shadow] = 8'd3;
+    apb_write('h000C, 32'h1);
+    expect_read('h0050, 32'h0001_0711, "ACTIVE_MODE after the commit");
+    check(rgs_all_bank_cfg[shadow].mode.read_hint, "READ_HINT not active after the commit");
+    apb_access(1'b1, 'h0040, 32'h0, rdata, error);
+    check(error, "MODE write while locked got no PSLVERR");
+    for (int k = 0; k < 2; k++) begin
+      apb_access(1'b1, k == 0 ? 'h0814 + 32 * 6 : 'h1024 + 64 * 40, 32'h2, rdata, error);
+      check(error, $sformatf("%s write while locked got no PSLVERR", k == 0 ? "WIN_DIR" : "RULE_DIR"));
+      apb_access(1'b0, k == 0 ? 'h0814 + 32 * 6 : 'h1024 + 64 * 40, '0, rdata, error);
+      check(error && rdata == '0, $sformatf("%s read while locked: %h, error %0b",
+                                            k == 0 ? "WIN_DIR" : "RULE_DIR", rdata, error));
+    end
+    check(rgs_all_bank_cfg[!shadow].windows[6].write_enable
+          && !rgs_all_bank_cfg[!shadow].windows[6].read_enable,
+          "refused WIN_DIR write changed the old bank");
+    #1 inflight_count = '0;
+    idle(3);
+    check(!rcf_all_shadow_locked, "lock held after the old bank drained");
+
+    // The old bank is the shadow bank again, with its reset directions
+    expect_read('h0814 + 32 * 6, 32'h1, "WIN_DIR[6] of the old bank");
+    expect_read('h1024 + 64 * 40, 32'h1, "RULE_DIR[40] of the old bank");
+    expect_read('h0040, '0, "MODE of the old bank");
+    apb_write('h0814 + 32 * 6, 32'h2);
+    apb_write('h1024 + 64 * 40, 32'h0);
+    expect_read('h0814 + 32 * 6, 32'h2, "WIN_DIR[6] written after the release");
+    expect_read('h1024 + 64 * 40, 32'h0, "RULE_DIR[40] written after the release");
+    expect_read('h1024 + 64 * 41, 32'h1, "RULE_DIR[41] beside a written rule");
+    check({rgs_all_bank_cfg[shadow].windows[6].read_enable,
+           rgs_all_bank_cfg[shadow].windows[6].write_enable} == window_dir[6][1:0],
+          "WIN_DIR[6] of the active bank changed by a shadow write");
+  endtask
+
+  // STATUS.HINT_DRAIN is exact to the access phase. The monitor compares bit 3
+  // of every STATUS read with the input in that cycle.
+  task automatic test_hint_drain();
+    logic [31:0] rdata;
+    bit running;
+    int seen[2];
+
+    seen = hint_drain_reads_seen;
+    #1 mm_rgs_hint_drain = 1'b1;
+    idle(2);
+    expect_read('h0008, {28'b0, 1'b1, 3'(rdata_status_low())}, "STATUS with HINT_DRAIN held");
+
+    // Rising in the access phase, and falling there
+    fork
+      apb_read('h0008, rdata);
+      begin
+        #1 mm_rgs_hint_drain = 1'b0;
+        @(posedge clk);
+        #1 mm_rgs_hint_drain = 1'b1;
+      end
+    join
+    check(rdata[3], "HINT_DRAIN that rose in the access phase reads 0");
+    fork
+      apb_read('h0008, rdata);
+      begin
+        @(posedge clk);
+        #1 mm_rgs_hint_drain = 1'b0;
+      end
+    join
+    check(!rdata[3], "HINT_DRAIN that fell in the access phase reads 1");
+
+    // A new value every cycle under back-to-back reads
+    running = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < 300; k++) begin
+          apb_read('h0008, rdata);
+          if ($urandom_range(3) == 0) idle($urandom_range(2, 1));
+        end
+        running = 1'b0;
+      end
+      while (running) begin
+        @(posedge clk);
+        #1 mm_rgs_hint_drain = 1'($urandom);
+      end
+    join
+    #1 mm_rgs_hint_drain = 1'b0;
+    check(hint_drain_reads_seen[0] - seen[0] >= 100 && hint_drain_reads_seen[1] - seen[1] >= 100,
+          $sformatf("HINT_DRAIN read %0d times as 0 and %0d times as 1",
+                    hint_drain_reads_seen[0] - seen[0], hint_drain_reads_seen[1] - seen[1]));
+    apb_write('h0008, 32'hFFFF_FFFF);
+    expect_read('h0008, {29'b0, 3'(rdata_status_low())}, "STATUS after a write to it");
+  endtask
+
+  function automatic logic [2:0] rdata_status_low();
+    return {m_locked, m_active, init_done};
+  endfunction
+
+  task automatic read_hint_event(input int partition);
+    #1 mm_rgs_read_hint = '{1'b1, PARTITION_W'(partition)};
+    @(posedge clk);
+    #1 mm_rgs_read_hint = '0;
+  endtask
+
+  task automatic hint_dropped_event();
+    #1 mm_rgs_hint_dropped = 1'b1;
+    @(posedge clk);
+    #1 mm_rgs_hint_dropped = 1'b0;
+  endtask
+
+  // One event of READ_HINT_COUNT[9] (address 'h0724) or of HINT_DROPPED
+  task automatic hint_counter_event(input int address);
+    if (address == 'h0078) hint_dropped_event();
+    else read_hint_event((address - 'h0700) / 4);
+  endtask
+
+  // Clear rules of the Counters section for one counter: an event in the
+  // access cycle of the clear counts after it, and one up to 8 cycles
+  // before it counts on either side
+  task automatic test_hint_counter_clear(input int address, input string name);
+    logic [31:0] rdata;
+    int outcomes[2];
+    free_counter_address = address;
+    for (int lead = 0; lead <= CounterLatency; lead++) begin
+      apb_write(address, '0);
+      idle(CounterLatency);
+      fork
+        begin
+          idle(lead);
+          apb_write(address, '0);
+        end
+        begin
+          idle(1);
+          hint_counter_event(address);
+        end
+      join
+      idle(CounterLatency);
+      apb_read(address, rdata);
+      check(rdata inside {32'd0, 32'd1}, $sformatf(
+            "event %0d cycles before a clear leaves %s at %0d", lead, name, rdata));
+      outcomes[rdata[0]]++;
+    end
+    apb_write(address, '0);
+    idle(CounterLatency);
+    free_counter_address = -1;
+    $display("%s event before a clear: counted before it %0d times, after it %0d times", name,
+             outcomes[0], outcomes[1]);
+    expect_read(address, '0, {name, " after the last clear"});
+
+    // In the access cycle of the clear
+    hint_counter_event(address);
+    idle(CounterLatency);
+    fork
+      apb_write(address, '0);
+      begin
+        @(posedge clk);
+        hint_counter_event(address);
+      end
+    join
+    idle(CounterLatency);
+    expect_read(address, 32'd1, {name, " event in the clear's access cycle"});
+  endtask
+
+  task automatic test_hint_counts();
+    logic [31:0] rdata;
+
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      expect_read('h0700 + 4 * p, '0, "READ_HINT_COUNT after reset");
+    end
+    expect_read('h0078, '0, "HINT_DROPPED after reset");
+
+    // Random events on both, then every counter against the model
+    for (int cycle = 0; cycle < CounterCycles; cycle++) begin
+      #1;
+      mm_rgs_read_hint = '{1'($urandom), PARTITION_W'($urandom)};
+      mm_rgs_hint_dropped = ($urandom_range(3) == 0);
+      @(posedge clk);
+    end
+    clear_events();
+    idle(CounterLatency);
+    for (int p = 0; p < NUM_PARTITIONS; p++) apb_read('h0700 + 4 * p, rdata);
+    apb_read('h0078, rdata);
+    check(rdata >= 32'd300, $sformatf("HINT_DROPPED %0d after random events", rdata));
+
+    // Any write clears its own counter only, and the other banks keep theirs
+    apb_write('h0700 + 4 * 3, 32'hFFFF_FFFF);
+    expect_read('h0700 + 4 * 3, '0, "READ_HINT_COUNT[3] after a clear");
+    expect_read('h0700 + 4 * 4, m_read_hint[4], "READ_HINT_COUNT[4] after a clear of 3");
+    apb_write('h0078, 32'h0);
+    expect_read('h0078, '0, "HINT_DROPPED after a clear");
+    expect_read('h0700 + 4 * 4, m_read_hint[4], "READ_HINT_COUNT[4] after a clear of HINT_DROPPED");
+    for (int k = 0; k < 11; k++) throttle_event(3);
+    for (int k = 0; k < 13; k++) scope_event(3);
+    for (int k = 0; k < 17; k++) read_hint_event(3);
+    idle(CounterLatency);
+    expect_read('h0700 + 4 * 3, 32'd17, "READ_HINT_COUNT[3] beside throttle and scope events");
+    apb_write('h0700 + 4 * 3, '0);
+    expect_read('h0500 + 4 * 3, m_throttle[3], "THROTTLE_COUNT[3] after a READ_HINT_COUNT clear");
+    expect_read('h0600 + 4 * 3, m_scope_count[3], "SCOPE_ERROR_COUNT[3] after a READ_HINT_COUNT clear");
+    apb_write('h0500 + 4 * 3, '0);
+    apb_write('h0600 + 4 * 3, '0);
+    expect_read('h0700 + 4 * 3, '0, "READ_HINT_COUNT[3] after the other clears");
+
+    // Back-to-back events
+    for (int k = 0; k < 29; k++) begin
+      read_hint_event(31);
+      hint_dropped_event();
+    end
+    idle(CounterLatency);
+    expect_read('h0700 + 4 * 31, m_read_hint[31], "READ_HINT_COUNT[31] after back-to-back events");
+    expect_read('h0078, 32'd29, "HINT_DROPPED after 29 events");
+
+    test_hint_counter_clear('h0700 + 4 * 9, "READ_HINT_COUNT[9]");
+    test_hint_counter_clear('h0078, "HINT_DROPPED");
+  endtask
+
+  // Two READ_HINT_COUNT counters and HINT_DROPPED start a few events below
+  // the maximum by a write into their flops between the last edge in reset
+  // and the release.
+  task automatic test_hint_count_saturation();
+    #1 rst_n = 1'b0;
+    clear_events();
+    repeat (2) @(posedge clk);
+    #1;
+    u_regs.u_event_counts.u_read_hint.g_counter[0].u_counter.count_q = 32'hFFFF_FFFD;
+    u_regs.u_event_counts.u_read_hint.g_counter[17].u_counter.count_q = 32'hFFFF_FFFF;
+    u_regs.u_event_counts.u_hint_dropped.count_q = 32'hFFFF_FFFE;
+    m_read_hint[0] = 32'hFFFF_FFFD;
+    m_read_hint[17] = 32'hFFFF_FFFF;
+    m_hint_dropped = 32'hFFFF_FFFE;
+    rst_n = 1'b1;
+    expect_read('h0700, 32'hFFFF_FFFD, "READ_HINT_COUNT[0] preset");
+    expect_read('h0078, 32'hFFFF_FFFE, "HINT_DROPPED preset");
+    for (int k = 0; k < 6; k++) begin
+      read_hint_event(0);
+      read_hint_event(17);
+      hint_dropped_event();
+    end
+    idle(CounterLatency);
+    expect_read('h0700, 32'hFFFF_FFFF, "READ_HINT_COUNT[0] past its maximum");
+    expect_read('h0700 + 4 * 17, 32'hFFFF_FFFF, "READ_HINT_COUNT[17] past its maximum");
+    expect_read('h0078, 32'hFFFF_FFFF, "HINT_DROPPED past its maximum");
+    apb_write('h0700, 32'h1);
+    apb_write('h0078, 32'h5);
+    expect_read('h0700, '0, "READ_HINT_COUNT[0] cleared after saturation");
+    expect_read('h0078, '0, "HINT_DROPPED cleared after saturation");
+    expect_read('h0700 + 4 * 17, 32'hFFFF_FFFF, "READ_HINT_COUNT[17] after the clear of 0");
+    read_hint_event(0);
+    hint_dropped_event();
+    idle(CounterLatency);
+    expect_read('h0700, 32'd1, "READ_HINT_COUNT[0] counting after saturation");
+    expect_read('h0078, 32'd1, "HINT_DROPPED counting after saturation");
+    apb_write('h0700 + 4 * 17, '0);
+    idle(SweepCycles + 2);
   endtask
 
   // A transfer raised while reset is held. With release_in_setup set, reset
@@ -2278,6 +2714,10 @@ module tb_regs;
     cls_rgs_fallback = '0;
     cls_rgs_throttle = '0;
     cls_rgs_scope_count = '0;
+    mm_rgs_hint_drain = 1'b0;
+    mm_rgs_hint_dropped = 1'b0;
+    mm_rgs_read_hint = '0;
+    free_counter_address = -1;
     scope_error_set = '0;
     scope_count_free = 1'b0;
     tcam_forced = 1'b0;
@@ -2401,7 +2841,17 @@ module tb_regs;
     test_scope_count_saturation();
     read_all();
     test_rule_ctrl_mask();
-    expect_read('h0004, 32'h0001_0400, "VERSION");
+    read_all();
+
+    $display("%0t: read hints", $time);
+    test_read_hint_settings();
+    read_all();
+    test_hint_drain();
+    test_hint_counts();
+    read_all();
+    test_hint_count_saturation();
+    read_all();
+    expect_read('h0004, 32'h0001_0500, "VERSION");
     read_all();
 
     check(commits_seen >= 10 && releases_seen >= 10, $sformatf(
