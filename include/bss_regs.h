@@ -24,9 +24,10 @@
 #define BSS_REG_ECC_UNCORRECTABLE 0x0068u
 #define BSS_REG_ECC_INJECT_LO 0x0070u
 #define BSS_REG_ECC_INJECT_HI 0x0074u
+#define BSS_REG_HINT_DROPPED 0x0078u
 
 #define BSS_ID_VALUE 0x42535355u
-#define BSS_VERSION_VALUE 0x00010400u
+#define BSS_VERSION_VALUE 0x00010500u
 
 #define BSS_STATUS_INIT_DONE_SHIFT 0
 #define BSS_STATUS_INIT_DONE_MASK 0x00000001u
@@ -34,6 +35,8 @@
 #define BSS_STATUS_ACTIVE_BANK_MASK 0x00000002u
 #define BSS_STATUS_SHADOW_LOCKED_SHIFT 2
 #define BSS_STATUS_SHADOW_LOCKED_MASK 0x00000004u
+#define BSS_STATUS_HINT_DRAIN_SHIFT 3
+#define BSS_STATUS_HINT_DRAIN_MASK 0x00000008u
 
 #define BSS_COMMIT_GO_SHIFT 0
 #define BSS_COMMIT_GO_MASK 0x00000001u
@@ -66,8 +69,12 @@
 #define BSS_ERRLOG_INFO_VALID_MASK 0x80000000u
 #define BSS_ERRLOG_INFO_CAUSE_SHIFT 24
 #define BSS_ERRLOG_INFO_CAUSE_MASK 0x0F000000u
+#define BSS_ERRLOG_INFO_SCOPED_SHIFT 23
+#define BSS_ERRLOG_INFO_SCOPED_MASK 0x00800000u
 #define BSS_ERRLOG_INFO_SCOPE_SHIFT 18
 #define BSS_ERRLOG_INFO_SCOPE_MASK 0x007C0000u
+#define BSS_ERRLOG_INFO_READ_SHIFT 17
+#define BSS_ERRLOG_INFO_READ_MASK 0x00020000u
 #define BSS_ERRLOG_INFO_PORT_SHIFT 16
 #define BSS_ERRLOG_INFO_PORT_MASK 0x00010000u
 #define BSS_ERRLOG_INFO_SOURCE_SHIFT 0
@@ -139,6 +146,8 @@
 #define BSS_MODE_FALLBACK_MASK 0x00000010u
 #define BSS_MODE_DONOR_SHIFT 8
 #define BSS_MODE_DONOR_MASK 0x00001F00u
+#define BSS_MODE_READ_HINT_SHIFT 16
+#define BSS_MODE_READ_HINT_MASK 0x00010000u
 
 #define BSS_STEER_TPH 0u
 #define BSS_STEER_RULE 1u
@@ -187,6 +196,7 @@
 #define BSS_REG_WIN_LIMIT_LO_BASE 0x0808u
 #define BSS_REG_WIN_LIMIT_HI_BASE 0x080Cu
 #define BSS_REG_WIN_CTRL_BASE 0x0810u
+#define BSS_REG_WIN_DIR_BASE 0x0814u
 #define BSS_WIN_STRIDE 0x20u
 
 #define BSS_WIN_ADDR_HI_SHIFT 0
@@ -195,6 +205,13 @@
 #define BSS_WIN_CTRL_VALID_MASK 0x80000000u
 #define BSS_WIN_CTRL_TAG_INDEX_SHIFT 0
 #define BSS_WIN_CTRL_TAG_INDEX_MASK 0x000003FFu
+
+/* WIN_DIR and RULE_DIR share the layout and reset to WRITE alone */
+#define BSS_DIR_WRITE_SHIFT 0
+#define BSS_DIR_WRITE_MASK 0x00000001u
+#define BSS_DIR_READ_SHIFT 1
+#define BSS_DIR_READ_MASK 0x00000002u
+#define BSS_DIR_RESET 0x00000001u
 
 /* SCOPES */
 #define BSS_NUM_SCOPES 32u
@@ -231,6 +248,7 @@
 #define BSS_REG_RULE_VALUE_BASE 0x1000u
 #define BSS_REG_RULE_MASK_BASE 0x1010u
 #define BSS_REG_RULE_CTRL_BASE 0x1020u
+#define BSS_REG_RULE_DIR_BASE 0x1024u
 #define BSS_RULE_STRIDE 0x40u
 #define BSS_RULE_KEY_WORDS 4u
 #define BSS_RULE_KEY_TOP_WORD_MASK 0x0000FFFFu
@@ -290,8 +308,23 @@
 #define BSS_REG_THROTTLE_COUNT_BASE 0x0500u
 #define BSS_COUNT_STRIDE 0x4u
 #define BSS_REG_SCOPE_ERROR_COUNT_BASE 0x0600u
+#define BSS_REG_READ_HINT_COUNT_BASE 0x0700u
 #define BSS_THROTTLE_COUNT_MAX 0xFFFFFFFFu
 #define BSS_SCOPE_ERROR_COUNT_MAX 0xFFFFFFFFu
+#define BSS_READ_HINT_COUNT_MAX 0xFFFFFFFFu
+#define BSS_HINT_DROPPED_MAX 0xFFFFFFFFu
+
+/* READ HINTS, the memory port's ARUSER */
+#define BSS_HINT_VALID_SHIFT 26
+#define BSS_HINT_VALID_MASK 0x04000000u
+#define BSS_HINT_HOME_SHIFT 25
+#define BSS_HINT_HOME_MASK 0x02000000u
+#define BSS_HINT_SLICE_SHIFT 21
+#define BSS_HINT_SLICE_MASK 0x01E00000u
+#define BSS_HINT_PARTITION_SHIFT 16
+#define BSS_HINT_PARTITION_MASK 0x001F0000u
+#define BSS_HINT_WAY_MASK_SHIFT 0
+#define BSS_HINT_WAY_MASK_MASK 0x0000FFFFu
 
 /* ADDRESS HELPERS */
 static inline uint32_t bss_reg_part_ways(uint32_t p) {
@@ -334,6 +367,10 @@ static inline uint32_t bss_reg_scope_error_count(uint32_t s) {
   return BSS_REG_SCOPE_ERROR_COUNT_BASE + BSS_COUNT_STRIDE * s;
 }
 
+static inline uint32_t bss_reg_read_hint_count(uint32_t p) {
+  return BSS_REG_READ_HINT_COUNT_BASE + BSS_COUNT_STRIDE * p;
+}
+
 static inline uint32_t bss_reg_win_base_lo(uint32_t w) {
   return BSS_REG_WIN_BASE_LO_BASE + BSS_WIN_STRIDE * w;
 }
@@ -352,6 +389,10 @@ static inline uint32_t bss_reg_win_limit_hi(uint32_t w) {
 
 static inline uint32_t bss_reg_win_ctrl(uint32_t w) {
   return BSS_REG_WIN_CTRL_BASE + BSS_WIN_STRIDE * w;
+}
+
+static inline uint32_t bss_reg_win_dir(uint32_t w) {
+  return BSS_REG_WIN_DIR_BASE + BSS_WIN_STRIDE * w;
 }
 
 static inline uint32_t bss_reg_scope_rid(uint32_t s) {
@@ -397,6 +438,10 @@ static inline uint32_t bss_reg_rule_mask(uint32_t r, uint32_t k) {
 
 static inline uint32_t bss_reg_rule_ctrl(uint32_t r) {
   return BSS_REG_RULE_CTRL_BASE + BSS_RULE_STRIDE * r;
+}
+
+static inline uint32_t bss_reg_rule_dir(uint32_t r) {
+  return BSS_REG_RULE_DIR_BASE + BSS_RULE_STRIDE * r;
 }
 
 static inline uint32_t bss_reg_tag_entry(uint32_t i) {
