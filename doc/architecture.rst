@@ -44,7 +44,7 @@ Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
 Reconfiguration manager         ``bss_reconfig``
-Registers and events            ``bss_regs``, ``bss_event_log``
+Registers and events            ``bss_regs``, ``bss_regs_bank``, ``bss_regs_counters``, ``bss_regs_event_counts``, ``bss_regs_count_bank``, ``bss_event_log``
 Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw``, ``bss_ram_1r1w``, ``bss_reset_sync``, ``bss_fifo``, ``bss_skid``, ``bss_rr_arbiter``, ``bss_find_first``, ``bss_top``
 =============================== ==================================================================
 
@@ -166,6 +166,17 @@ A line counts from its W handshake until its path is final. A stash is final at 
 The tracker keeps an old-epoch flag and a blocked flag of every entry in registers. An entry is blocked while it is an old-epoch stash for a partition that lost a way or for a drained port. Each port has a registered drained flag, set by a NACK event while the bank is locked and cleared with the lock. A blocked stash is never picked for a slice. A listed one goes back to parking when it reaches its list head, as a held head does, and the redirect then takes it from parking. A list of blocked stashes therefore empties at one entry a cycle. Redirecting a listed head in place would cost about three cycles per entry, because the next head is seen only after the pop, and a drained port with a long list would then miss the release target.
 
 The egress scheduler keeps registered held, pickable and old-epoch pickable bits of every list head, formed from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. Its held bit also covers a blocked head, from the cycle after the head is blocked, which keeps the late blocked flag of the next cycle off the hold. The blocked flag alone keeps the head from being picked in between. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself. A drain shows in the head bits two cycles after the NACK event, and the port is still paused then.
+
+Registers
+---------
+
+``bss_regs`` decodes an APB transfer in its setup cycle and registers the target, the read source and one-hot selects, so the wide read muxes in the access phase start from flops and not from the late APB address. Each bank's flop tables sit in a ``bss_regs_bank`` of their own. The stash and fallback counters wrap and are read through a register sampled in the setup cycle.
+
+The counters that any write clears (``THROTTLE_COUNT``, ``SCOPE_ERROR_COUNT``, ``READ_HINT_COUNT`` and ``HINT_DROPPED``) are kept in ``bss_regs_event_counts``. The three per-index groups are instances of one ``bss_regs_count_bank``, with the number of counters and the index width as parameters. Every event is registered once on its way in and counted at the end of the next cycle, and an event in the cycle of a clear counts after it, so the clear rule of the Counters section holds for all four.
+
+``STATUS.HINT_DRAIN`` is the one control field taken in the access phase rather than the setup cycle, because a read must show it as it stood at the start of its access phase. The memory master registers it, so it reaches ``apb_prdata`` from a flop.
+
+``ERRLOG_INFO`` shows SCOPED and SCOPE only for causes 2, 3 and 10, and READ only for causes 1, 2, 3, 9 and 10. The log keeps both marks with each entry, and the register gates them by cause, so a mark carried by any other event never reaches software.
 
 Reads
 -----
