@@ -1,27 +1,30 @@
-// Entry order and holding-register bounds of bss_ingress_arb, proved formally.
+// Entry order, AR turn and holding-register bounds of bss_ingress_arb, proved formally.
 module bss_ingress_arb_formal_checker
   import bss_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          rcf_ing_active_bank,
-    input logic         [NUM_PORTS-1:0]                  ing_arb_beat_valid,
-    input beat_t        [NUM_PORTS-1:0]                  ing_arb_beat,
-    input buffer_word_t [NUM_PORTS-1:0]                  ing_arb_word,
-    input logic         [NUM_PORTS-1:0]                  arb_ing_hold_empty,
-    input logic                                          trk_ing_free_valid,
-    input logic         [  INDEX_W-1:0]                  trk_ing_free_index,
-    input logic                                          ing_all_take_valid_c0,
-    input logic         [  INDEX_W-1:0]                  ing_all_take_index_c0,
-    input logic         [NUM_PORTS-1:0]                  ing_trk_accept_valid,
-    input line_t                                         ing_all_line_c1,
-    input logic                                          ing_dbuf_write_valid_c1,
-    input logic         [  INDEX_W-1:0]                  ing_dbuf_write_index_c1,
-    input buffer_word_t                                  ing_dbuf_write_word_c1,
-    input logic         [NUM_PORTS-1:0]                  ing_rgt_held_valid,
-    input logic         [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr,
-    input logic         [NUM_PORTS-1:0]                  ing_rgt_take_held,
-    input logic                                          ing_cls_next_epoch
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           rcf_ing_active_bank,
+    input logic          [NUM_PORTS-1:0]                  ing_arb_beat_valid,
+    input beat_t         [NUM_PORTS-1:0]                  ing_arb_beat,
+    input buffer_word_t  [NUM_PORTS-1:0]                  ing_arb_word,
+    input logic          [NUM_PORTS-1:0]                  arb_ing_hold_empty,
+    input logic                                           trk_ing_free_valid,
+    input logic          [  INDEX_W-1:0]                  trk_ing_free_index,
+    input logic                                           ing_all_take_valid_c0,
+    input logic          [  INDEX_W-1:0]                  ing_all_take_index_c0,
+    input logic          [NUM_PORTS-1:0]                  ing_trk_accept_valid,
+    input line_t                                          ing_all_line_c1,
+    input logic                                           ing_dbuf_write_valid_c1,
+    input logic          [  INDEX_W-1:0]                  ing_dbuf_write_index_c1,
+    input buffer_word_t                                   ing_dbuf_write_word_c1,
+    input logic          [NUM_PORTS-1:0]                  rgt_ing_read_valid,
+    input read_request_t [NUM_PORTS-1:0]                  rgt_ing_read,
+    input logic          [NUM_PORTS-1:0]                  ing_rgt_read_take,
+    input logic          [NUM_PORTS-1:0]                  ing_rgt_held_valid,
+    input logic          [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr,
+    input logic          [NUM_PORTS-1:0]                  ing_rgt_take_held,
+    input logic                                           ing_cls_next_epoch
 );
 
   localparam int SequenceW = 3;
@@ -34,10 +37,13 @@ module bss_ingress_arb_formal_checker
   logic [SequenceW-1:0] enter_sequence_q;
   logic [NUM_PORTS-1:0] candidate_valid;
   logic [NUM_PORTS-1:0] candidate_first;
+  logic write_wants;
   logic enter_expected;
+  logic [NUM_PORTS-1:0] read_take_expected;
   logic [NUM_PORTS-1:0] take_held_expected;
   logic next_epoch_expected;
   logic expect_valid_q;
+  logic expect_read_q;
   line_t expect_line_q;
   buffer_word_t expect_word_q;
 
@@ -52,6 +58,8 @@ module bss_ingress_arb_formal_checker
       .ing_arb_word       (ing_arb_word),
       .trk_ing_free_valid (trk_ing_free_valid),
       .trk_ing_free_index (trk_ing_free_index),
+      .rgt_ing_read_valid (rgt_ing_read_valid),
+      .rgt_ing_read       (rgt_ing_read),
       .held_q             (held_q),
       .held_sequence_q    (held_sequence_q),
       .held_beat_q        (held_beat_q),
@@ -59,10 +67,13 @@ module bss_ingress_arb_formal_checker
       .enter_sequence_q   (enter_sequence_q),
       .candidate_valid    (candidate_valid),
       .candidate_first    (candidate_first),
+      .write_wants        (write_wants),
       .enter_expected     (enter_expected),
+      .read_take_expected (read_take_expected),
       .take_held_expected (take_held_expected),
       .next_epoch_expected(next_epoch_expected),
       .expect_valid_q     (expect_valid_q),
+      .expect_read_q      (expect_read_q),
       .expect_line_q      (expect_line_q),
       .expect_word_q      (expect_word_q)
   );
@@ -134,7 +145,8 @@ module bss_ingress_arb_formal_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !held_q[port] || ing_rgt_held_line_addr[port] == held_beat_q[port].line_addr);
 
-    // Count the cycles with a free entry that the held line has let pass.
+    // Count the cycles with a free entry, and no AR entering, that the held
+    // line has let pass.
     logic [1:0] free_passed_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -142,22 +154,79 @@ module bss_ingress_arb_formal_checker
         free_passed_q <= '0;
       end else if (!ing_rgt_held_valid[port] || ing_rgt_take_held[port]) begin
         free_passed_q <= '0;
-      end else if (trk_ing_free_valid && free_passed_q != 2'd2) begin
+      end else if (trk_ing_free_valid && ing_rgt_read_take == '0 && free_passed_q != 2'd2) begin
         free_passed_q <= free_passed_q + 1'b1;
       end
     end
 
     formal_held_enters_by_second_free_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(ing_rgt_held_valid[port] && trk_ing_free_valid && free_passed_q != '0)
-        || ing_rgt_take_held[port]);
+        !(ing_rgt_held_valid[port] && trk_ing_free_valid && ing_rgt_read_take == '0
+        && free_passed_q != '0) || ing_rgt_take_held[port]);
 
     // A held line that has let a free entry pass is the oldest one left.
     formal_passed_line_is_oldest :
     assert property (@(posedge clk) disable iff (!rst_n)
         free_passed_q == '0
         || (free_passed_q == 2'd1 && held_q[port] && held_sequence_q[port] == enter_sequence_q));
+
+    // Count the cycles that this gate's AR has been offered without entering.
+    logic [1:0] read_waited_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_waited_q <= '0;
+      end else if (!rgt_ing_read_valid[port] || ing_rgt_read_take[port]) begin
+        read_waited_q <= '0;
+      end else if (read_waited_q != 2'd3) begin
+        read_waited_q <= read_waited_q + 1'b1;
+      end
+    end
+
+    formal_read_enters_by_fourth_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rgt_ing_read_valid[port] && read_waited_q == 2'd3) || ing_rgt_read_take[port]);
   end
+
+  // WRITE ALTERNATION BOUND
+  logic write_passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_passed_q <= 1'b0;
+    end else begin
+      write_passed_q <= write_wants && !ing_all_take_valid_c0;
+    end
+  end
+
+  formal_write_enters_by_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_passed_q && write_wants) || ing_all_take_valid_c0);
+
+  // AR ENTRY, ONCE PER TAKE AND WITHOUT A TRACKER ENTRY
+  formal_read_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_rgt_read_take & ~rgt_ing_read_valid) == '0);
+
+  formal_read_take :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_rgt_read_take == read_take_expected);
+
+  formal_read_takes_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_rgt_read_take == '0 || (ing_rgt_read_take != '1 && !ing_all_take_valid_c0));
+
+  formal_line_c1_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_all_line_c1.read == expect_read_q
+      && !(ing_all_line_c1.read && (ing_all_line_c1.valid || ing_dbuf_write_valid_c1)));
+
+  formal_line_c1_read_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !expect_read_q || {ing_all_line_c1.read_slot, ing_all_line_c1.read_span, ing_all_line_c1.port,
+      ing_all_line_c1.epoch, ing_all_line_c1.line_addr, ing_all_line_c1.awid, ing_all_line_c1.user,
+      ing_all_line_c1.awprot, ing_all_line_c1.awcache}
+      == {expect_line_q.read_slot, expect_line_q.read_span, expect_line_q.port,
+      expect_line_q.epoch, expect_line_q.line_addr, expect_line_q.awid, expect_line_q.user,
+      expect_line_q.awprot, expect_line_q.awcache});
 
   // CLASSIFY AND TRACKER OUTPUTS
   formal_next_epoch :

@@ -1,30 +1,35 @@
-// Acceptance-order shadow of the ingress arbiter, shared by its two checkers.
+// Acceptance-order and AR turn shadow of the ingress arbiter, shared by its two checkers.
 module bss_ingress_arb_shadow
   import bss_pkg::*;
 #(
     parameter int SEQUENCE_W = 3
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          rcf_ing_active_bank,
-    input  logic         [ NUM_PORTS-1:0]                 ing_arb_beat_valid,
-    input  beat_t        [ NUM_PORTS-1:0]                 ing_arb_beat,
-    input  buffer_word_t [ NUM_PORTS-1:0]                 ing_arb_word,
-    input  logic                                          trk_ing_free_valid,
-    input  logic         [   INDEX_W-1:0]                 trk_ing_free_index,
-    output logic         [ NUM_PORTS-1:0]                 held_q,
-    output logic         [ NUM_PORTS-1:0][SEQUENCE_W-1:0] held_sequence_q,
-    output beat_t        [ NUM_PORTS-1:0]                 held_beat_q,
-    output logic         [SEQUENCE_W-1:0]                 accept_sequence_q,
-    output logic         [SEQUENCE_W-1:0]                 enter_sequence_q,
-    output logic         [ NUM_PORTS-1:0]                 candidate_valid,
-    output logic         [ NUM_PORTS-1:0]                 candidate_first,
-    output logic                                          enter_expected,
-    output logic         [ NUM_PORTS-1:0]                 take_held_expected,
-    output logic                                          next_epoch_expected,
-    output logic                                          expect_valid_q,
-    output line_t                                         expect_line_q,
-    output buffer_word_t                                  expect_word_q
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           rcf_ing_active_bank,
+    input  logic          [ NUM_PORTS-1:0]                 ing_arb_beat_valid,
+    input  beat_t         [ NUM_PORTS-1:0]                 ing_arb_beat,
+    input  buffer_word_t  [ NUM_PORTS-1:0]                 ing_arb_word,
+    input  logic                                           trk_ing_free_valid,
+    input  logic          [   INDEX_W-1:0]                 trk_ing_free_index,
+    input  logic          [ NUM_PORTS-1:0]                 rgt_ing_read_valid,
+    input  read_request_t [ NUM_PORTS-1:0]                 rgt_ing_read,
+    output logic          [ NUM_PORTS-1:0]                 held_q,
+    output logic          [ NUM_PORTS-1:0][SEQUENCE_W-1:0] held_sequence_q,
+    output beat_t         [ NUM_PORTS-1:0]                 held_beat_q,
+    output logic          [SEQUENCE_W-1:0]                 accept_sequence_q,
+    output logic          [SEQUENCE_W-1:0]                 enter_sequence_q,
+    output logic          [ NUM_PORTS-1:0]                 candidate_valid,
+    output logic          [ NUM_PORTS-1:0]                 candidate_first,
+    output logic                                           write_wants,
+    output logic                                           enter_expected,
+    output logic          [ NUM_PORTS-1:0]                 read_take_expected,
+    output logic          [ NUM_PORTS-1:0]                 take_held_expected,
+    output logic                                           next_epoch_expected,
+    output logic                                           expect_valid_q,
+    output logic                                           expect_read_q,
+    output line_t                                          expect_line_q,
+    output buffer_word_t                                   expect_word_q
 );
 
   if (NUM_PORTS != 2) begin : g_two_ports
@@ -34,6 +39,8 @@ module bss_ingress_arb_shadow
   buffer_word_t [NUM_PORTS-1:0] held_word_q;
   logic [NUM_PORTS-1:0] held_epoch_q;
   logic pointer_q;
+  logic read_pointer_q;  // gate that goes first when both offer
+  logic read_last_q;  // an AR entered C0 more recently than a write
 
   // NEW LINES AND THEIR PLACE IN ACCEPTANCE ORDER
   // Of two lines accepted in one cycle, the pointer's port is earlier.
@@ -73,8 +80,39 @@ module bss_ingress_arb_shadow
     end
   end
 
-  assign enter_expected = trk_ing_free_valid && |candidate_valid;
-  assign enter_port = candidate_first[1];
+  assign write_wants = trk_ing_free_valid && |candidate_valid;
+  assign enter_port  = candidate_first[1];
+
+  // AR AGAINST THE WRITE CANDIDATE
+  // The kind that did not enter most recently goes first, and read_last_q
+  // starts at 1 so that a write goes first after reset.
+  logic read_offered;
+  logic read_expected;
+  logic [PORT_W-1:0] read_port;
+
+  assign read_offered = |rgt_ing_read_valid;
+  assign read_port = (&rgt_ing_read_valid) ? read_pointer_q : !rgt_ing_read_valid[0];
+  assign read_expected = read_offered && (!write_wants || !read_last_q);
+  assign enter_expected = write_wants && !read_expected;
+
+  always_comb begin
+    read_take_expected = '0;
+    read_take_expected[read_port] = read_expected;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pointer_q <= 1'b0;
+      read_last_q <= 1'b1;
+    end else begin
+      if (read_expected) begin
+        read_pointer_q <= !read_port;
+        read_last_q <= 1'b1;
+      end else if (enter_expected) begin
+        read_last_q <= 1'b0;
+      end
+    end
+  end
   assign take_held_expected = enter_expected ? candidate_first & held_q : '0;
 
   // EPOCH FOR CLASSIFY
@@ -122,12 +160,15 @@ module bss_ingress_arb_shadow
     end
   end
 
-  // EXPECTED C1 LINE
+  // EXPECTED C1 LINE OR AR
+  // An AR carries no index or record, so the checkers skip those fields.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_valid_q <= 1'b0;
+      expect_read_q  <= 1'b0;
     end else begin
       expect_valid_q <= enter_expected;
+      expect_read_q  <= read_expected;
     end
   end
 
@@ -147,6 +188,20 @@ module bss_ingress_arb_shadow
       expect_line_q.read_slot <= '0;
       expect_line_q.read_span <= '0;
       expect_word_q <= candidate_word[enter_port];
+    end else if (read_expected) begin
+      expect_line_q.valid <= 1'b0;
+      expect_line_q.read <= 1'b1;
+      expect_line_q.read_slot <= rgt_ing_read[read_port].slot;
+      expect_line_q.read_span <= rgt_ing_read[read_port].span;
+      expect_line_q.port <= read_port;
+      expect_line_q.index <= '0;
+      expect_line_q.record <= '0;
+      expect_line_q.epoch <= next_epoch_expected;
+      expect_line_q.line_addr <= rgt_ing_read[read_port].line_addr;
+      expect_line_q.awid <= rgt_ing_read[read_port].arid;
+      expect_line_q.user <= rgt_ing_read[read_port].user;
+      expect_line_q.awprot <= rgt_ing_read[read_port].arprot;
+      expect_line_q.awcache <= rgt_ing_read[read_port].arcache;
     end
   end
 
