@@ -1,15 +1,17 @@
-// Formal harness for bss_ingress_arb with free beats, free entries and a free active bank.
+// Formal harness for bss_ingress_arb with free beats, ARs, entries and active bank.
 module bss_ingress_arb_harness
   import bss_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         rcf_ing_active_bank,
-    input logic         [NUM_PORTS-1:0] ing_arb_beat_valid,
-    input beat_t        [NUM_PORTS-1:0] ing_arb_beat,
-    input buffer_word_t [NUM_PORTS-1:0] ing_arb_word,
-    input logic                         trk_ing_free_valid,
-    input logic         [  INDEX_W-1:0] trk_ing_free_index
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rcf_ing_active_bank,
+    input logic          [NUM_PORTS-1:0] ing_arb_beat_valid,
+    input beat_t         [NUM_PORTS-1:0] ing_arb_beat,
+    input buffer_word_t  [NUM_PORTS-1:0] ing_arb_word,
+    input logic                          trk_ing_free_valid,
+    input logic          [  INDEX_W-1:0] trk_ing_free_index,
+    input logic          [NUM_PORTS-1:0] rgt_ing_read_valid,
+    input read_request_t [NUM_PORTS-1:0] rgt_ing_read
 );
 
   logic [NUM_PORTS-1:0] arb_ing_hold_empty;
@@ -23,6 +25,7 @@ module bss_ingress_arb_harness
   logic [NUM_PORTS-1:0] ing_rgt_held_valid;
   logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] ing_rgt_held_line_addr;
   logic [NUM_PORTS-1:0] ing_rgt_take_held;
+  logic [NUM_PORTS-1:0] ing_rgt_read_take;
   logic ing_cls_next_epoch;
   logic started_q = 1'b0;
 
@@ -36,7 +39,7 @@ module bss_ingress_arb_harness
       assume (!rst_n);
     end
     if (!rst_n) begin
-      assume (ing_arb_beat_valid == '0 && !trk_ing_free_valid);
+      assume (ing_arb_beat_valid == '0 && !trk_ing_free_valid && rgt_ing_read_valid == '0);
     end
   end
 
@@ -70,12 +73,16 @@ module bss_ingress_arb_harness
   end
 
   // INDUCTION INVARIANTS
-  // The holding registers, their age order and the round-robin pointer agree
-  // with the checker's shadow.
+  // The holding registers, their age order, the round-robin pointer, the read
+  // pointer and the turn flag agree with the checker's shadow.
   logic shadow_wrong;
 
   always_comb begin
     shadow_wrong = u_dut.pointer_q != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.pointer_q;
+    shadow_wrong |= u_dut.read_pointer_q
+        != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.read_pointer_q;
+    shadow_wrong |= u_dut.write_first_q
+        != u_dut.u_bss_ingress_arb_formal_checker.u_shadow.read_last_q;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (u_dut.hold_valid_q[port]) begin
         shadow_wrong |= u_dut.hold_beat_q[port]
@@ -94,6 +101,32 @@ module bss_ingress_arb_harness
 
   formal_shadow_invariant :
   assert property (@(posedge clk) disable iff (!rst_n) !shadow_wrong);
+
+  // An AR passed over once lost to a write, which hands the turn to the ARs,
+  // or to the other gate, which moves the read pointer to it. Two losses in
+  // a row take both, and a third leaves the AR the only choice.
+  formal_write_wait_invariant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_dut.u_bss_ingress_arb_formal_checker.write_passed_q || u_dut.write_first_q);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wait
+    logic [1:0] waited;
+    logic wrong;
+
+    assign waited = u_dut.u_bss_ingress_arb_formal_checker.g_port[port].read_waited_q;
+
+    always_comb begin
+      case (waited)
+        2'd1: wrong = u_dut.write_first_q && u_dut.read_pointer_q != PORT_W'(port);
+        2'd2: wrong = u_dut.read_pointer_q != PORT_W'(port);
+        2'd3: wrong = u_dut.write_first_q || u_dut.read_pointer_q != PORT_W'(port);
+        default: wrong = 1'b0;
+      endcase
+    end
+
+    formal_read_wait_invariant :
+    assert property (@(posedge clk) disable iff (!rst_n) !wrong);
+  end
 
   // REACHED SCENARIOS
   formal_cover_both_held_port_1_older :
@@ -114,6 +147,27 @@ module bss_ingress_arb_harness
   cover property (@(posedge clk) disable iff (!rst_n)
       ing_rgt_held_valid != '0 && ing_cls_next_epoch != rcf_ing_active_bank);
 
+  formal_cover_read_beats_waiting_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_rgt_read_take != '0 && ing_arb_beat_valid != '0 && trk_ing_free_valid);
+
+  formal_cover_both_gates_pointer_at_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      &rgt_ing_read_valid && ing_rgt_read_take == 2'b10);
+
+  formal_cover_read_enters_on_fourth_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_bss_ingress_arb_formal_checker.g_port[1].read_waited_q == 2'd3
+      && ing_rgt_read_take[1]);
+
+  formal_cover_write_enters_after_losing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_bss_ingress_arb_formal_checker.write_passed_q && ing_rgt_take_held != '0);
+
+  formal_cover_read_takes_held_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_rgt_read_take != '0 && ing_cls_next_epoch != rcf_ing_active_bank);
+
   bss_ingress_arb u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -131,6 +185,9 @@ module bss_ingress_arb_harness
       .ing_dbuf_write_valid_c1(ing_dbuf_write_valid_c1),
       .ing_dbuf_write_index_c1(ing_dbuf_write_index_c1),
       .ing_dbuf_write_word_c1 (ing_dbuf_write_word_c1),
+      .rgt_ing_read_valid     (rgt_ing_read_valid),
+      .rgt_ing_read           (rgt_ing_read),
+      .ing_rgt_read_take      (ing_rgt_read_take),
       .ing_rgt_held_valid     (ing_rgt_held_valid),
       .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
       .ing_rgt_take_held      (ing_rgt_take_held),
