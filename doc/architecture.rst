@@ -62,6 +62,16 @@ Each upstream port has its own ingress, and ``bss_ingress_arb`` puts at most one
 
 A winning new beat is in the C1 register at the end of its handshake cycle, so the arbiter adds no cycle to the 8-cycle latency.
 
+With read hints on, the two read gates also offer ARs for classification, and the arbiter still lets one AR or one line into C0 per cycle, as Read entry into C0 in the specification gives:
+
+- A read pointer picks between two gates that offer in one cycle, and a turn flag records whether an AR or a write entered C0 last. They reset to port 0 and to a write first.
+- The choice between an AR and the write candidate comes from flops: the gates' offer valids, the turn flag, the holding valids and the tracker's free valid. Only an AR against a new beat on the write's turn is left to the handshakes, and the AR then enters when neither port handshakes.
+- A write that loses to an AR waits in its holding register with its own epoch, as it does behind the other port, and its port's WREADY drops through ``arb_ing_hold_empty``.
+- An AR goes into the C1 line register with ``valid`` low and ``read`` high. It takes no tracker index and writes no data buffer entry, and its epoch is ``ing_cls_next_epoch``. The data buffer word has a register of its own that loads only when an entry is offered, so the AR fields add no select to the 576-bit word.
+- The line register still drives C1 straight from flops, because the TCAM and scope compares behind it are the block's critical path.
+
+Each kind waits at most one cycle for the other. A write candidate that keeps wanting C0 therefore enters within two cycles, and an AR within four, behind a write, the other gate's AR and a write again. A held line now enters no later than the second cycle in which an entry is free and no AR enters. With no AR offered the arbiter behaves exactly as before, cycle for cycle.
+
 The classify pipeline runs from C1 to C4 and never stalls:
 
 - C1 compares the registered key against the 64 rules of the line's bank and its 16 windows, and the line's RID and PASID against the bank's 32 scopes. Each group of eight rules keeps its lowest hit among the rules that apply to the line, and that rule's tag index. The hazard CAM compares the line's port and AXI ID, and its line address, against every unretired entry.

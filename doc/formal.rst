@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, the order in which the ingress arbiter lets the two ports' lines into C0, and the scope and rule applicability of the scope match at full width.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, the order in which the ingress arbiter lets the two ports' lines and the read gates' ARs into C0, and the scope and rule applicability of the scope match at full width.
 
 Most properties sit in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as concurrent assertions. Its bind file (``rtl/checkers/<module>_formal_bind.sv``) is listed in ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Three proofs bind the same checker through a file of their own in ``formal/``, which sets the proof's sizes and bounds: the burst record follows one record, the credit tracker watches one pair, and the write tracker takes the proof's response, landing and report bounds and its deep checks. The codec has no formal checker. Its properties sit in the harness, which also runs the simulation decode checker on each of its decoders.
 
@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -46,8 +46,8 @@ bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 
 bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  802 s
 bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     52 s
 bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     49 s
-bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  9 s
-bss_ingress_arb     two ports, full width         cover, 6 cycles            4 s
+bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  14 s
+bss_ingress_arb     two ports, full width         cover, 6 cycles            8 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
 bss_scope_match     full size, both banks         cover, 4 cycles            79 s
 =================== ============================= ========================== ===============
@@ -130,13 +130,16 @@ These properties sit in the harness, because they need the free entry and flips 
 
 The decode checker (``rtl/checkers/bss_ecc_decode_checker.sv``) runs on all four decoders. It holds the masks of C0 to C6 and the inversion of C0 and C1 typed from the specification, not the package constants that the encoder and decoder share, and recomputes the syndrome. A zero syndrome must give the stored entry and no flag, a syndrome equal to one column must give the stored word with that bit flipped and ``corrected`` alone, and any other syndrome must give ``uncorrectable`` alone. The all-zero word must give syndrome 0x03 and the all-one word 0x75, both uncorrectable. On the free word this proves the decode rule of the specification for every 39-bit word, three or more flips included. On the encoder's word it proves that every encoded word is a codeword under the specification's masks, so a fault in the shared table that keeps the code consistent still fails. Simulation binds the same checker to every macro decoder of the tag table, clocked by the table, and the codec's unit testbench runs it as well.
 
-bss_ingress_arb. The checker keeps a shadow of acceptance order (``rtl/checkers/bss_ingress_arb_shadow.sv``), which the simulation checker shares. Every accepted line gets a sequence number from a count of accepted lines, and of two lines accepted in one cycle the one of the shadow's own round-robin pointer gets the lower number. A second count holds the number of lines that have entered C0, so the next line to enter is the one whose sequence number equals it. The shadow keeps each held line's beat, word and epoch, and the line it expects in C1.
+bss_ingress_arb. The checker keeps a shadow of acceptance order (``rtl/checkers/bss_ingress_arb_shadow.sv``), which the simulation checker shares. Every accepted line gets a sequence number from a count of accepted lines, and of two lines accepted in one cycle the one of the shadow's own round-robin pointer gets the lower number. A second count holds the number of lines that have entered C0, so the next line to enter is the one whose sequence number equals it. The shadow keeps each held line's beat, word and epoch, and the line it expects in C1. For the ARs it keeps its own read pointer and a flag that records whether an AR entered C0 more recently than a write, and it expects the offered AR of the pointer's gate, or of the only gate offering, to enter when no write candidate wants C0 or a write entered last.
 
-- ``ing_all_take_valid_c0`` is high exactly when ``trk_ing_free_valid`` is high and a line waits or is accepted, and the take index is the free index.
+- ``ing_all_take_valid_c0`` is high exactly when ``trk_ing_free_valid`` is high, a line waits or is accepted and no AR enters, and the take index is the free index.
+- ``ing_rgt_read_take`` is the shadow's expected AR take. An AR enters only when its gate offers, at most one enters per cycle, and never with a tracker take.
+- The C1 register carries ``read`` exactly one cycle after each AR take, never with ``valid`` or the data buffer write, with the AR's slot, span, port, address, ARID, ARUSER, ARPROT and ARCACHE and the epoch that ``ing_cls_next_epoch`` gave in the take cycle. Each take therefore enters its AR exactly once.
+- A write candidate that wants C0 and does not enter enters in the next cycle if it still wants C0. An AR offered for three cycles without entering enters in the fourth if still offered.
 - The C1 line and the data buffer write come exactly one cycle after the take, with the port that acceptance order names, the taken index, the beat's own fields, the epoch of the acceptance cycle and the beat's own word. Each accepted line therefore enters C0 once, in acceptance order.
 - ``arb_ing_hold_empty`` and ``ing_rgt_held_valid`` equal the shadow's held lines, and ``ing_rgt_held_line_addr`` is the held line's address.
 - ``ing_rgt_take_held`` names the port whose held line enters, and is zero when a new line enters.
-- A held line enters C0 no later than the second cycle with ``trk_ing_free_valid`` high, counted from its first held cycle. A held line that has let one such cycle pass is the oldest line left.
+- A held line enters C0 no later than the second cycle with ``trk_ing_free_valid`` high and no AR entering, counted from its first held cycle. A held line that has let one such cycle pass is the oldest line left.
 - No port has a held line and a W handshake in one cycle.
 - ``ing_cls_next_epoch`` is the epoch of the older held line, else the active bank, and ``ing_trk_accept_valid`` equals the beat valids.
 - The shadow's two counts differ by the number of held lines, and exactly one candidate is next whenever any line waits.
@@ -161,7 +164,7 @@ Assumptions
 -----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does. The harness decodes free binary selects into the one-hot slice, partition and donor inputs, so each has exactly one bit set, as the classify registers have.
-- Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat and no free entry come during reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle.
+- Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat, AR offer or free entry comes during reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the AR offers and their fields, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle. A gate may therefore withdraw or change an AR that has not entered, which the read gate never does, so the bounds are proved for more inputs than the block sees.
 - Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
@@ -195,7 +198,17 @@ Limits
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
 - The write tracker harness keeps lines to two ports, two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares ports, IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by port and ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - At four entries the tracker's payload RAMs are flops inside the RAM wrapper, which read like the macro model. The harness proves that the partition in the decision payload RAM equals the entry's for every decided entry, and so does the partition delivered with a pick. The line payload RAM and the way mask are not checked by the proof, because no property reads them. The unit testbench compares the line address, AWPROT and AWCACHE of every pick, and the partition and way mask of every slice pick, with its own record of each line.
-- The ingress arbiter is proved at full size, with both 576-bit words and every beat field free, so no data abstraction is used. The induction closes with one invariant in the harness, which names the arbiter's holding registers, its older-line flag and its round-robin pointer and ties them to the shadow. Without it the induction at depth 3 fails on the take-held check. With it the induction fails at depth 1 and passes at depth 2, and the task runs at depth 3. The cover task shows that 6 cycles reach two held lines of which port 1's is older, two lines accepted in one cycle with the pointer on port 1, a held line that enters on its second free cycle, and a held epoch that differs from the active bank.
+- The ingress arbiter is proved at full size, with both 576-bit words and every beat field free, so no data abstraction is used. The induction closes with invariants in the harness. The first names the arbiter's holding registers, its older-line flag, its round-robin pointer, its read pointer and its turn flag, and ties them to the shadow. Without it the induction at depth 3 fails on the take-held check. The others tie the checker's wait counts to the read pointer and the turn flag. A write passed over leaves the turn with the writes. An AR passed over once lost to a write or to the other gate, an AR passed over twice has the read pointer on its gate, and after three times it has the turn as well. Without them the induction at depth 3 fails on the AR bound. With them the induction passes at depth 2, and the task runs at depth 3. The cover task shows that 6 cycles reach these cases:
+
+- two held lines of which port 1's is older,
+- two lines accepted in one cycle with the pointer on port 1,
+- a held line that enters on its second free cycle,
+- a held epoch that differs from the active bank,
+- an AR that takes C0 from a W handshake,
+- both gates offering, with gate 1 entering,
+- an AR entering on its fourth offered cycle (step 5),
+- a write that lost to an AR entering from its holding register,
+- an AR entering with a held epoch that differs from the active bank.
 
 Planted faults
 --------------
@@ -234,6 +247,9 @@ bss_ecc_encode      C0 and C1 left uninverted in both the encoder and the decode
 bss_ingress_arb     round-robin pointer never moves                                        harness invariant fails at step 2 (f)
 bss_ingress_arb     the younger of two held lines goes first                               take-held check fails at step 3 (g)
 bss_ingress_arb     a held line enters and clears the other port's holding register        hold check fails at step 4 (g)
+bss_ingress_arb     read pointer never moves                                               harness invariant fails at step 2
+bss_ingress_arb     turn flag resets to an AR first                                        harness invariant fails at step 2
+bss_ingress_arb     an AR on the write's turn enters beside a W handshake                  AR take check fails at step 2
 bss_scope_match     PASID mask left out of the entry compare                               applicability check fails at step 2
 bss_scope_match     a SCOPE rule applies for any matching entry, not only the lowest       applicability check fails at step 2
 bss_scope_match     ``scope_c2`` loaded without the lookup enable                          held check fails at step 3
