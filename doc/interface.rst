@@ -56,7 +56,7 @@ Ingress arbitration
 
 The block holds 128 writes in flight in its write tracker. A line enters the shared pipeline in cycle C0, when it takes a free tracker entry, and at most one line enters per cycle. Each port has a one-line holding register for a line that has been accepted but has not entered C0.
 
-In each cycle every port offers at most one candidate: its held line, or else the line it accepts in this cycle (a port with a held line accepts none, because its WREADY is low). The candidates are ranked: a held line before a new one, the earlier of two held lines first, and of two lines accepted in the same cycle the one from the port that the round-robin pointer names. The first candidate enters C0 when a tracker entry is free. Every other candidate, and the first one when no entry is free, waits in its port's holding register, where a line keeps its epoch. The round-robin pointer names port 0 after reset and moves to the other port at the end of every cycle in which both ports accept a line.
+In each cycle every port offers at most one candidate: its held line, or else the line it accepts in this cycle (a port with a held line accepts none, because its WREADY is low). The candidates are ranked: a held line before a new one, the earlier of two held lines first, and of two lines accepted in the same cycle the one from the port that the round-robin pointer names. The first candidate enters C0 when a tracker entry is free and no AR takes C0 (see Read entry into C0). Every other candidate, and the first one when no entry is free, waits in its port's holding register, where a line keeps its epoch. The round-robin pointer names port 0 after reset and moves to the other port at the end of every cycle in which both ports accept a line.
 
 Acceptance order across ports is the order of acceptance cycles, and of two lines accepted in one cycle the one the pointer names first. Lines enter C0 in acceptance order. A line that is first and finds a free entry enters C0 in its acceptance cycle, which is the only case with one port in use and a tracker that is not full. Two saturated ports alternate: a line that loses enters C0 in the next cycle and its port accepts again in the cycle after that, so each port takes half the lines.
 
@@ -758,7 +758,7 @@ Ingress, arbiter and tracker
 - ``ing_cls_next_epoch``: combinational from registers, the epoch of the oldest held line when a holding register is full, else ``rcf_all_active_bank``.
 - ``trk_ing_retire[1:0]`` (``retire_event_t``): up to two landed lines per cycle, each with its port, burst record and response. Both may name the same record, of one port, or a record of each port. Each ingress takes the events of its own port and sends the B of a record once the record has seen its last beat and every line has retired.
 
-Arbiter bounds, checked by the arbiter's checker and proved at full width: lines enter C0 in acceptance order, every accepted line enters C0 exactly once, a held line enters C0 no later than the second cycle in which ``trk_ing_free_valid`` is high, counting from the cycle after its acceptance, and a port never has a held line and a W handshake in one cycle.
+Arbiter bounds, checked by the arbiter's checker and proved at full width: lines enter C0 in acceptance order, every accepted line enters C0 exactly once, a held line enters C0 no later than the second cycle in which ``trk_ing_free_valid`` is high and no AR enters C0, counting from the cycle after its acceptance, and a port never has a held line and a W handshake in one cycle.
 
 Read gate, tracker and memory master
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -329,6 +329,7 @@ module bss_top
   );
 
   // INGRESS ARBITER
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_ingress_arb u_ingress_arb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -349,8 +350,12 @@ module bss_top
       .ing_rgt_held_valid     (ing_rgt_held_valid),
       .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
       .ing_rgt_take_held      (ing_rgt_take_held),
-      .ing_cls_next_epoch     (ing_cls_next_epoch)
+      .ing_cls_next_epoch     (ing_cls_next_epoch),
+      .rgt_ing_read_valid     ('0),
+      .rgt_ing_read           ('0),
+      .ing_rgt_read_take      ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ GATES, ONE PER PORT
   bss_read_gate u_read_gate_0 (

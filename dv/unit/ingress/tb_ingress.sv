@@ -190,7 +190,10 @@ module tb_ingress;
       .ing_rgt_held_valid     (held_valid),
       .ing_rgt_held_line_addr (held_line_addr),
       .ing_rgt_take_held      (take_held),
-      .ing_cls_next_epoch     (next_epoch)
+      .ing_cls_next_epoch     (next_epoch),
+      .rgt_ing_read_valid     ('0),
+      .rgt_ing_read           ('0),
+      .ing_rgt_read_take      ()
   );
 
   bss_read_gate u_read_gate (
