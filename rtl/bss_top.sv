@@ -329,6 +329,7 @@ module bss_top
   );
 
   // INGRESS ARBITER
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_ingress_arb u_ingress_arb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -349,8 +350,12 @@ module bss_top
       .ing_rgt_held_valid     (ing_rgt_held_valid),
       .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
       .ing_rgt_take_held      (ing_rgt_take_held),
-      .ing_cls_next_epoch     (ing_cls_next_epoch)
+      .ing_cls_next_epoch     (ing_cls_next_epoch),
+      .rgt_ing_read_valid     ('0),
+      .rgt_ing_read           ('0),
+      .ing_rgt_read_take      ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ GATES, ONE PER PORT
   bss_read_gate u_read_gate_0 (
@@ -630,6 +635,7 @@ module bss_top
       .rgs_rcf_commit        (rgs_rcf_commit),
       .rgs_rcf_bank_cfg      (rgs_all_bank_cfg),
       .trk_rcf_inflight_count(trk_rcf_inflight_count),
+      .cls_rcf_read_inflight ('0),
       .rcf_all_active_bank   (rcf_all_active_bank),
       .rcf_all_shadow_locked (rcf_all_shadow_locked),
       .rcf_trk_commit        (rcf_trk_commit),
@@ -697,6 +703,9 @@ module bss_top
       .cls_rgs_throttle         (cls_rgs_throttle),
       .trk_rgs_inflight_count   (trk_rcf_inflight_count),
       .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
+      .mm_rgs_read_hint         ('0),
+      .mm_rgs_hint_dropped      (1'b0),
+      .mm_rgs_hint_drain        (1'b0),
       .rgs_evt_pop              (rgs_evt_pop),
       .rgs_evt_clear_lost       (rgs_evt_clear_lost),
       .evt_rgs_head             (evt_rgs_head),

@@ -190,7 +190,10 @@ module tb_ingress;
       .ing_rgt_held_valid     (held_valid),
       .ing_rgt_held_line_addr (held_line_addr),
       .ing_rgt_take_held      (take_held),
-      .ing_cls_next_epoch     (next_epoch)
+      .ing_cls_next_epoch     (next_epoch),
+      .rgt_ing_read_valid     ('0),
+      .rgt_ing_read           ('0),
+      .ing_rgt_read_take      ()
   );
 
   bss_read_gate u_read_gate (
@@ -549,6 +552,9 @@ module tb_ingress;
     item.expected.user = awuser_t'(bursts[k].request.user);
     item.expected.awprot = AXI_PROT_W'(bursts[k].request.prot);
     item.expected.awcache = AXI_CACHE_W'(bursts[k].request.cache);
+    item.expected.read = 1'b0;
+    item.expected.read_slot = '0;
+    item.expected.read_span = '0;
     item.word.data = s_axi_wdata;
     item.word.strobe = s_axi_wstrb;
     waiting.push_back(item);
