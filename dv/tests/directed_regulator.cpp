@@ -783,7 +783,7 @@ BSS_TEST(reg_registers) {
   bench.start();
   Watch watch(bench);
   Traffic traffic(bench, watch);
-  expect_read(bench, reg::kVersion, 0x00010400u, "VERSION");
+  expect_read(bench, reg::kVersion, 0x00010500u, "VERSION");
   expect_read(bench, reg::kRegulatorEmpty, 0, "REGULATOR_EMPTY after reset");
 
   // Shadow read-back with reserved bits, active copies unchanged until the commit

@@ -964,7 +964,7 @@ BSS_TEST(scope_registers) {
   for (size_t i = 0; i < pairs.size(); i++)
     check(pairs[i].header == pairs[i].spec, "register header gives 0x%x where the specification gives 0x%x (pair %zu)",
           pairs[i].header, pairs[i].spec, i);
-  check(bench.read(reg::kVersion) == 0x00010400u, "VERSION not 0x00010400");
+  check(bench.read(reg::kVersion) == 0x00010500u, "VERSION not 0x00010500");
 
   // Reset values
   for (int s = 0; s < kScopes; s++) {
