@@ -208,6 +208,7 @@ ecc_inject_commit_traffic an injected word made active by a commit while traffic
 ecc_inject_locked         a TAG_ENTRY write refused by the lock keeps the mask for the next write          APB reads and error injection
 ecc_reset_traffic         reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
 ecc_reset_sweep           every word of both banks read and used by a line after reset, twice              Tag-table ECC, Clock and reset
+read_hint_header          the register header and reset values of the read hint registers                  Registers
 read_hint_actions         each action hinted, every reason for no hint, READ = 1 log entries, counters      Read hints
 read_hint_directions      RULE_DIR and WIN_DIR for reads and writes, a scoped TPH read and its TAG_SIZE     Read hints, Scopes
 read_hint_r36             writes to an outstanding hinted read's lines, another ID and port, and after     Writes after a hinted read

@@ -1,11 +1,41 @@
 #include <algorithm>
 
+#include "../../include/bss_regs.h"
 #include "directed_support.h"
 #include "read_hints_support.h"
 
 using namespace bss;
 using namespace bss::directed;
 using namespace bss::hints;
+
+// The software header gives the read hint registers where the specification puts them
+BSS_TEST(read_hint_header) {
+  struct Pair {
+    uint32_t header;
+    uint32_t spec;
+    const char* name;
+  };
+  const Pair pairs[] = {
+      {BSS_VERSION_VALUE, reg::kVersionValue, "VERSION"},
+      {BSS_REG_HINT_DROPPED, reg::kHintDropped, "HINT_DROPPED"},
+      {bss_reg_read_hint_count(7), reg::read_hint_count(7), "READ_HINT_COUNT[7]"},
+      {bss_reg_win_dir(5), reg::win_dir(5), "WIN_DIR[5]"},
+      {bss_reg_rule_dir(63), reg::rule_dir(63), "RULE_DIR[63]"},
+      {BSS_MODE_READ_HINT_MASK, reg::kModeReadHint, "MODE.READ_HINT"},
+      {BSS_STATUS_HINT_DRAIN_MASK, reg::kStatusHintDrain, "STATUS.HINT_DRAIN"},
+      {BSS_ERRLOG_INFO_READ_MASK, reg::kErrlogInfoRead, "ERRLOG_INFO.READ"},
+      {BSS_DIR_READ_MASK, reg::kDirRead, "DIR.READ"},
+      {BSS_DIR_WRITE_MASK, reg::kDirWrite, "DIR.WRITE"},
+  };
+  for (const Pair& pair : pairs)
+    directed::check(pair.header == pair.spec, "register header gives 0x%x for %s, the specification 0x%x",
+                    pair.header, pair.name, pair.spec);
+  bench.start();
+  directed::check(bench.read(reg::kVersion) == reg::kVersionValue, "VERSION not 0x%08x", reg::kVersionValue);
+  directed::check(bench.read(reg::win_dir(5)) == reg::kDirWrite, "WIN_DIR[5] not at its reset value");
+  directed::check(bench.read(reg::rule_dir(63)) == reg::kDirWrite, "RULE_DIR[63] not at its reset value");
+  directed::check((bench.read(reg::kMode) & reg::kModeReadHint) == 0, "MODE.READ_HINT not 0 after reset");
+}
 
 // Every action and every reason for no hint, one read at a time, with the hint checked against the words
 // built here from the tag entries
