@@ -195,9 +195,41 @@ ReadOutcome ReadHintTracker::outcome_in(const ModelRead& read, int epoch) const 
 
 // The epochs an AR may take: the active bank in each cycle of its entry window, and the old epoch of a line
 // that may still be held after a commit
+// A write candidate may want C0 in the cycle: a line accepted then, or one that may still be held
+bool ReadHintTracker::write_may_want(uint64_t cycle) const {
+  for (const auto& [serial, line] : model_.lines_) {
+    if (line.accept_cycle == cycle) return true;
+    if (line.accept_cycle < cycle && (line.entry_high == kEntryUnknown || line.entry_high >= cycle)) return true;
+  }
+  return false;
+}
+
+// The entry window from the port's previous eligible AR, which is decided first. With no write candidate and
+// no AR of the other gate in its first offer cycle, the AR enters then.
+void ReadHintTracker::refine_entry(ModelRead& read) {
+  const ModelRead* previous = nullptr;
+  for (const ModelRead& other : reads_) {
+    if (&other == &read) break;
+    if (other.port == read.port && other.eligible) previous = &other;
+  }
+  uint64_t offer_low = previous ? std::max(read.ar_cycle + 1, previous->entry_low + 1) : read.ar_cycle + 1;
+  uint64_t offer_high = previous ? std::max(read.ar_cycle + 1, previous->entry_high + 1) : read.ar_cycle + 1;
+  read.entry_low = std::max(read.entry_low, offer_low);
+  read.entry_high = std::min(read.entry_high, offer_high + 3);
+  if (offer_low != offer_high) return;
+  bool other_gate = false;
+  for (const ModelRead& other : reads_) {
+    if (other.port != read.port && other.eligible && other.entry_low <= offer_low && offer_low <= other.entry_high &&
+        other.ar_cycle < offer_low)
+      other_gate = true;
+  }
+  if (!other_gate && !write_may_want(offer_low)) read.entry_high = offer_low;
+}
+
 void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
   if (read.evaluated) return;
   read.evaluated = true;
+  refine_entry(read);
   if (latest < read.entry_high && latest >= read.entry_low) read.entry_high = latest;
   if (read.entry_high > read.entry_low) open_entries_++;
 
@@ -276,7 +308,7 @@ bool ReadHintTracker::decide_due(uint64_t cycle) {
   return true;
 }
 
-void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, bool channel_busy) {
+void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32_t stalls) {
   ModelRead* found = nullptr;
   for (ModelRead& read : reads_) {
     if (read.port == port && !read.issued) {
@@ -289,8 +321,10 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, bool c
   read.issued = true;
   read.valid_cycle = cycle;
   read.hint = aruser;
+  // A read that left its gate in g is offered from g + 1 unless the channel stalled in g, and at most two wait
   read.gate_high = cycle - 1;
-  read.gate_low = channel_busy ? cycle - 3 : cycle - 1;
+  read.gate_low = cycle - 1;
+  for (int back = 0; back < 2 && ((stalls >> back) & 1); back++) read.gate_low--;
   if (read.eligible) read.gate_low = std::max(read.gate_low, read.entry_low + kGateLag);
   read.gate_low = std::min(read.gate_low, read.gate_high);
 

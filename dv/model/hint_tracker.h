@@ -124,8 +124,9 @@ class ReadHintTracker {
 
   // OBSERVATIONS
   void on_ar(int port, const LineKey& key, const LineRange& range, uint64_t cycle);
-  // First ARVALID of the next read of the port; channel_busy: ARVALID was high in the cycle before
-  void on_issue(int port, uint32_t aruser, uint64_t cycle, bool channel_busy);
+  // First ARVALID of the next read of the port. Bit k of stalls: ARVALID was high and ARREADY low in cycle
+  // cycle - 2 - k.
+  void on_issue(int port, uint32_t aruser, uint64_t cycle, uint32_t stalls);
   void on_last_beat(int port, uint64_t cycle);
   void on_commit(uint64_t cycle, int old_bank, const bool shrunk[kPartitions]);
 
@@ -171,6 +172,8 @@ class ReadHintTracker {
   };
 
   void evaluate(ModelRead& read, uint64_t latest);
+  void refine_entry(ModelRead& read);
+  bool write_may_want(uint64_t cycle) const;
   ReadOutcome outcome_in(const ModelRead& read, int epoch) const;
   int active_at(uint64_t cycle) const;
   void slot_range(uint64_t gate, const ModelRead& except, int* low, int* high) const;

@@ -228,7 +228,7 @@ class Scoreboard {
 
   std::deque<ReadState> reads_[2];  // per port, in AR order
   bool ar_offered_ = false;
-  bool ar_valid_before_ = false;  // ARVALID of the memory port in the cycle before
+  uint32_t ar_stalls_ = 0;  // bit k: the memory port's AR stalled k + 1 cycles ago
   size_t reads_forwarded_[2] = {0, 0};
   uint64_t r_beats_ = 0;
 
