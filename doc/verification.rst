@@ -11,7 +11,7 @@ The testbench steps the clock one cycle at a time. In every cycle the agents dri
 - two upstream AXI4 masters, one on each port, each with its own configuration and statistics, with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, random B and R backpressure, and BREADY stalls of random length,
 - an APB4 master with random PSTRB and PPROT, whose every access is checked by the reference model,
 - 16 slice models with random ready, in-order responses after a latency range, random NACKs that follow the go-back-N rule, credit returns after a random delay, and injected protocol errors,
-- a memory model (AXI4 slave) with 9-bit IDs, random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served in AR order from one memory image that slice ACKs and memory B responses both write, each R beat carrying the RID of its AR,
+- a memory model (AXI4 slave) with 9-bit IDs, random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served in AR order, or with another ID's ready read first when a test asks for it, from one memory image that slice ACKs and memory B responses both write, each R beat carrying the RID of its AR,
 - a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
 
 Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset. A tag-table transfer begun in reset also waits for the sweep, so it must complete no earlier than that cycle and within 300 cycles of the release.
@@ -142,7 +142,7 @@ The model takes an AR as hint-eligible when ``READ_HINT`` of the active bank is 
 
 A stash line is redirected for certain when its entry window lies between the handshake of a hinted read of its line and the cycle before that read's last beat, and may be redirected where the rules leave it free: a write accepted in the AR's own cycle, an unhinted eligible AR before its first ARVALID, and an AR still in its gate. A line judged while its AR is in the gate is kept on a list, and if the AR then goes out hinted the line must go to memory. A write accepted while an eligible AR may take C0 has no exact entry cycle until its port's WREADY or its first request bounds it. The old bank's lock also covers an old-epoch AR until its decision.
 
-Not modelled: the memory model serves reads in AR order, so the order of reads of one ARID is checked against a memory that does not reorder other IDs. A read that may take two epochs does not narrow the regulator of its partition, and a scoped read error is counted as an open log entry.
+The memory model can return a later ready read of another ID first (``reorder``), whole reads at a time, so a last beat ends the oldest read of its port and ARID. ``read_hint_capacity`` and ``read_hint_random`` use it, and both the model's slots and the block's must then end the right read. A read that may take two epochs does not narrow the regulator of its partition, and a scoped read error with an open entry window is counted as an open log entry.
 
 Scoreboard
 ----------

@@ -429,9 +429,9 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
   }
 }
 
-void ReadHintTracker::on_last_beat(int port, uint64_t cycle) {
+void ReadHintTracker::on_last_beat(int port, uint8_t arid, uint64_t cycle) {
   for (ModelRead& read : reads_) {
-    if (read.port == port && read.issued && !read.done) {
+    if (read.port == port && read.issued && !read.done && read.key.awid == arid) {
       read.done = true;
       read.last_beat = cycle;
       return;

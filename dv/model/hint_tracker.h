@@ -127,7 +127,7 @@ class ReadHintTracker {
   // First ARVALID of the next read of the port. Bit k of stalls: ARVALID was high and ARREADY low in cycle
   // cycle - 2 - k.
   void on_issue(int port, uint32_t aruser, uint64_t cycle, uint32_t stalls);
-  void on_last_beat(int port, uint64_t cycle);
+  void on_last_beat(int port, uint8_t arid, uint64_t cycle);  // ends the oldest read of the port and ARID
   void on_commit(uint64_t cycle, int old_bank, const bool shrunk[kPartitions]);
 
   // DECISIONS

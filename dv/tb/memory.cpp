@@ -45,6 +45,7 @@ void MemoryModel::reset() {
   w_.clear();
   writes_.clear();
   reads_.clear();
+  current_ = 0;
   injected_.clear();
   last_b_due_ = 0;
   for (auto& slice : llc_) slice.fill(0);
@@ -66,11 +67,23 @@ void MemoryModel::drive(Vbss_top* top, Random& rng, uint64_t cycle) {
   top->m_axi_bid = 0;
   top->m_axi_bresp = bvalid_ ? uint8_t(writes_.front().resp) : 0;
 
-  // R in AR order
-  if (!rvalid_ && !reads_.empty() && reads_.front().ready_at <= cycle && !rng.chance(config.r_gap)) rvalid_ = true;
+  // R in AR order per ID, and by chance a later ready read of another ID first, one whole read at a time
+  if (!rvalid_ && !reads_.empty() && reads_[current_].next_beat == 0) {
+    current_ = 0;
+    if (rng.chance(config.reorder)) {
+      std::vector<size_t> ready;
+      for (size_t i = 0; i < reads_.size(); i++) {
+        bool oldest = true;
+        for (size_t k = 0; k < i && oldest; k++) oldest = reads_[k].id != reads_[i].id;
+        if (oldest && reads_[i].ready_at <= cycle) ready.push_back(i);
+      }
+      if (!ready.empty()) current_ = ready[size_t(rng.range(0, int64_t(ready.size()) - 1))];
+    }
+  }
+  if (!rvalid_ && !reads_.empty() && reads_[current_].ready_at <= cycle && !rng.chance(config.r_gap)) rvalid_ = true;
   top->m_axi_rvalid = rvalid_;
   if (rvalid_) {
-    const Read& read = reads_.front();
+    const Read& read = reads_[current_];
     set_line(top->m_axi_rdata, 0, read.beats[read.next_beat].data());
     top->m_axi_rid = read.id;
     top->m_axi_rresp = kRespOkay;
@@ -148,17 +161,18 @@ void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, 
   }
 
   if (rvalid_ && top->m_axi_rready) {
-    Read& read = reads_.front();
+    Read& read = reads_[current_];
     if (++read.next_beat == read.beats.size()) {
       fill(read, cycle);
-      reads_.pop_front();
+      reads_.erase(reads_.begin() + long(current_));
+      current_ = 0;
     }
     rvalid_ = false;
   } else if (rvalid_) {
-    int held = reads_.front().id >> 8;
+    int held = reads_[current_].id >> 8;
     bool waiting = false;
-    for (size_t i = 1; i < reads_.size() && !waiting; i++)
-      waiting = (reads_[i].id >> 8) != held && reads_[i].ready_at <= cycle;
+    for (size_t i = 0; i < reads_.size() && !waiting; i++)
+      waiting = i != current_ && (reads_[i].id >> 8) != held && reads_[i].ready_at <= cycle;
     if (waiting) r_blocked_cycles[held ^ 1]++;
   }
 }

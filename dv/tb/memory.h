@@ -23,6 +23,7 @@ struct MemoryConfig {
   int read_latency_min = 20;
   int read_latency_max = 40;
   double r_gap = 0;
+  double reorder = 0;  // chance that the next read returned is a later ready one of another ID
   double slverr = 0;  // chance of an error response on a write
   double decerr = 0;
 };
@@ -119,6 +120,7 @@ class MemoryModel {
     size_t issued = 0;  // index in issued_
   };
   void fill(const Read& read, uint64_t cycle);
+  size_t current_ = 0;  // index in reads_ of the read whose beats are returned
 
   void pair_writes(Random& rng);
 

@@ -229,21 +229,22 @@ void Scoreboard::on_ar(int port, const ReadRequest& request, uint64_t cycle) {
                             cycle);
 }
 
-// The memory returns reads in AR order, and each port's reads reach it in the port's AR order
+// Each port's reads reach the memory in the port's AR order. The memory keeps the order of one ID and may
+// reorder IDs, so a last beat ends the oldest forwarded read of its port and ARID.
 void Scoreboard::on_r(int port, uint8_t rid, bool last, uint64_t cycle) {
   progress_cycle_ = cycle;
   r_beats_++;
   if (!last) return;
   std::deque<ReadState>& reads = reads_[port];
-  if (reads.empty()) {
-    report().error("port %d: R burst for ARID %d with no read outstanding", port, rid);
+  size_t index = 0;
+  while (index < reads.size() && reads[index].request.arid != rid) index++;
+  if (index == reads.size()) {
+    report().error("port %d: R burst for ARID %d with no read of that ID outstanding", port, rid);
     return;
   }
-  if (!reads.front().forwarded) report().error("port %d: R burst for ARID %d before its AR reached memory", port, rid);
-  model_.read_hints().on_last_beat(port, cycle);
-  if (reads.front().request.arid != rid)
-    report().error("port %d: R burst for ARID %d, oldest read has ARID %d", port, rid, reads.front().request.arid);
-  reads.pop_front();
+  if (!reads[index].forwarded) report().error("port %d: R burst for ARID %d before its AR reached memory", port, rid);
+  model_.read_hints().on_last_beat(port, rid, cycle);
+  reads.erase(reads.begin() + long(index));
   if (reads_forwarded_[port] > 0) reads_forwarded_[port]--;
 }
 

@@ -282,12 +282,17 @@ BSS_TEST(read_hint_capacity) {
   bench.configure(hint_bank());
   Watch watch(bench);
 
-  // One ARID, hinted and unhinted in turn, on both ports; the scoreboard checks R order per port and ID
+  // One ARID, hinted and unhinted in turn, on both ports, among reads of other IDs that the memory returns out
+  // of order. Each last beat must end the oldest read of its port and ID, in the model's slots as in the block's.
   bench.memory.config.read_latency_min = 10;
   bench.memory.config.read_latency_max = 60;
-  for (int i = 0; i < 40; i++)
-    bench.axi[size_t(i % 2)].read(hint_read(0x33, page_line(50, i), i % 3 ? kNearTag : kMemoryTag, 1 + i % 4));
+  bench.memory.config.reorder = 0.5;
+  for (int i = 0; i < 60; i++) {
+    uint8_t arid = i % 3 == 2 ? uint8_t(0x40 + i) : 0x33;
+    bench.axi[size_t(i % 2)].read(hint_read(arid, page_line(50, i), i % 4 ? kNearTag : kMemoryTag, 1 + i % 4));
+  }
   bench.drain();
+  bench.memory.config.reorder = 0;
 
   // 140 unhinted reads with a long memory latency: at most 128 outstanding, and the 129th after a last beat
   bench.memory.config.read_latency_min = 600;

@@ -60,6 +60,7 @@ BSS_TEST(read_hint_random) {
   bench.memory.config.r_gap = 0.2;
   bench.memory.config.read_latency_min = 20;
   bench.memory.config.read_latency_max = 140;
+  bench.memory.config.reorder = 0.3;
   std::array<TrafficProfile, kPorts> profiles;
   for (int p = 0; p < kPorts; p++) {
     UpstreamConfig& config = bench.axi[size_t(p)].config;
