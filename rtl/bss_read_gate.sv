@@ -1,7 +1,10 @@
-// Read address queue that holds each AR until the earlier writes to its lines have landed.
+// Read address queue that holds each AR until the earlier writes to its lines have landed
+// and, for a hint-eligible AR, its classification is back.
 module bss_read_gate
   import bss_pkg::*;
-(
+#(
+    parameter int PORT = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -17,6 +20,18 @@ module bss_read_gate
     input  logic                   s_axi_arlock,
     input  logic [AXI_CACHE_W-1:0] s_axi_arcache,
     input  logic [ AXI_PROT_W-1:0] s_axi_arprot,
+    input  logic [   AWUSER_W-1:0] s_axi_aruser,
+
+    // READ HINTS
+    input  logic                                rgs_rgt_read_hint,
+    input  logic                                rcf_rgt_active_bank,
+    input  logic           [NUM_PARTITIONS-1:0] rcf_rgt_shrink,
+    output logic                                rgt_ing_read_valid,
+    output read_request_t                       rgt_ing_read,
+    input  logic                                ing_rgt_read_take,
+    input  read_decision_t                      cls_rgt_decision_c5,
+    output logic           [AR_QUEUE_DEPTH-1:0] rgt_hgd_watch,
+    output line_range_t    [AR_QUEUE_DEPTH-1:0] rgt_hgd_range,
 
     // C0 TAKE AND HOLDING REGISTERS
     input logic [NUM_PORTS-1:0]                  ing_rgt_take_held,
@@ -34,19 +49,22 @@ module bss_read_gate
     input logic  [NUM_ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr,
 
     // MEMORY MASTER READ ADDRESS
-    output logic                   rgt_mm_ar_valid,
-    input  logic                   mm_rgt_ar_ready,
-    output logic [   AXI_ID_W-1:0] rgt_mm_ar_id,
-    output logic [     ADDR_W-1:0] rgt_mm_ar_addr,
-    output logic [  AXI_LEN_W-1:0] rgt_mm_ar_len,
-    output logic [ AXI_SIZE_W-1:0] rgt_mm_ar_size,
-    output logic [AXI_BURST_W-1:0] rgt_mm_ar_burst,
-    output logic                   rgt_mm_ar_lock,
-    output logic [AXI_CACHE_W-1:0] rgt_mm_ar_cache,
-    output logic [ AXI_PROT_W-1:0] rgt_mm_ar_prot
+    output logic                          rgt_mm_ar_valid,
+    input  logic                          mm_rgt_ar_ready,
+    output logic        [   AXI_ID_W-1:0] rgt_mm_ar_id,
+    output logic        [     ADDR_W-1:0] rgt_mm_ar_addr,
+    output logic        [  AXI_LEN_W-1:0] rgt_mm_ar_len,
+    output logic        [ AXI_SIZE_W-1:0] rgt_mm_ar_size,
+    output logic        [AXI_BURST_W-1:0] rgt_mm_ar_burst,
+    output logic                          rgt_mm_ar_lock,
+    output logic        [AXI_CACHE_W-1:0] rgt_mm_ar_cache,
+    output logic        [ AXI_PROT_W-1:0] rgt_mm_ar_prot,
+    output hint_t                         rgt_mm_ar_hint,
+    output line_range_t                   rgt_mm_ar_range
 );
 
   localparam int SlotW = $clog2(AR_QUEUE_DEPTH);
+  localparam logic [PORT_W-1:0] PortNumber = PORT_W'(PORT);
   localparam int CountW = $clog2(AR_QUEUE_DEPTH + 1);
   localparam int PageOffsetW = PAGE_LINE_W + LINE_OFFSET_W;
   localparam int SpanW = PageOffsetW + 3;  // page offset plus up to 255 beats of 64 bytes
@@ -62,6 +80,7 @@ module bss_read_gate
     logic                   lock;
     logic [AXI_CACHE_W-1:0] cache;
     logic [AXI_PROT_W-1:0]  prot;
+    awuser_t                user;
   } ar_request_t;
 
   // QUEUE STATE
@@ -77,10 +96,36 @@ module bss_read_gate
   logic capture_valid_q;
   logic [SlotW-1:0] capture_slot_q;
 
+  // HINT STATE
+  logic [AR_QUEUE_DEPTH-1:0] slot_eligible_q;
+  logic [AR_QUEUE_DEPTH-1:0] slot_sent_q;  // entered C0
+  logic [AR_QUEUE_DEPTH-1:0] slot_decided_q;
+  logic [AR_QUEUE_DEPTH-1:0] slot_epoch_q;
+  hint_t [AR_QUEUE_DEPTH-1:0] slot_hint_q;
+  line_range_t [AR_QUEUE_DEPTH-1:0] slot_range_q;
+  line_range_t [AR_QUEUE_DEPTH-1:0] slot_range;
+  logic [AR_QUEUE_DEPTH-1:0] slot_ready;  // decision back, or not eligible
+  logic [AR_QUEUE_DEPTH-1:0] watch_q;
+  logic offer_valid_q;
+  read_request_t offer_q;
+  logic decision_for_port;
+
+  // OFFER PICK
+  logic [AR_QUEUE_DEPTH-1:0] offer_candidate;
+  logic [AR_QUEUE_DEPTH-1:0] offer_rotated;  // candidates from the head on
+  logic offer_found;
+  logic [SlotW-1:0] offer_distance;
+  logic [SlotW:0] offer_pick_sum;
+  logic [SlotW-1:0] offer_pick;
+  logic offer_load;
+  read_request_t offer_next;
+  hint_t head_hint;
+  logic head_hint_cleared;
+
   logic ar_handshake;
   logic issue;
   ar_request_t incoming;
-  ar_request_t head;
+  line_range_t capture_range;
 
   // CAPTURE
   logic [ADDR_W-1:PageOffsetW] incoming_page;
@@ -103,8 +148,8 @@ module bss_read_gate
   // HANDSHAKES
   assign s_axi_arready = init_done && (count_q != FullCount);
   assign ar_handshake = s_axi_arvalid && s_axi_arready;
-  assign head = slot_request_q[read_slot_q];
-  assign rgt_mm_ar_valid = slot_valid_q[read_slot_q] && slot_clear_q[read_slot_q];
+  assign rgt_mm_ar_valid = slot_valid_q[read_slot_q] && slot_clear_q[read_slot_q]
+      && slot_ready[read_slot_q];
   assign issue = rgt_mm_ar_valid && mm_rgt_ar_ready;
 
   assign incoming = '{
@@ -115,7 +160,8 @@ module bss_read_gate
           burst: s_axi_arburst,
           lock: s_axi_arlock,
           cache: s_axi_arcache,
-          prot: s_axi_arprot
+          prot: s_axi_arprot,
+          user: s_axi_aruser
       };
 
   // POINTERS AND COUNT
@@ -225,6 +271,8 @@ module bss_read_gate
     highest_line_q <= incoming_highest;
   end
 
+  assign capture_range = '{page: capture_page_q, first: lowest_line_q, last: highest_line_q};
+
   // WAIT VECTOR CAPTURE
   // Tracker entries are pending from C2, so in the cycle after the AR they
   // cover every line that entered C0 before it. The C1 line entered with the
@@ -268,15 +316,26 @@ module bss_read_gate
 
   // SLOTS
   for (genvar s = 0; s < AR_QUEUE_DEPTH; s++) begin : g_slot
-    logic fill;
-    logic capture_here;
-    logic leave;
-    logic hold_moves;
+    logic  fill;
+    logic  capture_here;
+    logic  leave;
+    logic  hold_moves;
+    logic  offered_here;
+    logic  take_here;
+    logic  decision_here;
+    hint_t hint_in;
+    logic  epoch_in;
+    logic  hint_clears;
+    hint_t hint_next;
+    logic  decided_next;
 
     assign fill = ar_handshake && (write_slot_q == SlotW'($unsigned(s)));
     assign capture_here = capture_valid_q && (capture_slot_q == SlotW'($unsigned(s)));
     assign leave = issue && (read_slot_q == SlotW'($unsigned(s)));
     assign hold_moves = |(slot_hold_q[s] & ing_rgt_take_held);
+    assign offered_here = offer_valid_q && (offer_q.slot == SlotW'($unsigned(s)));
+    assign take_here = ing_rgt_read_take && offered_here;
+    assign decision_here = decision_for_port && (cls_rgt_decision_c5.slot == SlotW'($unsigned(s)));
 
     always_ff @(posedge clk) begin
       if (fill) begin
@@ -331,16 +390,179 @@ module bss_read_gate
             && ((slot_wait_q[s] & ~trk_rgt_retire) == '0);
       end
     end
+
+    // Line range
+    // The capture registers hold the range in the cycle after the handshake,
+    // and the entry keeps its own copy from then on.
+    assign slot_range[s] = capture_here ? capture_range : slot_range_q[s];
+
+    always_ff @(posedge clk) begin
+      if (capture_here) begin
+        slot_range_q[s] <= capture_range;
+      end
+    end
+
+    // Eligibility, C0 entry and decision
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_eligible_q[s] <= 1'b0;
+      end else if (fill) begin
+        slot_eligible_q[s] <= rgs_rgt_read_hint;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_sent_q[s] <= 1'b0;
+      end else if (fill || take_here) begin
+        slot_sent_q[s] <= !fill;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_decided_q[s] <= 1'b0;
+      end else if (fill || decision_here) begin
+        slot_decided_q[s] <= !fill;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_epoch_q[s] <= 1'b0;
+      end else if (decision_here) begin
+        slot_epoch_q[s] <= cls_rgt_decision_c5.epoch;
+      end
+    end
+
+    // Shrink clear
+    // A decision written in this cycle is checked on its way in, so a hint
+    // decided in the commit cycle is gone once the shrink bit is seen.
+    assign hint_in = decision_here ? cls_rgt_decision_c5.hint : slot_hint_q[s];
+    assign epoch_in = decision_here ? cls_rgt_decision_c5.epoch : slot_epoch_q[s];
+    assign hint_clears = rcf_rgt_shrink[hint_in.partition] && (epoch_in != rcf_rgt_active_bank);
+    assign hint_next = hint_clears ? '0 : hint_in;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_hint_q[s] <= '0;
+      end else if (fill || decision_here || hint_clears) begin
+        slot_hint_q[s] <= fill ? '0 : hint_next;
+      end
+    end
+
+    assign slot_ready[s] = !slot_eligible_q[s] || slot_decided_q[s];
+    assign offer_candidate[s] = slot_valid_q[s] && slot_eligible_q[s] && !slot_sent_q[s]
+        && !offered_here;
+
+    // Hint guard watch
+    assign decided_next = slot_decided_q[s] || decision_here;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        watch_q[s] <= 1'b0;
+      end else begin
+        watch_q[s] <= fill ? rgs_rgt_read_hint : slot_valid_q[s] && !leave && slot_eligible_q[s]
+            && (!decided_next || hint_next.valid);
+      end
+    end
   end
 
+  // OFFER TO C0
+  // The offer is always the oldest eligible entry not yet sent, so it stays
+  // until it is taken, and the pick only searches the other entries. A new AR
+  // is younger than every entry and is offered only when none is left.
+  assign decision_for_port = cls_rgt_decision_c5.valid && (cls_rgt_decision_c5.port == PortNumber);
+
+  always_comb begin
+    for (int i = 0; i < AR_QUEUE_DEPTH; i++) begin
+      int unsigned position;
+
+      position = int'(read_slot_q) + i;
+      if (position >= AR_QUEUE_DEPTH) begin
+        position -= AR_QUEUE_DEPTH;
+      end
+      offer_rotated[i] = offer_candidate[position];
+    end
+  end
+
+  always_comb begin
+    offer_found = 1'b0;
+    offer_distance = '0;
+    for (int i = AR_QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (offer_rotated[i]) begin
+        offer_found = 1'b1;
+        offer_distance = SlotW'($unsigned(i));
+      end
+    end
+  end
+
+  assign offer_pick_sum = {1'b0, read_slot_q} + {1'b0, offer_distance};
+  assign offer_pick = (offer_pick_sum >= (SlotW + 1)'(AR_QUEUE_DEPTH))
+      ? SlotW'(offer_pick_sum - (SlotW + 1)'(AR_QUEUE_DEPTH)) : offer_pick_sum[SlotW-1:0];
+  assign offer_load = !offer_valid_q || ing_rgt_read_take;
+
+  always_comb begin
+    if (offer_found) begin
+      offer_next = '{
+          slot: offer_pick,
+          line_addr: slot_request_q[offer_pick].addr[ADDR_W-1:LINE_OFFSET_W],
+          span: slot_range[offer_pick].last - slot_range[offer_pick].first,
+          arid: slot_request_q[offer_pick].id,
+          user: slot_request_q[offer_pick].user,
+          arprot: slot_request_q[offer_pick].prot,
+          arcache: slot_request_q[offer_pick].cache
+      };
+    end else begin
+      offer_next = '{
+          slot: write_slot_q,
+          line_addr: incoming.addr[ADDR_W-1:LINE_OFFSET_W],
+          span: incoming_highest - incoming_lowest,
+          arid: incoming.id,
+          user: incoming.user,
+          arprot: incoming.prot,
+          arcache: incoming.cache
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+    end else if (offer_load) begin
+      offer_valid_q <= offer_found || (ar_handshake && rgs_rgt_read_hint);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_load) begin
+      offer_q <= offer_next;
+    end
+  end
+
+  assign rgt_ing_read_valid = offer_valid_q;
+  assign rgt_ing_read = offer_q;
+
+  // HINT GUARD OUTPUTS
+  assign rgt_hgd_watch = watch_q;
+  assign rgt_hgd_range = slot_range;
+
   // MEMORY MASTER OUTPUTS
-  assign rgt_mm_ar_id = head.id;
-  assign rgt_mm_ar_addr = head.addr;
-  assign rgt_mm_ar_len = head.len;
-  assign rgt_mm_ar_size = head.size;
-  assign rgt_mm_ar_burst = head.burst;
-  assign rgt_mm_ar_lock = head.lock;
-  assign rgt_mm_ar_cache = head.cache;
-  assign rgt_mm_ar_prot = head.prot;
+  assign rgt_mm_ar_id = slot_request_q[read_slot_q].id;
+  assign rgt_mm_ar_addr = slot_request_q[read_slot_q].addr;
+  assign rgt_mm_ar_len = slot_request_q[read_slot_q].len;
+  assign rgt_mm_ar_size = slot_request_q[read_slot_q].size;
+  assign rgt_mm_ar_burst = slot_request_q[read_slot_q].burst;
+  assign rgt_mm_ar_lock = slot_request_q[read_slot_q].lock;
+  assign rgt_mm_ar_cache = slot_request_q[read_slot_q].cache;
+  assign rgt_mm_ar_prot = slot_request_q[read_slot_q].prot;
+
+  // The stored hint is cleared a cycle after the shrink bit rises, so the
+  // head's hint is masked here as well.
+  assign head_hint = slot_hint_q[read_slot_q];
+  assign head_hint_cleared = rcf_rgt_shrink[head_hint.partition]
+      && (slot_epoch_q[read_slot_q] != rcf_rgt_active_bank);
+  assign rgt_mm_ar_hint = head_hint_cleared ? '0 : head_hint;
+  assign rgt_mm_ar_range = slot_range[read_slot_q];
 
 endmodule
