@@ -1,5 +1,7 @@
 // Binds the read gate checker into bss_read_gate.
-bind bss_read_gate bss_read_gate_checker u_bss_read_gate_checker (
+bind bss_read_gate bss_read_gate_checker #(
+    .PORT(PORT)
+) u_bss_read_gate_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .init_done            (init_done),
@@ -30,5 +32,17 @@ bind bss_read_gate bss_read_gate_checker u_bss_read_gate_checker (
     .head_armed           (slot_armed_q[read_slot_q]),
     .slot_armed           (slot_armed_q),
     .slot_wait            (slot_wait_q),
-    .slot_hold            (slot_hold_q)
+    .slot_hold            (slot_hold_q),
+    .rgs_rgt_read_hint    (rgs_rgt_read_hint),
+    .rcf_rgt_active_bank  (rcf_rgt_active_bank),
+    .rcf_rgt_shrink       (rcf_rgt_shrink),
+    .rgt_ing_read_valid   (rgt_ing_read_valid),
+    .rgt_ing_read         (rgt_ing_read),
+    .ing_rgt_read_take    (ing_rgt_read_take),
+    .decision_valid       (cls_rgt_decision_c5.valid),
+    .decision_port        (cls_rgt_decision_c5.port),
+    .decision_slot        (cls_rgt_decision_c5.slot),
+    .decision_epoch       (cls_rgt_decision_c5.epoch),
+    .rgt_hgd_watch        (rgt_hgd_watch),
+    .rgt_mm_ar_hint       (rgt_mm_ar_hint)
 );
