@@ -1,8 +1,8 @@
-// Random testbench for the read gate with writes held in both ports' holding registers.
+// Random testbench for the read gate with held writes, read hints and shrink clears.
 module tb_read_gate;
   import bss_pkg::*;
 
-  localparam int MaxCycles = 32000;
+  localparam int MaxCycles = 34000;
   localparam int ResetCycle = 14000;
   localparam int StimulusEnd = 26000;
   localparam int DirectedStart = 27000;
@@ -15,6 +15,12 @@ module tb_read_gate;
   localparam int DirectedHold = 30;  // cycles a directed line stays held before the AR
   localparam int NumDelays = 4;
   localparam int DirectedCases = NUM_PORTS * NumDelays;
+  localparam int GatePort = 1;  // the decisions of port 0 must be ignored
+  localparam int DecisionLatency = 5;  // C0 to C5
+  localparam int HintPhaseCycles = 700;  // READ_HINT off, on or mixed this long
+  localparam int HintPartitions = 4;  // most hints use these, so shrinks hit them
+  localparam int HintCases = 2;
+  localparam int ShrinkPartition = 2;  // directed shrink case
 
   typedef struct {
     int unsigned id;
@@ -25,6 +31,7 @@ module tb_read_gate;
     int unsigned cache;
     int unsigned prot;
     bit lock;
+    logic [AWUSER_W-1:0] user;
   } request_t;
 
   typedef struct {
@@ -41,7 +48,20 @@ module tb_read_gate;
     int cycle;
     int required[$];  // writes the AR must wait for
     int optional[$];  // writes accepted with the AR, which it may wait for
+    bit eligible;
+    int slot;
+    line_range_t range;
+    int take_cycle;  // -1 until it enters C0
+    int decision_cycle;  // -1 until its decision is back
+    hint_t hint;
+    bit epoch;
+    int cleared_cycle;  // first cycle the shrink clears its hint, or -1
   } read_t;
+
+  typedef struct {
+    int slot;
+    int due;
+  } decision_plan_t;
 
   logic clk;
   logic rst_n;
@@ -61,6 +81,19 @@ module tb_read_gate;
   logic s_axi_arlock;
   logic [AXI_CACHE_W-1:0] s_axi_arcache;
   logic [AXI_PROT_W-1:0] s_axi_arprot;
+  logic [AWUSER_W-1:0] s_axi_aruser;
+  logic read_hint;
+  logic active_bank;
+  logic [NUM_PARTITIONS-1:0] shrink;
+  logic read_valid;
+  read_request_t read_offer;
+  logic read_take;
+  logic take_roll;
+  read_decision_t decision;
+  logic [AR_QUEUE_DEPTH-1:0] watch;
+  line_range_t [AR_QUEUE_DEPTH-1:0] watch_range;
+  hint_t mm_ar_hint;
+  line_range_t mm_ar_range;
   logic [NUM_PORTS-1:0] take_held;
   logic [INDEX_W-1:0] take_index;
   logic [NUM_PORTS-1:0] held_valid;
@@ -80,7 +113,11 @@ module tb_read_gate;
   logic [AXI_CACHE_W-1:0] mm_ar_cache;
   logic [AXI_PROT_W-1:0] mm_ar_prot;
 
-  bss_read_gate u_dut (
+  assign read_take = read_valid && take_roll;
+
+  bss_read_gate #(
+      .PORT(GatePort)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .init_done             (init_done),
@@ -94,6 +131,16 @@ module tb_read_gate;
       .s_axi_arlock          (s_axi_arlock),
       .s_axi_arcache         (s_axi_arcache),
       .s_axi_arprot          (s_axi_arprot),
+      .s_axi_aruser          (s_axi_aruser),
+      .rgs_rgt_read_hint     (read_hint),
+      .rcf_rgt_active_bank   (active_bank),
+      .rcf_rgt_shrink        (shrink),
+      .rgt_ing_read_valid    (read_valid),
+      .rgt_ing_read          (read_offer),
+      .ing_rgt_read_take     (read_take),
+      .cls_rgt_decision_c5   (decision),
+      .rgt_hgd_watch         (watch),
+      .rgt_hgd_range         (watch_range),
       .ing_rgt_take_held     (take_held),
       .ing_all_take_index_c0 (take_index),
       .ing_rgt_held_valid    (held_valid),
@@ -111,7 +158,9 @@ module tb_read_gate;
       .rgt_mm_ar_burst       (mm_ar_burst),
       .rgt_mm_ar_lock        (mm_ar_lock),
       .rgt_mm_ar_cache       (mm_ar_cache),
-      .rgt_mm_ar_prot        (mm_ar_prot)
+      .rgt_mm_ar_prot        (mm_ar_prot),
+      .rgt_mm_ar_hint        (mm_ar_hint),
+      .rgt_mm_ar_range       (mm_ar_range)
   );
 
   // CLOCK, RESET AND WATCHDOG
@@ -172,9 +221,8 @@ module tb_read_gate;
     return aligned + beat * bytes;
   endfunction
 
-  function automatic bit read_covers(input request_t r, input longint unsigned line_addr);
-    longint unsigned lowest;
-    longint unsigned highest;
+  function automatic void read_lines(input request_t r, output longint unsigned lowest,
+                                     output longint unsigned highest);
     longint unsigned total;
     longint unsigned line;
     if (wrap_legal(r)) begin
@@ -190,7 +238,28 @@ module tb_read_gate;
         if (line > highest) highest = line;
       end
     end
+  endfunction
+
+  function automatic bit read_covers(input request_t r, input longint unsigned line_addr);
+    longint unsigned lowest;
+    longint unsigned highest;
+    read_lines(r, lowest, highest);
     return line_addr >= lowest && line_addr <= highest;
+  endfunction
+
+  // The range is cut at the end of the AR's page.
+  function automatic line_range_t read_range(input request_t r);
+    longint unsigned lowest;
+    longint unsigned highest;
+    longint unsigned page_first;
+    line_range_t range;
+    read_lines(r, lowest, highest);
+    page_first = (r.addr >> 12) << 6;
+    if (highest > page_first + 63) highest = page_first + 63;
+    range.page  = PAGE_W'(r.addr >> 12);
+    range.first = PAGE_LINE_W'(lowest - page_first);
+    range.last  = PAGE_LINE_W'(highest - page_first);
+    return range;
   endfunction
 
   // STIMULUS
@@ -233,6 +302,7 @@ module tb_read_gate;
     r.cache = $urandom_range(15);
     r.prot  = $urandom_range(7);
     r.lock  = 1'($urandom_range(1));
+    r.user  = {$urandom, $urandom};
     return r;
   endfunction
 
@@ -246,6 +316,7 @@ module tb_read_gate;
     r.cache = 0;
     r.prot = 0;
     r.lock = 0;
+    r.user = {$urandom, $urandom};
     return r;
   endfunction
 
@@ -280,6 +351,43 @@ module tb_read_gate;
   int held_cycles;
   int early_drops;
 
+  // Read hint model: the entry each AR fills, the decisions still to come
+  // back, the commit that flips the bank, and what the directed cases force.
+  int fill_count;
+  int offer_read;  // read offered in the observed cycle, or -1
+  decision_plan_t decisions_due[$];
+  bit bank_next;
+  logic [NUM_PARTITIONS-1:0] shrink_next;
+  int commit_cycle;  // cycle of the planned commit, or -1
+  logic [NUM_PARTITIONS-1:0] commit_mask;
+  int lock_end;  // last cycle the shrink is shown
+  int lock_length;
+  int forced_delay;  // added decision cycles, or -1 for random
+  int forced_take;  // 1 takes every offer, -1 is random
+  int forced_ready;  // memory ready, or -1 for the normal stimulus
+  int forced_hint;  // READ_HINT, or -1 for the phase's own
+  int forced_partition[$];  // directed decisions in order
+  bit forced_epoch[$];
+  bit hint_block;  // no random commits
+
+  // Read hint coverage.
+  int eligible_reads;
+  int plain_reads;
+  int hinted_leaves;
+  int late_decisions;
+  int other_decisions;
+  int cleared_in_write;  // decision cleared in its own write cycle
+  int cleared_in_gate;  // stored hint cleared later
+  int masked_at_leave;  // AR left in the first cycle of its clear
+  int full_eligible;  // cycles with eight eligible ARs queued
+  int watch_full;  // cycles with every entry watched
+
+  // Directed hint cases.
+  int hint_case;
+  int hint_step;
+  bit hint_base;
+  int hint_first_take;
+
   // Directed reads on held writes.
   int directed_case;
   int directed_step;
@@ -308,6 +416,14 @@ module tb_read_gate;
     ar_plan.delete();
     last_issue_cycle = 0;
     last_ar_cycle = -1;
+    fill_count = 0;
+    offer_read = -1;
+    decisions_due.delete();
+    bank_next = 1'b0;
+    shrink_next = '0;
+    commit_cycle = -1;
+    commit_mask = '0;
+    lock_end = -1;
   endtask
 
   initial begin
@@ -321,9 +437,21 @@ module tb_read_gate;
     directed_case = 0;
     directed_step = 0;
     directed_block = 0;
+    hint_case = 0;
+    hint_step = 0;
+    hint_block = 0;
+    forced_delay = -1;
+    forced_take = -1;
+    forced_ready = -1;
+    forced_hint = -1;
     reset_model();
     init_done = 1'b0;
     s_axi_arvalid = 1'b0;
+    read_hint = 1'b0;
+    active_bank = 1'b0;
+    shrink = '0;
+    take_roll = 1'b0;
+    decision = '0;
     mm_ar_ready = 1'b0;
     take_held = '0;
     take_index = '0;
@@ -347,9 +475,19 @@ module tb_read_gate;
         burst: s_axi_arburst,
         cache: s_axi_arcache,
         prot: s_axi_arprot,
-        lock: s_axi_arlock
+        lock: s_axi_arlock,
+        user: s_axi_aruser
     };
     rd.cycle = cycle;
+    rd.eligible = read_hint;
+    rd.slot = fill_count % AR_QUEUE_DEPTH;
+    rd.range = read_range(rd.request);
+    rd.take_cycle = -1;
+    rd.decision_cycle = -1;
+    rd.hint = '0;
+    rd.epoch = 1'b0;
+    rd.cleared_cycle = -1;
+    fill_count++;
     on_held = 0;
     foreach (active[j]) begin
       write_t w;
@@ -372,7 +510,25 @@ module tb_read_gate;
 
   task automatic take_mm_ar();
     read_t rd;
+    hint_t expected;
     rd = reads.pop_front();
+    expected = '0;
+    if (rd.eligible && rd.cleared_cycle < 0) expected = rd.hint;
+    check(mm_ar_hint == expected, $sformatf(
+          "AR of cycle %0d sent with hint %h, expected %h (eligible %0b, decided %0d, cleared %0d)",
+          rd.cycle,
+          mm_ar_hint,
+          expected,
+          rd.eligible,
+          rd.decision_cycle,
+          rd.cleared_cycle
+          ));
+    check(mm_ar_range == rd.range, $sformatf(
+          "AR of cycle %0d sent with range %h, expected %h", rd.cycle, mm_ar_range, rd.range));
+    if (rd.eligible) eligible_reads++;
+    else plain_reads++;
+    if (expected.valid) hinted_leaves++;
+    if (rd.eligible && rd.hint.valid && rd.cleared_cycle == cycle) masked_at_leave++;
     check(
         mm_ar_id == AXI_ID_W'(rd.request.id) && mm_ar_addr == ADDR_W'(rd.request.addr)
             && mm_ar_len == AXI_LEN_W'(rd.request.len) && mm_ar_size == AXI_SIZE_W'(rd.request.size)
@@ -403,6 +559,10 @@ module tb_read_gate;
     if (reads.size() == 0) return;
     ready_from = reads[0].cycle + 3;
     if (last_issue_cycle + 1 > ready_from) ready_from = last_issue_cycle + 1;
+    if (reads[0].eligible) begin
+      if (reads[0].decision_cycle < 0) return;
+      if (reads[0].decision_cycle + 1 > ready_from) ready_from = reads[0].decision_cycle + 1;
+    end
     foreach (reads[0].required[j]) begin
       int landed;
       landed = writes[reads[0].required[j]].retire_cycle;
@@ -418,6 +578,194 @@ module tb_read_gate;
     if (cycle > ready_from + ReadBound) begin
       check(mm_ar_valid, $sformatf("AR of cycle %0d held without cause", reads[0].cycle));
     end
+  endtask
+
+  // READ HINT CHECKS
+  // The offer and the watch of the observed cycle follow from the model as it
+  // stood at the end of the cycle before.
+  task automatic check_offer_and_watch();
+    logic [AR_QUEUE_DEPTH-1:0] expected_watch;
+    int eligible_count;
+    offer_read = -1;
+    foreach (reads[i]) begin
+      if (offer_read < 0 && reads[i].eligible && reads[i].take_cycle < 0) offer_read = i;
+    end
+    check(read_valid == (offer_read >= 0), $sformatf(
+          "offer to C0 valid %0b, expected %0b", read_valid, offer_read >= 0));
+    if (offer_read >= 0 && read_valid) begin
+      read_t rd;
+      read_request_t expected;
+      rd = reads[offer_read];
+      expected = '{
+          slot: AR_SLOT_W'(rd.slot),
+          line_addr: LINE_ADDR_W'(rd.request.addr >> 6),
+          span: rd.range.last - rd.range.first,
+          arid: AXI_ID_W'(rd.request.id),
+          user: rd.request.user,
+          arprot: AXI_PROT_W'(rd.request.prot),
+          arcache: AXI_CACHE_W'(rd.request.cache)
+      };
+      check(read_offer == expected, $sformatf(
+            "AR of cycle %0d offered as %h, expected %h", rd.cycle, read_offer, expected));
+    end
+
+    expected_watch = '0;
+    eligible_count = 0;
+    foreach (reads[i]) begin
+      if (reads[i].eligible) eligible_count++;
+      if (reads[i].eligible && (reads[i].decision_cycle < 0
+          || (reads[i].hint.valid && reads[i].cleared_cycle < 0))) begin
+        expected_watch[reads[i].slot] = 1'b1;
+        check(watch_range[reads[i].slot] == reads[i].range, $sformatf(
+              "entry %0d watched with range %h, expected %h",
+              reads[i].slot,
+              watch_range[reads[i].slot],
+              reads[i].range
+              ));
+      end
+    end
+    check(watch == expected_watch, $sformatf("watch %b, expected %b", watch, expected_watch));
+    if (eligible_count == AR_QUEUE_DEPTH) full_eligible++;
+    if (watch == '1) watch_full++;
+  endtask
+
+  // Decisions come back in take order, at most one a cycle, DecisionLatency
+  // cycles after the take or later.
+  task automatic apply_take();
+    int extra;
+    int due;
+    if (!read_take) return;
+    if (offer_read < 0) begin
+      check(0, "C0 took an AR that the model does not offer");
+      return;
+    end
+    reads[offer_read].take_cycle = cycle;
+    if (forced_delay >= 0) begin
+      extra = forced_delay;
+    end else begin
+      extra = ($urandom_range(99) < 60) ?
+          0 : ($urandom_range(99) < 75) ? $urandom_range(1, 10) : $urandom_range(11, 40);
+    end
+    due = cycle + DecisionLatency + extra;
+    if (decisions_due.size() > 0 && due <= decisions_due[$].due) due = decisions_due[$].due + 1;
+    if (due > cycle + DecisionLatency) late_decisions++;
+    decisions_due.push_back('{slot: reads[offer_read].slot, due: due});
+    if (hint_case == 1 && hint_step == 1 && hint_first_take < 0) hint_first_take = cycle;
+  endtask
+
+  task automatic apply_decision();
+    int found;
+    if (!decision.valid) return;
+    if (decision.port != PORT_W'(GatePort)) begin
+      other_decisions++;
+      return;
+    end
+    found = -1;
+    foreach (reads[i]) begin
+      if (found < 0 && reads[i].eligible && reads[i].take_cycle >= 0
+          && reads[i].decision_cycle < 0 && reads[i].slot == int'(decision.slot)) begin
+        found = i;
+      end
+    end
+    if (found < 0) begin
+      check(0, $sformatf("decision for entry %0d, where no AR waits", decision.slot));
+      return;
+    end
+    reads[found].decision_cycle = cycle;
+    reads[found].hint = decision.hint;
+    reads[found].epoch = decision.epoch;
+  endtask
+
+  // A hint is cleared in every cycle in which its partition shrinks and its
+  // epoch is not the active bank, the decision's own cycle included.
+  task automatic update_clears();
+    foreach (reads[i]) begin
+      if (reads[i].decision_cycle >= 0 && reads[i].hint.valid && reads[i].cleared_cycle < 0
+          && shrink[reads[i].hint.partition] && reads[i].epoch != active_bank) begin
+        reads[i].cleared_cycle = cycle;
+        if (cycle == reads[i].decision_cycle) cleared_in_write++;
+        else cleared_in_gate++;
+      end
+    end
+  endtask
+
+  // CLASSIFY AND RECONFIGURATION STIMULUS
+  function automatic hint_t random_hint();
+    hint_t hint;
+    hint = '0;
+    if ($urandom_range(99) < 70) begin
+      hint.valid = 1'b1;
+      hint.home = 1'($urandom_range(1));
+      hint.slice = SLICE_W'($urandom);
+      hint.partition = ($urandom_range(99) < 80) ?
+          PARTITION_W'($urandom_range(HintPartitions - 1)) : PARTITION_W'($urandom);
+      hint.way_mask = WAY_W'($urandom_range(1, 16'hFFFF));
+    end
+    return hint;
+  endfunction
+
+  // Plans cycle + 1. A commit in cycle t flips the bank and raises the
+  // shrink bits from t+1 until the lock ends.
+  task automatic plan_hints();
+    int next = cycle + 1;
+    read_decision_t planned;
+    logic hint_enable;
+
+    if (commit_cycle < 0 && !hint_block && next > lock_end + 1 && $urandom_range(99) < 2) begin
+      commit_cycle = next;
+      commit_mask  = '0;
+      for (int p = 0; p < HintPartitions; p++) commit_mask[p] = 1'($urandom_range(1));
+      if ($urandom_range(99) < 10) commit_mask[$urandom_range(NUM_PARTITIONS-1)] = 1'b1;
+      lock_length = $urandom_range(1, 40);
+    end
+    if (commit_cycle >= 0 && next == commit_cycle + 1) begin
+      bank_next = !bank_next;
+      shrink_next = commit_mask;
+      lock_end = next + lock_length - 1;
+      commit_cycle = -1;
+    end else if (next > lock_end) begin
+      shrink_next = '0;
+    end
+
+    planned = read_decision_t'({$urandom, $urandom});
+    planned.valid = 1'b0;
+    if (decisions_due.size() > 0 && decisions_due[0].due <= next) begin
+      decision_plan_t due;
+      due = decisions_due.pop_front();
+      planned.valid = 1'b1;
+      planned.port = PORT_W'(GatePort);
+      planned.slot = AR_SLOT_W'(due.slot);
+      planned.hint = random_hint();
+      planned.epoch = ($urandom_range(99) < 75) ? bank_next : !bank_next;
+      if (forced_partition.size() > 0) begin
+        planned.hint.valid = 1'b1;
+        planned.hint.way_mask = WAY_W'($urandom_range(1, 16'hFFFF));
+        planned.hint.partition = PARTITION_W'(forced_partition.pop_front());
+        planned.epoch = forced_epoch.pop_front();
+      end
+    end else if ($urandom_range(99) < 20) begin
+      planned.valid = 1'b1;
+      planned.port  = PORT_W'(1 - GatePort);
+      planned.hint  = random_hint();
+    end
+
+    if (forced_hint >= 0) begin
+      hint_enable = 1'(forced_hint);
+    end else if (cycle >= StimulusEnd) begin
+      hint_enable = 1'b0;
+    end else begin
+      case ((next / HintPhaseCycles) % 3)
+        0: hint_enable = 1'b0;
+        1: hint_enable = 1'b1;
+        default: hint_enable = 1'($urandom_range(1));
+      endcase
+    end
+
+    decision <= planned;
+    active_bank <= bank_next;
+    shrink <= shrink_next;
+    read_hint <= hint_enable;
+    take_roll <= (forced_take >= 0) ? 1'(forced_take) : ($urandom_range(99) < 65);
   endtask
 
   // WRITE MODEL
@@ -598,6 +946,11 @@ module tb_read_gate;
       reset_model();
       init_done <= 1'b0;
       s_axi_arvalid <= 1'b0;
+      read_hint <= 1'b0;
+      active_bank <= 1'b0;
+      shrink <= '0;
+      take_roll <= 1'b0;
+      decision <= '0;
       take_held <= '0;
       held_valid <= '0;
       line_c1 <= '0;
@@ -608,8 +961,12 @@ module tb_read_gate;
       check(!s_axi_arready || init_done, "ARREADY before init_done");
       check(s_axi_arready == (init_done && reads.size() < AR_QUEUE_DEPTH), $sformatf(
             "ARREADY %0b with %0d reads queued", s_axi_arready, reads.size()));
+      check_offer_and_watch();
       ar_hs = s_axi_arvalid && s_axi_arready;
       if (ar_hs) take_ar();
+      apply_take();
+      apply_decision();
+      update_clears();
       check_read_progress();
       if (mm_ar_valid && mm_ar_ready) begin
         if (reads.size() == 0) check(0, "AR to memory with none taken");
@@ -629,13 +986,16 @@ module tb_read_gate;
         limit = ((cycle / PhaseCycles) % 2 == 1) ? TightLimit : NUM_ENTRIES;
       end else begin
         if (cycle >= DirectedStart) drive_directed(accept, accept_line);
+        if (directed_case >= DirectedCases) drive_hint_directed();
         allow_free = !directed_block;
         limit = NUM_ENTRIES;
       end
       plan_writes(accept, accept_line, allow_free, limit);
+      plan_hints();
 
-      init_done   <= init_next;
-      mm_ar_ready <= (cycle >= StimulusEnd) || ($urandom_range(99) < 70);
+      init_done <= init_next;
+      if (forced_ready >= 0) mm_ar_ready <= 1'(forced_ready);
+      else mm_ar_ready <= (cycle >= StimulusEnd) || ($urandom_range(99) < 70);
       if (!s_axi_arvalid || ar_hs) begin
         if (ar_plan.size() > 0 && (cycle >= StimulusEnd || $urandom_range(99) < 60)) begin
           request_t r;
@@ -649,6 +1009,7 @@ module tb_read_gate;
           s_axi_arlock <= r.lock;
           s_axi_arcache <= AXI_CACHE_W'(r.cache);
           s_axi_arprot <= AXI_PROT_W'(r.prot);
+          s_axi_aruser <= r.user;
         end else begin
           s_axi_arvalid <= 1'b0;
         end
@@ -726,6 +1087,81 @@ module tb_read_gate;
     endcase
   endtask
 
+  // DIRECTED HINT CASES
+  // Case 0 fills all eight entries with eligible ARs while the memory port is
+  // not ready and every decision comes back 25 cycles late. Case 1 commits in
+  // the decision cycle of the first of four ARs, all hinted: the first leaves
+  // in the first cycle of the shrink, the second is decided in that cycle,
+  // the third has the new epoch and the fourth another partition, so only the
+  // last two keep their hints.
+  function automatic bit hint_quiet();
+    return reads.size() == 0 && ar_plan.size() == 0 && !s_axi_arvalid
+        && decisions_due.size() == 0 && active.size() == 0 && commit_cycle < 0
+        && cycle > lock_end + 1;
+  endfunction
+
+  task automatic drive_hint_directed();
+    bit all_decided;
+    if (hint_case >= HintCases) return;
+    case (hint_step)
+      0: begin
+        if (hint_quiet()) begin
+          hint_block  = 1;
+          forced_hint = 1;
+          forced_take = 1;
+          if (hint_case == 0) begin
+            forced_ready = 0;
+            forced_delay = 25;
+            for (int n = 0; n <= AR_QUEUE_DEPTH; n++)
+            ar_plan.push_back(line_request(random_line()));
+          end else begin
+            forced_ready = 1;
+            forced_delay = 0;
+            hint_base = bank_next;
+            hint_first_take = -1;
+            forced_partition = '{
+                ShrinkPartition,
+                ShrinkPartition,
+                ShrinkPartition,
+                ShrinkPartition + 1
+            };
+            forced_epoch = '{hint_base, hint_base, !hint_base, hint_base};
+            for (int n = 0; n < 4; n++) ar_plan.push_back(line_request(random_line()));
+          end
+          hint_step = 1;
+        end
+      end
+      1: begin
+        if (hint_case == 0) begin
+          all_decided = reads.size() == AR_QUEUE_DEPTH;
+          foreach (reads[i]) if (reads[i].decision_cycle < 0) all_decided = 0;
+          if (all_decided) begin
+            forced_ready = 1;
+            hint_step = 2;
+          end
+        end else if (hint_first_take >= 0) begin
+          commit_cycle = hint_first_take + DecisionLatency;
+          commit_mask = '0;
+          commit_mask[ShrinkPartition] = 1'b1;
+          lock_length = 30;
+          hint_step = 2;
+        end
+      end
+      2: begin
+        if (hint_quiet()) begin
+          hint_block   = 0;
+          forced_hint  = -1;
+          forced_take  = -1;
+          forced_ready = -1;
+          forced_delay = -1;
+          hint_case++;
+          hint_step = 0;
+        end
+      end
+      default: hint_step = 0;
+    endcase
+  endtask
+
   // RESULT
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -735,9 +1171,23 @@ module tb_read_gate;
           "only %0d of %0d directed reads finished", directed_case, DirectedCases));
     check(reads_waited > 100 && reads_on_held > 10 && capture_takes > 0 && early_drops > 0,
           "a traffic case was never seen");
+    check(hint_case == HintCases, $sformatf(
+          "only %0d of %0d directed hint cases finished", hint_case, HintCases));
+    check(
+        eligible_reads > 100 && plain_reads > 100 && hinted_leaves > 0 && late_decisions > 0
+              && other_decisions > 0,
+        "a read hint case was never seen");
+    check(cleared_in_write > 0 && cleared_in_gate > 0 && masked_at_leave > 0,
+          "a shrink clear case was never seen");
+    check(full_eligible > 0 && watch_full > 0, "eight eligible entries were never queued");
     $display("reads %0d (%0d waited, %0d on a held write), held takes %0d, capture-cycle takes %0d",
              reads_issued, reads_waited, reads_on_held, held_takes, capture_takes);
     $display("held write cycles %0d, early pending drops %0d", held_cycles, early_drops);
+    $display("eligible reads %0d, plain reads %0d, hinted %0d, late decisions %0d", eligible_reads,
+             plain_reads, hinted_leaves, late_decisions);
+    $display("clears in the write cycle %0d, in the gate %0d, masked at leaving %0d",
+             cleared_in_write, cleared_in_gate, masked_at_leave);
+    $display("cycles with eight eligible ARs %0d, all watched %0d", full_eligible, watch_full);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_read_gate failed");
