@@ -170,7 +170,18 @@ The egress scheduler keeps registered held, pickable and old-epoch pickable bits
 Reads
 -----
 
-Each port has its own read gate with a queue of four ARs. In the cycle after an AR handshake the gate captures a wait vector from the pending tracker entries, the C1 line and both holding registers. A held line has no tracker index yet, so each queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to its take index (set directly for an AR captured in that cycle). A round-robin arbiter in the memory master passes the two gates' reads to the memory port, one per cycle, with the port as the top bit of the 9-bit ARID. R beats pass through unbuffered to the port that the RID names, so a port that holds RREADY low also stalls the other port's read data. Both ports face PCIe bridges, which sink completions without limit, so we accept that rather than spend about 1 KB per port on an R buffer.
+Each port has its own read gate with a queue of eight ARs, filled in turn from entry 0 after reset. In the cycle after an AR handshake the gate captures a wait vector from the pending tracker entries, the C1 line and both holding registers. A held line has no tracker index yet, so each queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to its take index (set directly for an AR captured in that cycle). A round-robin arbiter in the memory master passes the two gates' reads to the memory port, one per cycle, with the port as the top bit of the 9-bit ARID. R beats pass through unbuffered to the port that the RID names, so a port that holds RREADY low also stalls the other port's read data. Both ports face PCIe bridges, which sink completions without limit, so we accept that rather than spend about 1 KB per port on an R buffer.
+
+An AR is hint-eligible when ``READ_HINT`` of the active bank is high in its handshake cycle. Its entry then also keeps a sent bit, a decision bit, the epoch and the hint. We offer the oldest eligible entry that has not entered C0 from a register, so the C0 select in the ingress arbiter sees no queue logic. The offer stays until C0 takes it. In the cycle of the take the next one is picked from the other entries, oldest first from the head, and a new AR goes straight into the register when no older entry waits. The decision is written into its entry at the end of C5. An eligible AR leaves in AR order once its hazards have cleared and its decision is back, and the ARs behind it wait for it. A non-eligible AR leaves exactly as it did before read hints, with no added cycle.
+
+Each entry keeps its line range from the cycle after the handshake. In that cycle the range still sits in the capture registers and is taken from there, so the hint guard sees it at once and ARVALID still drives no enable of a range flop. The offer of a new AR takes its span from the range of the handshake cycle, a 6-bit subtract behind the last-line adder.
+
+The shrink clear is applied in two places:
+
+- An entry's hint is cleared at the end of every cycle in which the shrink bit of its partition is set and its epoch differs from the active bank. A decision is checked on its way in, so one written in such a cycle is never stored.
+- The head's hint is masked the same way on its way to the memory master. A hint decided in the commit cycle is only cleared from the store at the end of the first shrink cycle, and an AR leaving in that cycle must not carry it.
+
+The watch bits for the hint guard are registered from each entry's next state. An entry is watched while it is valid and eligible and either waits for its decision or holds an uncleared hint, and the bit drops in the cycle after the AR leaves. The watch shows a shrink clear one cycle late. The interface specification allows this (Writes after a hinted read), because an AR that leaves without its hint may redirect writes until it is valid on the memory port.
 
 RAMs
 ----
