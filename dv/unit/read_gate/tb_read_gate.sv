@@ -386,6 +386,7 @@ module tb_read_gate;
   int hint_case;
   int hint_step;
   bit hint_base;
+  bit hint_other;
   int hint_first_take;
 
   // Directed reads on held writes.
@@ -836,8 +837,12 @@ module tb_read_gate;
     c1_next = '0;
     c1_next.index = INDEX_W'($urandom);
     c1_next.line_addr = {$urandom, $urandom};
+
+    // An AR in C1 has valid low and read high, and no gate may wait for it.
+    c1_next.read = 1'($urandom_range(1));
     if (c1_write >= 0) begin
       c1_next.valid = 1'b1;
+      c1_next.read = 1'b0;
       c1_next.index = INDEX_W'(writes[c1_write].index);
       c1_next.line_addr = LINE_ADDR_W'(writes[c1_write].line_addr);
       c1_next.port = PORT_W'(writes[c1_write].port);
@@ -1125,7 +1130,10 @@ module tb_read_gate;
                 ShrinkPartition,
                 ShrinkPartition + 1
             };
-            forced_epoch = '{hint_base, hint_base, !hint_base, hint_base};
+            // The other bank goes through a bit variable, because Verilator
+            // kept the upper bits of a negation written into a queue literal.
+            hint_other = !hint_base;
+            forced_epoch = '{hint_base, hint_base, hint_other, hint_base};
             for (int n = 0; n < 4; n++) ar_plan.push_back(line_request(random_line()));
           end
           hint_step = 1;
