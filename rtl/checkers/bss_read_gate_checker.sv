@@ -1,4 +1,4 @@
-// Queue, handshake and tracker-contract assertions for bss_read_gate.
+// Queue, handshake, read hint and tracker-contract assertions for bss_read_gate.
 module bss_read_gate_checker
   import bss_pkg::*;
 #(
