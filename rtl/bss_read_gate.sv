@@ -476,13 +476,13 @@ module bss_read_gate
 
   always_comb begin
     for (int i = 0; i < AR_QUEUE_DEPTH; i++) begin
-      int unsigned position;
+      logic [SlotW:0] position;
 
-      position = int'(read_slot_q) + i;
-      if (position >= AR_QUEUE_DEPTH) begin
-        position -= AR_QUEUE_DEPTH;
+      position = {1'b0, read_slot_q} + (SlotW + 1)'(i);
+      if (position >= (SlotW + 1)'(AR_QUEUE_DEPTH)) begin
+        position -= (SlotW + 1)'(AR_QUEUE_DEPTH);
       end
-      offer_rotated[i] = offer_candidate[position];
+      offer_rotated[i] = offer_candidate[position[SlotW-1:0]];
     end
   end
 
