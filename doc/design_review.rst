@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33, and a reading of the PASID scopes gave R34 and R35. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33, and a reading of the PASID scopes gave R34 and R35. A reading of the read completion stash hints gave R36 to R40, and a reading of the widened scope error filter gave R41 to R45. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -235,3 +235,53 @@ Findings
      - medium
      - A sticky SCOPE_ERROR bit per scope gates the log, so each scope logs one entry per clear. The entry carries the scope number, and a saturating SCOPE_ERROR_COUNT per scope counts every occurrence.
      - ``scope_error_filter`` (both ports), ``scope_error_timing``; ``tb_regs``
+   * - R36
+     - A hinted AR to line L goes to memory. A write to L from another ID, accepted two cycles later, is stashed and ACKed near cycle 30. Near cycle 105 the memory side fills the read's older data into the LLC and hides the write.
+     - high
+     - Every write line is compared in C1, by a unit of its own beside the hazard CAM, with the line ranges of the ARs in both gates that wait for or hold a hint and of the 32 hint slots. A match goes to memory as a fallback, and the memory side orders it after the fill.
+     - ``read_hint_r36``; ``read_hint_random`` (seeds 1 to 3); ``tb_hint_guard``
+   * - R37
+     - A commit in cycle T. Port 1's old-epoch line is held at T, and at T+1 a queued AR wins C0 with the new epoch. C4 sees old, new, old, and the regulator switches banks twice, loading or clamping the held line's old-epoch bucket with the new bank's settings.
+     - high
+     - An AR takes the epoch that a write line would take in C0: the oldest held line's epoch while a holding register is full, else the active bank. Decisions reach C4 in epoch order.
+     - ``read_hint_r37``; ``make formal`` (``bss_ingress_arb``); ``tb_ingress_arb``
+   * - R38
+     - Partition 5 is regulated at RATE 1 per 64 cycles with BURST 16, and its device sends 4 KB hinted reads. Each is classified once and takes one token, so 64 lines are filled per 64 cycles and a full bucket lets 1,024 lines through.
+     - high
+     - A hinted read needs a count above zero and takes one token for every line it covers. The count may go down to -63, and refills repay it.
+     - ``read_hint_r38``; ``tb_bss_bw_regulator``
+   * - R39
+     - Read A of partition 3 is decided in C4 in the commit cycle and written into its gate a cycle after the gate's clear, or A has left the gate and waits for ARREADY or a table entry. It is in no gate and not in the table, so it is never marked, HINT_DRAIN stays 0, software reuses the ways and A's fill lands in another partition's ways.
+     - high
+     - The clear also covers a decision written into a gate in the flip cycle. A read holds its table entry from the cycle it leaves the gate, and marking covers reads whose AR handshake is still pending, so a hinted read is always in a gate or in the table.
+     - ``read_hint_r39``; ``tb_read_gate``; ``tb_mem_master``
+   * - R40
+     - A 64-entry read table caps every read, hints off included, at 0.65 per cycle against a NIC's 0.8 single-line reads per cycle. With hints on, a 4-entry AR queue held about 7 cycles per AR caps a port at 0.57.
+     - medium
+     - 128 read-table entries, and AR queues of 8 per port.
+     - ``perf_read_rate`` (measured with hints off and on, reported beside the write targets); ``read_hint_capacity``
+   * - R41
+     - LOST written back as a subtract: at saturation, losses between the read and the write vanish. Saturating before subtracting drops increments of the same cycle, and a write of 5 in the first cycle after reset wraps LOST to near its maximum.
+     - medium
+     - The subtract was dropped (see R42).
+     - The exact LOST check under traffic of R42.
+   * - R42
+     - A driver of the released block writes 0 to clear LOST. With the subtract, LOST stays at 7 and climbs to saturation.
+     - medium
+     - LOST keeps "any write clears it". The model counts LOST exactly outside the two cycles that the specification leaves free around a clear, and accepts either side for errors inside them, so a read and clear under traffic can give neither a false mismatch nor an unchecked gap.
+     - ``scope_random`` and ``random_dual``, which read and clear LOST under traffic
+   * - R43
+     - A guest streams to an address that the memory side answers with DECERR, and every line logs a memory write error, unfiltered.
+     - medium
+     - None built. The block sees translated host physical addresses, so a guest cannot aim its lines at addresses that the memory side rejects. Memory write errors stay global.
+     - None.
+   * - R44
+     - A guest's NO_TPH lines take the scope's arm bit after every clear, so a reserved action in the guest's tag range, which is a host error, is never logged.
+     - low
+     - None built. The host sees one entry per clear with its cause and the full count, and reads the tag entries of the guest's range.
+     - None.
+   * - R45
+     - A commit renumbers scopes. Old-epoch errors in flight are counted and logged under the old number, which read-back now shows as another tenant.
+     - low
+     - None built. Every log entry carries the requester ID, which attributes it, and the window is the few cycles of lines in flight.
+     - None.

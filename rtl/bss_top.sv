@@ -358,6 +358,7 @@ module bss_top
   /* verilator lint_on PINCONNECTEMPTY */
 
   // READ GATES, ONE PER PORT
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_read_gate u_read_gate_0 (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -372,6 +373,18 @@ module bss_top
       .s_axi_arlock          (s0_axi_arlock),
       .s_axi_arcache         (s0_axi_arcache),
       .s_axi_arprot          (s0_axi_arprot),
+      .s_axi_aruser          (s0_axi_aruser),
+      .rgs_rgt_read_hint     (1'b0),
+      .rcf_rgt_active_bank   (rcf_all_active_bank),
+      .rcf_rgt_shrink        (rcf_all_shrink),
+      .rgt_ing_read_valid    (),
+      .rgt_ing_read          (),
+      .ing_rgt_read_take     (1'b0),
+      .cls_rgt_decision_c5   ('0),
+      .rgt_hgd_watch         (),
+      .rgt_hgd_range         (),
+      .rgt_mm_ar_hint        (),
+      .rgt_mm_ar_range       (),
       .ing_all_take_index_c0 (ing_all_take_index_c0),
       .ing_rgt_take_held     (ing_rgt_take_held),
       .ing_rgt_held_valid    (ing_rgt_held_valid),
@@ -406,6 +419,18 @@ module bss_top
       .s_axi_arlock          (s1_axi_arlock),
       .s_axi_arcache         (s1_axi_arcache),
       .s_axi_arprot          (s1_axi_arprot),
+      .s_axi_aruser          (s1_axi_aruser),
+      .rgs_rgt_read_hint     (1'b0),
+      .rcf_rgt_active_bank   (rcf_all_active_bank),
+      .rcf_rgt_shrink        (rcf_all_shrink),
+      .rgt_ing_read_valid    (),
+      .rgt_ing_read          (),
+      .ing_rgt_read_take     (1'b0),
+      .cls_rgt_decision_c5   ('0),
+      .rgt_hgd_watch         (),
+      .rgt_hgd_range         (),
+      .rgt_mm_ar_hint        (),
+      .rgt_mm_ar_range       (),
       .ing_all_take_index_c0 (ing_all_take_index_c0),
       .ing_rgt_take_held     (ing_rgt_take_held),
       .ing_rgt_held_valid    (ing_rgt_held_valid),
@@ -425,6 +450,7 @@ module bss_top
       .rgt_mm_ar_cache       (rgt_mm_ar_cache[1]),
       .rgt_mm_ar_prot        (rgt_mm_ar_prot[1])
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CLASSIFY PATH
   /* verilator lint_off PINCONNECTEMPTY */
@@ -608,11 +634,7 @@ module bss_top
   );
 
   // READ HINTS
-  // Not yet connected: the ARUSER inputs are unread and no read carries a hint.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *) logic [NUM_PORTS-1:0][AWUSER_W-1:0] unused_aruser;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_aruser = {s1_axi_aruser, s0_axi_aruser};
+  // Not yet connected: no read carries a hint.
   assign m_axi_aruser = '0;
 
   // READ DATA BY PORT
