@@ -650,4 +650,9 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-No test is marked known. ``perf_release_chain_126`` was, at 292 cycles, while the old bank stayed locked until the B of every old-epoch memory write. Now that a memory write is final at its pick, it measures 190 cycles.
+The read hint tests below are marked known while the read hint RTL is merged unit by unit. Each fails on the design as it stands for the reason given, and is expected to pass once classify, the read gates, the hint guard and the memory master hint reads.
+
+- ``read_hint_header``, ``read_hint_directions`` and ``read_hint_random`` (seeds 1 to 3): an APB access to ``RULE_DIR`` reaches the rule TCAM as word 9, which its checker still refuses, so the run stops.
+- ``read_hint_actions``, ``read_hint_r36``, ``read_hint_r37``, ``read_hint_r38``, ``read_hint_r39``, ``read_hint_capacity``, ``read_hint_reset``, ``perf_release_read_hint``, ``perf_mixed_read_hint`` and ``perf_read_rate``: every read goes out with ``m_axi_aruser`` = 0, so the hints, the redirects of later writes, the counters and ``HINT_DRAIN`` differ from the model. ``perf_release_read_hint`` meets its target.
+
+``perf_release_chain_126`` was, at 292 cycles, while the old bank stayed locked until the B of every old-epoch memory write. Now that a memory write is final at its pick, it measures 190 cycles.
