@@ -31,6 +31,7 @@ rtl/bss_tracker_retire.sv
 rtl/bss_write_tracker.sv
 rtl/bss_egress_sched.sv
 rtl/bss_slice_port.sv
+rtl/bss_read_table.sv
 rtl/bss_mem_master.sv
 rtl/bss_reconfig.sv
 rtl/bss_sat_counter.sv

@@ -25,6 +25,17 @@ module bss_mem_master
     input  logic [NUM_PORTS-1:0]                  rgt_mm_ar_lock,
     input  logic [NUM_PORTS-1:0][AXI_CACHE_W-1:0] rgt_mm_ar_cache,
     input  logic [NUM_PORTS-1:0][ AXI_PROT_W-1:0] rgt_mm_ar_prot,
+    input  hint_t       [NUM_PORTS-1:0]           rgt_mm_ar_hint,
+    input  line_range_t [NUM_PORTS-1:0]           rgt_mm_ar_range,
+
+    // HINT SLOTS AND MARKS
+    output logic        [NUM_HINT_SLOTS-1:0] mm_hgd_slot_busy,
+    output line_range_t [NUM_HINT_SLOTS-1:0] mm_hgd_slot_range,
+    input  logic                             rcf_mm_commit,
+    input  logic        [NUM_PARTITIONS-1:0] rcf_mm_shrink,
+    output part_event_t                      mm_rgs_read_hint,
+    output logic                             mm_rgs_hint_dropped,
+    output logic                             mm_rgs_hint_drain,
 
     // MEMORY AXI4 MASTER
     output logic                   m_axi_awvalid,
@@ -61,6 +72,7 @@ module bss_mem_master
     output logic                   m_axi_arlock,
     output logic [AXI_CACHE_W-1:0] m_axi_arcache,
     output logic [ AXI_PROT_W-1:0] m_axi_arprot,
+    output logic [ARUSER_MEM_W-1:0] m_axi_aruser,
     input  logic                   m_axi_rvalid,
     output logic                   m_axi_rready,
     input  logic [   MEM_ID_W-1:0] m_axi_rid,
@@ -88,6 +100,7 @@ module bss_mem_master
 
   typedef struct packed {
     logic [MEM_ID_W-1:0]    id;
+    hint_t                  user;
     logic [ADDR_W-1:0]      addr;
     logic [AXI_LEN_W-1:0]   len;
     logic [AXI_SIZE_W-1:0]  size;
@@ -95,7 +108,7 @@ module bss_mem_master
     logic                   lock;
     logic [AXI_CACHE_W-1:0] cache;
     logic [AXI_PROT_W-1:0]  prot;
-  } read_request_t;
+  } memory_read_t;
 
   // Set on the first edge after reset. BREADY and the R path are held low
   // until then.
@@ -268,9 +281,10 @@ module bss_mem_master
   end
 
   // The grant is registered, and so is each gate's ready, which is the skid's
-  // next room ANDed with the next grant. A gate then sees a flop as it did with
-  // one port, and the select's fanout stays off its issue path. A port that
-  // becomes valid while the grant names an idle port loses one cycle.
+  // and the read table's next room ANDed with the next grant. A gate then sees
+  // a flop as it did with one port, and the select's fanout stays off its
+  // issue path. A port that becomes valid while the grant names an idle port
+  // loses one cycle.
   logic [PORT_W-1:0] read_grant_q;
   logic [NUM_PORTS-1:0] read_ready_q;
   logic [PORT_W-1:0] read_other;
@@ -279,8 +293,12 @@ module bss_mem_master
   logic skid_room_next;
   logic read_taken;
   logic grant_waiting;
-  read_request_t read_in;
-  read_request_t read_out;
+  memory_read_t read_in;
+  memory_read_t read_out;
+  logic table_free_next;
+  hint_t grant_hint;
+  logic hint_placed;
+  logic [HINT_SLOT_W-1:0] slot_free_index;
 
   assign mm_rgt_ar_ready = read_ready_q;
   assign read_other = ~read_grant_q;
@@ -308,12 +326,14 @@ module bss_mem_master
       read_ready_q <= NUM_PORTS'(1);
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        read_ready_q[p] <= skid_room_next && (grant_next == PORT_W'($unsigned(p)));
+        read_ready_q[p] <= skid_room_next && table_free_next
+            && (grant_next == PORT_W'($unsigned(p)));
       end
     end
   end
 
   assign read_in.id = {read_grant_q, rgt_mm_ar_id[read_grant_q]};
+  assign read_in.user = hint_placed ? grant_hint : '0;
   assign read_in.addr = rgt_mm_ar_addr[read_grant_q];
   assign read_in.len = rgt_mm_ar_len[read_grant_q];
   assign read_in.size = rgt_mm_ar_size[read_grant_q];
@@ -323,7 +343,7 @@ module bss_mem_master
   assign read_in.prot = rgt_mm_ar_prot[read_grant_q];
 
   bss_skid #(
-      .WIDTH($bits(read_request_t))
+      .WIDTH($bits(memory_read_t))
   ) u_read_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -343,6 +363,125 @@ module bss_mem_master
   assign m_axi_arlock = read_out.lock;
   assign m_axi_arcache = read_out.cache;
   assign m_axi_arprot = read_out.prot;
+  assign m_axi_aruser = read_out.user;
+
+  // READ TABLE
+  typedef struct packed {
+    logic                   hinted;
+    logic [HINT_SLOT_W-1:0] slot;
+  } table_slot_t;
+
+  // Only the bound checker reads the entry numbers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) logic table_free_valid;
+  (* unused *) logic [READ_W-1:0] table_free_index;
+  (* unused *) logic [READ_W-1:0] table_ended_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic last_beat;
+  logic table_ended_valid;
+  table_slot_t table_slot_in;
+  table_slot_t table_slot_out;
+
+  assign last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  assign table_slot_in.hinted = hint_placed;
+  assign table_slot_in.slot = slot_free_index;
+
+  bss_read_table #(
+      .ENTRIES(NUM_READS),
+      .ID_W   (MEM_ID_W),
+      .DATA_W ($bits(table_slot_t))
+  ) u_read_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .free_valid (table_free_valid),
+      .free_index (table_free_index),
+      .free_next  (table_free_next),
+      .alloc_valid(read_taken),
+      .alloc_id   (read_in.id),
+      .alloc_data (table_slot_in),
+      .end_valid  (last_beat),
+      .end_id     (m_axi_rid),
+      .ended_valid(table_ended_valid),
+      .ended_index(table_ended_index),
+      .ended_data (table_slot_out)
+  );
+
+  // HINT SLOTS
+  logic [NUM_HINT_SLOTS-1:0] slot_busy_q;
+  logic [NUM_HINT_SLOTS-1:0] slot_mark_q;
+  line_range_t [NUM_HINT_SLOTS-1:0] slot_range_q;
+  logic [NUM_HINT_SLOTS-1:0][PARTITION_W-1:0] slot_partition_q;
+  logic [NUM_HINT_SLOTS-1:0] slot_take;
+  logic [NUM_HINT_SLOTS-1:0] slot_release;
+  logic [NUM_HINT_SLOTS-1:0] slot_busy_next;
+  logic [NUM_HINT_SLOTS-1:0] slot_mark_next;
+  logic slot_found;
+  logic [NUM_HINT_SLOTS-1:0] slot_free_one_hot;
+  line_range_t grant_range;
+  logic hint_wanted;
+  logic drain_q;
+
+  assign grant_hint = rgt_mm_ar_hint[read_grant_q];
+  assign grant_range = rgt_mm_ar_range[read_grant_q];
+  assign hint_wanted = read_taken && grant_hint.valid;
+  assign hint_placed = hint_wanted && slot_found;
+
+  // Taken from the busy flops, so a slot freed by a last beat is offered
+  // from the next cycle and never in the cycle of the beat.
+  bss_find_first #(
+      .WIDTH(NUM_HINT_SLOTS)
+  ) u_free_slot (
+      .in_vector(~slot_busy_q),
+      .found    (slot_found),
+      .index    (slot_free_index),
+      .one_hot  (slot_free_one_hot)
+  );
+
+  assign slot_take = hint_placed ? slot_free_one_hot : '0;
+  assign slot_release = (table_ended_valid && table_slot_out.hinted)
+      ? (NUM_HINT_SLOTS'(1'b1) << table_slot_out.slot) : '0;
+  assign slot_busy_next = (slot_busy_q & ~slot_release) | slot_take;
+
+  // Marks are set on the slots held at the end of the commit's pulse cycle,
+  // the slot taken in that cycle included.
+  always_comb begin
+    for (int k = 0; k < NUM_HINT_SLOTS; k++) begin
+      logic [PARTITION_W-1:0] partition;
+      partition = slot_take[k] ? grant_hint.partition : slot_partition_q[k];
+      slot_mark_next[k] = slot_busy_next[k]
+          && (slot_mark_q[k] || (rcf_mm_commit && rcf_mm_shrink[partition]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+      slot_mark_q <= '0;
+      drain_q <= 1'b0;
+    end else begin
+      slot_busy_q <= slot_busy_next;
+      slot_mark_q <= slot_mark_next;
+      drain_q <= slot_mark_next != '0;
+    end
+  end
+
+  for (genvar k = 0; k < NUM_HINT_SLOTS; k++) begin : g_slot_fields
+    always_ff @(posedge clk) begin
+      if (slot_take[k]) begin
+        slot_range_q[k] <= grant_range;
+        slot_partition_q[k] <= grant_hint.partition;
+      end
+    end
+  end
+
+  assign mm_hgd_slot_busy = slot_busy_q;
+  assign mm_hgd_slot_range = slot_range_q;
+  assign mm_rgs_hint_drain = drain_q;
+
+  // HINT EVENTS
+  assign mm_rgs_read_hint.valid = hint_placed;
+  assign mm_rgs_read_hint.partition = hint_placed ? grant_hint.partition : '0;
+  assign mm_rgs_hint_dropped = hint_wanted && !slot_found;
 
   // READ DATA BY PORT
   logic [PORT_W-1:0] read_port;
