@@ -51,5 +51,20 @@ bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .write_done          (write_done),
     .write_index         (write_q.pick.tag),
     .occupancy           (occupancy),
-    .outstanding_count   (outstanding_count)
+    .outstanding_count   (outstanding_count),
+    .rgt_mm_ar_hint      (rgt_mm_ar_hint),
+    .rgt_mm_ar_range     (rgt_mm_ar_range),
+    .m_axi_aruser        (m_axi_aruser),
+    .mm_hgd_slot_busy    (mm_hgd_slot_busy),
+    .mm_hgd_slot_range   (mm_hgd_slot_range),
+    .rcf_mm_commit       (rcf_mm_commit),
+    .rcf_mm_shrink       (rcf_mm_shrink),
+    .mm_rgs_read_hint    (mm_rgs_read_hint),
+    .mm_rgs_hint_dropped (mm_rgs_hint_dropped),
+    .mm_rgs_hint_drain   (mm_rgs_hint_drain),
+    .table_free_valid    (table_free_valid),
+    .table_free_index    (table_free_index),
+    .table_ended_valid   (table_ended_valid),
+    .table_ended_index   (table_ended_index),
+    .slot_taken          (slot_free_index)
 );

@@ -53,7 +53,22 @@ module bss_mem_master_checker
     input logic                                         write_done,
     input logic [          INDEX_W-1:0]                 write_index,
     input logic [                  2:0]                 occupancy,
-    input logic [MEM_OUTSTANDING_W-1:0]                 outstanding_count
+    input logic [MEM_OUTSTANDING_W-1:0]                 outstanding_count,
+    input hint_t       [NUM_PORTS-1:0]                  rgt_mm_ar_hint,
+    input line_range_t [NUM_PORTS-1:0]                  rgt_mm_ar_range,
+    input logic        [ARUSER_MEM_W-1:0]               m_axi_aruser,
+    input logic        [NUM_HINT_SLOTS-1:0]             mm_hgd_slot_busy,
+    input line_range_t [NUM_HINT_SLOTS-1:0]             mm_hgd_slot_range,
+    input logic                                         rcf_mm_commit,
+    input logic        [NUM_PARTITIONS-1:0]             rcf_mm_shrink,
+    input part_event_t                                  mm_rgs_read_hint,
+    input logic                                         mm_rgs_hint_dropped,
+    input logic                                         mm_rgs_hint_drain,
+    input logic                                         table_free_valid,
+    input logic        [READ_W-1:0]                     table_free_index,
+    input logic                                         table_ended_valid,
+    input logic        [READ_W-1:0]                     table_ended_index,
+    input logic        [HINT_SLOT_W-1:0]                slot_taken
 );
 
   localparam int PointerWidth = $clog2(MEM_OUTSTANDING);
@@ -69,7 +84,7 @@ module bss_mem_master_checker
   logic ar_stalled_q;
   logic [ADDR_W+AXI_CACHE_W+AXI_PROT_W-1:0] aw_payload_q;
   logic [DATA_W+STRB_W-1:0] w_payload_q;
-  logic [ADDR_W+MEM_ID_W+AXI_LEN_W-1:0] ar_payload_q;
+  logic [ADDR_W+MEM_ID_W+AXI_LEN_W+ARUSER_MEM_W-1:0] ar_payload_q;
   logic b_taken;
 
   assign b_taken = m_axi_bvalid && m_axi_bready;
@@ -93,7 +108,7 @@ module bss_mem_master_checker
     ar_stalled_q <= m_axi_arvalid && !m_axi_arready;
     aw_payload_q <= {m_axi_awaddr, m_axi_awcache, m_axi_awprot};
     w_payload_q  <= {m_axi_wdata, m_axi_wstrb};
-    ar_payload_q <= {m_axi_araddr, m_axi_arid, m_axi_arlen};
+    ar_payload_q <= {m_axi_araddr, m_axi_arid, m_axi_arlen, m_axi_aruser};
   end
 
   // WRITES IN ORDER
@@ -186,7 +201,7 @@ module bss_mem_master_checker
   ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       armed_q && ar_stalled_q |-> m_axi_arvalid
-      && {m_axi_araddr, m_axi_arid, m_axi_arlen} == ar_payload_q)
+      && {m_axi_araddr, m_axi_arid, m_axi_arlen, m_axi_aruser} == ar_payload_q)
   else $error("AR changed while stalled");
 
   // READS IN ORDER WITH THE PORT ON TOP
@@ -194,7 +209,7 @@ module bss_mem_master_checker
   // be the oldest of them, with its port above ARID.
   localparam int ReadDepth = 4;
   localparam int ReadPointerWidth = $clog2(ReadDepth);
-  localparam int ReadW = ADDR_W + MEM_ID_W + AXI_LEN_W;
+  localparam int ReadW = ADDR_W + MEM_ID_W + AXI_LEN_W + ARUSER_MEM_W;
 
   logic [NUM_PORTS-1:0] read_taken;
   logic ar_taken;
@@ -204,6 +219,18 @@ module bss_mem_master_checker
   logic [ReadPointerWidth:0] read_count_q;
   logic [ReadW-1:0] read_taken_payload;
   logic [NUM_PORTS-1:0] read_owed_q;  // the other port was passed over once
+  logic read_granted;
+  hint_t grant_hint;
+  line_range_t grant_range;
+  logic [NUM_HINT_SLOTS-1:0] shadow_busy_q;
+  logic hint_expected;
+  logic hint_dropped_expected;
+
+  assign read_granted = (rgt_mm_ar_valid & mm_rgt_ar_ready) != '0;
+  assign grant_hint = rgt_mm_ar_hint[read_grant];
+  assign grant_range = rgt_mm_ar_range[read_grant];
+  assign hint_expected = read_granted && grant_hint.valid && shadow_busy_q != '1;
+  assign hint_dropped_expected = read_granted && grant_hint.valid && shadow_busy_q == '1;
   logic [PORT_W-1:0] r_port;
 
   assign read_taken = rgt_mm_ar_valid & mm_rgt_ar_ready;
@@ -214,7 +241,11 @@ module bss_mem_master_checker
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (read_taken[p]) begin
         read_taken_payload = {
-          rgt_mm_ar_addr[p], PORT_W'($unsigned(p)), rgt_mm_ar_id[p], rgt_mm_ar_len[p]
+          rgt_mm_ar_addr[p],
+          PORT_W'($unsigned(p)),
+          rgt_mm_ar_id[p],
+          rgt_mm_ar_len[p],
+          hint_expected ? rgt_mm_ar_hint[p] : '0
         };
       end
     end
@@ -260,12 +291,13 @@ module bss_mem_master_checker
   // The registered readies repeat the skid's room rule, so they must match it.
   read_ready_is_skid_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mm_rgt_ar_ready == (skid_in_ready ? NUM_PORTS'(1) << read_grant : '0))
+      mm_rgt_ar_ready == (skid_in_ready && table_free_valid ? NUM_PORTS'(1) << read_grant : '0))
   else
     $error(
-        "read readies %b with skid room %b and grant %0d",
+        "read readies %b with skid room %b, table room %b and grant %0d",
         mm_rgt_ar_ready,
         skid_in_ready,
+        table_free_valid,
         read_grant
     );
 
@@ -281,9 +313,126 @@ module bss_mem_master_checker
 
   ar_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_taken |-> read_count_q != '0 && {m_axi_araddr, m_axi_arid, m_axi_arlen}
+      ar_taken |-> read_count_q != '0 && {m_axi_araddr, m_axi_arid, m_axi_arlen, m_axi_aruser}
       == read_expected_q[read_read_q])
   else $error("memory AR id %h addr %h is not the oldest read taken", m_axi_arid, m_axi_araddr);
+
+  // READ TABLE
+  logic [READ_W:0] held_count_q;
+  logic last_beat;
+
+  assign last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= '0;
+    end else begin
+      held_count_q <= held_count_q + (READ_W + 1)'(read_granted)
+          - (READ_W + 1)'(table_ended_valid);
+    end
+  end
+
+  read_grant_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_granted || table_free_valid)
+  else $error("read left its gate with no read-table entry free");
+
+  read_table_within_size :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= (READ_W + 1)'(NUM_READS))
+  else $error("%0d reads held", held_count_q);
+
+  read_end_only_by_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_ended_valid || last_beat)
+  else $error("read ended without a last R beat");
+
+  // HINT SLOTS
+  // The shadow keeps each held read's slot by table entry, and each slot's
+  // range, partition and mark, from the grants and the ended entries.
+  logic [NUM_READS-1:0] entry_hinted_q;
+  logic [NUM_READS-1:0][HINT_SLOT_W-1:0] entry_slot_q;
+  logic [NUM_HINT_SLOTS-1:0][PARTITION_W-1:0] shadow_partition_q;
+  line_range_t [NUM_HINT_SLOTS-1:0] shadow_range_q;
+  logic [NUM_HINT_SLOTS-1:0] shadow_mark_q;
+  logic [NUM_HINT_SLOTS-1:0] shadow_busy_next;
+  logic [NUM_HINT_SLOTS-1:0] shadow_mark_next;
+  logic [NUM_HINT_SLOTS-1:0] shadow_range_mismatch;
+
+  always_comb begin
+    shadow_busy_next = shadow_busy_q;
+    if (table_ended_valid && entry_hinted_q[table_ended_index]) begin
+      shadow_busy_next[entry_slot_q[table_ended_index]] = 1'b0;
+    end
+    if (hint_expected) begin
+      shadow_busy_next[slot_taken] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_HINT_SLOTS; k++) begin
+      logic [PARTITION_W-1:0] partition;
+      partition = hint_expected && HINT_SLOT_W'(k) == slot_taken
+          ? grant_hint.partition : shadow_partition_q[k];
+      shadow_mark_next[k] = shadow_busy_next[k]
+          && (shadow_mark_q[k] || rcf_mm_commit && rcf_mm_shrink[partition]);
+      shadow_range_mismatch[k] = shadow_busy_q[k] && mm_hgd_slot_range[k] != shadow_range_q[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_busy_q <= '0;
+      shadow_mark_q <= '0;
+    end else begin
+      shadow_busy_q <= shadow_busy_next;
+      shadow_mark_q <= shadow_mark_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_granted) begin
+      entry_hinted_q[table_free_index] <= hint_expected;
+      entry_slot_q[table_free_index] <= slot_taken;
+    end
+    if (hint_expected) begin
+      shadow_partition_q[slot_taken] <= grant_hint.partition;
+      shadow_range_q[slot_taken] <= grant_range;
+    end
+  end
+
+  slot_never_held_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hint_expected || !shadow_busy_q[slot_taken])
+  else $error("hint slot %0d taken while held", slot_taken);
+
+  slot_busy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_hgd_slot_busy == shadow_busy_q)
+  else $error("slot busy %h, expected %h", mm_hgd_slot_busy, shadow_busy_q);
+
+  slot_range_held :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_range_mismatch == '0)
+  else $error("ranges of slots %h differ from their reads", shadow_range_mismatch);
+
+  aruser_only_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !m_axi_arvalid || m_axi_aruser[ARUSER_MEM_W-1] || m_axi_aruser == '0)
+  else $error("ARUSER %h without its hint bit", m_axi_aruser);
+
+  hint_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_rgs_read_hint.valid == hint_expected
+      && (!hint_expected || mm_rgs_read_hint.partition == grant_hint.partition)
+      && mm_rgs_hint_dropped == hint_dropped_expected)
+  else
+    $error(
+        "hint events %b %b, expected %b %b",
+        mm_rgs_read_hint.valid,
+        mm_rgs_hint_dropped,
+        hint_expected,
+        hint_dropped_expected
+    );
+
+  drain_is_or_of_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_rgs_hint_drain == (shadow_mark_q != '0))
+  else $error("HINT_DRAIN %b with marks %h", mm_rgs_hint_drain, shadow_mark_q);
 
   // READ DATA
   assign r_port = m_axi_rid[MEM_ID_W-1-:PORT_W];
