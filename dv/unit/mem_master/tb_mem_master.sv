@@ -226,8 +226,9 @@ module tb_mem_master;
   int drain_falls;
   int reordered_ends;  // a last beat ended a read younger than another ID's
   int same_id_ends;  // a last beat ended a read with another of its ID still held
+  int first_cycle_reads;  // reads taken in the first cycle after the second reset
 
-  // Phase 0: both ports often valid, memory AR and R ready at random.
+  // Phase 0: both ports now and then valid, memory AR and R ready at random.
   // Phase 1: port 0 alone, memory always ready, which must sustain one read a cycle.
   // Phase 2: both ports always valid, memory always ready, which must alternate.
   // Phase 3: port 1 holds RREADY low for long stretches.
@@ -238,7 +239,9 @@ module tb_mem_master;
     case (phase)
       1: return p == 0;
       2: return 1;
-      default: return $urandom_range(99) < 60;
+      4: return $urandom_range(99) < 60;
+      5: return $urandom_range(99) < 40;
+      default: return $urandom_range(99) < 10;
     endcase
   endfunction
 
@@ -334,6 +337,28 @@ module tb_mem_master;
           ));
   endfunction
 
+  // A new read on port p from the next cycle
+  task automatic offer_read(input int p);
+    hint_t hint;
+    line_range_t range;
+    hint = hint_t'(ARUSER_MEM_W'({$urandom, $urandom}));
+    hint.valid = $urandom_range(99) < (phase == 5 ? 90 : 40);
+    hint.partition = PARTITION_W'($urandom_range(7));
+    range = line_range_t'(RangeW'({$urandom, $urandom}));
+    ar_valid[p] <= 1'b1;
+    ar_id[p] <= phase == 6 ? AXI_ID_W'(8'h5a) : AXI_ID_W'($urandom);
+    ar_addr[p] <= ADDR_W'({$urandom, $urandom});
+    ar_len[p] <= (phase == 1 || phase == 2 || phase == 4 || phase == 5) ? '0
+        : AXI_LEN_W'($urandom_range(3));
+    ar_size[p] <= AXI_SIZE_W'($urandom);
+    ar_burst[p] <= AXI_BURST_W'($urandom);
+    ar_lock[p] <= 1'($urandom);
+    ar_cache[p] <= AXI_CACHE_W'($urandom);
+    ar_prot[p] <= AXI_PROT_W'($urandom);
+    ar_hint[p] <= hint.valid ? hint : hint_t'('0);
+    ar_range[p] <= range;
+  endtask
+
   initial begin
     cycle = 0;
     reset_model();
@@ -345,6 +370,11 @@ module tb_mem_master;
     shrink = '0;
     ar_hint = '0;
     ar_range = '0;
+  end
+
+  // A read is offered as the second reset ends, to be taken in its first cycle.
+  always @(posedge rst_n) begin
+    if (cycle > ResetCycle) offer_read(0);
   end
 
   // MAIN LOOP
@@ -382,6 +412,10 @@ module tb_mem_master;
             "read taken with %0d reads held", held_before));
       if (ar_valid == '1) both_valid_cycles++;
       if (held_before == NUM_READS && ar_valid != '0) full_waits++;
+      if (active_cycles == 1 && cycle > ResetCycle) begin
+        check(taken == 2'b01, "read offered through reset not taken in the first cycle after it");
+        first_cycle_reads++;
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (taken[p]) begin
           held_read_t read;
@@ -535,24 +569,7 @@ module tb_mem_master;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!ar_valid[p] || taken[p]) begin
           if (active_cycles > InitCycles && port_offers(p)) begin
-            hint_t hint;
-            line_range_t range;
-            hint = hint_t'(ARUSER_MEM_W'({$urandom, $urandom}));
-            hint.valid = $urandom_range(99) < (phase == 5 ? 90 : 40);
-            hint.partition = PARTITION_W'($urandom_range(7));
-            range = line_range_t'(RangeW'({$urandom, $urandom}));
-            ar_valid[p] <= 1'b1;
-            ar_id[p] <= phase == 6 ? AXI_ID_W'(8'h5a) : AXI_ID_W'($urandom);
-            ar_addr[p] <= ADDR_W'({$urandom, $urandom});
-            ar_len[p] <= (phase == 1 || phase == 2 || phase == 4) ? '0
-                : AXI_LEN_W'($urandom_range(3));
-            ar_size[p] <= AXI_SIZE_W'($urandom);
-            ar_burst[p] <= AXI_BURST_W'($urandom);
-            ar_lock[p] <= 1'($urandom);
-            ar_cache[p] <= AXI_CACHE_W'($urandom);
-            ar_prot[p] <= AXI_PROT_W'($urandom);
-            ar_hint[p] <= hint.valid ? hint : hint_t'('0);
-            ar_range[p] <= range;
+            offer_read(p);
           end else begin
             ar_valid[p] <= 1'b0;
           end
@@ -580,7 +597,8 @@ module tb_mem_master;
         bit silent;
         silent = phase == 4 && phase_cycle < FillSilentCycles;
         if (current_read < 0 && !silent) current_read = pick_memory_read();
-        if (current_read >= 0 && !silent && $urandom_range(99) < 85) begin
+        if (current_read >= 0 && !silent
+            && (phase == 1 || phase == 2 || phase == 5 || $urandom_range(99) < 85)) begin
           logic [DATA_W-1:0] data;
           logic [AXI_RESP_W-1:0] resp;
           logic last;
@@ -601,7 +619,7 @@ module tb_mem_master;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (phase == 3 && p == 1) s_axi_rready[p] <= ((cycle / 50) % 2 == 0);
-        else if (phase == 1 || phase == 2 || phase == 4) s_axi_rready[p] <= 1'b1;
+        else if (phase == 1 || phase == 2 || phase == 4 || phase == 5) s_axi_rready[p] <= 1'b1;
         else s_axi_rready[p] <= ($urandom_range(99) < 75);
       end
     end
@@ -620,6 +638,7 @@ module tb_mem_master;
     check(hints_placed > 500 && hints_dropped > 50 && slot_reuses > 5,
           "hint slots were seldom taken, exhausted or reused at once");
     check(marked_reads > 20 && drain_falls > 5, "marks were seldom set or drained");
+    check(first_cycle_reads == 1, "no read offered in the first cycle after the second reset");
     check(reordered_ends > 500 && same_id_ends > 500,
           "reads seldom ended out of order across IDs or behind their own ID");
     $display("reads taken %0d and %0d, R beats %0d and %0d, %0d blocked", reads_taken[0],
