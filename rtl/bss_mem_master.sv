@@ -375,42 +375,53 @@ module bss_mem_master
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *) logic table_free_valid;
   (* unused *) logic [READ_W-1:0] table_free_index;
+  (* unused *) logic table_ended_valid;
   (* unused *) logic [READ_W-1:0] table_ended_index;
   /* verilator lint_on UNUSEDSIGNAL */
   logic last_beat;
-  logic table_ended_valid;
+  logic table_alloc_head;
+  logic table_promote_valid;
   table_slot_t table_slot_in;
-  table_slot_t table_slot_out;
+  table_slot_t table_promote_slot;
 
   assign last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
   assign table_slot_in.hinted = hint_placed;
   assign table_slot_in.slot = slot_free_index;
 
+  // The slots find their own ended read, so the table's copy is not read.
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_read_table #(
       .ENTRIES(NUM_READS),
       .ID_W   (MEM_ID_W),
       .DATA_W ($bits(table_slot_t))
   ) u_read_table (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .free_valid (table_free_valid),
-      .free_index (table_free_index),
-      .free_next  (table_free_next),
-      .alloc_valid(read_taken),
-      .alloc_id   (read_in.id),
-      .alloc_data (table_slot_in),
-      .end_valid  (last_beat),
-      .end_id     (m_axi_rid),
-      .ended_valid(table_ended_valid),
-      .ended_index(table_ended_index),
-      .ended_data (table_slot_out)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .free_valid   (table_free_valid),
+      .free_index   (table_free_index),
+      .free_next    (table_free_next),
+      .alloc_valid  (read_taken),
+      .alloc_id     (read_in.id),
+      .alloc_data   (table_slot_in),
+      .alloc_head   (table_alloc_head),
+      .end_valid    (last_beat),
+      .end_id       (m_axi_rid),
+      .ended_valid  (table_ended_valid),
+      .ended_index  (table_ended_index),
+      .ended_data   (),
+      .promote_valid(table_promote_valid),
+      .promote_data (table_promote_slot)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // HINT SLOTS
   logic [NUM_HINT_SLOTS-1:0] slot_busy_q;
   logic [NUM_HINT_SLOTS-1:0] slot_mark_q;
   line_range_t [NUM_HINT_SLOTS-1:0] slot_range_q;
   logic [NUM_HINT_SLOTS-1:0][PARTITION_W-1:0] slot_partition_q;
+  logic [NUM_HINT_SLOTS-1:0][MEM_ID_W-1:0] slot_id_q;
+  logic [NUM_HINT_SLOTS-1:0] slot_head_q;  // as the table's head flag of the slot's read
+  logic [NUM_HINT_SLOTS-1:0] slot_head;
   logic [NUM_HINT_SLOTS-1:0] slot_take;
   logic [NUM_HINT_SLOTS-1:0] slot_release;
   logic [NUM_HINT_SLOTS-1:0] slot_busy_next;
@@ -438,30 +449,48 @@ module bss_mem_master
   );
 
   assign slot_take = hint_placed ? slot_free_one_hot : '0;
-  assign slot_release = (table_ended_valid && table_slot_out.hinted)
-      ? (NUM_HINT_SLOTS'(1'b1) << table_slot_out.slot) : '0;
+
+  // SLOT RELEASE
+  // Each slot keeps its read's memory ID and a copy of the table's head flag,
+  // and compares the RID itself. The table's ended entry comes through a
+  // 128-way select and would miss the clock on the way to the marks.
+  for (genvar k = 0; k < NUM_HINT_SLOTS; k++) begin : g_slot_release
+    assign slot_head[k] = slot_head_q[k] || (table_promote_valid && table_promote_slot.hinted
+        && table_promote_slot.slot == HINT_SLOT_W'(k));
+    assign slot_release[k] = last_beat && slot_busy_q[k] && slot_head[k]
+        && (slot_id_q[k] == m_axi_rid);
+  end
+
   assign slot_busy_next = (slot_busy_q & ~slot_release) | slot_take;
 
+  // MARKS
   // Marks are set on the slots held at the end of the commit's pulse cycle,
-  // the slot taken in that cycle included.
+  // the slot taken in that cycle included. The taken slot's mark is formed
+  // apart from the held ones, which keeps the grant off the drain OR.
+  logic [NUM_HINT_SLOTS-1:0] held_mark_next;
+  logic take_marked;
+
   always_comb begin
     for (int k = 0; k < NUM_HINT_SLOTS; k++) begin
-      logic [PARTITION_W-1:0] partition;
-      partition = slot_take[k] ? grant_hint.partition : slot_partition_q[k];
-      slot_mark_next[k] = slot_busy_next[k]
-          && (slot_mark_q[k] || (rcf_mm_commit && rcf_mm_shrink[partition]));
+      held_mark_next[k] = slot_busy_q[k] && !slot_release[k]
+          && (slot_mark_q[k] || (rcf_mm_commit && rcf_mm_shrink[slot_partition_q[k]]));
     end
   end
+
+  assign take_marked = rcf_mm_commit && rcf_mm_shrink[grant_hint.partition];
+  assign slot_mark_next = held_mark_next | (take_marked ? slot_take : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q <= '0;
       slot_mark_q <= '0;
+      slot_head_q <= '0;
       drain_q <= 1'b0;
     end else begin
       slot_busy_q <= slot_busy_next;
       slot_mark_q <= slot_mark_next;
-      drain_q <= slot_mark_next != '0;
+      slot_head_q <= (slot_head & ~slot_take) | (table_alloc_head ? slot_take : '0);
+      drain_q <= (held_mark_next != '0) || (hint_placed && take_marked);
     end
   end
 
@@ -470,6 +499,7 @@ module bss_mem_master
       if (slot_take[k]) begin
         slot_range_q[k] <= grant_range;
         slot_partition_q[k] <= grant_hint.partition;
+        slot_id_q[k] <= read_in.id;
       end
     end
   end

@@ -9,39 +9,57 @@ module bss_read_table #(
     input logic rst_n,
 
     // ALLOCATE
-    output logic              free_valid,  // registered, an entry is free in this cycle
-    output logic [IndexW-1:0] free_index,  // registered
+    output logic              free_valid,  // an entry is free in this cycle, from flops
+    output logic [IndexW-1:0] free_index,  // from flops
     output logic              free_next,   // an entry will be free in the next cycle
     input  logic              alloc_valid,
     input  logic [  ID_W-1:0] alloc_id,
     input  logic [DATA_W-1:0] alloc_data,
+    output logic              alloc_head,  // the new read is the oldest held of its ID
 
     // END BY THE LAST BEAT
     input  logic              end_valid,
     input  logic [  ID_W-1:0] end_id,
     output logic              ended_valid,
     output logic [IndexW-1:0] ended_index,
-    output logic [DATA_W-1:0] ended_data
+    output logic [DATA_W-1:0] ended_data,
+
+    // HEAD PASSED ON BY THE PREVIOUS CYCLE'S END
+    output logic              promote_valid,  // from flops
+    output logic [DATA_W-1:0] promote_data
 );
 
   logic [ENTRIES-1:0] valid_q;
-  logic [ENTRIES-1:0] head_q;  // oldest outstanding read of its ID
-  logic [ENTRIES-1:0] tail_q;  // youngest outstanding read of its ID
+  logic [ENTRIES-1:0] head_q;  // oldest held read of its ID, but for a pending promotion
+  logic [ENTRIES-1:0] tail_q;  // youngest held read of its ID
   logic [ENTRIES-1:0][ID_W-1:0] id_q;
   logic [ENTRIES-1:0][IndexW-1:0] next_q;  // next younger read of the ID while not tail
   logic [ENTRIES-1:0][DATA_W-1:0] data_q;
+  logic promote_valid_q;
+  logic [IndexW-1:0] promote_index_q;
+
+  // PENDING PROMOTION
+  // The successor of an ended head becomes head one cycle late, which keeps
+  // the next-pointer decode off the RID path. Until then it is merged in here,
+  // so a last beat in the next cycle still finds it.
+  logic [ENTRIES-1:0] promote_one_hot;
+  logic [ENTRIES-1:0] head;
+
+  assign promote_one_hot = promote_valid_q ? (ENTRIES'(1) << promote_index_q) : '0;
+  assign head = head_q | promote_one_hot;
+  assign promote_valid = promote_valid_q;
+  assign promote_data = data_q[promote_index_q];
 
   // ID COMPARES
   logic [ENTRIES-1:0] head_match;
   logic [ENTRIES-1:0] tail_match;
   logic [ENTRIES-1:0] alloc_one_hot;
   logic alloc_take;
-  logic alloc_is_head;
   logic [IndexW-1:0] ended_next;
   logic ended_has_next;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_match
-    assign head_match[e] = end_valid && valid_q[e] && head_q[e] && (id_q[e] == end_id);
+    assign head_match[e] = end_valid && valid_q[e] && head[e] && (id_q[e] == end_id);
     assign tail_match[e] = valid_q[e] && tail_q[e] && (id_q[e] == alloc_id);
   end
 
@@ -50,7 +68,7 @@ module bss_read_table #(
 
   // The new read is the head of its ID when no other read of the ID stays
   // held, which includes a tail that its last beat ends in this cycle.
-  assign alloc_is_head = (tail_match & ~head_match) == '0;
+  assign alloc_head = (tail_match & ~head_match) == '0;
 
   // ENDED ENTRY
   always_comb begin
@@ -74,11 +92,9 @@ module bss_read_table #(
   logic [ENTRIES-1:0] valid_next;
   logic [ENTRIES-1:0] head_next;
   logic [ENTRIES-1:0] tail_next;
-  logic [ENTRIES-1:0] promote;
 
-  assign promote = ended_has_next ? (ENTRIES'(1) << ended_next) : '0;
   assign valid_next = (valid_q & ~head_match) | alloc_one_hot;
-  assign head_next = (head_q & ~head_match) | promote | (alloc_is_head ? alloc_one_hot : '0);
+  assign head_next = (head & ~head_match) | (alloc_head ? alloc_one_hot : '0);
   assign tail_next = alloc_take ? ((tail_q & ~tail_match) | alloc_one_hot) : tail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,10 +102,14 @@ module bss_read_table #(
       valid_q <= '0;
       head_q  <= '0;
       tail_q  <= '0;
+      promote_valid_q <= 1'b0;
+      promote_index_q <= '0;
     end else begin
       valid_q <= valid_next;
       head_q  <= head_next;
       tail_q  <= tail_next;
+      promote_valid_q <= ended_has_next;
+      promote_index_q <= ended_next;
     end
   end
 
@@ -109,32 +129,20 @@ module bss_read_table #(
     end
   end
 
-  // FREE ENTRY FOR THE NEXT CYCLE
-  logic found_next;
-  logic [IndexW-1:0] index_next;
-
+  // FREE ENTRY
+  // The index comes from the valid flops, and the room for the next cycle is
+  // a plain reduction, so no priority encode follows the RID compare.
   /* verilator lint_off PINCONNECTEMPTY */
   bss_find_first #(
       .WIDTH(ENTRIES)
   ) u_free (
-      .in_vector(~valid_next),
-      .found    (found_next),
-      .index    (index_next),
+      .in_vector(~valid_q),
+      .found    (free_valid),
+      .index    (free_index),
       .one_hot  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign free_next = found_next;
-
-  // The table is empty after reset, so entry 0 is free in the first cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_valid <= 1'b1;
-      free_index <= '0;
-    end else begin
-      free_valid <= found_next;
-      free_index <= index_next;
-    end
-  end
+  assign free_next = valid_next != '1;
 
 endmodule
