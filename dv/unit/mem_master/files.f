@@ -8,7 +8,7 @@ rtl/checkers/bss_fifo_checker.sv
 rtl/checkers/bss_fifo_bind.sv
 rtl/checkers/bss_skid_checker.sv
 rtl/checkers/bss_skid_bind.sv
-rtl/checkers/bss_read_table_checker.sv
-rtl/checkers/bss_read_table_bind.sv
+rtl/checkers/bss_read_table_formal_checker.sv
+rtl/checkers/bss_read_table_formal_bind.sv
 rtl/checkers/bss_mem_master_checker.sv
 rtl/checkers/bss_mem_master_bind.sv

@@ -1,9 +1,9 @@
-// Binds the read table checker into every bss_read_table.
-bind bss_read_table bss_read_table_checker #(
+// Binds the formal read table checker into every bss_read_table.
+bind bss_read_table bss_read_table_formal_checker #(
     .ENTRIES    (ENTRIES),
     .ID_W       (ID_W),
     .ASSUME_ENDS(1'b0)
-) u_bss_read_table_checker (
+) u_bss_read_table_formal_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .free_valid (free_valid),

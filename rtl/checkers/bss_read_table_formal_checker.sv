@@ -1,5 +1,5 @@
 // Order per ID of bss_read_table against an age matrix, for simulation and the proof.
-module bss_read_table_checker #(
+module bss_read_table_formal_checker #(
     parameter int ENTRIES = 128,
     parameter int ID_W = 9,
     parameter bit ASSUME_ENDS = 1'b0,  // the proof assumes last beats only for held IDs
