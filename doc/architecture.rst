@@ -42,7 +42,7 @@ Ingress                         ``bss_ingress`` (one per port), ``bss_ingress_ar
 Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_scope_match``, ``bss_window_match``, ``bss_tag_index``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``, ``bss_scope_errors``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
-Memory fallback master          ``bss_mem_master``
+Memory fallback master          ``bss_mem_master``, ``bss_read_table``
 Reconfiguration manager         ``bss_reconfig``
 Registers and events            ``bss_regs``, ``bss_event_log``
 Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw``, ``bss_ram_1r1w``, ``bss_reset_sync``, ``bss_fifo``, ``bss_skid``, ``bss_rr_arbiter``, ``bss_find_first``, ``bss_top``
@@ -172,6 +172,20 @@ Reads
 
 Each port has its own read gate with a queue of four ARs. In the cycle after an AR handshake the gate captures a wait vector from the pending tracker entries, the C1 line and both holding registers. A held line has no tracker index yet, so each queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to its take index (set directly for an AR captured in that cycle). A round-robin arbiter in the memory master passes the two gates' reads to the memory port, one per cycle, with the port as the top bit of the 9-bit ARID. R beats pass through unbuffered to the port that the RID names, so a port that holds RREADY low also stalls the other port's read data. Both ports face PCIe bridges, which sink completions without limit, so we accept that rather than spend about 1 KB per port on an R buffer.
 
+The memory master keeps every read that has left its gate in ``bss_read_table`` until the read's last R beat. The table has 128 entries in flops. Each entry holds the read's 9-bit memory ID, a head flag for the oldest held read of that ID, a tail flag for the youngest, and a pointer to the next read of the ID. The reads of one ID thus form a list in the order they left their gates.
+
+- A new read is linked behind the tail of its ID. Its ID is compared with every tail entry, and the match, if any, takes the new entry as its next. Without a match the new read is its ID's head.
+- A last R beat ends the head entry whose ID equals the RID. The RID is compared with every head entry, and the one-hot match selects the entry and its next pointer.
+- A new read whose ID has one held read, ended by a last beat in the same cycle, becomes the head itself.
+
+Both compares are flat across the 128 entries, so nothing searches the table. The successor of an ended head gets its head flag one cycle late, because decoding the next pointer after the RID compare missed the clock. In that cycle the pending promotion is ORed into the head flags before the compare, so a last beat of the same ID in the very next cycle still finds it. The free entry is found from the valid flops, and the gate ready, which now also needs a free entry, is registered from a plain reduction of the next valid vector. With 128 reads held, a last beat in cycle r frees its entry and the next read can leave in r+1.
+
+Hinted reads also take one of 32 hint slots, which hold the read's line range, partition and shrink mark for the hint guard. The free slot is found from the busy flops in the grant cycle, so a slot freed by a last beat in cycle r is first offered in r+1, and a slot is never freed and taken in one cycle. Each slot also keeps its read's memory ID and a copy of the table's head flag for it, and compares the RID itself. The table's ended entry would have to pass a 128-way select and a decode before reaching the marks, which missed the clock by 186 ps. The hint, or zero when no slot was free, travels through the AR skid with the rest of the read and leaves on ``m_axi_aruser``.
+
+In the cycle of the commit pulse, every slot that is busy at the end of the cycle and whose partition has its shrink bit set is marked, including a slot taken in that cycle. A mark clears with its slot. HINT_DRAIN is registered from the OR of the next marks, so it is 1 from the cycle after the pulse until the cycle after the last marked read's last beat. The mark of the slot taken in the pulse cycle is ORed in after the reduction, which keeps the gate valid off the 32-input OR.
+
+Synthesized alone at the slow corner (``make synth TOPS=bss_mem_master``), the memory master meets 2,083 ps with 96 ps of slack. The worst path runs from the RID through the head compare to the head flags. The read table is about 9,000 cells of the unit's 36,000.
+
 RAMs
 ----
 
@@ -186,6 +200,7 @@ decision payload  128 x 21 (partition, way mask),    one ``fakeregfile_128x64`` 
 tag table         2 banks x 1,024 x 39 (entry and    eight ``fakeram7_128x64`` macros per bank behind ``bss_ram_1rw``
                   check bits)
 TCAM              2 banks x 64 rules                 flops
+read table        128 x 25 (ID, next, slot, flags)   flops in ``bss_read_table``
 ================= ================================== ==========================================================
 
 The tag-table macros come out of reset with unknown contents, so a sweep writes every word of both banks with the codeword of the all-zero entry (action MEMORY, with C0 and C1 set by the inversion) in 128 cycles before the AXI ports open. We use 128-word macros because the platform's only 39-bit RAM is 2,048 deep. One of those per bank would need a 1,024-cycle sweep, past the specification's limit of 300 cycles to INIT_DONE. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.
