@@ -220,17 +220,19 @@ module bss_mem_master_checker
   logic [ReadW-1:0] read_taken_payload;
   logic [NUM_PORTS-1:0] read_owed_q;  // the other port was passed over once
   logic read_granted;
-  hint_t grant_hint;
+  logic grant_hint_valid;
+  logic [PARTITION_W-1:0] grant_partition;
   line_range_t grant_range;
   logic [NUM_HINT_SLOTS-1:0] shadow_busy_q;
   logic hint_expected;
   logic hint_dropped_expected;
 
   assign read_granted = (rgt_mm_ar_valid & mm_rgt_ar_ready) != '0;
-  assign grant_hint = rgt_mm_ar_hint[read_grant];
+  assign grant_hint_valid = rgt_mm_ar_hint[read_grant].valid;
+  assign grant_partition = rgt_mm_ar_hint[read_grant].partition;
   assign grant_range = rgt_mm_ar_range[read_grant];
-  assign hint_expected = read_granted && grant_hint.valid && shadow_busy_q != '1;
-  assign hint_dropped_expected = read_granted && grant_hint.valid && shadow_busy_q == '1;
+  assign hint_expected = read_granted && grant_hint_valid && shadow_busy_q != '1;
+  assign hint_dropped_expected = read_granted && grant_hint_valid && shadow_busy_q == '1;
   logic [PORT_W-1:0] r_port;
 
   assign read_taken = rgt_mm_ar_valid & mm_rgt_ar_ready;
@@ -370,7 +372,7 @@ module bss_mem_master_checker
     for (int k = 0; k < NUM_HINT_SLOTS; k++) begin
       logic [PARTITION_W-1:0] partition;
       partition = hint_expected && HINT_SLOT_W'(k) == slot_taken
-          ? grant_hint.partition : shadow_partition_q[k];
+          ? grant_partition : shadow_partition_q[k];
       shadow_mark_next[k] = shadow_busy_next[k]
           && (shadow_mark_q[k] || rcf_mm_commit && rcf_mm_shrink[partition]);
       shadow_range_mismatch[k] = shadow_busy_q[k] && mm_hgd_slot_range[k] != shadow_range_q[k];
@@ -393,7 +395,7 @@ module bss_mem_master_checker
       entry_slot_q[table_free_index] <= slot_taken;
     end
     if (hint_expected) begin
-      shadow_partition_q[slot_taken] <= grant_hint.partition;
+      shadow_partition_q[slot_taken] <= grant_partition;
       shadow_range_q[slot_taken] <= grant_range;
     end
   end
@@ -419,7 +421,7 @@ module bss_mem_master_checker
   hint_events :
   assert property (@(posedge clk) disable iff (!rst_n)
       mm_rgs_read_hint.valid == hint_expected
-      && (!hint_expected || mm_rgs_read_hint.partition == grant_hint.partition)
+      && (!hint_expected || mm_rgs_read_hint.partition == grant_partition)
       && mm_rgs_hint_dropped == hint_dropped_expected)
   else
     $error(

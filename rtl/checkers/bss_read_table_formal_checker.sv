@@ -55,8 +55,10 @@ module bss_read_table_formal_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q  <= '0;
-      older_q <= '0;
+      held_q <= '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        older_q[e] <= '0;
+      end
     end else begin
       held_q <= held_next;
       if (alloc_take) begin
