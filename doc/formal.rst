@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, the order in which the ingress arbiter lets the two ports' lines into C0, and the scope and rule applicability of the scope match at full width.
+We prove with SymbiYosys the properties that random simulation reaches least often: order through the queues, fairness of the round-robin arbiter, exact credit counts, the error-log balance, the NACK pause of the slice port, ownership and order in the write tracker, the tag-table SECDED code at full width, the regulator's bank and token counts, the order in which the ingress arbiter lets the two ports' lines into C0, the scope and rule applicability of the scope match at full width, and the order per memory ID of the memory master's read table.
 
 Most properties sit in a formal checker (``rtl/checkers/<module>_formal_checker.sv``) as concurrent assertions. Its bind file (``rtl/checkers/<module>_formal_bind.sv``) is listed in ``rtl/bss_sim.f``, so every simulation runs these assertions as well. Three proofs bind the same checker through a file of their own in ``formal/``, which sets the proof's sizes and bounds: the burst record follows one record, the credit tracker watches one pair, and the write tracker takes the proof's response, landing and report bounds and its deep checks. The codec has no formal checker. Its properties sit in the harness, which also runs the simulation decode checker on each of its decoders.
 
@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with a load average between 18 and 26 on the eight cores. Its PDR task took 196 s of processor time, and 58 s on an earlier version of the table when the machine was less loaded.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -50,6 +50,8 @@ bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  9 s
 bss_ingress_arb     two ports, full width         cover, 6 cycles            4 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
 bss_scope_match     full size, both banks         cover, 4 cycles            79 s
+bss_read_table      4 entries, 2-bit IDs          full, PDR                  439 s
+bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    42 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -157,6 +159,12 @@ bss_scope_match. The checker finds the specified scope by walking the 32 entries
 
 Both banks' entries, the line's epoch, RID and PASID, and every rule's class and scope number are free in every cycle, so the proof holds for all of them at full size. No induction invariant is needed, because the checker's history is one cycle of the unit's own inputs. The cover task shows that 4 cycles reach a scope of entry 31 with STEER = WINDOW, a lookup that matches two or more valid entries other than entry 0, an UNSCOPED rule skipped beside SCOPE rules that do and do not apply, and an unscoped line with entries 0 and 31 valid.
 
+bss_read_table. The checker keeps its own record of the held reads from the table's ports: which entries are held, the ID of each, and for every pair of held entries which one was taken first. Its bind covers every read table, so simulation runs it at 128 entries and 9-bit IDs, and the memory master's own checker adds the hint slots, events and drain flag against a shadow of its own.
+
+- A last beat of an ID with a read held ends exactly one entry, and that entry holds the oldest held read of the ID.
+- The offered free entry is not held, an entry is offered exactly while fewer reads than entries are held, and the room flag for the next cycle agrees with the held entries after the cycle's take and end. With the first property, nothing is lost or duplicated and the table never holds more reads than it has entries.
+- Simulation asserts that no last beat comes for an ID with no read held, which the memory side never does. The proof assumes it.
+
 Assumptions
 -----------
 
@@ -166,6 +174,7 @@ Assumptions
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Scope match: none. Every input is free from the first cycle after reset.
+- Read table: a read is offered only while a free entry is, as the memory master's registered gate ready ensures, and a last beat comes only for an ID with a read held. IDs, data and the timing of reads and last beats are otherwise free.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 - Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
@@ -196,6 +205,7 @@ Limits
 - The write tracker harness keeps lines to two ports, two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares ports, IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by port and ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - At four entries the tracker's payload RAMs are flops inside the RAM wrapper, which read like the macro model. The harness proves that the partition in the decision payload RAM equals the entry's for every decided entry, and so does the partition delivered with a pick. The line payload RAM and the way mask are not checked by the proof, because no property reads them. The unit testbench compares the line address, AWPROT and AWCACHE of every pick, and the partition and way mask of every slice pick, with its own record of each line.
 - The ingress arbiter is proved at full size, with both 576-bit words and every beat field free, so no data abstraction is used. The induction closes with one invariant in the harness, which names the arbiter's holding registers, its older-line flag and its round-robin pointer and ties them to the shadow. Without it the induction at depth 3 fails on the take-held check. With it the induction fails at depth 1 and passes at depth 2, and the task runs at depth 3. The cover task shows that 6 cycles reach two held lines of which port 1's is older, two lines accepted in one cycle with the pointer on port 1, a held line that enters on its second free cycle, and a held epoch that differs from the active bank.
+- The read table is proved with 4 entries and 2-bit IDs (``ENTRIES``, ``ID_W``), where PDR finds the invariants itself. At 8 entries PDR had not finished after 11 minutes on an earlier version of the table, so the 8-entry task is a BMC run to 10 cycles, enough to fill the table from reset and end its first reads. A run to 12 cycles, with a load average near 26 on the eight cores, took almost 4 minutes to reach step 11 and was stopped there. The full-size table runs the same checker in every simulation that lists its bind.
 
 Planted faults
 --------------
@@ -238,6 +248,11 @@ bss_scope_match     PASID mask left out of the entry compare                    
 bss_scope_match     a SCOPE rule applies for any matching entry, not only the lowest       applicability check fails at step 2
 bss_scope_match     ``scope_c2`` loaded without the lookup enable                          held check fails at step 3
 bss_scope_match     TAG_SIZE taken from the other bank                                     scope check fails at step 3
+bss_read_table      new read made head unless a tail matches, even a tail ending now       end check fails at step 5
+bss_read_table      last beat compared with the head flops, not the pending promotion      end check fails at step 5
+bss_read_table      old tail of the ID kept when a new read links behind it                end check fails at step 5
+bss_read_table      room for the next cycle taken from the valid flops                     room check fails at step 5
+bss_read_table      last beat matched with every held entry of its ID, not the head        oldest check fails at step 4
 =================== ====================================================================== =======================================
 
 The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
@@ -261,3 +276,5 @@ Every write tracker fault but the last was run with the same harness as a bounde
 The four codec rows were run on the codec with C0 and C1 stored inverted. The same four copies also fail the codec's unit testbench and its checker (Bingley-SSU verification, Codec unit testbench).
 
 Two faults in the tracker's unpark and redirect choice, planted for the tracker's unit testbench rather than for a proof, are described in the verification notes (Bingley-SSU verification, Planted faults in the tracker unit cases).
+
+The read table faults were run with the ``entries4`` task, whose PDR engine gives the trace.

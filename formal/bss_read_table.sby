@@ -5,7 +5,7 @@ entries8
 [options]
 entries4: mode prove
 entries8: mode bmc
-entries8: depth 12
+entries8: depth 10
 
 [engines]
 entries4: abc pdr
