@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with a load average between 18 and 26 on the eight cores. Its PDR task took 196 s of processor time, and 58 s on an earlier version of the table when the machine was less loaded.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with a load average near 20 on the eight cores, in which the PDR task took 118 s of processor time. The run before it, on the same RTL with a load average near 26, took 439 s.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -50,8 +50,8 @@ bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  9 s
 bss_ingress_arb     two ports, full width         cover, 6 cycles            4 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
 bss_scope_match     full size, both banks         cover, 4 cycles            79 s
-bss_read_table      4 entries, 2-bit IDs          full, PDR                  439 s
-bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    42 s
+bss_read_table      4 entries, 2-bit IDs          full, PDR                  167 s
+bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    24 s
 =================== ============================= ========================== ===============
 
 Properties
