@@ -52,6 +52,8 @@ rtl/checkers/bss_slice_port_checker.sv
 rtl/checkers/bss_slice_port_bind.sv
 rtl/checkers/bss_mem_master_checker.sv
 rtl/checkers/bss_mem_master_bind.sv
+rtl/checkers/bss_read_table_formal_checker.sv
+rtl/checkers/bss_read_table_formal_bind.sv
 rtl/checkers/bss_fifo_formal_checker.sv
 rtl/checkers/bss_fifo_formal_bind.sv
 rtl/checkers/bss_rr_arbiter_formal_checker.sv
