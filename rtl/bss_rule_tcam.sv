@@ -9,6 +9,7 @@ module bss_rule_tcam
     // LOOKUP
     input  logic                         lookup_valid_c1,
     input  logic                         lookup_epoch_c1,
+    input  logic                         lookup_read_c1,
     input  class_key_t                   lookup_key_c1,
     output logic                         hit_c2,
     output logic       [TAG_INDEX_W-1:0] tag_index_c2,
@@ -27,6 +28,9 @@ module bss_rule_tcam
   localparam int LastWordW = KEY_W - (ValueWords - 1) * APB_DATA_W;  // 16 key bits in word 3
   localparam logic [3:0] WordMask0 = 4'd4;
   localparam logic [3:0] WordControl = 4'd8;
+  localparam logic [3:0] WordDirection = 4'd9;
+  localparam int DirectionWriteBit = 0;
+  localparam int DirectionReadBit = 1;
   localparam int ControlValidBit = 31;
   localparam int ControlScopeLow = 20;
   localparam int ControlClassLow = 16;
@@ -40,15 +44,18 @@ module bss_rule_tcam
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][SCOPE_W-1:0] scope_q;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][KEY_W-1:0] value_q;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0][KEY_W-1:0] mask_q;
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0] write_enable_q;  // applies to writes
+  logic [NUM_BANKS-1:0][NUM_RULES-1:0] read_enable_q;  // applies to reads
 
   logic shadow_bank;
-  logic [8:0] write_word;
+  logic [WordDirection:0] write_word;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0] write_rule;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0] write_rule_q;
-  logic [8:0] write_word_q;
+  logic [WordDirection:0] write_word_q;
   logic [APB_DATA_W-1:0] write_data_q;
   logic [KEY_W-1:0] write_bits;
 
+  logic [NUM_RULES-1:0] kind_enable_c1;
   logic [NUM_RULES-1:0] match_c1;
   logic [NumGroups-1:0] group_hit_c1;
   logic [NumGroups-1:0][TAG_INDEX_W-1:0] group_index_c1;
@@ -57,9 +64,9 @@ module bss_rule_tcam
   logic [NumGroups-1:0][TAG_INDEX_W-1:0] group_index_c2_q;
   logic [NumGroups-1:0] first_one_hot;  // lowest group with a hit
 
-  logic [WordControl:0] read_word;
+  logic [WordDirection:0] read_word;
   logic [NUM_BANKS-1:0][NUM_RULES-1:0] read_rule_q;  // one-hot over both banks
-  logic [WordControl:0] read_word_q;  // one-hot
+  logic [WordDirection:0] read_word_q;  // one-hot
 
   // APB WRITE DECODE
   // The decoded write is registered and lands a cycle after the access, so
@@ -70,7 +77,7 @@ module bss_rule_tcam
   always_comb begin
     write_word = '0;
     if (rgs_cls_tcam_access.valid && rgs_cls_tcam_access.write) begin
-      for (int word = 0; word <= int'(WordControl); word++) begin
+      for (int word = 0; word <= int'(WordDirection); word++) begin
         write_word[word] = (rgs_cls_tcam_access.word == 4'(word));
       end
     end
@@ -146,6 +153,18 @@ module bss_rule_tcam
           scope_q[bank][rule] <= write_data_q[ControlScopeLow+:SCOPE_W];
         end
       end
+
+      // A rule resets to writes only, so a configuration written before
+      // reads were classified never steers a read.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_enable_q[bank][rule] <= 1'b1;
+          read_enable_q[bank][rule]  <= 1'b0;
+        end else if (selected && write_word_q[WordDirection]) begin
+          write_enable_q[bank][rule] <= write_data_q[DirectionWriteBit];
+          read_enable_q[bank][rule]  <= write_data_q[DirectionReadBit];
+        end
+      end
     end
   end
 
@@ -154,7 +173,7 @@ module bss_rule_tcam
   // and the word is picked from the rules in the access phase. The pick ends
   // at PRDATA, so no decode is left in front of the 128-rule mux.
   always_comb begin
-    for (int word = 0; word <= int'(WordControl); word++) begin
+    for (int word = 0; word <= int'(WordDirection); word++) begin
       read_word[word] = (rgs_cls_tcam_access.word == 4'(word));
     end
   end
@@ -176,6 +195,8 @@ module bss_rule_tcam
     logic [TAG_INDEX_W-1:0] tag_index;
     logic [ClassW-1:0] rule_class;
     logic [SCOPE_W-1:0] scope;
+    logic write_enable;
+    logic read_enable;
 
     value = '0;
     mask = '0;
@@ -183,6 +204,8 @@ module bss_rule_tcam
     tag_index = '0;
     rule_class = '0;
     scope = '0;
+    write_enable = 1'b0;
+    read_enable = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int rule = 0; rule < NUM_RULES; rule++) begin
         value[KEY_W-1:0] |= value_q[bank][rule] & {KEY_W{read_rule_q[bank][rule]}};
@@ -191,6 +214,8 @@ module bss_rule_tcam
         tag_index |= tag_index_q[bank][rule] & {TAG_INDEX_W{read_rule_q[bank][rule]}};
         rule_class |= class_q[bank][rule] & {ClassW{read_rule_q[bank][rule]}};
         scope |= scope_q[bank][rule] & {SCOPE_W{read_rule_q[bank][rule]}};
+        write_enable |= write_enable_q[bank][rule] & read_rule_q[bank][rule];
+        read_enable |= read_enable_q[bank][rule] & read_rule_q[bank][rule];
       end
     end
 
@@ -204,11 +229,14 @@ module bss_rule_tcam
     cls_rgs_tcam_rdata[TAG_INDEX_W-1:0] |= tag_index & {TAG_INDEX_W{read_word_q[WordControl]}};
     cls_rgs_tcam_rdata[ControlClassLow+:ClassW] |= rule_class & {ClassW{read_word_q[WordControl]}};
     cls_rgs_tcam_rdata[ControlScopeLow+:SCOPE_W] |= scope & {SCOPE_W{read_word_q[WordControl]}};
+    cls_rgs_tcam_rdata[DirectionWriteBit] |= write_enable & read_word_q[WordDirection];
+    cls_rgs_tcam_rdata[DirectionReadBit] |= read_enable & read_word_q[WordDirection];
   end
 
   // C1 COMPARE
-  // A rule that does not apply to the line's scope is skipped as if it were
-  // invalid.
+  // A rule that does not apply to the line's scope or kind is skipped as if
+  // it were invalid. Both direction vectors come from flops, so the line's
+  // kind only picks one of them and stays off the compare.
   for (genvar rule = 0; rule < NUM_RULES; rule++) begin : g_compare
     logic rule_valid;
     logic [KEY_W-1:0] rule_value;
@@ -216,7 +244,10 @@ module bss_rule_tcam
 
     assign rule_class_c1[rule] = class_q[lookup_epoch_c1][rule];
     assign rule_scope_c1[rule] = scope_q[lookup_epoch_c1][rule];
-    assign rule_valid = valid_q[lookup_epoch_c1][rule] && rule_applies_c1[rule];
+    assign kind_enable_c1[rule] = lookup_read_c1 ? read_enable_q[lookup_epoch_c1][rule]
+        : write_enable_q[lookup_epoch_c1][rule];
+    assign rule_valid = valid_q[lookup_epoch_c1][rule] && kind_enable_c1[rule]
+        && rule_applies_c1[rule];
     assign rule_value = value_q[lookup_epoch_c1][rule];
     assign rule_mask = mask_q[lookup_epoch_c1][rule];
     assign match_c1[rule] = rule_valid && ((lookup_key_c1 ^ rule_value) & rule_mask) == '0;

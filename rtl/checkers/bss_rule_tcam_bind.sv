@@ -11,5 +11,7 @@ bind bss_rule_tcam bss_rule_tcam_checker #(
     .first_one_hot      (first_one_hot),
     .match_c1           (match_c1),
     .rule_applies_c1    (rule_applies_c1),
+    .lookup_read_c1     (lookup_read_c1),
+    .kind_enable_c1     (kind_enable_c1),
     .rgs_cls_tcam_access(rgs_cls_tcam_access)
 );

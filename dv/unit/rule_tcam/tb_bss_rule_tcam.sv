@@ -5,6 +5,7 @@ module tb_bss_rule_tcam;
   localparam int RandomLookups = 6000;
   localparam int RandomAccesses = 3000;
   localparam int WordControl = 8;
+  localparam int WordDirection = 9;
   localparam int ScopesInUse = 4;  // SCOPE rules name scopes 0 to 3, so random lines hit them
 
   logic clk;
@@ -16,6 +17,7 @@ module tb_bss_rule_tcam;
   logic active_bank;
   logic lookup_valid_c1;
   logic lookup_epoch_c1;
+  logic lookup_read_c1;
   class_key_t lookup_key_c1;
   logic hit_c2;
   logic [TAG_INDEX_W-1:0] tag_index_c2;
@@ -31,6 +33,7 @@ module tb_bss_rule_tcam;
       .active_bank        (active_bank),
       .lookup_valid_c1    (lookup_valid_c1),
       .lookup_epoch_c1    (lookup_epoch_c1),
+      .lookup_read_c1     (lookup_read_c1),
       .lookup_key_c1      (lookup_key_c1),
       .hit_c2             (hit_c2),
       .tag_index_c2       (tag_index_c2),
@@ -48,6 +51,8 @@ module tb_bss_rule_tcam;
   logic [TAG_INDEX_W-1:0] model_tag[NUM_BANKS][NUM_RULES];
   logic [1:0] model_class[NUM_BANKS][NUM_RULES];
   logic [SCOPE_W-1:0] model_scope[NUM_BANKS][NUM_RULES];
+  bit model_write_enable[NUM_BANKS][NUM_RULES];
+  bit model_read_enable[NUM_BANKS][NUM_RULES];
 
   // Expectations two edges after the inputs were driven
   bit expect_lookup[2];
@@ -75,6 +80,8 @@ module tb_bss_rule_tcam;
   int misses;
   int skipped_first_match;  // the lowest matching rule did not apply
   int class_hits[4];
+  int kind_hits[2];  // write, read
+  int skipped_by_direction;  // the lowest matching rule lacked the enable of the kind
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -96,19 +103,25 @@ module tb_bss_rule_tcam;
     end
   endfunction
 
-  // A rule that does not apply is passed over as if it were invalid
-  function automatic int model_first_match(input bit bank, input logic [KEY_W-1:0] key,
-                                           input logic [NUM_RULES-1:0] applies,
-                                           output int match_count, output bit skipped);
+  // A rule that does not apply, or lacks the enable of the lookup's kind,
+  // is passed over as if it were invalid
+  function automatic int model_first_match(
+      input bit bank, input logic [KEY_W-1:0] key, input logic [NUM_RULES-1:0] applies,
+      input bit read, output int match_count, output bit skipped, output bit skipped_direction);
     int first;
     first = -1;
     match_count = 0;
     skipped = 1'b0;
+    skipped_direction = 1'b0;
     for (int rule = 0; rule < NUM_RULES; rule++) begin
       logic [KEY_W-1:0] differ;
-      differ = (key ^ model_value[bank][rule]) & model_mask[bank][rule];
+      bit enabled;
+      differ  = (key ^ model_value[bank][rule]) & model_mask[bank][rule];
+      enabled = read ? model_read_enable[bank][rule] : model_write_enable[bank][rule];
       if (model_valid[bank][rule] && differ == '0) begin
-        if (!applies[rule]) begin
+        if (!enabled) begin
+          if (first < 0) skipped_direction = 1'b1;
+        end else if (!applies[rule]) begin
           if (first < 0) skipped = 1'b1;
         end else begin
           match_count++;
@@ -138,6 +151,9 @@ module tb_bss_rule_tcam;
         model_tag[bank][rule]
       };
     end
+    if (word == WordDirection) begin
+      return {30'b0, model_read_enable[bank][rule], model_write_enable[bank][rule]};
+    end
     return '0;
   endfunction
 
@@ -154,6 +170,9 @@ module tb_bss_rule_tcam;
       model_scope[bank][rule] = data[24:20];
       model_class[bank][rule] = data[17:16];
       model_tag[bank][rule]   = data[TAG_INDEX_W-1:0];
+    end else if (word == WordDirection) begin
+      model_write_enable[bank][rule] = data[0];
+      model_read_enable[bank][rule]  = data[1];
     end
     model_value[bank][rule] = value[KEY_W-1:0];
     model_mask[bank][rule]  = mask[KEY_W-1:0];
@@ -165,10 +184,12 @@ module tb_bss_rule_tcam;
   // write of the cycle before it.
   task automatic step(input bit do_lookup, input bit epoch, input logic [KEY_W-1:0] key,
                       input logic [NUM_RULES-1:0] applies, input bit do_access, input bit write,
-                      input int rule, input int word, input logic [APB_DATA_W-1:0] data);
+                      input int rule, input int word, input logic [APB_DATA_W-1:0] data,
+                      input bit read = 1'b0);
     int first;
     int match_count;
     bit skipped;
+    bit skipped_direction;
 
     @(posedge clk);
     cycle++;
@@ -207,10 +228,12 @@ module tb_bss_rule_tcam;
       expect_scope[index] = model_scope[epoch][index];
     end
     if (do_lookup) begin
-      first = model_first_match(epoch, key, applies, match_count, skipped);
+      first = model_first_match(epoch, key, applies, read, match_count, skipped, skipped_direction);
       expect_hit[0] = (first >= 0);
       expect_tag[0] = (first >= 0) ? model_tag[epoch][first] : '0;
       if (skipped) skipped_first_match++;
+      if (skipped_direction) skipped_by_direction++;
+      if (first >= 0) kind_hits[read]++;
       if (first >= 0) class_hits[model_class[epoch][first]]++;
       if (match_count > 1) multi_match_lookups++;
       if (first >= 0 && model_mask[epoch][first] == '0) dont_care_hits++;
@@ -231,6 +254,7 @@ module tb_bss_rule_tcam;
 
     lookup_valid_c1 <= do_lookup;
     lookup_epoch_c1 <= epoch;
+    lookup_read_c1 <= read;
     lookup_key_c1 <= key;
     rule_applies_c1 <= applies;
     rgs_cls_tcam_access.valid <= do_access;
@@ -260,6 +284,15 @@ module tb_bss_rule_tcam;
   // Every rule applies, as for an unscoped line with every rule UNSCOPED
   task automatic lookup(input bit epoch, input logic [KEY_W-1:0] key);
     lookup_applies(epoch, key, '1);
+  endtask
+
+  task automatic lookup_read(input bit epoch, input logic [KEY_W-1:0] key);
+    step(1'b1, epoch, key, '1, 1'b0, 1'b0, 0, 0, '0, 1'b1);
+  endtask
+
+  // Bits 31:2 of the direction word are not stored.
+  task automatic write_direction(input int rule, input bit write, input bit read);
+    write_word(rule, WordDirection, {30'($urandom), read, write});
   endtask
 
   // The rules of the model's classes that apply to a line of the given
@@ -359,10 +392,19 @@ module tb_bss_rule_tcam;
     return 2'd3;
   endfunction
 
+  // Most rules take both kinds, so random lookups of either kind hit often.
   task automatic program_random_bank();
     for (int rule = 0; rule < NUM_RULES; rule++) begin
       write_rule(rule, random_key(), random_mask(), ($urandom_range(7) != 0),
                  TAG_INDEX_W'($urandom), random_class(), SCOPE_W'($urandom_range(ScopesInUse - 1)));
+      case ($urandom_range(
+          5
+      ))
+        0: write_direction(rule, 1'b1, 1'b0);
+        1: write_direction(rule, 1'b0, 1'b1);
+        2: write_direction(rule, 1'b0, 1'b0);
+        default: write_direction(rule, 1'b1, 1'b1);
+      endcase
     end
   endtask
 
@@ -377,17 +419,20 @@ module tb_bss_rule_tcam;
     active_bank = 1'b1;
     lookup_valid_c1 = 1'b0;
     lookup_epoch_c1 = 1'b0;
+    lookup_read_c1 = 1'b0;
     lookup_key_c1 = '0;
     rule_applies_c1 = '1;
     rgs_cls_tcam_access = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int rule = 0; rule < NUM_RULES; rule++) begin
         model_value[bank][rule] = '0;
-        model_mask[bank][rule]  = '0;
+        model_mask[bank][rule] = '0;
         model_valid[bank][rule] = 1'b0;
-        model_tag[bank][rule]   = '0;
+        model_tag[bank][rule] = '0;
         model_class[bank][rule] = 2'd0;
         model_scope[bank][rule] = '0;
+        model_write_enable[bank][rule] = 1'b1;
+        model_read_enable[bank][rule] = 1'b0;
       end
     end
     expect_classes = 1'b0;
@@ -397,12 +442,14 @@ module tb_bss_rule_tcam;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Reset state: every rule invalid and every word zero, in both banks
+    // Reset state: every rule invalid, every word zero and every rule for
+    // writes only, in both banks
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       set_active(!bank);
       for (int rule = 0; rule < NUM_RULES; rule += 9) begin
-        for (int word = 0; word <= WordControl; word++) read_word(rule, word);
+        for (int word = 0; word <= WordDirection; word++) read_word(rule, word);
       end
+      for (int rule = 0; rule < NUM_RULES; rule++) read_word(rule, WordDirection);
       lookup(bank, random_key());
       lookup(bank, '0);
     end
@@ -476,6 +523,51 @@ module tb_bss_rule_tcam;
     end
     repeat (2) idle();
 
+    // DIRECTION ENABLES
+    // A rule valid from reset hits writes and misses reads. Then each of the
+    // four enable settings on a rule of its own key, looked up as a read and
+    // as a write, and a read-only rule below a write-only rule of the same
+    // key, so each kind finds its own rule.
+    write_rule(30, model_value[0][30], {KEY_W{1'b1}}, 1'b1, 10'd300);
+    repeat (2) idle();
+    lookup(1'b0, model_value[0][30]);
+    lookup_read(1'b0, model_value[0][30]);
+    for (int setting = 0; setting < 4; setting++) begin
+      for (int rule = setting; rule < NUM_RULES; rule += 4) begin
+        write_direction(rule, setting[0], setting[1]);
+        read_word(rule, WordDirection);
+      end
+    end
+    repeat (2) idle();
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      lookup(1'b0, model_value[0][rule]);
+      lookup_read(1'b0, model_value[0][rule]);
+    end
+    key = random_key();
+    write_rule(11, key, {KEY_W{1'b1}}, 1'b1, 10'd111);
+    write_direction(11, 1'b0, 1'b1);
+    write_rule(12, key, {KEY_W{1'b1}}, 1'b1, 10'd121);
+    write_direction(12, 1'b1, 1'b0);
+    repeat (2) idle();
+    lookup(1'b0, key);
+    lookup_read(1'b0, key);
+    write_direction(11, 1'b1, 1'b1);
+    lookup(1'b0, key);
+    lookup_read(1'b0, key);
+    repeat (2) idle();
+    lookup(1'b0, key);
+    lookup_read(1'b0, key);
+
+    // The control word leaves the enables as they are, and the other bank
+    // keeps its own.
+    write_control(11, 1'b1, 2'd0, '0, 10'd112);
+    read_word(11, WordDirection);
+    repeat (2) idle();
+    lookup_read(1'b0, key);
+    lookup_read(1'b1, key);
+    lookup(1'b1, model_value[1][0]);
+    repeat (2) idle();
+
     // BOTH BANKS, RANDOM RULES
     program_random_bank();
     set_active(1'b0);
@@ -485,8 +577,8 @@ module tb_bss_rule_tcam;
     for (int lookup_count = 0; lookup_count < RandomLookups; lookup_count++) begin
       bit epoch;
       epoch = 1'($urandom);
-      lookup_applies(epoch, ($urandom_range(3) == 0) ? random_key() : key_near_rule(epoch),
-                     random_applies(epoch));
+      step(1'b1, epoch, ($urandom_range(3) == 0) ? random_key() : key_near_rule(epoch),
+           random_applies(epoch), 1'b0, 1'b0, 0, 0, '0, 1'($urandom));
     end
 
     // APB ACCESS WHILE THE ACTIVE BANK IS LOOKED UP
@@ -494,7 +586,7 @@ module tb_bss_rule_tcam;
       bit epoch;
       epoch = active_bank;
       step(1'($urandom), epoch, key_near_rule(epoch), random_applies(epoch), 1'b1, 1'($urandom),
-           $urandom_range(NUM_RULES - 1), $urandom_range(WordControl), $urandom);
+           $urandom_range(NUM_RULES - 1), $urandom_range(WordDirection), $urandom, 1'($urandom));
       if (access_count % 1000 == 999) set_active(!active_bank);
     end
     repeat (3) idle();
@@ -507,6 +599,10 @@ module tb_bss_rule_tcam;
     check(misses > 100, $sformatf("only %0d misses", misses));
     check(skipped_first_match > 100, $sformatf(
           "only %0d lookups skipped a matching rule", skipped_first_match));
+    check(kind_hits[0] > 1000 && kind_hits[1] > 1000, $sformatf(
+          "only %0d write and %0d read hits", kind_hits[0], kind_hits[1]));
+    check(skipped_by_direction > 100, $sformatf(
+          "only %0d lookups skipped a rule by its enable", skipped_by_direction));
     for (int rule_class = 0; rule_class < 3; rule_class++) begin
       check(class_hits[rule_class] > 50, $sformatf(
             "only %0d hits on rules of class %0d", class_hits[rule_class], rule_class));
@@ -515,6 +611,8 @@ module tb_bss_rule_tcam;
              multi_match_lookups, dont_care_hits, misses);
     $display("skipped matches %0d, hits by class %0d %0d %0d %0d", skipped_first_match,
              class_hits[0], class_hits[1], class_hits[2], class_hits[3]);
+    $display("write hits %0d, read hits %0d, skipped by enable %0d", kind_hits[0], kind_hits[1],
+             skipped_by_direction);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_bss_rule_tcam failed");
