@@ -9,11 +9,13 @@ module bss_window_match
 
     input  logic                   lookup_valid_c1,
     input  logic                   lookup_epoch_c1,
+    input  logic                   lookup_read_c1,
     input  logic [LINE_ADDR_W-1:0] line_addr_c1,
     output logic                   hit_c2,
     output logic [TAG_INDEX_W-1:0] tag_index_c2
 );
 
+  logic [NUM_WINDOWS-1:0] kind_enable_c1;
   logic [NUM_WINDOWS-1:0] inside_c1;
   logic lookup_valid_c2_q;
   logic lookup_epoch_c2_q;
@@ -22,7 +24,9 @@ module bss_window_match
 
   // C1 COMPARE
   for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_compare
-    assign inside_c1[window] = windows[lookup_epoch_c1][window].valid
+    assign kind_enable_c1[window] = lookup_read_c1 ? windows[lookup_epoch_c1][window].read_enable
+        : windows[lookup_epoch_c1][window].write_enable;
+    assign inside_c1[window] = windows[lookup_epoch_c1][window].valid && kind_enable_c1[window]
         && (windows[lookup_epoch_c1][window].base <= line_addr_c1)
         && (line_addr_c1 <= windows[lookup_epoch_c1][window].limit);
   end
