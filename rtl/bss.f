@@ -14,6 +14,7 @@ rtl/bss_read_gate.sv
 rtl/bss_rule_tcam.sv
 rtl/bss_scope_match.sv
 rtl/bss_window_match.sv
+rtl/bss_hint_guard.sv
 rtl/bss_ecc_encode.sv
 rtl/bss_ecc_decode.sv
 rtl/bss_tag_table.sv

@@ -26,6 +26,8 @@ rtl/checkers/bss_scope_match_checker.sv
 rtl/checkers/bss_scope_match_bind.sv
 rtl/checkers/bss_window_match_checker.sv
 rtl/checkers/bss_window_match_bind.sv
+rtl/checkers/bss_hint_guard_checker.sv
+rtl/checkers/bss_hint_guard_bind.sv
 rtl/checkers/bss_tag_table_checker.sv
 rtl/checkers/bss_tag_table_bind.sv
 rtl/checkers/bss_ecc_decode_checker.sv

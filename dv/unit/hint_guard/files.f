@@ -1,0 +1,4 @@
+rtl/bss_pkg.sv
+rtl/bss_hint_guard.sv
+rtl/checkers/bss_hint_guard_checker.sv
+rtl/checkers/bss_hint_guard_bind.sv
