@@ -1,4 +1,4 @@
-// Formal harness for bss_bw_regulator with free lines, commits, settings and takes.
+// Formal harness for bss_bw_regulator with free lines, commits, settings and takes of any size.
 module bss_bw_regulator_harness
   import bss_pkg::*;
 (
@@ -11,7 +11,8 @@ module bss_bw_regulator_harness
     input logic           [PARTITION_W-1:0] primary_partition,
     input logic           [PARTITION_W-1:0] donor_partition,
     input logic                             take_valid,
-    input logic                             take_donor
+    input logic                             take_donor,
+    input logic           [            6:0] take_lines
 );
 
   logic primary_allowed;
@@ -108,6 +109,13 @@ module bss_bw_regulator_harness
   end
 `endif
 
+  // A READ TAKES AT MOST THE LINES OF ONE PAGE
+  always_comb begin
+    if (take_valid) begin
+      assume (take_lines >= 7'd1 && take_lines <= 7'(READ_CHARGE_MAX));
+    end
+  end
+
   // CLASSIFY TAKES ONLY WHAT IS ALLOWED
 `ifndef FREE_TAKES
   always_comb begin
@@ -130,6 +138,7 @@ module bss_bw_regulator_harness
       .donor_allowed    (donor_allowed),
       .take_valid       (take_valid),
       .take_donor       (take_donor),
+      .take_lines       (take_lines),
       .bank             (bank),
       .empty            (empty)
   );

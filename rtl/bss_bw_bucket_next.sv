@@ -1,72 +1,67 @@
-// Next token count of one bucket for one candidate bank, before the take.
+// Next token count and empty flag of one bucket, with and without the take.
 module bss_bw_bucket_next
   import bss_pkg::*;
-(
-    input regulator_part_t               settings,     // of the candidate bank
-    input logic                          switched,     // candidate is not the current bank
-    input logic                          enabled_now,  // EN in the current bank
-    input logic                          refill,
-    input logic            [TOKEN_W-1:0] count,
+#(
+    parameter int COUNT_W = TOKEN_W + 1,  // signed count
+    parameter int LINES_W = 7
+) (
+    input regulator_part_t               settings,   // of the regulator's next bank
+    input logic                          load,       // turned on by the switch
+    input logic                          add,        // refill
+    input logic signed     [COUNT_W-1:0] count,
+    input logic            [LINES_W-1:0] take_lines,
 
-    output logic [TOKEN_W-1:0] idle_count,
-    output logic               idle_empty,
-    output logic               idle_one,
-    output logic               take_lowers,  // a take of this cycle leaves one token less
-    output logic               update
+    output logic signed [COUNT_W-1:0] kept_count,
+    output logic                      kept_empty,
+    output logic signed [COUNT_W-1:0] taken_count,
+    output logic                      taken_empty
 );
 
-  logic load;
-  logic add;
-  logic count_zero;
-  logic count_one;
-  logic rate_zero;
-  logic rate_one;
-  logic burst_zero;
-  logic burst_one;
-  logic signed [TOKEN_W+1:0] headroom;  // BURST minus RATE
-  logic [TOKEN_W-1:0] sum;  // used only below the limit, where it fits
-  logic limit_held;
-  logic limit_added;
-  logic empty_held;
-  logic empty_added;
-  logic one_held;
-  logic one_added;
+  localparam int WideW = COUNT_W + 1;  // a count plus RATE fits
 
-  // A count never exceeds BURST of the regulator's bank, so limiting it to
-  // BURST of the candidate is the switch limit and changes nothing without a
-  // switch. A take of this cycle lowers the result by one unless the result
-  // is the limit, which it then still is. Both results, with and without the
-  // refill, are built side by side, and the limit compares the count with
-  // BURST minus RATE rather than the sum with BURST, so the late refill only
-  // steers the last select.
-  assign load = switched && settings.enable && !enabled_now;
-  assign add = refill && settings.enable;
+  logic signed [WideW-1:0] burst;
+  logic signed [WideW-1:0] headroom;  // BURST minus RATE
+  logic burst_empty;
+  logic signed [WideW-1:0] start[2];  // kept, taken
+  logic signed [WideW-1:0] result[2];
+  logic [1:0] result_empty;
 
-  assign count_zero = (count == '0);
-  assign count_one = (count == TOKEN_W'(1));
-  assign rate_zero = (settings.rate == '0);
-  assign rate_one = (settings.rate == TOKEN_W'(1));
-  assign burst_zero = (settings.burst == '0);
-  assign burst_one = (settings.burst == TOKEN_W'(1));
-  assign headroom = $signed({2'b00, settings.burst}) - $signed({2'b00, settings.rate});
-  assign sum = count + settings.rate;
+  // A count never exceeds BURST of the regulator's bank, so limiting every
+  // result to BURST of the next bank is the switch limit and changes nothing
+  // without a switch. A negative count stays below the limit. The refill
+  // limit compares the count with BURST minus RATE rather than the sum with
+  // BURST, so the sum is not ahead of the compare.
+  assign burst = $signed({{(WideW - TOKEN_W) {1'b0}}, settings.burst});
+  assign headroom = burst - $signed({{(WideW - TOKEN_W) {1'b0}}, settings.rate});
+  assign burst_empty = (settings.burst == '0);
 
-  // WITHOUT REFILL
-  assign limit_held = load || (count > settings.burst);
-  assign empty_held = limit_held ? burst_zero : count_zero;
-  assign one_held = limit_held ? burst_one : count_one;
+  assign start[0] = WideW'(count);
+  assign start[1] = WideW'(count) - $signed({{(WideW - LINES_W) {1'b0}}, take_lines});
 
-  // WITH REFILL
-  assign limit_added = load || ($signed({2'b00, count}) > headroom);
-  assign empty_added = limit_added ? burst_zero : (count_zero && rate_zero);
-  assign one_added = limit_added ? burst_one
-      : ((count_zero && rate_one) || (count_one && rate_zero));
+  for (genvar kind = 0; kind < 2; kind++) begin : g_kind
+    logic signed [WideW-1:0] sum;
+    logic limit_held;
+    logic limit_added;
+    logic empty_held;
+    logic empty_added;
 
-  assign idle_count = add ? (limit_added ? settings.burst : sum)
-      : (limit_held ? settings.burst : count);
-  assign idle_empty = settings.enable && (add ? empty_added : empty_held);
-  assign idle_one = settings.enable && (add ? one_added : one_held);
-  assign take_lowers = add ? !limit_added : !limit_held;
-  assign update = switched || add;
+    assign sum = start[kind] + $signed({{(WideW - TOKEN_W) {1'b0}}, settings.rate});
+
+    // WITHOUT REFILL
+    assign limit_held = load || (start[kind] > burst);
+    assign empty_held = limit_held ? burst_empty : (start[kind] <= 0);
+
+    // WITH REFILL
+    assign limit_added = load || (start[kind] > headroom);
+    assign empty_added = limit_added ? burst_empty : (sum <= 0);
+
+    assign result[kind] = add ? (limit_added ? burst : sum) : (limit_held ? burst : start[kind]);
+    assign result_empty[kind] = settings.enable && (add ? empty_added : empty_held);
+  end
+
+  assign kept_count  = COUNT_W'(result[0]);
+  assign kept_empty  = result_empty[0];
+  assign taken_count = COUNT_W'(result[1]);
+  assign taken_empty = result_empty[1];
 
 endmodule

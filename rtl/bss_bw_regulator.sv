@@ -18,10 +18,13 @@ module bss_bw_regulator
     output logic                   donor_allowed,
     input  logic                   take_valid,
     input  logic                   take_donor,         // 1 = donor, 0 = primary
+    input  logic [            6:0] take_lines,         // 1 for a write line, up to 64 for a read
 
     output logic                      bank,
     output logic [NUM_PARTITIONS-1:0] empty
 );
+
+  localparam int CountW = TOKEN_W + 1;  // -63 to 4,095
 
   regulator_cfg_t [NUM_BANKS-1:0] settings_q;
   logic next_q;  // next_bank of the previous cycle
@@ -33,12 +36,10 @@ module bss_bw_regulator
   logic [PERIOD_W:0] period_plus_one;
   logic [NUM_BANKS-1:0] refill;  // by the next bank
 
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] base_q;  // count before the pending take
-  logic [NUM_PARTITIONS-1:0] pending_q;  // take of the last cycle, not yet in base_q
-  logic [NUM_PARTITIONS-1:0] base_empty_q;
-  logic [NUM_PARTITIONS-1:0] base_one_q;
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count;
-  logic [NUM_PARTITIONS-1:0] empty_now;
+  logic [NUM_PARTITIONS-1:0][CountW-1:0] count_q;  // signed
+  logic [NUM_PARTITIONS-1:0] empty_q;  // EN of this cycle's bank and a count of zero or below
+  regulator_part_t [NUM_PARTITIONS-1:0] upcoming;  // settings of the next bank
+  logic refill_next;
   logic [NUM_PARTITIONS-1:0] primary_one_hot;
   logic [NUM_PARTITIONS-1:0] donor_one_hot;
   logic [NUM_PARTITIONS-1:0] take_hit;
@@ -102,13 +103,16 @@ module bss_bw_regulator
     if (!rst_n) begin
       period_q <= '0;
     end else begin
-      period_q <= refill[bank_next] ? '0 : period_plus_one[PERIOD_W-1:0];
+      period_q <= refill_next ? '0 : period_plus_one[PERIOD_W-1:0];
     end
   end
 
+  assign refill_next = refill[bank_next];
+  assign upcoming = settings_q[bank_next].partitions;
+
   // CHECK
-  assign primary_allowed = !empty_now[primary_partition];
-  assign donor_allowed   = !empty_now[donor_partition];
+  assign primary_allowed = !empty_q[primary_partition];
+  assign donor_allowed = !empty_q[donor_partition];
 
   // TAKE DECODE
   always_comb begin
@@ -119,75 +123,60 @@ module bss_bw_regulator
   end
 
   // COUNTS
-  // A take is kept as a pending bit and taken off the count in the next
-  // cycle, so the late take only drives one flop per bucket. The switch and
-  // refill results are computed for both banks before the take, and a take
-  // lowers the result by one unless the limit absorbs it, as the order take,
-  // switch, refill gives.
+  // The take is the last input to arrive, so every bucket builds its next
+  // count and flag both with and without it, each after the switch and the
+  // refill, and the take only picks one of the two.
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_count
-    logic [NUM_BANKS-1:0] update_by_bank;
-    logic [NUM_BANKS-1:0][TOKEN_W-1:0] idle_by_bank;
-    logic [NUM_BANKS-1:0] empty_by_bank;
-    logic [NUM_BANKS-1:0] one_by_bank;
-    logic [NUM_BANKS-1:0] lowers_by_bank;
     logic enabled;
+    logic load;
+    logic add;
     logic primary_ready;
     logic donor_ready;
     logic update;
-
-    assign count[partition] = base_q[partition] - TOKEN_W'(pending_q[partition]);
-    assign empty_now[partition] = base_empty_q[partition]
-        || (base_one_q[partition] && pending_q[partition]);
+    logic [CountW-1:0] kept_count;
+    logic [CountW-1:0] taken_count;
+    logic kept_empty;
+    logic taken_empty;
 
     assign enabled = settings_q[bank_q].partitions[partition].enable;
-    assign primary_ready = primary_one_hot[partition] && enabled;
-    assign donor_ready = donor_one_hot[partition] && enabled;
+    assign load = switch_bank && upcoming[partition].enable && !enabled;
+    assign add = refill_next && upcoming[partition].enable;
 
-    // A take of an empty bucket is dropped, so a count never wraps even if
-    // the decision logic takes a token it was not allowed.
-    assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready)
-        && !empty_now[partition];
+    // A take needs a count above zero, so a take that classify was not
+    // allowed is dropped and a count never goes below -63.
+    assign primary_ready = primary_one_hot[partition] && enabled && !empty_q[partition];
+    assign donor_ready = donor_one_hot[partition] && enabled && !empty_q[partition];
+    assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready);
 
-    // Update for each bank
-    for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_bank
-      bss_bw_bucket_next u_bucket_next (
-          .settings   (settings_q[candidate].partitions[partition]),
-          .switched   (bank_q != 1'(candidate)),
-          .enabled_now(enabled),
-          .refill     (refill[candidate]),
-          .count      (count[partition]),
-          .idle_count (idle_by_bank[candidate]),
-          .idle_empty (empty_by_bank[candidate]),
-          .idle_one   (one_by_bank[candidate]),
-          .take_lowers(lowers_by_bank[candidate]),
-          .update     (update_by_bank[candidate])
-      );
-    end
+    bss_bw_bucket_next #(
+        .COUNT_W(CountW),
+        .LINES_W($bits(take_lines))
+    ) u_bucket_next (
+        .settings   (upcoming[partition]),
+        .load       (load),
+        .add        (add),
+        .count      ($signed(count_q[partition])),
+        .take_lines (take_lines),
+        .kept_count (kept_count),
+        .kept_empty (kept_empty),
+        .taken_count(taken_count),
+        .taken_empty(taken_empty)
+    );
 
-    assign update = pending_q[partition] || update_by_bank[bank_next];
+    assign update = take_hit[partition] || switch_bank || add;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        base_q[partition] <= '0;
-        base_empty_q[partition] <= 1'b0;
-        base_one_q[partition] <= 1'b0;
+        count_q[partition] <= '0;
+        empty_q[partition] <= 1'b0;
       end else if (update) begin
-        base_q[partition] <= idle_by_bank[bank_next];
-        base_empty_q[partition] <= empty_by_bank[bank_next];
-        base_one_q[partition] <= one_by_bank[bank_next];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_q[partition] <= 1'b0;
-      end else if (pending_q[partition] || primary_ready || donor_ready) begin
-        pending_q[partition] <= take_hit[partition] && lowers_by_bank[bank_next];
+        count_q[partition] <= take_hit[partition] ? taken_count : kept_count;
+        empty_q[partition] <= take_hit[partition] ? taken_empty : kept_empty;
       end
     end
   end
 
   assign bank  = bank_q;
-  assign empty = empty_now;
+  assign empty = empty_q;
 
 endmodule

@@ -1,5 +1,7 @@
 // Binds the regulator checker into bss_bw_regulator.
-bind bss_bw_regulator bss_bw_regulator_checker u_bss_bw_regulator_checker (
+bind bss_bw_regulator bss_bw_regulator_checker #(
+    .COUNT_W(CountW)
+) u_bss_bw_regulator_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .cfg              (cfg),
@@ -12,8 +14,9 @@ bind bss_bw_regulator bss_bw_regulator_checker u_bss_bw_regulator_checker (
     .donor_allowed    (donor_allowed),
     .take_valid       (take_valid),
     .take_donor       (take_donor),
+    .take_lines       (take_lines),
     .bank             (bank),
     .empty            (empty),
-    .count_q          (count),
+    .count_q          (count_q),
     .take_hit         (take_hit)
 );

@@ -1,7 +1,9 @@
 // Token, bank and count assertions for bss_bw_regulator.
 module bss_bw_regulator_checker
   import bss_pkg::*;
-(
+#(
+    parameter int COUNT_W = TOKEN_W + 1
+) (
     input logic                                             clk,
     input logic                                             rst_n,
     input regulator_cfg_t [     NUM_BANKS-1:0]              cfg,
@@ -14,9 +16,10 @@ module bss_bw_regulator_checker
     input logic                                             donor_allowed,
     input logic                                             take_valid,
     input logic                                             take_donor,
+    input logic           [               6:0]              take_lines,
     input logic                                             bank,
     input logic           [NUM_PARTITIONS-1:0]              empty,
-    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q,
+    input logic           [NUM_PARTITIONS-1:0][COUNT_W-1:0] count_q,
     input logic           [NUM_PARTITIONS-1:0]              take_hit
 );
 
@@ -27,10 +30,17 @@ module bss_bw_regulator_checker
   logic expected_bank_q;
   logic c4_valid_q;  // a line left C3 last cycle
   logic c4_epoch_q;
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_past_q;
+  logic [NUM_PARTITIONS-1:0][COUNT_W-1:0] count_past_q;
+  logic signed [COUNT_W-1:0] count[NUM_PARTITIONS];
   logic [NUM_PARTITIONS-1:0] idle_q;  // disabled in a cycle without a switch
 
   assign settings = cfg[bank].partitions;
+
+  always_comb begin
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      count[partition] = $signed(count_q[partition]);
+    end
+  end
   assign take_partition = take_donor ? donor_partition : primary_partition;
 
   // BANK HISTORY
@@ -79,8 +89,13 @@ module bss_bw_regulator_checker
   // TAKE
   take_needs_token :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid && settings[take_partition].enable |-> count_q[take_partition] != '0)
+      take_valid && settings[take_partition].enable |-> count[take_partition] > 0)
   else $error("token taken from the empty bucket of partition %0d", take_partition);
+
+  take_lines_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid |-> take_lines >= 7'd1 && take_lines <= 7'(READ_CHARGE_MAX))
+  else $error("take of %0d lines", take_lines);
 
   one_take_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_hit))
@@ -93,30 +108,36 @@ module bss_bw_regulator_checker
   // FLAGS AND COUNTS
   primary_flag_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      primary_allowed == (!settings[primary_partition].enable
-      || count_q[primary_partition] != '0))
+      primary_allowed == (!settings[primary_partition].enable || count[primary_partition] > 0))
   else $error("primary allowed %0b for partition %0d", primary_allowed, primary_partition);
 
   donor_flag_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      donor_allowed == (!settings[donor_partition].enable || count_q[donor_partition] != '0))
+      donor_allowed == (!settings[donor_partition].enable || count[donor_partition] > 0))
   else $error("donor allowed %0b for partition %0d", donor_allowed, donor_partition);
 
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
     count_within_burst :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        count_q[partition] <= settings[partition].burst)
+    assert property (@(posedge clk) disable iff (!rst_n) count[partition] <= $signed(
+        {1'b0, settings[partition].burst}
+    ))
     else
       $error(
           "partition %0d holds %0d tokens over its burst %0d",
           partition,
-          count_q[partition],
+          count[partition],
           settings[partition].burst
       );
 
+    // A read takes at most 64 tokens from a count of at least one.
+    count_above_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count[partition] >= COUNT_W'(1 - READ_CHARGE_MAX))
+    else $error("partition %0d holds %0d tokens", partition, count[partition]);
+
     empty_matches_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-        empty[partition] == (settings[partition].enable && count_q[partition] == '0))
+        empty[partition] == (settings[partition].enable && count[partition] <= 0))
     else $error("empty flag of partition %0d is %0b", partition, empty[partition]);
 
     // A disabled bucket only changes when the bank switches.

@@ -1,5 +1,7 @@
 // Binds the formal regulator checker into bss_bw_regulator.
-bind bss_bw_regulator bss_bw_regulator_formal_checker u_bss_bw_regulator_formal_checker (
+bind bss_bw_regulator bss_bw_regulator_formal_checker #(
+    .COUNT_W(CountW)
+) u_bss_bw_regulator_formal_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .cfg              (cfg),
@@ -12,13 +14,10 @@ bind bss_bw_regulator bss_bw_regulator_formal_checker u_bss_bw_regulator_formal_
     .donor_allowed    (donor_allowed),
     .take_valid       (take_valid),
     .take_donor       (take_donor),
+    .take_lines       (take_lines),
     .bank             (bank),
     .empty            (empty),
-    .count_q          (count),
+    .count_q          (count_q),
     .settings_q       (settings_q),
-    .next_q           (next_q),
-    .base_q           (base_q),
-    .pending_q        (pending_q),
-    .base_empty_q     (base_empty_q),
-    .base_one_q       (base_one_q)
+    .next_q           (next_q)
 );

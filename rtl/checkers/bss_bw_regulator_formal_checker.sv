@@ -2,7 +2,8 @@
 module bss_bw_regulator_formal_checker
   import bss_pkg::*;
 #(
-    parameter int STAGES = 2  // C2 and C3
+    parameter int STAGES  = 2,           // C2 and C3
+    parameter int COUNT_W = TOKEN_W + 1
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -16,20 +17,22 @@ module bss_bw_regulator_formal_checker
     input logic                                             donor_allowed,
     input logic                                             take_valid,
     input logic                                             take_donor,
+    input logic           [               6:0]              take_lines,
     input logic                                             bank,
     input logic           [NUM_PARTITIONS-1:0]              empty,
-    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_q,
+    input logic           [NUM_PARTITIONS-1:0][COUNT_W-1:0] count_q,
     input regulator_cfg_t [     NUM_BANKS-1:0]              settings_q,
-    input logic                                             next_q,
-    input logic           [NUM_PARTITIONS-1:0][TOKEN_W-1:0] base_q,
-    input logic           [NUM_PARTITIONS-1:0]              pending_q,
-    input logic           [NUM_PARTITIONS-1:0]              base_empty_q,
-    input logic           [NUM_PARTITIONS-1:0]              base_one_q
+    input logic                                             next_q
 );
+
+  // The model counts in a wider signed range than the unit, so a wrap in
+  // the unit cannot match it.
+  localparam int ModelW = COUNT_W + 3;
+  localparam logic signed [ModelW-1:0] Floor = ModelW'(1 - READ_CHARGE_MAX);
 
   // EXPECTED STATE
   logic bank_q;  // R of this cycle
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] expected_q;
+  logic signed [ModelW-1:0] expected_q[NUM_PARTITIONS];
   logic [PERIOD_W-1:0] period_count_q;
 
   // HISTORY FOR THE ONE-CYCLE PROPERTIES
@@ -37,7 +40,9 @@ module bss_bw_regulator_formal_checker
   logic quiet_q;  // no switch and no refill at the end of the previous cycle
   logic [NUM_PARTITIONS-1:0] taken_q;  // partition whose take applied
   logic [NUM_PARTITIONS-1:0] empty_q;
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] count_before_q;
+  logic [6:0] lines_q;  // take_lines of the take that applied
+  logic signed [ModelW-1:0] count[NUM_PARTITIONS];  // the unit's counts, widened
+  logic signed [ModelW-1:0] count_before_q[NUM_PARTITIONS];
 
   logic bank_next;
   logic next_past_q;
@@ -49,7 +54,8 @@ module bss_bw_regulator_formal_checker
   logic refilling;
   logic [NUM_PARTITIONS-1:0] taken;
   logic [NUM_PARTITIONS-1:0] empty_expected;
-  logic [NUM_PARTITIONS-1:0][TOKEN_W-1:0] expected_next;
+  logic signed [ModelW-1:0] expected_next[NUM_PARTITIONS];
+  logic [NUM_PARTITIONS-1:0] count_matches;
   logic [PERIOD_W-1:0] period_count_next;
 
   // BANK RULE
@@ -77,48 +83,60 @@ module bss_bw_regulator_formal_checker
   assign take_partition = take_donor ? donor_partition : primary_partition;
   assign switching = bank_next != bank_q;
 
+  always_comb begin
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      count[partition] = ModelW'($signed(count_q[partition]));
+      count_matches[partition] = (count[partition] == expected_q[partition]);
+    end
+  end
+
   // PERIOD 0 acts as 1, which the comparison gives without a special case.
   assign refilling = {1'b0, period_count_q} + (PERIOD_W + 1)'(1) >= {1'b0, upcoming.refill_period};
   assign period_count_next = refilling ? '0 : period_count_q + PERIOD_W'(1);
 
   // TAKE, SWITCH, REFILL
-  // A take from a zero count leaves it at zero.
+  // A take from a count of zero or below is dropped.
   always_comb begin
     for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
-      logic [TOKEN_W-1:0] count;
-      logic [  TOKEN_W:0] sum;
+      logic signed [ModelW-1:0] value;
+      logic signed [ModelW-1:0] burst;
+      logic signed [ModelW-1:0] rate;
 
-      empty_expected[partition] = current[partition].enable && expected_q[partition] == '0;
+      empty_expected[partition] = current[partition].enable && expected_q[partition] <= 0;
       taken[partition] = take_valid && take_partition == PARTITION_W'(partition)
-          && current[partition].enable && expected_q[partition] != '0;
+          && current[partition].enable && expected_q[partition] > 0;
 
-      count = expected_q[partition] - TOKEN_W'(taken[partition]);
+      burst = ModelW'(upcoming.partitions[partition].burst);
+      rate = ModelW'(upcoming.partitions[partition].rate);
+      value = expected_q[partition];
+      if (taken[partition]) begin
+        value = value - ModelW'(take_lines);
+      end
       if (switching) begin
         if (upcoming.partitions[partition].enable && !current[partition].enable) begin
-          count = upcoming.partitions[partition].burst;
-        end else if (count > upcoming.partitions[partition].burst) begin
-          count = upcoming.partitions[partition].burst;
+          value = burst;
+        end else if (value > burst) begin
+          value = burst;
         end
       end
-      sum = {1'b0, count} + {1'b0, upcoming.partitions[partition].rate};
       if (refilling && upcoming.partitions[partition].enable) begin
-        count = (sum > {1'b0, upcoming.partitions[partition].burst}) ? upcoming.partitions[partition].burst
-            : sum[TOKEN_W-1:0];
+        value = (value + rate > burst) ? burst : value + rate;
       end
-      expected_next[partition] = count;
+      expected_next[partition] = value;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_q <= 1'b0;
-      expected_q <= '0;
+      expected_q <= '{default: '0};
       period_count_q <= '0;
       history_valid_q <= 1'b0;
       quiet_q <= 1'b0;
       taken_q <= '0;
+      lines_q <= '0;
       empty_q <= '0;
-      count_before_q <= '0;
+      count_before_q <= '{default: '0};
     end else begin
       bank_q <= bank_next;
       expected_q <= expected_next;
@@ -126,8 +144,9 @@ module bss_bw_regulator_formal_checker
       history_valid_q <= 1'b1;
       quiet_q <= !switching && !refilling;
       taken_q <= taken;
+      lines_q <= take_lines;
       empty_q <= empty;
-      count_before_q <= count_q;
+      count_before_q <= count;
     end
   end
 
@@ -142,26 +161,15 @@ module bss_bw_regulator_formal_checker
   assert property (@(posedge clk) disable iff (!rst_n) next_q == next_past_q)
   else $error("registered next bank %0d, expected %0d", next_q, next_past_q);
 
-  // PENDING TAKE
-  // A pending take sits on a nonzero base, and the base flags follow the
-  // base and the enables of the regulator's bank.
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_base
-    formal_pending_on_tokens :
+  // EMPTY FLAGS
+  // The registered flags follow the counts and the enables of the
+  // registered settings of the regulator's bank.
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_flag
+    formal_flag_follows_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !pending_q[partition] || base_q[partition] != '0)
-    else $error("partition %0d has a pending take on an empty base", partition);
-
-    formal_base_empty :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        base_empty_q[partition] == (settings_q[bank].partitions[partition].enable
-        && base_q[partition] == '0))
-    else $error("partition %0d base empty flag %0b", partition, base_empty_q[partition]);
-
-    formal_base_one :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        base_one_q[partition] == (settings_q[bank].partitions[partition].enable
-        && base_q[partition] == TOKEN_W'(1)))
-    else $error("partition %0d base one flag %0b", partition, base_one_q[partition]);
+        empty[partition] == (settings_q[bank].partitions[partition].enable
+        && count[partition] <= 0))
+    else $error("partition %0d empty flag %0b", partition, empty[partition]);
   end
 
   // OUTPUTS
@@ -187,45 +195,52 @@ module bss_bw_regulator_formal_checker
   // The counts are the specified ones for every partition, enabled or not,
   // which also closes the induction.
   formal_counts_follow_spec :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q == expected_q)
-  else $error("counts %h, expected %h", count_q, expected_q);
+  assert property (@(posedge clk) disable iff (!rst_n) &count_matches)
+  else $error("counts differ from the specified ones in partitions %h", ~count_matches);
 
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
     formal_count_within_burst :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        count_q[partition] <= current[partition].burst)
+    assert property (@(posedge clk) disable iff (!rst_n) count[partition] <= $signed(
+        ModelW'(current[partition].burst)
+    ))
     else
       $error(
           "partition %0d count %0d above BURST %0d",
           partition,
-          count_q[partition],
+          count[partition],
           current[partition].burst
       );
 
-    // Without a switch or a refill, only the take moves a count, by one.
-    formal_take_lowers_by_one :
+    formal_count_above_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) count[partition] >= Floor)
+    else $error("partition %0d count %0d below -63", partition, count[partition]);
+
+    // Without a switch or a refill, only the take moves a count, by its lines.
+    formal_take_lowers_by_lines :
     assert property (@(posedge clk) disable iff (!rst_n)
         !history_valid_q || !quiet_q
-        || count_q[partition] == count_before_q[partition] - TOKEN_W'(taken_q[partition]))
+        || count[partition] == count_before_q[partition]
+        - (taken_q[partition] ? ModelW'(lines_q) : ModelW'(0)))
     else
       $error(
-          "partition %0d count %0d after %0d and take %0b",
+          "partition %0d count %0d after %0d and take %0b of %0d lines",
           partition,
-          count_q[partition],
+          count[partition],
           count_before_q[partition],
-          taken_q[partition]
+          taken_q[partition],
+          lines_q
       );
 
     // A count only wraps by rising without a refill or a switch.
     formal_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !history_valid_q || !quiet_q || count_q[partition] <= count_before_q[partition])
+        !history_valid_q || !quiet_q || count[partition] <= count_before_q[partition])
     else
       $error(
           "partition %0d count rose from %0d to %0d",
           partition,
           count_before_q[partition],
-          count_q[partition]
+          count[partition]
       );
   end
 

@@ -26,6 +26,7 @@ module tb_bss_bw_regulator;
   logic donor_allowed;
   logic take_valid;
   logic take_donor;
+  logic [6:0] take_lines;
   logic bank;
   logic [NUM_PARTITIONS-1:0] empty;
 
@@ -42,6 +43,7 @@ module tb_bss_bw_regulator;
       .donor_allowed    (donor_allowed),
       .take_valid       (take_valid),
       .take_donor       (take_donor),
+      .take_lines       (take_lines),
       .bank             (bank),
       .empty            (empty)
   );
@@ -60,6 +62,7 @@ module tb_bss_bw_regulator;
     int             donor;
     bit             want;          // classify stashes the line in C4 if its regulator allows
     bit             use_donor;
+    int             lines;         // lines the stash covers, 1 for a write
   } stimulus_t;
 
   // MODEL
@@ -84,6 +87,7 @@ module tb_bss_bw_regulator;
   bit held_epoch[$];  // lines in the holding registers, oldest first
   bit took;
   int took_partition;
+  int took_lines;
   bit releasing;  // the next cycle is the first out of reset
 
   // Cases met
@@ -99,6 +103,10 @@ module tb_bss_bw_regulator;
   int emptied;  // a take that emptied its partition
   int held_lines;  // lines that waited in a holding register
   int held_old;  // cycles in which next_bank named a held line of the old epoch
+  int multi_takes;  // takes of more than one line
+  int overdrawn;  // takes that left a count below zero
+  int repaid;  // refills of a count below zero
+  int negative_clamps;  // switches that left an enabled count below zero as it was
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -129,7 +137,7 @@ module tb_bss_bw_regulator;
   endfunction
 
   function automatic bit expected_empty(input int partition);
-    return enabled(model_bank, partition) && count[partition] == 0;
+    return enabled(model_bank, partition) && count[partition] <= 0;
   endfunction
 
   function automatic stimulus_t quiet();
@@ -146,6 +154,7 @@ module tb_bss_bw_regulator;
     stimulus.donor = 0;
     stimulus.want = 1'b0;
     stimulus.use_donor = 1'b0;
+    stimulus.lines = 1;
     return stimulus;
   endfunction
 
@@ -182,8 +191,9 @@ module tb_bss_bw_regulator;
     // Take
     if (took && old_bank.partitions[took_partition].enable) begin
       if (count[took_partition] > 0) begin
-        count[took_partition]--;
-        if (count[took_partition] == 0) emptied++;
+        count[took_partition] -= took_lines;
+        if (count[took_partition] <= 0) emptied++;
+        if (count[took_partition] < 0) overdrawn++;
       end
       if (refill && new_bank.partitions[took_partition].enable) take_refills++;
     end
@@ -196,9 +206,11 @@ module tb_bss_bw_regulator;
         if (new_bank.partitions[partition].enable && !old_bank.partitions[partition].enable) begin
           count[partition] = int'(new_bank.partitions[partition].burst);
           turn_ons++;
-        end else if (count[partition] > new_bank.partitions[partition].burst) begin
+        end else if (count[partition] > int'(new_bank.partitions[partition].burst)) begin
           count[partition] = int'(new_bank.partitions[partition].burst);
           if (new_bank.partitions[partition].enable) clamps++;
+        end else if (count[partition] < 0 && new_bank.partitions[partition].enable) begin
+          negative_clamps++;
         end
       end
     end
@@ -209,6 +221,7 @@ module tb_bss_bw_regulator;
       refills++;
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
         if (new_bank.partitions[partition].enable) begin
+          if (count[partition] < 0) repaid++;
           count[partition] = min(
               count[partition] + int'(new_bank.partitions[partition].rate),
               int'(new_bank.partitions[partition].burst)
@@ -236,6 +249,7 @@ module tb_bss_bw_regulator;
     settings[1] = '0;
     took = 1'b0;
     took_partition = 0;
+    took_lines = 0;
     undecided.delete();
     held_epoch.delete();
   endfunction
@@ -304,6 +318,7 @@ module tb_bss_bw_regulator;
     end
     primary_partition <= PARTITION_W'(stimulus.primary);
     donor_partition <= PARTITION_W'(stimulus.donor);
+    take_lines <= 7'(stimulus.lines);
     take_valid <= 1'b0;
     take_donor <= 1'b0;
     took = 1'b0;
@@ -349,9 +364,11 @@ module tb_bss_bw_regulator;
       take_donor = stimulus.use_donor;
       took = 1'b1;
       took_partition = take_partition;
+      took_lines = stimulus.lines;
       if (enabled(model_bank, take_partition)) begin
         takes++;
         if (stimulus.use_donor) donor_takes++;
+        if (stimulus.lines > 1) multi_takes++;
       end
     end
   endtask
@@ -362,8 +379,8 @@ module tb_bss_bw_regulator;
 
   // Back-to-back lines, each stashed when allowed, then one quiet cycle in
   // which the flags show the last take.
-  task automatic take_lines(input int lines, input int primary, input int donor,
-                            input bit use_donor);
+  task automatic stash_lines(input int lines, input int primary, input int donor,
+                             input bit use_donor, input int charge = 1);
     stimulus_t stimulus;
     stimulus = quiet();
     stimulus.accept = 1'b1;
@@ -371,6 +388,7 @@ module tb_bss_bw_regulator;
     stimulus.donor = donor;
     stimulus.want = 1'b1;
     stimulus.use_donor = use_donor;
+    stimulus.lines = charge;
     repeat (lines) step(stimulus);
     stimulus.accept = 1'b0;
     repeat (PipeDepth - 1) step(stimulus);
@@ -464,6 +482,7 @@ module tb_bss_bw_regulator;
     stimulus.donor = hot_partition();
     stimulus.want = $urandom_range(99) < take_percent;
     stimulus.use_donor = 1'($urandom_range(1));
+    stimulus.lines = ($urandom_range(3) == 0) ? $urandom_range(READ_CHARGE_MAX, 1) : 1;
     return stimulus;
   endfunction
 
@@ -487,6 +506,11 @@ module tb_bss_bw_regulator;
     donor_partition = '0;
     take_valid = 1'b0;
     take_donor = 1'b0;
+    take_lines = 7'd1;
+    multi_takes = 0;
+    overdrawn = 0;
+    repaid = 0;
+    negative_clamps = 0;
     takes = 0;
     donor_takes = 0;
     take_refills = 0;
@@ -505,7 +529,7 @@ module tb_bss_bw_regulator;
 
     // FIRST CYCLE OUT OF RESET
     // A line in C4 right away, on a partition that no bank regulates.
-    take_lines(PipeDepth + 2, 4, 5, 1'b0);
+    stash_lines(PipeDepth + 2, 4, 5, 1'b0);
 
     // TURN ON AND BACK-TO-BACK TAKES UNTIL EMPTY
     // Partition 3 is loaded to its BURST of 5 and lets exactly five lines
@@ -515,7 +539,7 @@ module tb_bss_bw_regulator;
     value = with_partition(value, 3, 1'b1, 2, 5);
     commit_settings(value);
     check(!empty[3], "partition 3 empty after turn-on");
-    take_lines(8, 3, 3, 1'b0);
+    stash_lines(8, 3, 3, 1'b0);
     check(empty[3], "partition 3 not empty after eight lines");
     check(emptied >= 1, "the takes never emptied partition 3");
 
@@ -523,7 +547,7 @@ module tb_bss_bw_regulator;
     // Partition 7 is the donor with BURST 2, partition 3 stays empty.
     value = with_partition(value, 7, 1'b1, 1, 2);
     commit_settings(value);
-    take_lines(4, 3, 7, 1'b1);
+    stash_lines(4, 3, 7, 1'b1);
     check(empty[7] && empty[3], "donor 7 or partition 3 not empty");
 
     // PERIOD 0 AND 1
@@ -532,11 +556,11 @@ module tb_bss_bw_regulator;
     value.refill_period = 0;
     value = with_partition(value, 3, 1'b1, 1, 2);
     commit_settings(value);
-    take_lines(20, 3, 3, 1'b0);
+    stash_lines(20, 3, 3, 1'b0);
     check(!empty[3], "period 0 left partition 3 empty");
     value.refill_period = 1;
     commit_settings(value);
-    take_lines(20, 3, 3, 1'b0);
+    stash_lines(20, 3, 3, 1'b0);
     check(!empty[3], "period 1 left partition 3 empty");
 
     // RATE 0 AND BURST 0
@@ -545,7 +569,7 @@ module tb_bss_bw_regulator;
     value = with_partition(value, 10, 1'b1, 5, 0);
     commit_settings(value);
     check(empty[10], "BURST 0 partition 10 not empty");
-    take_lines(10, 9, 10, 1'b0);
+    stash_lines(10, 9, 10, 1'b0);
     check(empty[9], "RATE 0 partition 9 not empty after ten lines");
     quiet_steps(20);
     check(empty[9] && empty[10], "RATE 0 or BURST 0 partition refilled");
@@ -556,7 +580,7 @@ module tb_bss_bw_regulator;
     commit_settings(value);
     value = with_partition(value, 12, 1'b1, 0, 16);
     commit_settings(value);
-    take_lines(16, 12, 12, 1'b0);
+    stash_lines(16, 12, 12, 1'b0);
     check(empty[12], "partition 12 not empty after 16 lines under a lowered BURST");
 
     // SHORTER PERIOD WITH THE COUNTER PAST IT
@@ -565,7 +589,7 @@ module tb_bss_bw_regulator;
     value.refill_period = 65535;
     value = with_partition(value, 14, 1'b1, 1, 4);
     commit_settings(value);
-    take_lines(4, 14, 14, 1'b0);
+    stash_lines(4, 14, 14, 1'b0);
     quiet_steps(50);
     value.refill_period = 10;
     commit_settings(value);
@@ -580,7 +604,7 @@ module tb_bss_bw_regulator;
     value.refill_period = PERIOD_W'(LongPeriod);
     value = with_partition(value, 16, 1'b1, 3, 3);
     commit_settings(value);
-    take_lines(3, 16, 16, 1'b0);
+    stash_lines(3, 16, 16, 1'b0);
     check(empty[16], "partition 16 not empty after its burst");
     quiet_steps(LongPeriod - 20);
     check(empty[16], "partition 16 refilled early");
@@ -645,6 +669,65 @@ module tb_bss_bw_regulator;
           "%0d tokens of partition 22 taken across the commit", takes - takes_before));
     quiet_steps(8);
 
+    // READ CHARGES AND A COUNT BELOW ZERO
+    // Partition 24 starts at its BURST of 100 with no refill for 65,535
+    // cycles. Takes of 64 and 30 lines leave 6 tokens, so a take of 10 lines
+    // is still allowed and leaves -4, and the next one is refused.
+    value = '0;
+    value.refill_period = PERIOD_W'(LongPeriod);
+    value = with_partition(value, 24, 1'b1, 3, 100);
+    commit_settings(value);
+    stash_lines(1, 24, 24, 1'b0, READ_CHARGE_MAX);
+    stash_lines(1, 24, 24, 1'b0, 30);
+    check(!empty[24], "partition 24 empty with 6 tokens left");
+    takes_before = takes;
+    stash_lines(2, 24, 24, 1'b0, 10);
+    check(empty[24] && takes - takes_before == 1, $sformatf(
+          "partition 24 empty %0b after %0d takes of 10 lines from 6 tokens",
+          empty[24],
+          takes - takes_before
+          ));
+
+    // REPAID BY REFILLS
+    // RATE 3 every 10 cycles. The switch may refill once, which leaves -1,
+    // and two more refills make the count positive.
+    value.refill_period = 10;
+    commit_settings(value);
+    check(empty[24], "partition 24 not empty after at most one refill of -4");
+    quiet_steps(25);
+    check(!empty[24], "partition 24 still empty after three refills of -4");
+
+    // SWITCH LIMIT WITH A COUNT BELOW ZERO
+    // A take of 64 lines leaves between -63 and -14. A lower BURST leaves the
+    // count as it is, a disabled partition keeps it, and turning it on again
+    // loads BURST.
+    value.refill_period = PERIOD_W'(LongPeriod);
+    value = with_partition(value, 24, 1'b1, 3, 50);
+    commit_settings(value);
+    stash_lines(1, 24, 24, 1'b0, READ_CHARGE_MAX);
+    check(empty[24], "partition 24 not empty after a take of 64 lines");
+    value = with_partition(value, 24, 1'b1, 3, 5);
+    commit_settings(value);
+    check(empty[24], "the limit of BURST 5 lifted a count below zero");
+    value = with_partition(value, 24, 1'b0, 3, 5);
+    commit_settings(value);
+    check(!empty[24], "disabled partition 24 shows empty");
+    value = with_partition(value, 24, 1'b1, 3, 7);
+    commit_settings(value);
+    check(!empty[24], "partition 24 not loaded to BURST when turned on");
+    stash_lines(6, 24, 24, 1'b0);
+    check(!empty[24], "partition 24 empty after 6 of its 7 tokens");
+    stash_lines(1, 24, 24, 1'b0);
+    check(empty[24], "partition 24 not empty after its 7 tokens");
+    check(overdrawn >= 2 && negative_clamps >= 1 && repaid >= 1 && multi_takes >= 4, $sformatf(
+          "overdrawn %0d, clamps below zero %0d, repaid %0d, multi-line takes %0d",
+          overdrawn,
+          negative_clamps,
+          repaid,
+          multi_takes
+          ));
+    quiet_steps(8);
+
     // RESET IN MID-TRAFFIC
     second_percent = 30;
     full_percent = 20;
@@ -658,7 +741,7 @@ module tb_bss_bw_regulator;
     period_range = 6;
     repeat (400) step(random_stimulus());
     reset_block(2);
-    take_lines(PipeDepth + 2, 3, 7, 1'b1);
+    stash_lines(PipeDepth + 2, 3, 7, 1'b1);
     repeat (400) step(random_stimulus());
 
     // RANDOM TRAFFIC
@@ -712,12 +795,19 @@ module tb_bss_bw_regulator;
     check(late_refills > 2, $sformatf("only %0d late refills", late_refills));
     check(held_lines > 1000, $sformatf("only %0d line-cycles in a holding register", held_lines));
     check(held_old > 100, $sformatf("only %0d cycles named an old-epoch held line", held_old));
+    check(multi_takes > 1000, $sformatf("only %0d takes of several lines", multi_takes));
+    check(overdrawn > 200, $sformatf("only %0d takes left a count below zero", overdrawn));
+    check(repaid > 200, $sformatf("only %0d refills of a count below zero", repaid));
+    check(negative_clamps > 20, $sformatf(
+          "only %0d switches kept a count below zero", negative_clamps));
     $display(
         "takes %0d, donor takes %0d, take with refill %0d, emptied %0d, refused %0d, refills %0d",
         takes, donor_takes, take_refills, emptied, refused, refills);
     $display("switches %0d, turn-ons %0d, clamps %0d, late refills %0d", switches, turn_ons,
              clamps, late_refills);
     $display("held line-cycles %0d, cycles naming an old held line %0d", held_lines, held_old);
+    $display("multi-line takes %0d, overdrawn %0d, repaid %0d, switches below zero %0d",
+             multi_takes, overdrawn, repaid, negative_clamps);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_bss_bw_regulator failed");
