@@ -7,3 +7,6 @@ rtl/checkers/bss_scope_match_checker.sv
 rtl/checkers/bss_scope_match_bind.sv
 rtl/checkers/bss_scope_match_formal_checker.sv
 rtl/checkers/bss_scope_match_formal_bind.sv
+rtl/bss_window_match.sv
+rtl/checkers/bss_window_match_checker.sv
+rtl/checkers/bss_window_match_bind.sv
