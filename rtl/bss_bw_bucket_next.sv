@@ -6,6 +6,7 @@ module bss_bw_bucket_next
     parameter int LINES_W = 7
 ) (
     input regulator_part_t               settings,   // of the regulator's next bank
+    input logic signed     [  COUNT_W:0] headroom,   // its BURST minus RATE
     input logic                          load,       // turned on by the switch
     input logic                          add,        // refill
     input logic signed     [COUNT_W-1:0] count,
@@ -20,7 +21,6 @@ module bss_bw_bucket_next
   localparam int WideW = COUNT_W + 1;  // a count plus RATE fits
 
   logic signed [WideW-1:0] burst;
-  logic signed [WideW-1:0] headroom;  // BURST minus RATE
   logic burst_empty;
   logic signed [WideW-1:0] start[2];  // kept, taken
   logic signed [WideW-1:0] result[2];
@@ -32,7 +32,6 @@ module bss_bw_bucket_next
   // limit compares the count with BURST minus RATE rather than the sum with
   // BURST, so the sum is not ahead of the compare.
   assign burst = $signed({{(WideW - TOKEN_W) {1'b0}}, settings.burst});
-  assign headroom = burst - $signed({{(WideW - TOKEN_W) {1'b0}}, settings.rate});
   assign burst_empty = (settings.burst == '0);
 
   assign start[0] = WideW'(count);

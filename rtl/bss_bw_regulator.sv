@@ -36,9 +36,15 @@ module bss_bw_regulator
   logic [PERIOD_W:0] period_plus_one;
   logic [NUM_BANKS-1:0] refill;  // by the next bank
 
-  logic [NUM_PARTITIONS-1:0][CountW-1:0] count_q;  // signed
-  logic [NUM_PARTITIONS-1:0] empty_q;  // EN of this cycle's bank and a count of zero or below
+  logic [NUM_PARTITIONS-1:0][CountW-1:0] kept_count_q;  // signed, without the last take
+  logic [NUM_PARTITIONS-1:0][CountW-1:0] taken_count_q;  // signed, with it
+  logic [NUM_PARTITIONS-1:0] kept_empty_q;
+  logic [NUM_PARTITIONS-1:0] taken_empty_q;
+  logic [NUM_PARTITIONS-1:0] taken_q;  // the last cycle's take hit this partition
+  logic [NUM_PARTITIONS-1:0][CountW-1:0] count;  // at the start of this cycle
+  logic [NUM_PARTITIONS-1:0] empty_now;  // EN of this cycle's bank and a count of zero or below
   regulator_part_t [NUM_PARTITIONS-1:0] upcoming;  // settings of the next bank
+  logic [NUM_BANKS-1:0][NUM_PARTITIONS-1:0][CountW:0] headroom;  // BURST minus RATE, signed
   logic refill_next;
   logic [NUM_PARTITIONS-1:0] primary_one_hot;
   logic [NUM_PARTITIONS-1:0] donor_one_hot;
@@ -110,9 +116,19 @@ module bss_bw_regulator
   assign refill_next = refill[bank_next];
   assign upcoming = settings_q[bank_next].partitions;
 
+  // Both banks' BURST minus RATE is formed from the settings flops, so the
+  // bank select is not ahead of that subtract.
+  for (genvar candidate = 0; candidate < NUM_BANKS; candidate++) begin : g_headroom
+    for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
+      assign headroom[candidate][partition] =
+          (CountW + 1)'(settings_q[candidate].partitions[partition].burst)
+          - (CountW + 1)'(settings_q[candidate].partitions[partition].rate);
+    end
+  end
+
   // CHECK
-  assign primary_allowed = !empty_q[primary_partition];
-  assign donor_allowed = !empty_q[donor_partition];
+  assign primary_allowed = !empty_now[primary_partition];
+  assign donor_allowed   = !empty_now[donor_partition];
 
   // TAKE DECODE
   always_comb begin
@@ -123,20 +139,27 @@ module bss_bw_regulator
   end
 
   // COUNTS
-  // The take is the last input to arrive, so every bucket builds its next
-  // count and flag both with and without it, each after the switch and the
-  // refill, and the take only picks one of the two.
+  // The take is the last input to arrive. Every bucket registers its next
+  // count and flag both without and with the take's lines, each after the
+  // switch and the refill, and a registered take bit picks one of the two in
+  // the next cycle. The late take then drives only that bit. A select of the
+  // two results in the take's own cycle was merged by synthesis into one
+  // subtract behind the take.
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_count
     logic enabled;
     logic load;
     logic add;
     logic primary_ready;
     logic donor_ready;
-    logic update;
     logic [CountW-1:0] kept_count;
     logic [CountW-1:0] taken_count;
     logic kept_empty;
     logic taken_empty;
+
+    assign count[partition] = taken_q[partition] ? taken_count_q[partition]
+        : kept_count_q[partition];
+    assign empty_now[partition] = taken_q[partition] ? taken_empty_q[partition]
+        : kept_empty_q[partition];
 
     assign enabled = settings_q[bank_q].partitions[partition].enable;
     assign load = switch_bank && upcoming[partition].enable && !enabled;
@@ -144,8 +167,8 @@ module bss_bw_regulator
 
     // A take needs a count above zero, so a take that classify was not
     // allowed is dropped and a count never goes below -63.
-    assign primary_ready = primary_one_hot[partition] && enabled && !empty_q[partition];
-    assign donor_ready = donor_one_hot[partition] && enabled && !empty_q[partition];
+    assign primary_ready = primary_one_hot[partition] && enabled && !empty_now[partition];
+    assign donor_ready = donor_one_hot[partition] && enabled && !empty_now[partition];
     assign take_hit[partition] = take_valid && (take_donor ? donor_ready : primary_ready);
 
     bss_bw_bucket_next #(
@@ -153,9 +176,10 @@ module bss_bw_regulator
         .LINES_W($bits(take_lines))
     ) u_bucket_next (
         .settings   (upcoming[partition]),
+        .headroom   ($signed(headroom[bank_next][partition])),
         .load       (load),
         .add        (add),
-        .count      ($signed(count_q[partition])),
+        .count      ($signed(count[partition])),
         .take_lines (take_lines),
         .kept_count (kept_count),
         .kept_empty (kept_empty),
@@ -163,20 +187,36 @@ module bss_bw_regulator
         .taken_empty(taken_empty)
     );
 
-    assign update = take_hit[partition] || switch_bank || add;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_count_q[partition] <= '0;
+        kept_empty_q[partition] <= 1'b0;
+      end else if (taken_q[partition] || switch_bank || add) begin
+        kept_count_q[partition] <= kept_count;
+        kept_empty_q[partition] <= kept_empty;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count_q[partition] <= '0;
-        empty_q[partition] <= 1'b0;
-      end else if (update) begin
-        count_q[partition] <= take_hit[partition] ? taken_count : kept_count;
-        empty_q[partition] <= take_hit[partition] ? taken_empty : kept_empty;
+        taken_count_q[partition] <= '0;
+        taken_empty_q[partition] <= 1'b0;
+      end else if (primary_ready || donor_ready) begin
+        taken_count_q[partition] <= taken_count;
+        taken_empty_q[partition] <= taken_empty;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_q[partition] <= 1'b0;
+      end else if (taken_q[partition] || primary_ready || donor_ready) begin
+        taken_q[partition] <= take_hit[partition];
       end
     end
   end
 
   assign bank  = bank_q;
-  assign empty = empty_q;
+  assign empty = empty_now;
 
 endmodule

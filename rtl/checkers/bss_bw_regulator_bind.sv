@@ -17,6 +17,6 @@ bind bss_bw_regulator bss_bw_regulator_checker #(
     .take_lines       (take_lines),
     .bank             (bank),
     .empty            (empty),
-    .count_q          (count_q),
+    .count_q          (count),
     .take_hit         (take_hit)
 );

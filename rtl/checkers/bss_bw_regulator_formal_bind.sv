@@ -17,7 +17,7 @@ bind bss_bw_regulator bss_bw_regulator_formal_checker #(
     .take_lines       (take_lines),
     .bank             (bank),
     .empty            (empty),
-    .count_q          (count_q),
+    .count_q          (count),
     .settings_q       (settings_q),
     .next_q           (next_q)
 );
