@@ -119,11 +119,15 @@ Classify takes the flags only for a line that uses an entry (a valid TPH tag, a 
 Bandwidth regulators
 --------------------
 
-``bss_bw_regulator`` sits in classify beside the credit tracker. It holds 32 token counts of 12 bits, a 16-bit period counter and the regulator's bank, and registers the regulator settings of both banks, which keeps the wide bank tables off the count logic. The lock and the APB timing keep a bank's settings still for at least a cycle before the regulator moves to it.
+``bss_bw_regulator`` sits in classify beside the credit tracker. It holds 32 signed token counts of 13 bits, a 16-bit period counter and the regulator's bank, and registers the regulator settings of both banks, which keeps the wide bank tables off the count logic. The lock and the APB timing keep a bank's settings still for at least a cycle before the regulator moves to it.
 
 The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle. The ingress arbiter drives ``next_bank`` from registers with the epoch of the oldest held line, or else the active bank. That is the epoch of the line in C1 in the next cycle, or of the oldest line still held then, or of a line accepted in this cycle, so the registered copy stands in for all of them and neither the C1 line nor the holding registers, which arrive late from ingress, reach the counts. The line in C4 is always the oldest in the classify stages, so its decision sees its own epoch's settings.
 
-The C4 check is a 32-to-1 select of per-partition empty flags, made from registered bits. The take comes late, after the credit compare, so it is not applied to the count in its own cycle. It sets a pending bit, and the count of the next cycle is the base count less the pending bit. For every bucket the switch and refill results are built for both banks, with and without the refill, side by side, and the limit compares the count with BURST minus RATE instead of the sum with BURST. A take lowers that result by one unless the limit absorbs it, which the order take, switch, refill gives. The next line's check therefore sees the take through the base flags (empty, or one token with a take pending). A take of a bucket that is already empty is dropped.
+A write line takes one token and a hinted read takes one for every line it covers, up to 64 (``take_lines``). A take needs a count above zero, so a read can leave a count as low as -63, and refills repay it. The C4 check stays a 32-to-1 select of one registered empty flag per partition (EN and a count of zero or below), whatever the size of the take.
+
+The take comes late, after the credit compare, so it never reaches an adder. Every bucket registers two results in each cycle, one from the count as it stands and one from the count less the take's lines, each through the switch limit and the refill, with its empty flag. The take sets a registered bit that picks one of the two in the next cycle, so the late take drives one flop per bucket. We first picked between the two results in the take's own cycle, and synthesis merged that select into a single subtract with the take ahead of it, about 140 ps over the cycle in a synthesis of the regulator alone. The refill limit compares the count with BURST minus RATE, which is formed for both banks from the settings flops, so the bank select is not ahead of that subtract either. The longest path left runs from the bank select through the take's subtract and the refill add into the result registers. A take of a bucket whose count is zero or below is dropped.
+
+We synthesized classify alone (``make synth TOPS=bss_classify``, every input 625 ps after the clock) with ``take_lines`` driven from a C4 register. The regulator there has 14,446 cells (2,283 um2) and +96.1 ps at its worst endpoint. The same synthesis of the design before the read charge gave 10,981 cells and +137.9 ps. A synthesis of the regulator alone misses by 189 ps from ``stage_valid`` through the bank select into the taken flags, because it also takes ``stage_valid`` 625 ps after the clock, where classify drives it from a register.
 
 Scopes
 ------
@@ -145,6 +149,16 @@ Scope match
 The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The scope number is encoded from a one-hot of the lowest match. Each bank picks the STEER, TAG_BASE and TAG_SIZE of its lowest match with a mux tree of the same kind over its 32 entries, and the epoch picks a bank at the end. With no match the tree reaches the top entry, whose fields are gated by its match, so an unscoped line reads zero fields. The scope and its fields are registered for C2 in every cycle with a lookup and held otherwise.
 
 We timed the scope path in three places. Before the two-bank compare, the masked compare per rule and the field trees, the synthesis of classify alone in ``make pnr-layout``, which takes every input 625 ps after the clock, missed by 47.9 ps from a PASID bit of the C1 line through the scope compare and the TCAM into the group registers. With them it has +84.0 ps, and the routed classify has +99.2 ps at WC, on the path from an RID bit of the C1 line to the registered TAG_BASE. ``make synth`` of the whole design then missed by 20.4 ps at four TCAM group registers, from RID bit 0 of the C1 line register, which the synthesis drove through two inverters of the smallest size with 42 and then 33 loads. The constraints of the full synthesis now hold every net to 24 loads, and with that limit the same RTL has +136.4 ps at its worst classify endpoint, a TCAM group register behind the scope compare, and the design as a whole +14.6 ps, in the ingress.
+
+Read and write enables
+----------------------
+
+Every rule and window has a WRITE and a READ enable, and the C1 line's ``read`` bit picks which one applies. The TCAM keeps both enables of every rule in flops beside the valid bit and writes them as word 9 of its access. For each rule the line's epoch selects the two bank flops and the kind selects one of them, so the enable is ready long before the key compare ends. It is ANDed with the valid bit and the scope applicability ahead of the group encode, and the compare path is the same as before. The window match does the same with the two enables of ``window_t``. Both reset to WRITE 1 and READ 0, so lookups of writes see no change. In the classify synthesis of Bandwidth regulators the worst TCAM group register missed by 124.5 ps, and by 203.6 ps in the same synthesis of the design before the enables, so the enables leave the compare path as it was within the spread of synthesis.
+
+Hint guard
+----------
+
+``bss_hint_guard`` compares every C1 write line with 48 line ranges, the eight gate entries of each port that wait for a decision or hold a hint and the 32 hint slots of the memory master. A range is a 4 KB page and a first and a last line. For every range the 36-bit page equality and the two 6-bit bounds of the line index are checked side by side, and the 48 results meet in one OR tree ahead of the registered ``hgd_cls_match_c2``. Every input comes from a register, so the path is the fan-out of the line address and about a dozen gate levels. A synthesis of the guard alone, which takes every input 625 ps after the clock, has 3,134 cells and +607.8 ps of slack.
 
 NACK and restart
 ----------------

@@ -11,7 +11,7 @@ Each proof has a harness in ``formal/``, which holds the assumptions. Five harne
 - Invariants that tie harness state to the unit, namely the lines each burst record still owes and the regulator's copy of its own bank.
 - The write tracker harness's check that its environment makes every cycle count.
 
-Other induction invariants sit in the formal checker and run in simulation as well, because their bind hands the checker the unit's registers. These are the burst record's invariants, which tie the records to what the pins have shown, and the regulator's, which tie its registered settings, pending take and base flags to its inputs and counts.
+Other induction invariants sit in the formal checker and run in simulation as well, because their bind hands the checker the unit's registers. These are the burst record's invariants, which tie the records to what the pins have shown, and the regulator's, which tie its registered settings and the empty flag it picks to its inputs and counts.
 
 The proofs read the RTL through ``read_slang``, which takes a clocked ``assert property`` of a single expression. The checkers are therefore written with ``!a || b`` instead of implications, and they keep their own history in flops instead of using ``$past``. The scope match also has a simulation checker (``rtl/checkers/bss_scope_match_checker.sv``) that states the same properties with implications.
 
@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS="bss_bw_regulator bss_event_log" FORMAL_JOBS=1`` on the unit with its ``next_bank`` input, which took 15 minutes in all while synthesis and unit testbenches ran on the same eight cores. The event log file passed in that run as well, in 84 s. The ``prove`` task needs depth 3 since the take became a pending bit, and failed its induction at depth 2. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 1,107 s in all with a load average between 10 and 26 on the eight cores, close to the limit of 1,500 s per file. The unit with one-token takes had taken 802 s in an earlier run on a loaded machine. The ``prove`` task still runs at depth 3. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``), which took 10 s with a load average near 20 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -43,9 +43,9 @@ bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    31 
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    474 s
 bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    75 s
 bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
-bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  802 s
-bss_bw_regulator    full size, any settings       bounded, 5 cycles, BMC     52 s
-bss_bw_regulator    the same, any take            bounded, 5 cycles, BMC     49 s
+bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  1,105 s
+bss_bw_regulator    full size, any settings       bounded, 6 cycles, BMC     595 s
+bss_bw_regulator    the same, any take            bounded, 6 cycles, BMC     565 s
 bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  9 s
 bss_ingress_arb     two ports, full width         cover, 6 cycles            4 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
@@ -141,13 +141,13 @@ bss_ingress_arb. The checker keeps a shadow of acceptance order (``rtl/checkers/
 - ``ing_cls_next_epoch`` is the epoch of the older held line, else the active bank, and ``ing_trk_accept_valid`` equals the beat valids.
 - The shadow's two counts differ by the number of held lines, and exactly one candidate is next whenever any line waits.
 
-bss_bw_regulator. The checker keeps its own regulator's bank, 32 token counts and period counter, updated from the pins in the order of the specification (take, switch, refill). It reads the unit's count (its base count less the pending take), so the counts are compared directly.
+bss_bw_regulator. The checker keeps its own regulator's bank, 32 signed token counts and period counter, updated from the pins in the order of the specification (take, switch, refill), in three bits more than the unit's counts so that a wrap in the unit cannot match it. It reads the unit's count as it stands at the start of the cycle (the result with or without the last take, as its registered take bit picks), so the counts are compared directly.
 
 - ``bank`` follows the bank rule: the epoch of the line in C3, else C2, else ``next_bank`` of the previous cycle, a cycle later.
-- The unit's registered settings and ``next_bank`` are last cycle's inputs, a pending take sits on a nonzero base count, and the base flags follow the base count and the enables. These close the induction.
-- Every count equals the specified count, for disabled partitions as well, and never exceeds BURST of the regulator's bank.
-- ``empty``, ``primary_allowed`` and ``donor_allowed`` follow the specified counts and the enables of the regulator's bank.
-- In a cycle with no switch and no refill, only the taken partition's count moves, and it moves down by exactly one. No count rises in such a cycle, so a count never wraps below zero and at most one token is taken per cycle. The same holds for the empty flags.
+- The unit's registered settings and ``next_bank`` are last cycle's inputs, and the empty flag follows the count and the enables of the registered settings. These close the induction.
+- Every count equals the specified count, for disabled partitions as well, never exceeds BURST of the regulator's bank and never falls below -63.
+- ``empty``, ``primary_allowed`` and ``donor_allowed`` follow the specified counts (zero or below is empty) and the enables of the regulator's bank.
+- In a cycle with no switch and no refill, only the taken partition's count moves, and it moves down by exactly the take's lines. No count rises in such a cycle, so a count never wraps and at most one partition is charged per cycle. The same holds for the empty flags.
 
 bss_scope_match. The checker finds the specified scope by walking the 32 entries of the line's bank from the top down, so the last match it keeps is the lowest-numbered one. It derives each rule's applicability from the rule's class and scope number and that scope, and keeps the scope of the previous cycle's lookup in a flop.
 
@@ -162,7 +162,7 @@ Assumptions
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does. The harness decodes free binary selects into the one-hot slice, partition and donor inputs, so each has exactly one bit set, as the classify registers have.
 - Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat and no free entry come during reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle.
-- Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
+- Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task, and it charges from 1 to 64 lines. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Scope match: none. Every input is free from the first cycle after reset.
@@ -184,8 +184,8 @@ Limits
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 - The scope match proof runs at depth 4. The assertions are clocked and so checked one step after their inputs, and the base case needs four steps to reach a check of a held scope after reset. At depth 2 the induction passes as well, but its base case then checks no cycle after reset, so the planted faults below gave an undecided result there instead of a trace.
 - The codec has no state, so the induction closes at once. The assertions are clocked, which checks them one step after their inputs, so the proof runs to depth 2. With the yices solver the base case at step 1 took 8 minutes, and with bitwuzla the whole proof takes 6 s.
-- The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 5 cycles from reset. Its steps grow fast at full size, and step 4 alone once took about 12 minutes on a loaded machine, so the depth stays at 5. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
-- The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. The specification drops a take of an enabled partition whose count is zero, so the count stays at zero. The task failed at step 4 on the unit before that rule, where such a take wrapped the count to 4,095, and passes since.
+- The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 6 cycles from reset. A bucket is first enabled by a switch and its count is checked a cycle after a take, so a take of several lines reaches a check only at step 5, and the first planted regulator fault below passed at depth 5. On the unit with one-token takes, step 4 alone once took about 12 minutes on a loaded machine. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
+- The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. The specification drops a take of an enabled partition whose count is zero or below, so such a count does not move. The task failed at step 4 on the unit before that rule, where such a take wrapped the count to 4,095, and passes since.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
 - The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress accepts lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
 - Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
@@ -237,6 +237,8 @@ bss_ingress_arb     a held line enters and clears the other port's holding regis
 bss_scope_match     PASID mask left out of the entry compare                               applicability check fails at step 2
 bss_scope_match     a SCOPE rule applies for any matching entry, not only the lowest       applicability check fails at step 2
 bss_scope_match     ``scope_c2`` loaded without the lookup enable                          held check fails at step 3
+bss_bw_regulator    a take lowers the count by one, whatever its lines                     count check fails at step 5 (bounded)
+bss_bw_regulator    the switch limit also lifts a count below BURST to BURST               count check fails at step 4 (bounded)
 bss_scope_match     TAG_SIZE taken from the other bank                                     scope check fails at step 3
 =================== ====================================================================== =======================================
 

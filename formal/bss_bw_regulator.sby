@@ -7,9 +7,9 @@ free_takes
 prove: mode prove
 prove: depth 3
 bounded: mode bmc
-bounded: depth 5
+bounded: depth 6
 free_takes: mode bmc
-free_takes: depth 5
+free_takes: depth 6
 
 [engines]
 smtbmc bitwuzla
