@@ -223,6 +223,7 @@ module tb_regs;
       .active_bank        (rcf_all_active_bank),
       .lookup_valid_c1    (1'b0),
       .lookup_epoch_c1    (1'b0),
+      .lookup_read_c1     (1'b0),
       .lookup_key_c1      ('0),
       .hit_c2             (tcam_hit),
       .tag_index_c2       (tcam_tag_index),
