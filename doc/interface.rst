@@ -568,7 +568,7 @@ address  name              access reset         fields
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
 0x0014   IRQ_ENABLE        RW     0             [3:0] enables for IRQ_STATUS bits
 0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
-0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero
+0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero or below
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
 0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [23] SCOPED, [22:18] SCOPE, [17] READ, [16] PORT, [15:0] SOURCE
 0x0028   ERRLOG_ADDR_LO    RO     0             head entry line address [31:0]
@@ -779,7 +779,7 @@ Classify and tracker
 - ``trk_cls_redirect_credit``: a redirected stash returns the credit of its slice and partition. At most one per cycle.
 - The credit tracker registers every return, so a return offered in cycle c is seen by lines whose C4 is in cycle c+2 or later. ``cls_evt_credit[s]`` comes in cycle c+2 for a credit-port return in cycle c.
 - ``cls_all_init_done``: registered, high from the end of the tag-table sweep until reset.
-- ``cls_rgs_regulator_empty[p]``: registered, EN[p] of the regulator's bank and a token count of zero, as they stood at the start of the previous cycle or of this one. ``bss_regs`` may register it once more before ``apb_prdata``.
+- ``cls_rgs_regulator_empty[p]``: registered, EN[p] of the regulator's bank and a token count of zero or below, as they stood at the start of the previous cycle or of this one. ``bss_regs`` may register it once more before ``apb_prdata``.
 
 Scope match
 ~~~~~~~~~~~
@@ -819,19 +819,20 @@ port                       type                           dir   meaning
 ========================== ============================== ===== ==========================================================================
 ``cfg``                    ``regulator_cfg_t [1:0]``      in    settings of both banks
 ``next_bank``              1                              in    ``ing_cls_next_epoch``
-``stage_valid``            2                              in    a line is in C2, C3 (bits 0, 1) in this cycle
+``stage_valid``            2                              in    a line or an AR is in C2, C3 (bits 0, 1) in this cycle
 ``stage_epoch``            2                              in    the epoch of each of those lines
 ``primary_partition``      5                              in    entry partition of the line in C4
 ``donor_partition``        5                              in    donor of the line in C4
-``primary_allowed``        1                              out   EN of the primary is 0 in the regulator's bank, or its count is nonzero
+``primary_allowed``        1                              out   EN of the primary is 0 in the regulator's bank, or its count is above zero
 ``donor_allowed``          1                              out   the same for the donor
-``take_valid``             1                              in    the line in C4 is stashed in this cycle
+``take_valid``             1                              in    the line in C4 is stashed, or the AR in C4 is hinted, in this cycle
+``take_lines``             7                              in    tokens taken by ``take_valid``, 1 for a write line, 1 to 64 for an AR
 ``take_donor``             1                              in    the stash is in the donor partition
 ``bank``                   1                              out   R, the regulator's bank in this cycle, registered
-``empty``                  32                             out   EN and a zero count at the start of this cycle, from registered flags
+``empty``                  32                             out   EN and a count of zero or below at the start of this cycle, from flops
 ========================== ============================== ===== ==========================================================================
 
-The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle, which the regulator registers. ``next_bank`` of cycle c-1 is the epoch of the line in C1 in cycle c, or of the oldest line held in cycle c, or else the epoch a line accepted in c-1 takes, so that gives the bank rule of Bandwidth regulators without reading the C1 line. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero is dropped, so a count never wraps. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
+The bank for the next cycle is the epoch of the line in C3, else in C2, else ``next_bank`` of the previous cycle, which the regulator registers. ``next_bank`` of cycle c-1 is the epoch of the line in C1 in cycle c, or of the oldest line held in cycle c, or else the epoch a line accepted in c-1 takes, so that gives the bank rule of Bandwidth regulators without reading the C1 line. ``primary_allowed`` and ``donor_allowed`` are combinational from registered flags, and a take applies only when EN of its partition is 1 in the regulator's bank. Classify takes only where the allowed output was high, and a take of an enabled partition whose count is zero or below is dropped, so a count never falls below -63. Take, switch and refill apply at the end of the cycle in the order of Counts and refills. The settings of the regulator's bank do not change while it is the regulator's bank, because the lock rule keeps software off it. A bank's settings also do not change in the cycle before the regulator moves to it, because a COMMIT comes at least two cycles after the last shadow write, so the regulator may register the settings.
 
 Egress and ports
 ~~~~~~~~~~~~~~~~
