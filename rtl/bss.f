@@ -23,6 +23,7 @@ rtl/bss_bw_bucket_next.sv
 rtl/bss_bw_regulator.sv
 rtl/bss_tag_index.sv
 rtl/bss_scope_errors.sv
+rtl/bss_classify_decide.sv
 rtl/bss_classify.sv
 rtl/bss_hazard_cam.sv
 rtl/bss_tracker_links.sv

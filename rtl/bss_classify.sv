@@ -7,13 +7,14 @@ module bss_classify
 
     // The line's burst record is only for the tracker and stays unread here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input line_t                          ing_cls_line_c1,
+    input line_t ing_cls_line_c1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input bank_cfg_t [     NUM_BANKS-1:0] rgs_cls_bank_cfg,
-    input logic                           rcf_cls_active_bank,
-    input logic                           ing_cls_next_epoch,
-    input logic                           rcf_cls_shadow_locked,
-    input logic      [NUM_PARTITIONS-1:0] rcf_cls_shrink,
+    input bank_cfg_t [NUM_BANKS-1:0] rgs_cls_bank_cfg,
+    input logic rcf_cls_active_bank,
+    input logic ing_cls_next_epoch,
+    input logic rcf_cls_shadow_locked,
+    input logic [NUM_PARTITIONS-1:0] rcf_cls_shrink,
+    input logic hgd_cls_match_c2,  // write line matched a hinted read
 
     // TABLE ACCESS FROM APB
     input  tcam_access_t                  rgs_cls_tcam_access,
@@ -28,14 +29,16 @@ module bss_classify
     input part_event_t   [NUM_SLICES-1:0]                  trk_cls_nack_credit,
     input credit_event_t                                   trk_cls_redirect_credit,
 
-    output logic                             cls_all_init_done,
-    output decision_t                        cls_trk_decision_c5,
-    output part_event_t                      cls_rgs_fallback,
-    output part_event_t                      cls_rgs_throttle,
-    output logic        [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
-    output err_event_t                       cls_evt_sideband,
-    output err_event_t                       cls_evt_entry,
-    output err_event_t  [    NUM_SLICES-1:0] cls_evt_credit,
+    output logic                                cls_all_init_done,
+    output decision_t                           cls_trk_decision_c5,
+    output read_decision_t                      cls_rgt_decision_c5,
+    output logic           [     NUM_BANKS-1:0] cls_rcf_read_inflight,
+    output part_event_t                         cls_rgs_fallback,
+    output part_event_t                         cls_rgs_throttle,
+    output logic           [NUM_PARTITIONS-1:0] cls_rgs_regulator_empty,
+    output err_event_t                          cls_evt_sideband,
+    output err_event_t                          cls_evt_entry,
+    output err_event_t     [    NUM_SLICES-1:0] cls_evt_credit,
 
     // TAG-TABLE ECC
     output ecc_event_t        cls_rgs_ecc,
@@ -48,10 +51,14 @@ module bss_classify
     output scope_event_t                  cls_rgs_scope_count
 );
 
+  localparam int LinesW = $clog2(READ_CHARGE_MAX) + 1;  // tokens of one take, 1 to 64
+
   typedef struct packed {
     logic [INDEX_W-1:0]     index;
     logic [PORT_W-1:0]      port;
     logic                   epoch;
+    logic [AR_SLOT_W-1:0]   read_slot;
+    logic [PAGE_LINE_W-1:0] read_span;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
     logic                   tph;
@@ -64,27 +71,36 @@ module bss_classify
     logic [INDEX_W-1:0]     index;
     logic [PORT_W-1:0]      port;
     logic                   epoch;
+    logic [AR_SLOT_W-1:0]   read_slot;
+    logic [PAGE_LINE_W-1:0] read_span;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
     logic                   lookup;     // tag entry read for this line
     logic [TAG_INDEX_W-1:0] tag_index;
     err_cause_e             sideband;
+    logic                   scoped;
     logic [SCOPE_W-1:0]     scope;
+    logic                   match;      // write line inside a hinted read's range
   } stage_c3_t;
 
   typedef struct packed {
     logic [INDEX_W-1:0]     index;
     logic [PORT_W-1:0]      port;
     logic                   epoch;
+    logic [AR_SLOT_W-1:0]   read_slot;
+    logic [LinesW-1:0]      lines;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [RID_W-1:0]       rid;
     err_cause_e             sideband;
+    logic                   scoped;
     logic [SCOPE_W-1:0]     scope;
+    logic                   match;
     logic                   reserved;
     logic                   corrected;       // ECC events of a line that uses an entry
     logic                   uncorrectable;
     tag_ref_t               tag;
     logic                   stash;           // STASH_NEAR or STASH_HOME
+    logic                   home;            // STASH_HOME without a forced slice
     logic [SLICE_W-1:0]     slice;
     logic [PARTITION_W-1:0] partition;
     logic [WAY_W-1:0]       way_mask;
@@ -98,8 +114,12 @@ module bss_classify
 
   awuser_t user_c1;
   class_key_t key_c1;
+  logic occupied_c1;
+  logic hint_on_c1;
 
-  logic valid_c2_q;
+  logic write_c2_q;
+  logic read_c2_q;
+  logic live_c2_q;  // a write line, or an AR whose bank has READ_HINT set
   stage_c2_t stage_c2_q;
   scope_sel_t scope_c2;
   logic rule_hit_c2;
@@ -110,7 +130,8 @@ module bss_classify
   logic [TAG_INDEX_W-1:0] tag_index_c2;
   err_cause_e sideband_c2;
 
-  logic valid_c3_q;
+  logic write_c3_q;
+  logic read_c3_q;
   stage_c3_t stage_c3_q;
   fallback_mode_e fallback_mode_c3;
   logic [PARTITION_W-1:0] donor_c3;
@@ -124,6 +145,7 @@ module bss_classify
   logic stash_c3;
   tag_entry_t used_entry_c3;
   tag_action_e action_c3;
+  logic home_c3;
   logic [SLICE_W-1:0] slice_c3;
   logic [WAY_W-1:0] way_mask_c3;
   stage_c4_t stage_c4_next;
@@ -131,41 +153,31 @@ module bss_classify
   logic [NUM_PARTITIONS-1:0] partition_one_hot_c3;
   logic [NUM_PARTITIONS-1:0] donor_one_hot_c3;
 
-  logic valid_c4_q;
+  logic write_c4_q;
+  logic read_c4_q;
   stage_c4_t stage_c4_q;
   logic [NUM_SLICES-1:0] slice_one_hot_c4_q;
   logic [NUM_PARTITIONS-1:0] partition_one_hot_c4_q;
   logic [NUM_PARTITIONS-1:0] donor_one_hot_c4_q;
-  logic primary_shrink_c4;
-  logic donor_shrink_c4;
   logic primary_available;
   logic donor_available;
   logic primary_allowed;
   logic donor_allowed;
-  logic throttled_c4;
-  logic old_locked_c4;
-  logic primary_ok_c4;
-  logic donor_ok_c4;
-  logic stash_primary_c4;
-  logic stash_donor_c4;
-  decision_t decision_c4;
-  part_event_t fallback_c4;
-  part_event_t throttle_c4;
-  logic scope_range_c4;
-  logic scope_offer_c4;
-  err_event_t sideband_event_c4;
-  err_event_t entry_event_c4;
+  logic consume_valid;
+  logic consume_donor;
+  logic take_valid;
   ecc_event_t ecc_c4;
-  logic held_uncorrectable_c4;
+
+  logic [NUM_BANKS-1:0] read_inflight_q;  // AR of the bank in C2 to C4
 
   logic read_corrected;
   tag_ref_t read_tag;
-  ecc_status_t ecc_status_q;
-  ecc_status_t ecc_status_next;
-  logic ecc_status_update;
 
   // C1 KEY
+  // An AR carries ARID, ARPROT, ARCACHE and ARUSER in the write fields.
   assign user_c1 = ing_cls_line_c1.user;
+  assign occupied_c1 = ing_cls_line_c1.valid || ing_cls_line_c1.read;
+  assign hint_on_c1 = rgs_cls_bank_cfg[ing_cls_line_c1.epoch].mode.read_hint;
 
   assign key_c1 = '{
           line_addr: ing_cls_line_c1.line_addr,
@@ -188,7 +200,7 @@ module bss_classify
       .clk            (clk),
       .rst_n          (rst_n),
       .scopes         ({rgs_cls_bank_cfg[1].scopes, rgs_cls_bank_cfg[0].scopes}),
-      .lookup_valid_c1(ing_cls_line_c1.valid),
+      .lookup_valid_c1(occupied_c1),
       .lookup_epoch_c1(ing_cls_line_c1.epoch),
       .lookup_rid_c1  (user_c1.rid),
       .lookup_pasid_c1(user_c1.pasid),
@@ -202,7 +214,8 @@ module bss_classify
       .clk                (clk),
       .rst_n              (rst_n),
       .active_bank        (rcf_cls_active_bank),
-      .lookup_valid_c1    (ing_cls_line_c1.valid),
+      .lookup_valid_c1    (occupied_c1),
+      .lookup_read_c1     (ing_cls_line_c1.read),
       .lookup_epoch_c1    (ing_cls_line_c1.epoch),
       .lookup_key_c1      (key_c1),
       .hit_c2             (rule_hit_c2),
@@ -218,18 +231,25 @@ module bss_classify
       .clk            (clk),
       .rst_n          (rst_n),
       .windows        ({rgs_cls_bank_cfg[1].windows, rgs_cls_bank_cfg[0].windows}),
-      .lookup_valid_c1(ing_cls_line_c1.valid),
+      .lookup_valid_c1(occupied_c1),
+      .lookup_read_c1 (ing_cls_line_c1.read),
       .lookup_epoch_c1(ing_cls_line_c1.epoch),
       .line_addr_c1   (ing_cls_line_c1.line_addr),
       .hit_c2         (window_hit_c2),
       .tag_index_c2   (window_tag_index_c2)
   );
 
+  // An AR whose epoch's bank has READ_HINT clear is not live, so it reads
+  // no tag entry and raises no event, yet still gets its empty decision.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c2_q <= 1'b0;
+      write_c2_q <= 1'b0;
+      read_c2_q  <= 1'b0;
+      live_c2_q  <= 1'b0;
     end else begin
-      valid_c2_q <= ing_cls_line_c1.valid;
+      write_c2_q <= ing_cls_line_c1.valid;
+      read_c2_q  <= ing_cls_line_c1.read;
+      live_c2_q  <= ing_cls_line_c1.valid || (ing_cls_line_c1.read && hint_on_c1);
     end
   end
 
@@ -237,11 +257,13 @@ module bss_classify
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_c2_q <= '0;
-    end else if (ing_cls_line_c1.valid) begin
+    end else if (occupied_c1) begin
       stage_c2_q <= '{
           index: ing_cls_line_c1.index,
           port: ing_cls_line_c1.port,
           epoch: ing_cls_line_c1.epoch,
+          read_slot: ing_cls_line_c1.read_slot,
+          read_span: ing_cls_line_c1.read_span,
           line_addr: ing_cls_line_c1.line_addr,
           rid: user_c1.rid,
           tph: user_c1.tph,
@@ -254,7 +276,7 @@ module bss_classify
 
   // C2 TAG INDEX AND SIDEBAND
   bss_tag_index u_tag_index (
-      .valid_c2           (valid_c2_q),
+      .valid_c2           (live_c2_q),
       .bank_steer_mode_c2 (rgs_cls_bank_cfg[stage_c2_q.epoch].mode.steer_mode),
       .scoped_c2          (scope_c2.scoped),
       .scope_steer_mode_c2(scope_c2.steer_mode),
@@ -293,26 +315,32 @@ module bss_classify
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c3_q <= 1'b0;
+      write_c3_q <= 1'b0;
+      read_c3_q  <= 1'b0;
     end else begin
-      valid_c3_q <= valid_c2_q;
+      write_c3_q <= write_c2_q;
+      read_c3_q  <= read_c2_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_c3_q <= '0;
-    end else if (valid_c2_q) begin
+    end else if (write_c2_q || read_c2_q) begin
       stage_c3_q <= '{
           index: stage_c2_q.index,
           port: stage_c2_q.port,
           epoch: stage_c2_q.epoch,
+          read_slot: stage_c2_q.read_slot,
+          read_span: stage_c2_q.read_span,
           line_addr: stage_c2_q.line_addr,
           rid: stage_c2_q.rid,
           lookup: lookup_c2,
           tag_index: tag_index_c2,
-          sideband: sideband_c2,
-          scope: scope_c2.number
+          sideband: live_c2_q ? sideband_c2 : ERR_NONE,
+          scoped: scope_c2.scoped,
+          scope: scope_c2.number,
+          match: hgd_cls_match_c2
       };
     end
   end
@@ -339,6 +367,7 @@ module bss_classify
       .cluster_map(rgs_cls_bank_cfg[stage_c3_q.epoch].cluster_map),
       .partitions (partitions_c3),
       .slice      (slice_c3),
+      .home       (home_c3),
       .way_mask   (way_mask_c3)
   );
 
@@ -347,15 +376,20 @@ module bss_classify
         index: stage_c3_q.index,
         port: stage_c3_q.port,
         epoch: stage_c3_q.epoch,
+        read_slot: stage_c3_q.read_slot,
+        lines: read_c3_q ? LinesW'(stage_c3_q.read_span) + LinesW'(1) : LinesW'(1),
         line_addr: stage_c3_q.line_addr,
         rid: stage_c3_q.rid,
         sideband: stage_c3_q.sideband,
+        scoped: stage_c3_q.scoped,
         scope: stage_c3_q.scope,
+        match: stage_c3_q.match,
         reserved: reserved_c3,
         corrected: corrected_c3,
         uncorrectable: uncorrectable_c3,
         tag: '{bank: stage_c3_q.epoch, index: stage_c3_q.tag_index},
         stash: stash_c3,
+        home: home_c3,
         slice: slice_c3,
         partition: used_entry_c3.partition,
         way_mask: way_mask_c3,
@@ -375,16 +409,18 @@ module bss_classify
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c4_q <= 1'b0;
+      write_c4_q <= 1'b0;
+      read_c4_q  <= 1'b0;
     end else begin
-      valid_c4_q <= valid_c3_q;
+      write_c4_q <= write_c3_q;
+      read_c4_q  <= read_c3_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_c4_q <= '0;
-    end else if (valid_c3_q) begin
+    end else if (write_c3_q || read_c3_q) begin
       stage_c4_q <= stage_c4_next;
     end
   end
@@ -408,7 +444,7 @@ module bss_classify
       slice_one_hot_c4_q <= {{(NUM_SLICES - 1) {1'b0}}, 1'b1};
       partition_one_hot_c4_q <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1};
       donor_one_hot_c4_q <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1};
-    end else if (valid_c3_q) begin
+    end else if (write_c3_q || read_c3_q) begin
       slice_one_hot_c4_q <= slice_one_hot_c3;
       partition_one_hot_c4_q <= partition_one_hot_c3;
       donor_one_hot_c4_q <= donor_one_hot_c3;
@@ -426,8 +462,8 @@ module bss_classify
       .donor_one_hot          (donor_one_hot_c4_q),
       .donor_limit            (stage_c4_q.donor_limit),
       .donor_available        (donor_available),
-      .consume_valid          (stash_primary_c4 || stash_donor_c4),
-      .consume_donor          (stash_donor_c4),
+      .consume_valid          (consume_valid),
+      .consume_donor          (consume_donor),
       .slice_credit_valid     (slice_credit_valid),
       .slice_credit_partition (slice_credit_partition),
       .trk_cls_nack_credit    (trk_cls_nack_credit),
@@ -436,193 +472,111 @@ module bss_classify
   );
 
   // C4 REGULATOR CHECK
-  // The bank register has no reader here, because the checker follows the
-  // bank inside the regulator.
+  // ARs count as lines for the regulator's bank, because they reach C4 in
+  // epoch order with the lines. The bank register has no reader here,
+  // because the checker follows the bank inside the regulator.
   /* verilator lint_off PINCONNECTEMPTY */
   bss_bw_regulator u_bw_regulator (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              ({rgs_cls_bank_cfg[1].regulator, rgs_cls_bank_cfg[0].regulator}),
       .next_bank        (ing_cls_next_epoch),
-      .stage_valid      ({valid_c3_q, valid_c2_q}),
+      .stage_valid      ({write_c3_q || read_c3_q, write_c2_q || read_c2_q}),
       .stage_epoch      ({stage_c3_q.epoch, stage_c2_q.epoch}),
       .primary_partition(stage_c4_q.partition),
       .donor_partition  (stage_c4_q.donor),
       .primary_allowed  (primary_allowed),
       .donor_allowed    (donor_allowed),
-      .take_valid       (stash_primary_c4 || stash_donor_c4),
-      .take_donor       (stash_donor_c4),
+      .take_valid       (take_valid),
+      .take_donor       (consume_donor),
+      .take_lines       (stage_c4_q.lines),
       .bank             (),
       .empty            (cls_rgs_regulator_empty)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A throttled line goes to memory in both fallback modes, so the donor
-  // never carries the excess of a throttled partition.
-  assign throttled_c4 = valid_c4_q && stage_c4_q.stash && !primary_allowed;
-
-  // The shrink check follows the fallback choice, so a donor stash is held
-  // back only when the donor partition itself lost a way.
-  assign old_locked_c4 = rcf_cls_shadow_locked && (stage_c4_q.epoch != rcf_cls_active_bank);
-  assign primary_ok_c4 = valid_c4_q && stage_c4_q.stash && stage_c4_q.way_mask_valid
-      && primary_available;
-  assign donor_ok_c4 = valid_c4_q && stage_c4_q.stash && !primary_ok_c4
-      && stage_c4_q.donor_enabled && donor_available && donor_allowed;
-  assign primary_shrink_c4 = |(rcf_cls_shrink & partition_one_hot_c4_q);
-  assign donor_shrink_c4 = |(rcf_cls_shrink & donor_one_hot_c4_q);
-  assign stash_primary_c4 = primary_ok_c4 && !throttled_c4 && !(old_locked_c4 && primary_shrink_c4);
-  assign stash_donor_c4 = donor_ok_c4 && !throttled_c4 && !(old_locked_c4 && donor_shrink_c4);
-
-  // C4 DECISION
-  always_comb begin
-    decision_c4 = '0;
-    decision_c4.valid = valid_c4_q;
-    decision_c4.index = stage_c4_q.index;
-    decision_c4.epoch = stage_c4_q.epoch;
-    if (stash_primary_c4) begin
-      decision_c4.stash = 1'b1;
-      decision_c4.slice = stage_c4_q.slice;
-      decision_c4.partition = stage_c4_q.partition;
-      decision_c4.way_mask = stage_c4_q.way_mask;
-    end else if (stash_donor_c4) begin
-      decision_c4.stash = 1'b1;
-      decision_c4.slice = stage_c4_q.slice;
-      decision_c4.partition = stage_c4_q.donor;
-      decision_c4.way_mask = stage_c4_q.donor_way_mask;
-    end
-    if (!valid_c4_q) begin
-      decision_c4 = '0;
-    end
-  end
-
-  always_comb begin
-    fallback_c4 = '0;
-    if (valid_c4_q && stage_c4_q.stash && !stash_primary_c4 && !stash_donor_c4) begin
-      fallback_c4.valid = 1'b1;
-      fallback_c4.partition = stage_c4_q.partition;
-    end
-  end
-
-  assign throttle_c4 = '{
-          valid: throttled_c4,
-          partition: throttled_c4 ? stage_c4_q.partition : '0
-      };
-
-  // C4 ECC EVENTS
-  // The status register is updated at the end of C4, so the C4 line checks
-  // the status that the line before it left, with no bypass. Any held
-  // UNCORRECTABLE flag stops the log entry, whatever bank and index it names.
-  assign ecc_c4 = '{
-          corrected: valid_c4_q && stage_c4_q.corrected,
-          uncorrectable: valid_c4_q && stage_c4_q.uncorrectable
-      };
-  assign held_uncorrectable_c4 = ecc_status_q.uncorrectable;
-
-  // C4 SCOPE ERRORS
-  assign scope_range_c4 = valid_c4_q && (stage_c4_q.sideband == ERR_SIDEBAND_SCOPE_RANGE);
-
-  bss_scope_errors u_scope_errors (
+  // C4 DECISION AND EVENTS
+  bss_classify_decide u_decide (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .range_valid_c4           (scope_range_c4),
-      .range_scope_c4           (stage_c4_q.scope),
-      .offer_c4                 (scope_offer_c4),
+      .write_valid_c4           (write_c4_q),
+      .read_valid_c4            (read_c4_q),
+      .index_c4                 (stage_c4_q.index),
+      .port_c4                  (stage_c4_q.port),
+      .epoch_c4                 (stage_c4_q.epoch),
+      .read_slot_c4             (stage_c4_q.read_slot),
+      .line_addr_c4             (stage_c4_q.line_addr),
+      .rid_c4                   (stage_c4_q.rid),
+      .sideband_c4              (stage_c4_q.sideband),
+      .scoped_c4                (stage_c4_q.scoped),
+      .scope_c4                 (stage_c4_q.scope),
+      .match_c4                 (stage_c4_q.match),
+      .reserved_c4              (stage_c4_q.reserved),
+      .ecc_c4                   (ecc_c4),
+      .tag_c4                   (stage_c4_q.tag),
+      .stash_c4                 (stage_c4_q.stash),
+      .home_c4                  (stage_c4_q.home),
+      .slice_c4                 (stage_c4_q.slice),
+      .partition_c4             (stage_c4_q.partition),
+      .way_mask_c4              (stage_c4_q.way_mask),
+      .way_mask_valid_c4        (stage_c4_q.way_mask_valid),
+      .donor_enabled_c4         (stage_c4_q.donor_enabled),
+      .donor_c4                 (stage_c4_q.donor),
+      .donor_way_mask_c4        (stage_c4_q.donor_way_mask),
+      .partition_one_hot_c4     (partition_one_hot_c4_q),
+      .donor_one_hot_c4         (donor_one_hot_c4_q),
+      .rcf_cls_shadow_locked    (rcf_cls_shadow_locked),
+      .rcf_cls_active_bank      (rcf_cls_active_bank),
+      .rcf_cls_shrink           (rcf_cls_shrink),
+      .primary_available        (primary_available),
+      .donor_available          (donor_available),
+      .primary_allowed          (primary_allowed),
+      .donor_allowed            (donor_allowed),
+      .consume_valid            (consume_valid),
+      .consume_donor            (consume_donor),
+      .take_valid               (take_valid),
+      .read_corrected           (read_corrected),
+      .read_uncorrectable       (cls_rgs_tag_uncorrectable),
+      .read_tag                 (read_tag),
+      .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
+      .cls_rgs_ecc              (cls_rgs_ecc),
+      .cls_rgs_ecc_status       (cls_rgs_ecc_status),
       .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
       .cls_rgs_scope_error      (cls_rgs_scope_error),
-      .cls_rgs_scope_count      (cls_rgs_scope_count)
+      .cls_rgs_scope_count      (cls_rgs_scope_count),
+      .cls_trk_decision_c5      (cls_trk_decision_c5),
+      .cls_rgt_decision_c5      (cls_rgt_decision_c5),
+      .cls_rgs_fallback         (cls_rgs_fallback),
+      .cls_rgs_throttle         (cls_rgs_throttle),
+      .cls_evt_sideband         (cls_evt_sideband),
+      .cls_evt_entry            (cls_evt_entry)
   );
 
-  // C4 ERROR EVENTS
-  // A line with bad sideband never reads the tag table, and an uncorrectable
-  // word is never taken as a reserved action, so each line raises one event
-  // at most.
-  always_comb begin
-    sideband_event_c4 = '0;
-    entry_event_c4 = '0;
-    if (valid_c4_q && stage_c4_q.sideband != ERR_NONE && (!scope_range_c4 || scope_offer_c4)) begin
-      sideband_event_c4.valid = 1'b1;
-      sideband_event_c4.cause = stage_c4_q.sideband;
-      sideband_event_c4.port = stage_c4_q.port;
-      sideband_event_c4.source = stage_c4_q.rid;
-      sideband_event_c4.line_addr = stage_c4_q.line_addr;
-      sideband_event_c4.scope = scope_range_c4 ? stage_c4_q.scope : '0;
-    end
-    if (valid_c4_q && stage_c4_q.reserved) begin
-      entry_event_c4.valid = 1'b1;
-      entry_event_c4.cause = ERR_RESERVED_ACTION;
-      entry_event_c4.port = stage_c4_q.port;
-      entry_event_c4.source = stage_c4_q.rid;
-      entry_event_c4.line_addr = stage_c4_q.line_addr;
-    end
-    if (ecc_c4.uncorrectable && !held_uncorrectable_c4) begin
-      entry_event_c4.valid = 1'b1;
-      entry_event_c4.cause = ERR_TAG_ECC_UNCORRECTABLE;
-      entry_event_c4.port = stage_c4_q.port;
-      entry_event_c4.source = stage_c4_q.rid;
-      entry_event_c4.line_addr = stage_c4_q.line_addr;
-      entry_event_c4.tag = stage_c4_q.tag;
-    end
-  end
-
-  // ECC STATUS
-  // A lookup's error goes in after an APB read's error of the same cycle, and
-  // any new error beats a clear.
-  always_comb begin
-    ecc_status_next = ecc_status_q;
-    if (rgs_cls_ecc_clear[0]) begin
-      ecc_status_next.corrected = 1'b0;
-    end
-    if (rgs_cls_ecc_clear[1]) begin
-      ecc_status_next.uncorrectable = 1'b0;
-    end
-    if (read_corrected) begin
-      ecc_status_next.corrected = 1'b1;
-      ecc_status_next.corrected_tag = read_tag;
-    end
-    if (cls_rgs_tag_uncorrectable) begin
-      ecc_status_next.uncorrectable = 1'b1;
-      ecc_status_next.uncorrectable_tag = read_tag;
-    end
-    if (ecc_c4.corrected) begin
-      ecc_status_next.corrected = 1'b1;
-      ecc_status_next.corrected_tag = stage_c4_q.tag;
-    end
-    if (ecc_c4.uncorrectable) begin
-      ecc_status_next.uncorrectable = 1'b1;
-      ecc_status_next.uncorrectable_tag = stage_c4_q.tag;
-    end
-  end
-
-  assign ecc_status_update = (rgs_cls_ecc_clear != '0) || read_corrected
-      || cls_rgs_tag_uncorrectable || ecc_c4.corrected || ecc_c4.uncorrectable;
-
+  // READS IN FLIGHT
+  // The flops cover C2 to C4 and the C1 line register adds C1, so the old
+  // bank stays locked from the cycle after an AR's entry until its decision.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_status_q <= '0;
-    end else if (ecc_status_update) begin
-      ecc_status_q <= ecc_status_next;
-    end
-  end
-
-  assign cls_rgs_ecc_status = ecc_status_q;
-
-  // C5 OUTPUTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cls_trk_decision_c5 <= '0;
-      cls_rgs_fallback <= '0;
-      cls_rgs_throttle <= '0;
-      cls_evt_sideband <= '0;
-      cls_evt_entry <= '0;
-      cls_rgs_ecc <= '0;
+      read_inflight_q <= '0;
     end else begin
-      cls_trk_decision_c5 <= decision_c4;
-      cls_rgs_fallback <= fallback_c4;
-      cls_rgs_throttle <= throttle_c4;
-      cls_evt_sideband <= sideband_event_c4;
-      cls_evt_entry <= entry_event_c4;
-      cls_rgs_ecc <= ecc_c4;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        read_inflight_q[bank] <= (ing_cls_line_c1.read && ing_cls_line_c1.epoch == 1'(bank))
+            || (read_c2_q && stage_c2_q.epoch == 1'(bank))
+            || (read_c3_q && stage_c3_q.epoch == 1'(bank));
+      end
     end
   end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read_inflight
+    assign cls_rcf_read_inflight[bank] = read_inflight_q[bank]
+        || (ing_cls_line_c1.read && ing_cls_line_c1.epoch == 1'(bank));
+  end
+
+  // C4 ECC EVENTS
+  // Only a live line or AR reads an entry, so its flags need no other gate.
+  assign ecc_c4 = '{
+          corrected: (write_c4_q || read_c4_q) && stage_c4_q.corrected,
+          uncorrectable: (write_c4_q || read_c4_q) && stage_c4_q.uncorrectable
+      };
 
 endmodule

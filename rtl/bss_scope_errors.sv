@@ -1,12 +1,12 @@
-// Sticky SCOPE_ERROR flags, the log filter and the count of SCOPE_RANGE lines.
+// Sticky SCOPE_ERROR flags, the log filter and the count of filtered errors.
 module bss_scope_errors
   import bss_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input  logic               range_valid_c4,  // SCOPE_RANGE line in C4
-    input  logic [SCOPE_W-1:0] range_scope_c4,
+    input  logic               error_valid_c4,  // filtered error of a scoped line or AR
+    input  logic [SCOPE_W-1:0] error_scope_c4,
     output logic               offer_c4,
 
     input  logic         [NUM_SCOPES-1:0] rgs_cls_scope_error_clear,
@@ -21,16 +21,18 @@ module bss_scope_errors
   // LOG FILTER
   // The flags are updated at the end of C4, so a line reads the flags that
   // the line before it left and back-to-back lines need no bypass.
-  assign offer_c4 = range_valid_c4 && !error_q[range_scope_c4];
+  assign offer_c4 = error_valid_c4 && !error_q[error_scope_c4];
 
   // STICKY FLAGS
-  // A set in the cycle of a W1C clear of the same bit wins.
+  // Only an offered error sets its bit. An error held back finds the bit
+  // already set, so a W1C clear in its cycle still takes effect, while an
+  // offered error in the cycle of a clear leaves the bit set.
   always_comb begin
     set_one_hot = '0;
-    set_one_hot[range_scope_c4] = range_valid_c4;
+    set_one_hot[error_scope_c4] = offer_c4;
   end
 
-  assign error_update = range_valid_c4 || (rgs_cls_scope_error_clear != '0);
+  assign error_update = offer_c4 || (rgs_cls_scope_error_clear != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,8 +50,8 @@ module bss_scope_errors
       cls_rgs_scope_count <= '0;
     end else begin
       cls_rgs_scope_count <= '{
-          valid: range_valid_c4,
-          scope: range_valid_c4 ? range_scope_c4 : '0
+          valid: error_valid_c4,
+          scope: error_valid_c4 ? error_scope_c4 : '0
       };
     end
   end

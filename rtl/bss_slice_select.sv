@@ -8,6 +8,7 @@ module bss_slice_select
     input partition_cfg_t [NUM_PARTITIONS-1:0]              partitions,
 
     output logic [SLICE_W-1:0] slice,
+    output logic               home,     // each line of a read to its own home slice
     output logic [  WAY_W-1:0] way_mask
 );
 
@@ -20,6 +21,8 @@ module bss_slice_select
       slice = home_slice(line_addr);
     end
   end
+
+  assign home = (entry.action == ACTION_STASH_HOME) && !entry.forced_valid;
 
   assign way_mask = entry.way_mask & partitions[entry.partition].way_mask;
 
