@@ -39,7 +39,7 @@ Units
 unit                            modules
 =============================== ==================================================================
 Ingress                         ``bss_ingress`` (one per port), ``bss_ingress_arb``, ``bss_burst_record``, ``bss_read_gate`` (one per port)
-Classify path                   ``bss_classify``, ``bss_rule_tcam``, ``bss_scope_match``, ``bss_window_match``, ``bss_tag_index``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``, ``bss_scope_errors``
+Classify path                   ``bss_classify``, ``bss_classify_decide``, ``bss_rule_tcam``, ``bss_scope_match``, ``bss_window_match``, ``bss_tag_index``, ``bss_tag_table``, ``bss_slice_select``, ``bss_credit_tracker``, ``bss_bw_regulator``, ``bss_bw_bucket_next``, ``bss_scope_errors``
 Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``bss_tracker_redirect``, ``bss_tracker_retire``, ``bss_hazard_cam``, ``bss_egress_sched``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
@@ -62,12 +62,12 @@ Each upstream port has its own ingress, and ``bss_ingress_arb`` puts at most one
 
 A winning new beat is in the C1 register at the end of its handshake cycle, so the arbiter adds no cycle to the 8-cycle latency.
 
-The classify pipeline runs from C1 to C4 and never stalls:
+The classify pipeline runs from C1 to C4 and never stalls. Each stage holds a write line, an AR that is being classified for a read hint, or nothing:
 
 - C1 compares the registered key against the 64 rules of the line's bank and its 16 windows, and the line's RID and PASID against the bank's 32 scopes. Each group of eight rules keeps its lowest hit among the rules that apply to the line, and that rule's tag index. The hazard CAM compares the line's port and AXI ID, and its line address, against every unretired entry.
 - C2 picks the lowest group with a hit, finds the line's steering mode and sideband cause, picks the tag index for the mode and registers the tag-table address. The tracker sets the entry's chain links.
 - C3 checks and corrects the tag word, chooses the slice and forms the effective way mask.
-- C4 reads the (slice, partition) used count, compares it with the bank's limit, checks the partition's token bucket, falls back to the donor or to memory and consumes a credit and a token.
+- C4 reads the (slice, partition) used count, compares it with the bank's limit, checks the partition's token bucket, falls back to the donor or to memory and consumes a credit and a token. For an AR it forms the hint instead. ``bss_classify_decide`` holds this step, its events, the scope filter and ``ECC_STATUS``, and registers all of them for C5.
 
 The credit check reads one of 512 used counts for the primary and one for the donor, and the stash choice that follows writes one of them back, all in C4. To keep that select off a decoder behind a single flop, classify also registers the line's slice, entry partition and donor one-hot at the end of C3. Each pair select is then an AND of two of those flops, the two used counts are AND-OR selects over the pairs, and the counter update reuses the same pair selects, gated by the stash choice.
 
@@ -133,7 +133,7 @@ A scope gives one tenant of a device its own steering mode, its own rules and it
 - C1. ``bss_scope_match`` compares the line's RID and PASID with the 32 entries beside the TCAM compare and keeps the lowest valid match. Each rule's class and scope number come from the TCAM's flops, so their decode is ready early and only a masked compare of the match vector is on the late path. The TCAM ANDs the resulting applicability into its match vector ahead of the group encode, so a rule that does not apply is skipped like an invalid one and every class shares one priority order. The scope number and the entry's STEER, TAG_BASE and TAG_SIZE are registered for C2, all zero for an unscoped line.
 - C1 also registers the NO_TPH check and whether ST is 1,024 or more. The ST_RANGE check itself is made in C2, because a scoped line must not get it and its scope is known only there.
 - C2. ``bss_tag_index`` takes the scope's STEER for a scoped line and MODE.STEER of the bank otherwise, adds TAG_BASE to the low ten bits of ST and checks ST against the scope's size beside the add. The add feeds the tag-table macro pins, so it has no select in front of it. An unscoped line carries a TAG_BASE of zero and its index is ST unchanged. The size check reads bit 10 of TAG_SIZE for a size of 1,024 or more and compares the low ten bits otherwise. A line with a sideband cause of any kind reads no tag entry.
-- C4. The scope number travels with the line. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A SCOPE_RANGE line raises its sideband event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. The bit is set at the end of C4 and a W1C clear in the same cycle loses to the set. Every SCOPE_RANGE line, offered or not, raises the count event with its decision.
+- C4. The scope number and the scoped bit travel with the line. The filtered errors are SCOPE_RANGE, and NO_TPH and a reserved action of a scoped line or AR. ``bss_scope_errors`` holds the 32 sticky SCOPE_ERROR bits. A filtered error raises its event only when its scope's bit is 0 in the register, which already holds the update of the line before it, so back-to-back lines need no bypass. Only an offered error sets the bit, at the end of C4. A W1C clear in the same cycle loses to that set, but an error that is held back sets nothing, so the clear always takes effect. Every filtered error, offered or not, raises the count event with its decision. An uncorrectable tag word is not filtered by scope and keeps its own once-per-clear rule.
 
 A SCOPE_RANGE line goes to memory as any malformed sideband line does. It takes no credit and no token and counts in no partition counter. With every scope invalid and every rule at its reset class, each line is unscoped and is decided exactly as before.
 
@@ -145,6 +145,21 @@ Scope match
 The applicability is the last signal to arrive in C1. The TCAM ANDs it into its hit vector, and each group of eight rules picks its first hit with a tree of two-way muxes that keeps the lower half whenever it has a hit, which leaves three mux levels behind the AND. The scope number is encoded from a one-hot of the lowest match. Each bank picks the STEER, TAG_BASE and TAG_SIZE of its lowest match with a mux tree of the same kind over its 32 entries, and the epoch picks a bank at the end. With no match the tree reaches the top entry, whose fields are gated by its match, so an unscoped line reads zero fields. The scope and its fields are registered for C2 in every cycle with a lookup and held otherwise.
 
 We timed the scope path in three places. Before the two-bank compare, the masked compare per rule and the field trees, the synthesis of classify alone in ``make pnr-layout``, which takes every input 625 ps after the clock, missed by 47.9 ps from a PASID bit of the C1 line through the scope compare and the TCAM into the group registers. With them it has +84.0 ps, and the routed classify has +99.2 ps at WC, on the path from an RID bit of the C1 line to the registered TAG_BASE. ``make synth`` of the whole design then missed by 20.4 ps at four TCAM group registers, from RID bit 0 of the C1 line register, which the synthesis drove through two inverters of the smallest size with 42 and then 33 loads. The constraints of the full synthesis now hold every net to 24 loads, and with that limit the same RTL has +136.4 ps at its worst classify endpoint, a TCAM group register behind the scope compare, and the design as a whole +14.6 ps, in the ingress.
+
+Read hints in classify
+----------------------
+
+An AR that is hint-eligible takes one C0 slot and runs through the classify stages as the line of its start address, with ``read`` set and ``valid`` clear in the C1 register, so the tracker, the data buffer and the read gates' wait capture never see it. The scope match, the TCAM and the windows look it up as they do a line, and the TCAM and the windows apply the READ enable of each rule and window while ``lookup_read_c1`` is high, and the WRITE enable otherwise. The AR's gate slot and span travel with it, and C3 turns the span into the token charge (span plus one, 1 for a line), so the regulator's take has no adder behind the decision.
+
+- An AR whose epoch's bank has READ_HINT clear is marked in C1 and is not live from C2 on. It reads no tag entry and its sideband cause is dropped, so it raises no event, no ECC count, no scope count and no token. It still gets its empty decision in C5.
+- C3 forms the hint fields beside the write's slice. The slice is the one the write path would choose for the start line, and HOME is set only for STASH_HOME without a valid forced slice, which ``bss_slice_select`` reports.
+- In C4 a candidate hint (a clean or corrected STASH_NEAR or STASH_HOME entry) is checked against the regulator first, then the effective mask, then the shrink of an old-epoch partition while the bank is locked. A hint takes span plus one tokens when its partition is enabled. The check reads the same registered allowed flag as a write, and the count may go down to -63, so the take stays off the check path.
+- An AR never consumes a credit, has no donor and raises no fallback count. ``cls_trk_decision_c5`` stays low for it and ``cls_rgt_decision_c5`` carries its port, slot, epoch and hint back to the gate.
+- Error events of an AR carry ``read`` with its port, RID and start line. ECC counting and the UNCORRECTABLE log rule treat its lookup as a line's.
+
+The hint guard compares each write line with the hinted ranges in C1 and registers the result as ``hgd_cls_match_c2``. Classify carries the bit to C4, where it removes the stash as a shrink does, after the regulator check. A matched stash line therefore goes to memory, counts a fallback of its entry partition, takes no credit and no token, and a throttled one still counts as throttled.
+
+``cls_rcf_read_inflight`` keeps an AR's bank locked while it is in C1 to C4. A flop per bank covers C2 to C4, and the C1 register's read bit and epoch add C1, so reconfiguration sees a decode of flops only.
 
 NACK and restart
 ----------------
