@@ -159,6 +159,9 @@ module bss_classify
   logic [NUM_SLICES-1:0] slice_one_hot_c4_q;
   logic [NUM_PARTITIONS-1:0] partition_one_hot_c4_q;
   logic [NUM_PARTITIONS-1:0] donor_one_hot_c4_q;
+  logic old_locked_c4;  // old epoch while the old bank is locked
+  logic primary_shrink_c4;
+  logic donor_shrink_c4;
   logic primary_available;
   logic donor_available;
   logic primary_allowed;
@@ -495,6 +498,11 @@ module bss_classify
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // C4 SHRINK
+  assign old_locked_c4 = rcf_cls_shadow_locked && (stage_c4_q.epoch != rcf_cls_active_bank);
+  assign primary_shrink_c4 = |(rcf_cls_shrink & partition_one_hot_c4_q);
+  assign donor_shrink_c4 = |(rcf_cls_shrink & donor_one_hot_c4_q);
+
   // C4 DECISION AND EVENTS
   bss_classify_decide u_decide (
       .clk                      (clk),
@@ -523,11 +531,9 @@ module bss_classify
       .donor_enabled_c4         (stage_c4_q.donor_enabled),
       .donor_c4                 (stage_c4_q.donor),
       .donor_way_mask_c4        (stage_c4_q.donor_way_mask),
-      .partition_one_hot_c4     (partition_one_hot_c4_q),
-      .donor_one_hot_c4         (donor_one_hot_c4_q),
-      .rcf_cls_shadow_locked    (rcf_cls_shadow_locked),
-      .rcf_cls_active_bank      (rcf_cls_active_bank),
-      .rcf_cls_shrink           (rcf_cls_shrink),
+      .old_locked_c4            (old_locked_c4),
+      .primary_shrink_c4        (primary_shrink_c4),
+      .donor_shrink_c4          (donor_shrink_c4),
       .primary_available        (primary_available),
       .donor_available          (donor_available),
       .primary_allowed          (primary_allowed),

@@ -23,22 +23,20 @@ module bss_classify_decide
     input tag_ref_t                     tag_c4,
 
     // ENTRY RESULT
-    input logic                      stash_c4,
-    input logic                      home_c4,
-    input logic [       SLICE_W-1:0] slice_c4,
-    input logic [   PARTITION_W-1:0] partition_c4,
-    input logic [         WAY_W-1:0] way_mask_c4,
-    input logic                      way_mask_valid_c4,
-    input logic                      donor_enabled_c4,
-    input logic [   PARTITION_W-1:0] donor_c4,
-    input logic [         WAY_W-1:0] donor_way_mask_c4,
-    input logic [NUM_PARTITIONS-1:0] partition_one_hot_c4,
-    input logic [NUM_PARTITIONS-1:0] donor_one_hot_c4,
+    input logic                   stash_c4,
+    input logic                   home_c4,
+    input logic [    SLICE_W-1:0] slice_c4,
+    input logic [PARTITION_W-1:0] partition_c4,
+    input logic [      WAY_W-1:0] way_mask_c4,
+    input logic                   way_mask_valid_c4,
+    input logic                   donor_enabled_c4,
+    input logic [PARTITION_W-1:0] donor_c4,
+    input logic [      WAY_W-1:0] donor_way_mask_c4,
 
     // RECONFIGURATION
-    input logic                      rcf_cls_shadow_locked,
-    input logic                      rcf_cls_active_bank,
-    input logic [NUM_PARTITIONS-1:0] rcf_cls_shrink,
+    input logic old_locked_c4,      // old epoch while the old bank is locked
+    input logic primary_shrink_c4,  // entry partition lost a way at the commit
+    input logic donor_shrink_c4,
 
     // CREDITS AND TOKENS
     input  logic primary_available,
@@ -72,9 +70,6 @@ module bss_classify_decide
 );
 
   logic occupied_c4;
-  logic old_locked_c4;
-  logic primary_shrink_c4;
-  logic donor_shrink_c4;
   logic throttled_c4;
   logic primary_ok_c4;
   logic donor_ok_c4;
@@ -96,24 +91,21 @@ module bss_classify_decide
 
   assign occupied_c4 = write_valid_c4 || read_valid_c4;
 
-  // REGULATOR, SHRINK AND HINTED READS
-  // The regulator check comes first, so a throttled line is counted as
-  // throttled even where a shrink or a hinted read would hold it back.
+  // REGULATOR CHECK
+  // The regulator check comes first, so a line is counted as throttled even
+  // where a shrink or a hinted read's range would keep it from the slice.
   assign throttled_c4 = occupied_c4 && stash_c4 && !primary_allowed;
-  assign old_locked_c4 = rcf_cls_shadow_locked && (epoch_c4 != rcf_cls_active_bank);
-  assign primary_shrink_c4 = |(rcf_cls_shrink & partition_one_hot_c4);
-  assign donor_shrink_c4 = |(rcf_cls_shrink & donor_one_hot_c4);
 
   // WRITE STASH
   // The shrink check follows the fallback choice, so a donor stash is held
   // back only when the donor partition itself lost a way. A throttled line
   // goes to memory in both fallback modes, so the donor never carries the
   // excess of a throttled partition.
-  assign primary_ok_c4 = write_valid_c4 && stash_c4 && way_mask_valid_c4 && primary_available;
+  assign primary_ok_c4 = write_valid_c4 && stash_c4 && way_mask_valid_c4 && !match_c4
+      && primary_available;
   assign donor_ok_c4 = write_valid_c4 && stash_c4 && !primary_ok_c4 && donor_enabled_c4
       && donor_available && donor_allowed;
-  assign stash_primary_c4 = primary_ok_c4 && !throttled_c4 && !match_c4
-      && !(old_locked_c4 && primary_shrink_c4);
+  assign stash_primary_c4 = primary_ok_c4 && !throttled_c4 && !(old_locked_c4 && primary_shrink_c4);
   assign stash_donor_c4 = donor_ok_c4 && !throttled_c4 && !match_c4
       && !(old_locked_c4 && donor_shrink_c4);
 
