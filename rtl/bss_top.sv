@@ -254,6 +254,19 @@ module bss_top
   logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] mm_s_axi_rresp;
   logic [NUM_PORTS-1:0] mm_s_axi_rlast;
 
+  logic rgs_rgt_read_hint;
+  logic [NUM_PORTS-1:0] rgt_ing_read_valid;
+  read_request_t [NUM_PORTS-1:0] rgt_ing_read;
+  logic [NUM_PORTS-1:0] ing_rgt_read_take;
+  read_decision_t cls_rgt_decision_c5;
+  logic [NUM_BANKS-1:0] cls_rcf_read_inflight;
+  logic [NUM_PORTS-1:0][AR_QUEUE_DEPTH-1:0] rgt_hgd_watch;
+  line_range_t [NUM_PORTS-1:0][AR_QUEUE_DEPTH-1:0] rgt_hgd_range;
+  hint_t [NUM_PORTS-1:0] rgt_mm_ar_hint;
+  line_range_t [NUM_PORTS-1:0] rgt_mm_ar_range;
+  logic [NUM_HINT_SLOTS-1:0] mm_hgd_slot_busy;
+  line_range_t [NUM_HINT_SLOTS-1:0] mm_hgd_slot_range;
+  logic hgd_cls_match_c2;
   part_event_t mm_rgs_read_hint;
   logic mm_rgs_hint_dropped;
   logic mm_rgs_hint_drain;
@@ -333,7 +346,6 @@ module bss_top
   );
 
   // INGRESS ARBITER
-  /* verilator lint_off PINCONNECTEMPTY */
   bss_ingress_arb u_ingress_arb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -355,15 +367,17 @@ module bss_top
       .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
       .ing_rgt_take_held      (ing_rgt_take_held),
       .ing_cls_next_epoch     (ing_cls_next_epoch),
-      .rgt_ing_read_valid     ('0),
-      .rgt_ing_read           ('0),
-      .ing_rgt_read_take      ()
+      .rgt_ing_read_valid     (rgt_ing_read_valid),
+      .rgt_ing_read           (rgt_ing_read),
+      .ing_rgt_read_take      (ing_rgt_read_take)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ GATES, ONE PER PORT
-  /* verilator lint_off PINCONNECTEMPTY */
-  bss_read_gate u_read_gate_0 (
+  assign rgs_rgt_read_hint = rgs_all_bank_cfg[rcf_all_active_bank].mode.read_hint;
+
+  bss_read_gate #(
+      .PORT(0)
+  ) u_read_gate_0 (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .init_done             (init_done),
@@ -378,17 +392,17 @@ module bss_top
       .s_axi_arcache         (s0_axi_arcache),
       .s_axi_arprot          (s0_axi_arprot),
       .s_axi_aruser          (s0_axi_aruser),
-      .rgs_rgt_read_hint     (1'b0),
+      .rgs_rgt_read_hint     (rgs_rgt_read_hint),
       .rcf_rgt_active_bank   (rcf_all_active_bank),
       .rcf_rgt_shrink        (rcf_all_shrink),
-      .rgt_ing_read_valid    (),
-      .rgt_ing_read          (),
-      .ing_rgt_read_take     (1'b0),
-      .cls_rgt_decision_c5   ('0),
-      .rgt_hgd_watch         (),
-      .rgt_hgd_range         (),
-      .rgt_mm_ar_hint        (),
-      .rgt_mm_ar_range       (),
+      .rgt_ing_read_valid    (rgt_ing_read_valid[0]),
+      .rgt_ing_read          (rgt_ing_read[0]),
+      .ing_rgt_read_take     (ing_rgt_read_take[0]),
+      .cls_rgt_decision_c5   (cls_rgt_decision_c5),
+      .rgt_hgd_watch         (rgt_hgd_watch[0]),
+      .rgt_hgd_range         (rgt_hgd_range[0]),
+      .rgt_mm_ar_hint        (rgt_mm_ar_hint[0]),
+      .rgt_mm_ar_range       (rgt_mm_ar_range[0]),
       .ing_all_take_index_c0 (ing_all_take_index_c0),
       .ing_rgt_take_held     (ing_rgt_take_held),
       .ing_rgt_held_valid    (ing_rgt_held_valid),
@@ -409,7 +423,9 @@ module bss_top
       .rgt_mm_ar_prot        (rgt_mm_ar_prot[0])
   );
 
-  bss_read_gate u_read_gate_1 (
+  bss_read_gate #(
+      .PORT(1)
+  ) u_read_gate_1 (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .init_done             (init_done),
@@ -424,17 +440,17 @@ module bss_top
       .s_axi_arcache         (s1_axi_arcache),
       .s_axi_arprot          (s1_axi_arprot),
       .s_axi_aruser          (s1_axi_aruser),
-      .rgs_rgt_read_hint     (1'b0),
+      .rgs_rgt_read_hint     (rgs_rgt_read_hint),
       .rcf_rgt_active_bank   (rcf_all_active_bank),
       .rcf_rgt_shrink        (rcf_all_shrink),
-      .rgt_ing_read_valid    (),
-      .rgt_ing_read          (),
-      .ing_rgt_read_take     (1'b0),
-      .cls_rgt_decision_c5   ('0),
-      .rgt_hgd_watch         (),
-      .rgt_hgd_range         (),
-      .rgt_mm_ar_hint        (),
-      .rgt_mm_ar_range       (),
+      .rgt_ing_read_valid    (rgt_ing_read_valid[1]),
+      .rgt_ing_read          (rgt_ing_read[1]),
+      .ing_rgt_read_take     (ing_rgt_read_take[1]),
+      .cls_rgt_decision_c5   (cls_rgt_decision_c5),
+      .rgt_hgd_watch         (rgt_hgd_watch[1]),
+      .rgt_hgd_range         (rgt_hgd_range[1]),
+      .rgt_mm_ar_hint        (rgt_mm_ar_hint[1]),
+      .rgt_mm_ar_range       (rgt_mm_ar_range[1]),
       .ing_all_take_index_c0 (ing_all_take_index_c0),
       .ing_rgt_take_held     (ing_rgt_take_held),
       .ing_rgt_held_valid    (ing_rgt_held_valid),
@@ -454,7 +470,6 @@ module bss_top
       .rgt_mm_ar_cache       (rgt_mm_ar_cache[1]),
       .rgt_mm_ar_prot        (rgt_mm_ar_prot[1])
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // CLASSIFY PATH
   /* verilator lint_off PINCONNECTEMPTY */
@@ -489,9 +504,24 @@ module bss_top
       .rgs_cls_ecc_clear        (rgs_cls_ecc_clear),
       .cls_rgs_scope_error      (cls_rgs_scope_error),
       .rgs_cls_scope_error_clear(rgs_cls_scope_error_clear),
-      .cls_rgs_scope_count      (cls_rgs_scope_count)
+      .cls_rgs_scope_count      (cls_rgs_scope_count),
+      .hgd_cls_match_c2         (hgd_cls_match_c2),
+      .cls_rgt_decision_c5      (cls_rgt_decision_c5),
+      .cls_rcf_read_inflight    (cls_rcf_read_inflight)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // WRITES AFTER HINTED READS
+  bss_hint_guard u_hint_guard (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .ing_hgd_line_c1  (ing_all_line_c1),
+      .rgt_hgd_watch    (rgt_hgd_watch),
+      .rgt_hgd_range    (rgt_hgd_range),
+      .mm_hgd_slot_busy (mm_hgd_slot_busy),
+      .mm_hgd_slot_range(mm_hgd_slot_range),
+      .hgd_cls_match_c2 (hgd_cls_match_c2)
+  );
 
   // WRITE TRACKER
   bss_write_tracker u_write_tracker (
@@ -574,7 +604,6 @@ module bss_top
   end
 
   // MEMORY MASTER
-  /* verilator lint_off PINCONNECTEMPTY */
   bss_mem_master u_mem_master (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -595,10 +624,10 @@ module bss_top
       .rgt_mm_ar_lock      (rgt_mm_ar_lock),
       .rgt_mm_ar_cache     (rgt_mm_ar_cache),
       .rgt_mm_ar_prot      (rgt_mm_ar_prot),
-      .rgt_mm_ar_hint      ('0),
-      .rgt_mm_ar_range     ('0),
-      .mm_hgd_slot_busy    (),
-      .mm_hgd_slot_range   (),
+      .rgt_mm_ar_hint      (rgt_mm_ar_hint),
+      .rgt_mm_ar_range     (rgt_mm_ar_range),
+      .mm_hgd_slot_busy    (mm_hgd_slot_busy),
+      .mm_hgd_slot_range   (mm_hgd_slot_range),
       .rcf_mm_commit       (rcf_trk_commit),
       .rcf_mm_shrink       (rcf_all_shrink),
       .mm_rgs_read_hint    (mm_rgs_read_hint),
@@ -647,7 +676,6 @@ module bss_top
       .s_axi_rresp         (mm_s_axi_rresp),
       .s_axi_rlast         (mm_s_axi_rlast)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ DATA BY PORT
   assign mm_s_axi_rready = {s1_axi_rready, s0_axi_rready};
@@ -669,7 +697,7 @@ module bss_top
       .rgs_rcf_commit        (rgs_rcf_commit),
       .rgs_rcf_bank_cfg      (rgs_all_bank_cfg),
       .trk_rcf_inflight_count(trk_rcf_inflight_count),
-      .cls_rcf_read_inflight ('0),
+      .cls_rcf_read_inflight (cls_rcf_read_inflight),
       .rcf_all_active_bank   (rcf_all_active_bank),
       .rcf_all_shadow_locked (rcf_all_shadow_locked),
       .rcf_trk_commit        (rcf_trk_commit),
