@@ -2,8 +2,11 @@ const
   NWRITES: 3;
   NSLICES: 2;
   MEM: 2;                               -- memory channel index
-  NONE: 3;                              -- no predecessor
+  NONE: NWRITES;                        -- no predecessor
   CREDIT_LIMIT: 2;                      -- stash credits per slice for the partition
+  READS: false;                         -- hinted reads of the partition
+  NREADS: 2;
+  HINT_SLOTS: 1;
 
 type
   write_index: 0..NWRITES-1;
@@ -14,6 +17,9 @@ type
   line_addr: 0..1;
   epoch: 0..1;
   count: 0..NWRITES;
+  read_index: 0..NREADS-1;
+  read_count: 0..NREADS;
+  slot_count: 0..HINT_SLOTS;
 
   write_state: enum {W_IDLE, W_ACCEPTED, W_PARKED, W_LISTED, W_STAGED, W_ISSUED, W_RETIRED};
 
@@ -61,6 +67,19 @@ type
     outstanding: write_queue;
   end;
 
+  read_state: enum {R_IDLE, R_CLASSIFY, R_DECIDED, R_TABLE, R_DONE};
+
+  -- R_CLASSIFY is C0 to C4, R_DECIDED the decision on its way back to the gate or in it,
+  -- R_TABLE from leaving the gate to the last R beat, with or without ARREADY
+  read_entry: record
+    state: read_state;
+    epoch: epoch;                       -- from C0
+    hint: boolean;
+    old_mask: boolean;                  -- hint carries the mask before the shrink
+    slot: boolean;                      -- holds a hint slot
+    marked: boolean;                    -- slot marked by a shrinking commit
+  end;
+
   slice_model: record
     requests: request_queue;
     window: boolean;                    -- go-back-N window open
@@ -85,6 +104,12 @@ var
   in_flight: array [epoch] of count;
   landed: array [write_index] of boolean;
   shadow_written: boolean;
+  reads: array [read_index] of read_entry;
+  reads_accepted: read_count;
+  slots_used: slot_count;
+  ways_reused: boolean;                 -- software gave the taken ways to another partition
+  hint_dropped: boolean;                -- checker only, for the covers
+  hint_cleared: boolean;
 
 -- QUEUE HELPERS
 
@@ -118,9 +143,22 @@ begin
   return writes[w].dest != MEM;
 end;
 
+-- An old-epoch AR holds the lock from C0 until its decision.
+function reads_classifying(): boolean;
+begin
+  return exists r: read_index do reads[r].state = R_CLASSIFY & reads[r].epoch = 0 endexists;
+end;
+
 function locked(): boolean;
 begin
-  return committed & in_flight[0] > 0;
+  return committed & (in_flight[0] > 0 | reads_classifying());
+end;
+
+function hint_drain(): boolean;
+begin
+  return exists r: read_index do
+    reads[r].state = R_TABLE & reads[r].marked
+  endexists;
 end;
 
 function old_epoch(w: write_index): boolean;
@@ -213,6 +251,15 @@ begin
   landed[w] := true;
 end;
 
+procedure release_drains();
+begin
+  if !locked() then
+    for c: channel do
+      drained[c] := false;
+    end;
+  end;
+end;
+
 procedure retire(w: write_index);
 begin
   assert landed[w] "retired before landing";
@@ -228,11 +275,7 @@ begin
     end;
   end;
   writes[w].state := W_RETIRED;
-  if committed & in_flight[0] = 0 then
-    for c: channel do
-      drained[c] := false;
-    end;
-  end;
+  release_drains();
   undefine writes[w].id;
   undefine writes[w].line;
   undefine writes[w].epoch;
@@ -284,6 +327,15 @@ begin
   in_flight[0] := 0;
   in_flight[1] := 0;
   shadow_written := false;
+  for r: read_index do
+    undefine reads[r];
+    reads[r].state := R_IDLE;
+  end;
+  reads_accepted := 0;
+  slots_used := 0;
+  ways_reused := false;
+  hint_dropped := false;
+  hint_cleared := false;
 end;
 
 -- INGRESS
@@ -584,6 +636,22 @@ ruleset shrinks: boolean do
         writes[w].blocked := true;
       end;
     end;
+
+    -- Hints still in a gate are cleared, including a decision on its way there, and
+    -- slots of reads that have left are marked.
+    if shrinks then
+      for r: read_index do
+        if reads[r].state = R_DECIDED then
+          hint_cleared := hint_cleared | reads[r].hint;
+          reads[r].hint := false;
+          reads[r].old_mask := false;
+        elsif reads[r].state = R_TABLE then
+          if reads[r].slot then
+            reads[r].marked := true;
+          end;
+        end;
+      end;
+    end;
   end;
 end;
 
@@ -597,6 +665,75 @@ begin
     end;
   end;
   shadow_written := true;
+end;
+
+-- HINTED READS
+
+-- The gate is left out before C0, because only the epoch taken there matters here.
+rule "AR enters C0"
+  READS & reads_accepted < NREADS
+==>
+begin
+  reads[reads_accepted].state := R_CLASSIFY;
+  reads[reads_accepted].epoch := committed ? 1 : 0;
+  reads_accepted := reads_accepted + 1;
+end;
+
+-- A decision of the old epoch after a shrinking commit gets no hint, so an old mask can
+-- only come from a decision made before the commit.
+ruleset r: read_index; hinted: boolean do
+  rule "AR decided"
+    reads[r].state = R_CLASSIFY
+  ==>
+  begin
+    reads[r].hint := hinted & !(reads[r].epoch = 0 & committed & shrink & locked());
+    reads[r].state := R_DECIDED;
+    reads[r].old_mask := reads[r].hint & reads[r].epoch = 0;
+    reads[r].slot := false;
+    reads[r].marked := false;
+    release_drains();
+  end;
+
+  rule "AR leaves the gate"
+    reads[r].state = R_DECIDED
+  ==>
+  begin
+    reads[r].state := R_TABLE;
+    if reads[r].hint then
+      if slots_used = HINT_SLOTS then
+        reads[r].hint := false;
+        reads[r].old_mask := false;
+        hint_dropped := true;
+      else
+        reads[r].slot := true;
+        slots_used := slots_used + 1;
+      end;
+    end;
+  end;
+
+  -- The memory side may fill at any time before the last R beat, and the last moment is
+  -- the one that can meet a reuse of the ways.
+  rule "fill and last R beat"
+    reads[r].state = R_TABLE
+  ==>
+  begin
+    if reads[r].hint & reads[r].old_mask & shrink & ways_reused then
+      error "fill with the old mask in ways given to another partition";
+    end;
+    if reads[r].slot then
+      slots_used := slots_used - 1;
+    end;
+    undefine reads[r];
+    reads[r].state := R_DONE;
+  end;
+end;
+
+-- Software waits for COMMIT_DONE and HINT_DRAIN = 0 before it gives the taken ways away.
+rule "software reuses the taken ways"
+  READS & committed & shrink & !locked() & !hint_drain() & !ways_reused
+==>
+begin
+  ways_reused := true;
 end;
 
 -- PROPERTIES
@@ -626,24 +763,10 @@ invariant "stash credits accounted"
   forall s: slice_index do credits_accounted(s) endforall;
 
 -- Both sides of the drain rule must be reachable, or the run proves nothing about it.
-cover "old-epoch stash parked behind its own slice while locked"
-  exists w: write_index do
-    writes[w].state = W_PARKED & is_stash(w) & old_epoch(w) & locked()
-    & !writes[w].blocked & !drains(w)
-  endexists;
-
-cover "old-epoch stash parked behind another channel while locked"
-  exists w: write_index do
-    writes[w].state = W_PARKED & is_stash(w) & drains(w)
-  endexists;
-
-cover "old-epoch stash waiting for a drained port"
-  exists w: write_index do
-    (writes[w].state = W_PARKED | writes[w].state = W_LISTED) & is_stash(w) & nack_drained(w)
-  endexists;
-
-cover "old-epoch stash decided for a drained port"
-  late_drain_seen;
+cover "old-epoch stash parked behind its own slice while locked" exists w: write_index do writes[w].state = W_PARKED & is_stash(w) & old_epoch(w) & locked() & !writes[w].blocked & !drains(w) endexists;
+cover "old-epoch stash parked behind another channel while locked" exists w: write_index do writes[w].state = W_PARKED & is_stash(w) & drains(w) endexists;
+cover "old-epoch stash waiting for a drained port" exists w: write_index do (writes[w].state = W_PARKED | writes[w].state = W_LISTED) & is_stash(w) & nack_drained(w) endexists;
+cover "old-epoch stash decided for a drained port" late_drain_seen;
 
 invariant "lock covers every old-epoch line"
   committed -> ((in_flight[0] = 0) = forall w: write_index do
@@ -653,4 +776,15 @@ invariant "lock covers every old-epoch line"
 liveness "every write completes"
   accepted = NWRITES
   & forall w: write_index do writes[w].state = W_RETIRED endforall
-  & forall s: slice_index do slices[s].credits_held = 0 endforall;
+  & forall s: slice_index do slices[s].credits_held = 0 endforall
+  & reads_accepted = NREADS
+  & forall r: read_index do reads[r].state = R_DONE endforall;
+
+liveness "HINT_DRAIN clears"
+  !hint_drain();
+
+-- The read run drops the drain covers above and the write run these.
+cover "hint cleared in the gate by a shrink" hint_cleared;
+cover "hinted read marked by a shrink" hint_drain() & !locked();
+cover "taken ways reused after the drain" ways_reused;
+cover "hinted read sent without a slot" hint_dropped;
