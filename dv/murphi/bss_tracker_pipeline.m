@@ -10,6 +10,10 @@ const
   MEM: 2;                               -- memory channel index
   NO_PICK: 3;
   NCOMMITS: 1;
+  PORTS: 2;                             -- upstream ports, each with a holding register
+  NREADS: 1;                            -- hint-eligible ARs that enter C0
+  SECOND_PORT: PORTS - 1;               -- keeps port 1's choice out of one-port runs
+  HOLD_FULL: true;                      -- accept a line while the tracker is full
   ANSWER_NONE: 0;
   ANSWER_ACK: 1;
   ANSWER_NACK: 2;
@@ -31,10 +35,15 @@ type
   epoch: 0..1;
   write_count: 0..NWRITES;
   commit_count: 0..NCOMMITS;
-  input_choice: 0..4;                   -- 0 idle, else 1 + 2 * id + line
+  input_choice: 0..4;                   -- line entering C0: 0 none, else 1 + 2 * id + line
   answer_choice: ANSWER_NONE..ANSWER_NACK;
   commit_choice: COMMIT_NONE..COMMIT_SHRINK;
-  flight_count: 0..NENTRIES + 1;
+  flight_count: 0..NENTRIES + 2;
+  port_index: 0..PORTS-1;
+  port_ref: 0..PORTS;                   -- PORTS for none
+  second_accept: 0..SECOND_PORT;
+  read_count: 0..NREADS;
+  read_stage: 1..4;
 
   entry_state: enum {E_FREE, E_PIPE, E_PARKED, E_LISTED, E_ISSUED};
 
@@ -117,8 +126,20 @@ type
     ready0: boolean;
     ready1: boolean;
     memory_b: boolean;
+    eligible: array [channel] of boolean;  -- follows from the rest, kept to speed up the guards
   end;
   entry_table: array [entry_index] of entry;
+
+  held_line: record
+    valid: boolean;
+    epoch: epoch;                       -- of the acceptance cycle
+    order: 0..NWRITES-1;                -- checker only: place in acceptance order
+  end;
+
+  read_slot: record
+    valid: boolean;
+    epoch: epoch;
+  end;
 
 var
   entries: entry_table;
@@ -131,6 +152,18 @@ var
   active: epoch;
   commits: commit_count;
   shrink_old: boolean;
+  shadow_locked: boolean;
+  holds: array [port_index] of held_line;
+  hold_older: port_index;               -- valid while both holding registers are full
+  write_pointer: port_index;
+  read_pointer: port_index;
+  read_last: boolean;                   -- an AR entered C0 most recently
+  offers: array [port_index] of boolean;  -- gate offers an AR to C0
+  reads_taken: read_count;
+  reads: array [read_stage] of read_slot;  -- ARs in C1 to C4
+  decided_epoch: epoch;                 -- checker only: epoch of the last decision
+  commit_pending: commit_choice;        -- COMMIT access phase in the coming cycle
+  arriving: port_ref;                   -- AR handshake in the coming cycle, PORTS for none
   in_flight: array [epoch] of flight_count;
   unpark_group: group_count;            -- chosen a cycle before the search
   unpark_copy: entry_flags;             -- registered candidates of that group, less the last choice
@@ -153,7 +186,43 @@ end;
 
 function locked(): boolean;
 begin
-  return in_flight[1 - active] > 0;
+  return shadow_locked;
+end;
+
+function held_count(): 0..PORTS;
+var n: 0..PORTS;
+begin
+  n := 0;
+  for p: port_index do
+    if holds[p].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function oldest_hold(): port_index;
+begin
+  if held_count() = 2 then
+    return hold_older;
+  end;
+  for p: port_index do
+    if holds[p].valid then
+      return p;
+    end;
+  end;
+  error "no held line";
+  return 0;
+end;
+
+function other_port(p: port_index): port_index;
+begin
+  return (PORTS = 1) ? p : 1 - p;
+end;
+
+function inputs(accept0: 0..1; accept1: second_accept; p: port_index): 0..1;
+begin
+  return (p = 0) ? accept0 : accept1;
 end;
 
 function old_line(e: entry_index): boolean;
@@ -420,38 +489,54 @@ begin
   return true;
 end;
 
-function cycle_legal(input: input_choice; target: channel;
-                     pick: pick_choice; commit: commit_choice): boolean;
+-- A held line's ID and line are first read at C1, so they are chosen when it enters C0.
+-- IDs and lines are only compared, so the first line to enter is taken as ID 0, line 0.
+function write_enters(accept0: 0..1; accept1: second_accept): boolean;
+var wants: boolean;
 begin
-  if commit != COMMIT_NONE then
-    if commits = NCOMMITS then
-      return false;
-    end;
-    if locked() then
-      return false;
+  wants := (held_count() > 0 | accept0 = 1 | accept1 = 1) & free_index() != NENTRIES;
+  return wants & !((exists p: port_index do offers[p] endexists) & !read_last);
+end;
+
+function ingress_legal(accept0: 0..1; accept1: second_accept; content: input_choice): boolean;
+var accepts: 0..2;
+begin
+  accepts := 0;
+  for p: port_index do
+    if inputs(accept0, accept1, p) != 0 then
+      if holds[p].valid then
+        return false;
+      end;
+      accepts := accepts + 1;
     end;
   end;
-  if input != 0 then
-    if written = NWRITES then
-      return false;
-    end;
-    if free_index() = NENTRIES then
-      return false;
-    end;
+  if written + accepts > NWRITES then
+    return false;
   end;
+  if !HOLD_FULL & accepts > 0 & free_index() = NENTRIES then
+    return false;
+  end;
+  if write_enters(accept0, accept1) then
+    return content != 0 & (written - held_count() > 0 | content = 1);
+  end;
+  return content = 0;
+end;
+
+function cycle_legal(target: channel; pick: pick_choice): boolean;
+begin
   if target != 0 then
     if !c4_present() | target != MEM & target >= STASH_SLICES then
       return false;
     end;
   end;
   -- A slice grant in the commit cycle is dropped after the arbiter.
-  if commit != COMMIT_NONE then
-    return pick = NO_PICK | pick = MEM & eligible(MEM, downstream.ready0, downstream.ready1);
+  if commit_pending != COMMIT_NONE then
+    return pick = NO_PICK | pick = MEM & downstream.eligible[MEM];
   end;
   if pick = NO_PICK then
-    return forall c: channel do !eligible(c, downstream.ready0, downstream.ready1) endforall;
+    return forall c: channel do !downstream.eligible[c] endforall;
   end;
-  return eligible(pick, downstream.ready0, downstream.ready1);
+  return downstream.eligible[pick];
 end;
 
 -- CHECKER
@@ -465,6 +550,15 @@ begin
   end;
   assert !landing[e] "write landed twice in a cycle";
   landing[e] := true;
+end;
+
+-- A decision reads the bank of its epoch, which must be active or locked, and decisions
+-- reach C4 in epoch order.
+procedure decide(e: epoch);
+begin
+  assert e = active | locked() "decision read a bank open to software";
+  assert e >= decided_epoch "decision out of epoch order";
+  decided_epoch := e;
 end;
 
 -- LIST HELPERS
@@ -489,8 +583,8 @@ end;
 
 -- CLOCK
 
-procedure clock(input: input_choice; target: channel;
-                pick: pick_choice; commit: commit_choice);
+procedure clock(accept0: 0..1; accept1: second_accept; content: input_choice; target: channel;
+                pick: pick_choice);
 var now: entry_table;                  -- state at the start of the cycle
 var retire_event: entry_flags;
 var leave_event: entry_flags;
@@ -518,8 +612,27 @@ var sent: boolean;
 var matches: 0..NENTRIES;
 var c0_index: entry_count;
 var restart: array [slice_index] of boolean;
+var now_reads: array [read_stage] of read_slot;
+var first: port_ref;
+var second: port_ref;
+var first_held: boolean;
+var write_wants: boolean;
+var read_port: port_ref;
+var take_read: boolean;
+var take_write: boolean;
+var read_epoch: epoch;
+var entered: 0..NWRITES;
+var order: 0..NWRITES;
+var commit: commit_choice;
+var accepted: 0..2;
+var held_before: 0..PORTS;
+var p: port_ref;
+var c4_line: boolean;
 begin
+  commit := commit_pending;
   now := entries;
+  now_reads := reads;
+  c4_line := c4_present();
   c0_index := free_index();
   picked := NENTRIES;
   if pick != NO_PICK then
@@ -761,6 +874,7 @@ begin
     elsif now[e].state = E_PIPE & now[e].stage < 5 then
       entries[e].stage := now[e].stage + 1;
       if now[e].stage = 4 then
+        decide(now[e].epoch);
         entries[e].dest := (target != MEM & old_line(e) & shrink_old) ? MEM : target;
         entries[e].stale_id := now[e].id_wait & late_event[now[e].id_pred];
         entries[e].stale_line := now[e].line_wait & late_event[now[e].line_pred];
@@ -877,23 +991,137 @@ begin
     end;
   end;
 
-  -- C0 handshake, counted in its epoch from here
+  -- AR decision in C4 and the AR stages
+  if now_reads[4].valid then
+    assert !c4_line "two decisions in one cycle";
+    decide(now_reads[4].epoch);
+  end;
+  for i := 4 to 2 by -1 do
+    reads[i] := now_reads[i - 1];
+  end;
+  undefine reads[1];
+  reads[1].valid := false;
+
+  -- Write candidates, held lines first and the older of two first
+  first := PORTS;
+  second := PORTS;
+  first_held := false;
+  if held_count() = 2 then
+    first := hold_older;
+    second := other_port(hold_older);
+    first_held := true;
+  elsif held_count() = 1 then
+    first := oldest_hold();
+    first_held := true;
+    if inputs(accept0, accept1, other_port(first)) != 0 then
+      second := other_port(first);
+    end;
+  elsif inputs(accept0, accept1, write_pointer) != 0 then
+    first := write_pointer;
+    if PORTS = 2 & inputs(accept0, accept1, other_port(write_pointer)) != 0 then
+      second := other_port(write_pointer);
+    end;
+  elsif PORTS = 2 & inputs(accept0, accept1, other_port(write_pointer)) != 0 then
+    first := other_port(write_pointer);
+  end;
+  write_wants := first != PORTS & c0_index != NENTRIES;
+
+  -- C0 select between an AR and a write, alternating when both want it
+  read_port := PORTS;
+  if offers[read_pointer] then
+    read_port := read_pointer;
+  elsif offers[other_port(read_pointer)] then
+    read_port := other_port(read_pointer);
+  end;
+  take_read := read_port != PORTS & (!write_wants | !read_last);
+  take_write := write_wants & !take_read;
+
+  -- An AR takes the epoch a write line would take in C0
+  if take_read then
+    if held_count() > 0 then
+      read_epoch := holds[oldest_hold()].epoch;
+    else
+      read_epoch := active;
+    end;
+    reads[1].valid := true;
+    reads[1].epoch := read_epoch;
+    offers[read_port] := false;
+    read_pointer := other_port(read_port);
+    read_last := true;
+  end;
+
+  -- The first write candidate enters C0, the others wait in their holding registers
+  held_before := held_count();
+  entered := written - held_before;
+  order := written;
+  accepted := 0;
   undefine c1;
   c1.valid := false;
-  if input != 0 then
-    c1.valid := true;
-    c1.id := (input - 1) / 2;
-    c1.line := (input - 1) % 2;
-    c1.epoch := active;
-    c1.index := c0_index;
-    in_flight[active] := in_flight[active] + 1;
-    written := written + 1;
+  for rank := 0 to 1 do
+    p := (rank = 0) ? first : second;
+    if p != PORTS then
+      if rank = 0 & first_held | rank = 1 & held_before = 2 then
+        if rank = 0 & take_write then
+          assert holds[p].order = entered "line entered C0 out of acceptance order";
+          c1.valid := true;
+          c1.id := (content - 1) / 2;
+          c1.line := (content - 1) % 2;
+          c1.epoch := holds[p].epoch;
+          c1.index := c0_index;
+          undefine holds[p];
+          holds[p].valid := false;
+        end;
+      else
+        in_flight[active] := in_flight[active] + 1;
+        accepted := accepted + 1;
+        if rank = 0 & take_write then
+          assert order = entered "line entered C0 out of acceptance order";
+          c1.valid := true;
+          c1.id := (content - 1) / 2;
+          c1.line := (content - 1) % 2;
+          c1.epoch := active;
+          c1.index := c0_index;
+        else
+          holds[p].valid := true;
+          holds[p].epoch := active;
+          holds[p].order := order;
+        end;
+        order := order + 1;
+      end;
+    end;
+  end;
+  if take_write then
+    read_last := false;
+  end;
+  written := written + accepted;
+  if accepted = 2 then
+    write_pointer := other_port(write_pointer);
+  end;
+
+  -- The older of two held lines is the first candidate that did not enter
+  undefine hold_older;
+  if held_count() = 2 then
+    hold_older := first;
+  end;
+
+  -- An AR handshake is offered to C0 from the next cycle
+  if arriving != PORTS then
+    offers[arriving] := true;
+    arriving := PORTS;
+  end;
+
+  -- The lock holds while an old-epoch line is in flight or an old-epoch AR is in C1 to C4
+  if shadow_locked & in_flight[1 - active] = 0
+     & forall i: read_stage do !now_reads[i].valid | now_reads[i].epoch = active endforall then
+    shadow_locked := false;
   end;
 
   -- Commit at the cycle boundary
+  commit_pending := COMMIT_NONE;
   if commit != COMMIT_NONE then
     commits := commits + 1;
     active := 1 - active;
+    shadow_locked := true;
     shrink_old := commit = COMMIT_SHRINK;
     for e: entry_index do
       if entries[e].state != E_FREE & commit = COMMIT_SHRINK then
@@ -986,6 +1214,24 @@ begin
   redirect_next := NENTRIES;
   chosen := false;
   undefine downstream;
+  shadow_locked := false;
+  for p: port_index do
+    undefine holds[p];
+    holds[p].valid := false;
+    offers[p] := false;
+  end;
+  undefine hold_older;
+  write_pointer := 0;
+  read_pointer := 0;
+  read_last := true;
+  reads_taken := 0;
+  for i: read_stage do
+    undefine reads[i];
+    reads[i].valid := false;
+  end;
+  decided_epoch := 0;
+  commit_pending := COMMIT_NONE;
+  arriving := PORTS;
 end;
 
 -- The downstream side is chosen first to keep the rule count small.
@@ -1001,15 +1247,39 @@ ruleset answer0: answer_choice; answer1: answer_choice;
     downstream.ready0 := ready0;
     downstream.ready1 := ready1;
     downstream.memory_b := memory_b;
+    for c: channel do
+      downstream.eligible[c] := eligible(c, ready0, ready1);
+    end;
   end;
 end;
 
-ruleset input: input_choice; target: channel; pick: pick_choice; commit: commit_choice do
-  rule "clock"
-    chosen & cycle_legal(input, target, pick, commit)
+-- Software and the read gates act at the start of a cycle, before the downstream side.
+ruleset commit: COMMIT_KEEP..COMMIT_SHRINK do
+  rule "COMMIT access phase"
+    !chosen & commit_pending = COMMIT_NONE & commits < NCOMMITS & !locked()
   ==>
   begin
-    clock(input, target, pick, commit);
+    commit_pending := commit;
+  end;
+end;
+
+ruleset p: port_index do
+  rule "AR handshake"
+    !chosen & arriving = PORTS & reads_taken < NREADS & !offers[p]
+  ==>
+  begin
+    arriving := p;
+    reads_taken := reads_taken + 1;
+  end;
+end;
+
+ruleset accept0: 0..1; accept1: second_accept; content: input_choice;
+        target: channel; pick: pick_choice do
+  rule "clock"
+    chosen & ingress_legal(accept0, accept1, content) & cycle_legal(target, pick)
+  ==>
+  begin
+    clock(accept0, accept1, content, target, pick);
     chosen := false;
     undefine downstream;
   end;
@@ -1017,20 +1287,21 @@ end;
 
 -- PROPERTIES
 
-invariant "old bank unlocked only with no old-epoch line in flight"
+invariant "old bank unlocked only with no old-epoch line or AR in flight"
   !locked() ->
     !(c1.valid & c1.epoch != active)
-    & forall e: entry_index do entries[e].state = E_FREE | entries[e].epoch = active endforall;
+    & forall e: entry_index do entries[e].state = E_FREE | entries[e].epoch = active endforall
+    & forall p: port_index do !holds[p].valid | holds[p].epoch = active endforall
+    & forall i: read_stage do !reads[i].valid | reads[i].epoch = active endforall;
 
 -- Both sides of the drain rule must be reachable, or the run proves nothing about it.
-cover "old-epoch stash parked behind its own slice while locked"
-  exists e: entry_index do
-    entries[e].state = E_PARKED & entries[e].dest != MEM & old_line(e) & locked()
-    & !entries[e].blocked & !bound_elsewhere(e)
-  endexists;
+cover "old-epoch stash parked behind its own slice while locked" exists e: entry_index do entries[e].state = E_PARKED & entries[e].dest != MEM & old_line(e) & locked() & !entries[e].blocked & !bound_elsewhere(e) endexists;
+cover "old-epoch stash parked behind another channel while locked" exists e: entry_index do drains(e) endexists;
 
-cover "old-epoch stash parked behind another channel while locked"
-  exists e: entry_index do drains(e) endexists;
+-- The C0 select must be seen to hold lines and hand an AR the held line's old epoch.
+cover "line held for a full tracker" held_count() > 0 & free_index() = NENTRIES;
+cover "both holding registers full" held_count() = 2;
+cover "AR took the old epoch of a held line" reads[1].valid & reads[1].epoch != active & exists p: port_index do holds[p].valid & holds[p].epoch != active endexists;
 
 -- These two need three live entries, so the two-entry run drops them.
 cover "list stopped with a successor of the returning head listed" exists h: entry_index do exists e: entry_index do entries[h].state = E_PARKED & entries[h].returning & entries[e].state = E_LISTED & (entries[e].id_wait & entries[e].id_pred = h | entries[e].line_wait & entries[e].line_pred = h) endexists endexists;
@@ -1040,8 +1311,22 @@ cover "C4 read saw a predecessor returning to parking" exists e: entry_index do 
 -- downstream agent ready and answering.
 function can_move(): boolean;
 begin
-  if c1.valid | written < NWRITES & free_index() != NENTRIES then
+  if c1.valid | written < NWRITES & held_count() < PORTS | reads_taken < NREADS
+     | arriving != PORTS then
     return true;
+  end;
+  if held_count() > 0 & free_index() != NENTRIES then
+    return true;
+  end;
+  for p: port_index do
+    if offers[p] then
+      return true;
+    end;
+  end;
+  for i: read_stage do
+    if reads[i].valid then
+      return true;
+    end;
   end;
   if memory.pick_c7.valid | memory.request_c8.valid | memory.pending.fill > 0 | memory.response.valid then
     return true;
@@ -1080,10 +1365,14 @@ begin
 end;
 
 invariant "no deadlock"
-  !chosen & (written < NWRITES | exists e: entry_index do entries[e].state != E_FREE endexists)
+  !chosen & (written < NWRITES | held_count() > 0 | reads_taken < NREADS
+             | exists e: entry_index do entries[e].state != E_FREE endexists)
   -> can_move();
 
 -- The deadlock check misses a loop that keeps moving, so completion is checked where it fits.
 liveness "every write completes"
   !COMPLETION_CHECK
-  | written = NWRITES & forall e: entry_index do entries[e].state = E_FREE endforall;
+  | written = NWRITES & held_count() = 0 & reads_taken = NREADS
+    & arriving = PORTS & forall p: port_index do !offers[p] endforall
+    & forall i: read_stage do !reads[i].valid endforall
+    & forall e: entry_index do entries[e].state = E_FREE endforall;
