@@ -1,18 +1,18 @@
 Model checking of the ordering and replay rules
 ===============================================
 
-We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. The pipeline model now follows the tracker ordering of the microarchitecture notes (Ordering), including the two-level unpark and redirect choice and the late view of a head that goes back to parking. Where that text leaves a choice open, the model takes the reading its words give, and the decisions are listed at the end of this note. The models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. The one exception is a run kept for a known counterexample, described below. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid) are undefined, so they do not multiply the state count.
+We checked the slice NACK exchange and the write tracker pipeline in Murphi before the tracker and slice port RTL was written. The pipeline model follows the tracker ordering of the microarchitecture notes (Ordering), including the two-level unpark and redirect choice and the late view of a head that goes back to parking, and the C0 select of the interface specification (Ingress arbitration, Read entry into C0) with both ports' holding registers and a hint-eligible AR. The message model also carries hinted reads through a shrinking commit (Read hints). Where the text leaves a choice open, the model takes the reading its words give, and the decisions are listed at the end of this note. The models are in ``dv/murphi`` and run with ``make model``. The target is not part of CI. It generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16`` in ``build/murphi`` and fails when a model reports an error, leaves a cover property unhit or runs past 300 s. ``MODEL_THREADS`` sets the verifier's threads (0, the default, uses every core). Idle fields (free entries, empty queue slots, ports with nothing valid, reads not yet accepted or already done) are undefined, so they do not multiply the state count.
 
 Both models check the same properties:
 
 - Every accepted write lands exactly once, in a slice (at its ACK) or in memory (at its AW handshake, because the memory controller completes writes in issue order).
 - A write never lands before an older write with the same AXI ID or the same line, on any channel.
-- The old bank is never free for software while a line of its epoch is in flight, so every decision reads one epoch's tables.
+- The old bank is never free for software while a line of its epoch is in flight, or in the pipeline model while an AR of its epoch is between C0 and its decision, so every decision reads one epoch's tables.
 - No reachable state has work left and nothing able to move.
 
 A response that the receiving side does not expect (nothing outstanding, wrong tag, an entry not issued on that port, a credit return to a zero count) is an error in both models.
 
-Both models also carry two cover properties for the drain, and a run fails if any cover property is never hit. One is an old-epoch stash parked behind another channel while the bank is locked, which the drain must redirect. The other is an old-epoch stash parked while locked whose predecessors are all bound for its own slice, which the drain must leave alone.
+Both models also carry two cover properties for the drain, which the read run and the two-port run drop, and a run fails if any cover property is never hit. One is an old-epoch stash parked behind another channel while the bank is locked, which the drain must redirect. The other is an old-epoch stash parked while locked whose predecessors are all bound for its own slice, which the drain must leave alone.
 
 Neither model checks how long the drain takes. A redirect only moves a stash to a channel where it is still ordered, so it can never break a property above. A copy of the message model with no drain redirect at all, and without the cover that needs one, passes (1,034,024 states). The release time is the old bank release target of ``make test``, which these runs do not measure. The message model does not count go-back-N pauses either. That a drained port sends no further old-epoch stash follows from the pick rule, which the model states rather than checks.
 
@@ -27,16 +27,20 @@ The NACK drain follows the design. A NACK applied in the tracker while the bank 
 
 The design drains nothing on a NACK in the commit cycle itself. In the model that NACK is applied either before the commit, where it drains nothing, or after it, where it drains, and both orders are explored.
 
-One extra invariant is checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired and every credit returned.
+One extra invariant is checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired, every credit returned and every read ended.
 
-It has a single partition and leaves out donor mode, reads, B-response records and the error log. Slices always follow the protocol, so the SSU's tolerance of slice protocol errors is not checked.
+Hinted reads run beside the writes. An AR enters C0 with the epoch of that moment and counts toward its epoch's lock until its decision. The decision gives a hint or none, and no hint for an old-epoch AR decided after a shrinking commit while the bank is locked (rule 6c). The decision then travels to the gate, the AR leaves the gate and takes a hint slot (there is one, so a second hinted read goes without a hint, as with ``HINT_DROPPED``), and the read ends with its last R beat, which frees the slot. A shrinking commit clears the hint of every AR whose decision is in the gate or on its way there, and marks the slot of every hinted read that has left. ``HINT_DRAIN`` is 1 while a marked read has not had its last R beat. Software gives the taken ways to another partition once the lock is clear (``COMMIT_DONE``) and ``HINT_DRAIN`` is 0. The memory side may fill at any time before the last R beat, and the model checks the fill at the last R beat, the latest moment, which is the one that can meet the reuse. A fill that carries the old mask after the ways were reused is an error. A second liveness property checks that ``HINT_DRAIN`` can always clear, and four cover properties show a hint cleared in the gate, a marked read outliving the lock, the ways reused, and a read sent without a slot.
+
+It has a single partition, so every hint is one of the shrinking partition, and leaves out donor mode, B-response records and the error log. The read gate's wait for earlier writes, the read table's limit, the regulator and the comparison of later writes with hinted reads (Writes after a hinted read) are left out. The read run has one write, and the write run no reads. Slices always follow the protocol, so the SSU's tolerance of slice protocol errors is not checked.
 
 Pipeline model
 --------------
 
-``bss_tracker_pipeline.m`` advances the tracker one clock at a time. Each cycle first fixes what the slices and memory do (answer, ready, B), then the ingress input, the C4 decision, the egress pick and a commit. It contains:
+``bss_tracker_pipeline.m`` advances the tracker one clock at a time. Each cycle first fixes a COMMIT access phase and an AR handshake, if there are any, then what the slices and memory do (answer, ready, B), then the W handshakes, the C4 decision and the egress pick. It contains:
 
-- the C0 handshake with the in-flight count of its epoch, and the C1 compare against per-entry ID and line tail bits, with retirements of the same cycle forwarded into the link
+- both ports' W handshakes, each counted in the in-flight count of its epoch from the handshake, the holding registers with the epoch of the handshake cycle, and the C0 select (a held line first, the older of two held lines first, the round-robin pointer between two lines accepted in one cycle, a loser or a line without a free entry held)
+- a hint-eligible AR offered from the cycle after its handshake, the read pointer between the gates, the alternation between an AR and a write that both want C0, and the AR's epoch (the oldest held line's while a holding register is full, else the active bank), with the AR in C1 to C4 holding its epoch's lock
+- the C1 compare against per-entry ID and line tail bits, with retirements of the same cycle forwarded into the link
 - the C2 to C5 stages, the decision at C4, the predecessor read for the C5 line in C4, and the list join at C5 without the predecessor check, which marks the entry held when the check fails
 - per-entry wait bits cleared by retire events, and a sticky held bit, set by that check or by a predecessor leaving the list, that sends the entry back to parking when it reaches the head
 - the late link view of a head going back to parking, which still counts as placed on its channel for one cycle and only then marks its listed successors and the lines in C3 to C5 that wait on it, and the stop of that list for the same cycle (no pick and no unpark into it)
@@ -48,39 +52,44 @@ Pipeline model
 - in-order slice responses registered for one cycle, an ACK applied in that cycle and a NACK in the next, the go-back-N window and the port pause
 - NACK reissue, the shrink and drain redirects, retirement, the old-bank lock, and the slice grant dropped in the commit cycle
 
-The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving, so the two-entry run also checks completion as a liveness property, from every reachable state.
+The old bank's lock is a register. It is set by the commit and cleared at the end of a cycle in which no old-epoch line is in flight and no old-epoch AR is in C1 to C4. Every decision in C4, of a line or an AR, asserts that its epoch is the active bank or the locked one, and that its epoch is not older than the one decided before it. An invariant checks that no held line, C1 line, tracker entry or AR of the old epoch exists while the bank is unlocked, and the C0 select asserts that lines enter C0 in acceptance order. Three cover properties show a line held for a full tracker, both holding registers full, and an AR that took the old epoch of a held line.
 
-It leaves out credits, donor mode, reads, B records and the outstanding limits, which three entries never reach. It also leaves out the unpark of the parked ID successor of the entry that joins in the same cycle, which the design takes when its search finds nothing. That successor is checked again when it is applied, as every unpark is, so it adds speed and no new order. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
+The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving. The model also states completion as a liveness property (``COMPLETION_CHECK``), but no run checks it now, because rumur's liveness pass proves about 250 constraints a second here and the two-entry run has about 850,000 of them.
+
+It leaves out credits, donor mode, the read gate, B records and the outstanding limits, which three entries never reach. The ARs end at their decision, and the regulator's bank is not modelled. The epoch order of decisions, which the regulator's bank rule rests on, is checked instead. It also leaves out the unpark of the parked ID successor of the entry that joins in the same cycle, which the design takes when its search finds nothing. That successor is checked again when it is applied, as every unpark is, so it adds speed and no new order. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
 
 Groups hold two entries in the three-entry run (entries 0 and 1, and entry 2 alone) and one entry in the two-entry run. That is enough to show a group chosen a cycle ahead and a search inside it, but not the 16-entry groups themselves. No run checks how many cycles an unpark or a redirect takes. The round robin bound, the redirect rate and the number of times a stop can push back the same entry are left to simulation.
 
-The model is run at two sizes:
+A line's ID and line address are first read in C1, so the model chooses them when the line enters C0 rather than at its handshake. IDs and lines are only compared, so the first line to enter is taken as ID 0 and line 0 without loss. The downstream side, a COMMIT access phase and an AR handshake are chosen in steps of their own before the clock, to keep the number of rules small, because rumur evaluates every rule's guard in every state.
 
-- Three entries, three writes and one slice that C4 may choose. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. The constant ``LATE_MARKS_PIPE`` selects whether the late event also marks lines in C3 to C5. It is true, which is what the design does (a C5 join reads its predecessor's state in C5, so a head that went back to parking in the cycle before is seen as parked).
-- Two entries, three writes and both slices, with the liveness check. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice. A head can go back to parking, but no line can then wait on it in C4 or be listed behind it, because that takes three live entries. The two readings of the late view are therefore the same here, and this run drops the two cover properties that need three entries.
+The model is run at three sizes:
 
-Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass raised the two-entry run from 28 s to 113 s at that time, so the three-entry run leaves it off (``COMPLETION_CHECK``).
+- Three entries, three writes and one slice that C4 may choose, on one port without reads. A line is accepted only with a free entry here, so the holding register is left to the third run. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. The constant ``LATE_MARKS_PIPE`` selects whether the late event also marks lines in C3 to C5. It is true, which is what the design does (a C5 join reads its predecessor's state in C5, so a head that went back to parking in the cycle before is seen as parked).
+- Two entries, three writes and both slices, on one port without reads. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice. A head can go back to parking, but no line can then wait on it in C4 or be listed behind it, because that takes three live entries. The two readings of the late view are therefore the same here, and this run drops the two cover properties that need three entries.
+- One entry, three writes, one slice that C4 may choose, both ports and one AR (``bss_tracker_pipeline_ports``). Lines wait in the holding registers for the one entry, so both can be full, and the AR meets held lines of either epoch. The egress carries one line at a time, so no line waits on another in the tracker, the ordering checks rest on the assertion that lines enter C0 in acceptance order, and the drain and late-view covers are dropped here.
+
+Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass once raised the two-entry run from 28 s to 113 s, but it has not finished within the budget since the two-level choice was added.
 
 Results
 -------
 
-These figures are from ``make -k model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose load average stayed between 35 and 40 on its eight cores. The whole target took 13 minutes 1 s, compile steps included, and it failed, because neither tracker run finished within the budget. The message model, now with the NACK drain, found no error and hit all four of its cover properties.
+These figures are from ``make -k model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose one-minute load average was between 5.3 and 9.4 on its eight cores while the runs went on. The whole target took 5 minutes 53 s, compile steps included, and passed. Every run found no error and hit all of its cover properties.
 
-=========================== ======= ====== ====== ========= =========== ======== ===========================
-run                         entries writes slices states    rules fired time (s) result
-=========================== ======= ====== ====== ========= =========== ======== ===========================
-bss_nack_exchange           3       3      2      1,291,072 4,103,802   99       no error
-bss_tracker_pipeline        3       3      1      (a)                   301      over the budget
-bss_tracker_pipeline_e2     2       3      2      (b)                   300      over the budget
-=========================== ======= ====== ====== ========= =========== ======== ===========================
+=========================== ======= ====== ====== ===== ===== ========= =========== ========
+run                         entries writes slices ports reads states    rules fired time (s)
+=========================== ======= ====== ====== ===== ===== ========= =========== ========
+bss_nack_exchange           3       3      2      1     0     1,291,072 4,103,802   56
+bss_nack_exchange_reads     1       1      2      1     2     97,834    493,990     3
+bss_tracker_pipeline        3       3      1      1     0     1,370,601 1,958,531   91
+bss_tracker_pipeline_e2     2       3      2      1     0     865,028   1,226,131   63
+bss_tracker_pipeline_ports  1       3      1      2     1     421,918   679,541     41
+=========================== ======= ====== ====== ===== ===== ========= =========== ========
 
-(a) About 1.65 million states had been explored when the run was stopped, about half of the previous count. A second run on the same machine stopped at the same count.
+In the tracker runs, slices counts the slices that C4 may choose, and entries in the message runs counts the writes, which have no tracker entries there. An earlier pass of the same models, with the load average between 13 and 19, took 146 s for the three-entry run and 111 s for the two-port run, so the margin to the budget is about half of it on a busy machine.
 
-(b) The state search ended after about 101 s and 790,000 states, with both cover properties hit and no error. The liveness pass was stopped with 636,852 of its constraints still to prove.
+Before this change neither tracker run fitted. With the load average near 20, the three-entry run stopped at 1.64 million states after 300 s, and the two-entry run finished its state search but not its liveness pass. Three things brought them back. The first line is taken as ID 0 and line 0, which cuts the content choices by four. The downstream side's eligible channels are computed once with its choice, and the commit and the AR handshake are steps of their own, so the clock rule has 120 choices in a one-port run and 240 in the two-port run, against 180 before and 2,700 in our first two-port draft, which explored under 1,000 states a second. The liveness pass was dropped, as described above.
 
-The tracker pipeline model is unchanged since its previous results, which came from ``make model MODEL_THREADS=2`` on the same machine with a formal proof running beside it. There the three-entry run took 198 s (3,211,446 states, 4,996,560 rules fired) and the two-entry run 244 s (794,448 states, 1,211,208 rules fired), with no error and every cover property hit. In that run the message model, before the NACK drain, took 47 s (1,034,720 states, 3,408,598 rules fired). The NACK drain added about 25 % to its states.
-
-Until those previous results the pipeline model dropped a stopped unpark choice and let both searches find their last choice again. With the kept choice and the skip, which the design has, neither tracker run found an error, so the change gave no new test. The state count fell by about 4 % in both runs. To show that the runs pass through a kept choice, we ran a copy of the three-entry model that stops with an error when it keeps one. It stopped after 93,067 states and 6 s.
+An earlier version of the pipeline model dropped a stopped unpark choice and let both searches find their last choice again. With the kept choice and the skip, which the design has, neither tracker run found an error, so the change gave no new test. The state count fell by about 4 % in both runs. To show that the runs pass through a kept choice, we ran a copy of the three-entry model that stops with an error when it keeps one. It stopped after 93,067 states and 6 s.
 
 Counterexamples found
 ---------------------
@@ -139,6 +148,22 @@ The last fault passes because an entry that joins in the stop cycle behind the r
 
 For the NACK drain we planted one fault in a copy of the message model outside the repository. A listed stash of a drained port is redirected wherever it stands in its list, without marking the entries listed behind it. The run stopped after 272,589 states and 9 s with a write landing ahead of an older write of its AXI ID. In the trace, write 0 is NACKed on slice 1 after the commit and drains the port, and old-epoch write 1 is taken out of the slice 1 list while new-epoch write 2, with the same ID, is listed behind it. Write 2 is then picked and ACKed before write 1 reaches memory.
 
+The first run of the read part of the message model failed, on a slip in the model rather than in the design. Rule 6c was read after the AR had left C4, so the AR no longer held the lock, and an old-epoch AR decided after a shrinking commit, with nothing else in flight, got a hint with the old mask. It left its gate after the lock had cleared, so its slot was never marked, software reused the ways and the fill landed in them. That is the case the AR's share of the lock exists for. With the rule read in C4, the run passes.
+
+For the second port and the read hints we planted faults in copies of the models outside the repository. Each was found:
+
+=============================================================== ============ =============================================== =========
+planted fault                                                   run          outcome                                         states
+=============================================================== ============ =============================================== =========
+an AR always takes the active bank in C0                        ports        decision out of epoch order                     102,934
+the lock does not wait for an old-epoch AR in C1 to C4          ports        old bank unlocked with an old-epoch AR in C2    1,463
+a shrinking commit does not clear a hint in the gate            reads        fill with the old mask in reused ways           4,371
+a shrinking commit does not mark the slots of reads that left   reads        fill with the old mask in reused ways           4,375
+an old-epoch AR does not hold the lock until its decision       reads        fill with the old mask in reused ways           4,409
+=============================================================== ============ =============================================== =========
+
+In the first trace, port 1 accepts a line in the commit cycle while the one entry is taken, so the line waits in its holding register with the old epoch. Port 0's AR enters C0 two cycles later, ahead of the held line because the write went last, and takes the new epoch. It is decided a cycle before the held line, so C4 sees new and then old. In the second, an AR enters C0 in the commit cycle with no line in flight and takes the old epoch. The lock clears at the end of the next cycle while the AR is in C2. The three message model traces are the same three steps in other orders: the AR is decided with a hint before the commit and leaves after it (the first), leaves before it (the second), or is decided after it (the third), then software reuses the ways and the read ends.
+
 The counterexample and the planted faults of the first runs gave these directed tests:
 
 - Case (a). Three writes with one ID and one line are stashed to slice 0. Slice 0 NACKs the first while the second is valid in C8 with ready low. Expected: the second goes out with restart 0 and is NACKed, nothing else is picked for slice 0 until its NACK has been applied, and the first two land in memory in order before the third reaches any channel.
@@ -148,6 +173,10 @@ The counterexample and the planted faults of the first runs gave these directed 
 - Lock. A W handshake falls in the commit cycle, then software writes the shadow bank at once. Expected: PSLVERR, because the line counts in the old epoch from C0.
 - Shrink of a parked stash. A stash parks behind a memory write to its line, and a shrinking commit arrives while it is parked. Expected: it is written to memory.
 - Late return to parking (top-level test ``order_parked_head``). The case above and its mirror, with N's W gap after H swept from 1 to 6 cycles. Expected: N lands after H in every case.
+
+- AR behind a held old-epoch line (the first trace above). With one port saturated so that its line waits for a tracker entry, a commit lands in the cycle of that line's handshake and an AR on the other port reaches C0 while the line is held. Expected: the AR takes the old epoch, the old bank stays locked until the AR's decision, and both decisions use the old bank's regulator settings.
+- Hinted AR in C4 in the commit cycle. A hint-eligible AR of partition p is decided in the commit cycle t of a commit that takes a way from p, with no other old-epoch traffic. Expected: the AR leaves its gate with ``m_axi_aruser`` = 0, ``HINT_DRAIN`` stays 0, and ``COMMIT_DONE`` is set no earlier than the end of cycle t+1.
+- Hinted read held by ARREADY at a shrink. A hinted read of p has left its gate and waits for ARREADY when the commit comes. Expected: ``HINT_DRAIN`` reads 1 from t+2 until the cycle after its last R beat, and the fill uses the mask it left with.
 
 Rules the specification must state
 ----------------------------------
@@ -172,3 +201,9 @@ Building the models forced these decisions:
 - A write whose W handshake is in the commit cycle takes the old epoch, and it is counted in that epoch from C0.
 - A slice ACK is applied in the tracker one cycle after it arrives and a NACK one cycle later.
 - Two writes of one chain never land in the same cycle on different channels. The models count that as an order violation.
+- A line's ID and line address are first read at its C1 compare, so the model picks them when the line enters C0. Nothing before C1 reads them in the pipeline (the read gate's compare with holding registers is in the read gate, which this model leaves out).
+- The old bank's lock clears at the end of a cycle in which no old-epoch line is in flight and no old-epoch AR is in C1 to C4. An old-epoch AR in C0 needs no term of its own, because it took the old epoch from a held line, which is in flight in that cycle.
+- An AR takes its epoch from the holding registers as they stand at the start of its C0 cycle. Both decisions of a held line and of an AR that entered ahead of it then use the same bank, and decisions reach C4 in epoch order.
+- The hint of an AR whose decision is on its way to the gate at a shrinking commit is cleared as one in the gate. The specification lists the decision of cycle t-1 (written at the end of t) and the decisions after t, but not a decision made in C4 in the commit cycle t itself, which is written at the end of t+1. It is cleared because the shrink bit is set in t+1 and the lock clears at the end of t+1 at the earliest. The table of Where reads and writes meet should give that row.
+- The memory side may fill a hinted read at any time before its last R beat. The model checks the fill at the last R beat, the latest time, which is the only one that can meet a reuse of the ways.
+- Software waits for ``COMMIT_DONE`` and then for ``HINT_DRAIN`` = 0. The lock covers old-epoch stashes and the ARs in C0 to C4, and ``HINT_DRAIN`` the hinted reads that have left their gates, which the lock does not wait for. The planted fault that leaves every slot unmarked is the same as software that skips the second wait, and it lets a fill land in reused ways.

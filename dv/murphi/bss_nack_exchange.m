@@ -777,8 +777,7 @@ liveness "every write completes"
   accepted = NWRITES
   & forall w: write_index do writes[w].state = W_RETIRED endforall
   & forall s: slice_index do slices[s].credits_held = 0 endforall
-  & reads_accepted = NREADS
-  & forall r: read_index do reads[r].state = R_DONE endforall;
+  & (!READS | reads_accepted = NREADS & forall r: read_index do reads[r].state = R_DONE endforall);
 
 liveness "HINT_DRAIN clears"
   !hint_drain();
