@@ -162,9 +162,9 @@ a shrinking commit does not mark the slots of reads that left   reads        fil
 an old-epoch AR does not hold the lock until its decision       reads        fill with the old mask in reused ways           4,409
 =============================================================== ============ =============================================== =========
 
-In the first trace, port 1 accepts a line in the commit cycle while the one entry is taken, so the line waits in its holding register with the old epoch. Port 0's AR enters C0 two cycles later, ahead of the held line because the write went last, and takes the new epoch. It is decided a cycle before the held line, so C4 sees new and then old. In the second, an AR enters C0 in the commit cycle with no line in flight and takes the old epoch. The lock clears at the end of the next cycle while the AR is in C2. The three message model traces are the same three steps in other orders: the AR is decided with a hint before the commit and leaves after it (the first), leaves before it (the second), or is decided after it (the third), then software reuses the ways and the read ends.
+In the first trace, port 1 accepts a line in the commit cycle while the one entry is taken, so the line waits in its holding register with the old epoch. Port 0's AR, whose handshake was in the same cycle, enters C0 in the next cycle while the held line still has no free entry, and takes the new epoch. The held line enters a cycle later, so C4 sees new and then old. In the second, an AR enters C0 in the commit cycle with no line in flight and takes the old epoch. The lock clears at the end of the next cycle while the AR is in C2. The three message model traces are the same three steps in other orders: the AR is decided with a hint before the commit and leaves after it (the first), leaves before it (the second), or is decided after it (the third), then software reuses the ways and the read ends.
 
-The counterexample and the planted faults of the first runs gave these directed tests:
+The counterexamples and the planted faults gave these directed tests:
 
 - Case (a). Three writes with one ID and one line are stashed to slice 0. Slice 0 NACKs the first while the second is valid in C8 with ready low. Expected: the second goes out with restart 0 and is NACKed, nothing else is picked for slice 0 until its NACK has been applied, and the first two land in memory in order before the third reaches any channel.
 - No pause. Writes A (ID 0, line 0) and B (ID 0, line 1) are stashed to slice 1 and both NACKed. C (ID 0, line 1) is decided for slice 1 after A's NACK is applied but before B's. Expected: C is not sent until B's NACK has been applied, and A, B and C land in order.
@@ -173,7 +173,6 @@ The counterexample and the planted faults of the first runs gave these directed 
 - Lock. A W handshake falls in the commit cycle, then software writes the shadow bank at once. Expected: PSLVERR, because the line counts in the old epoch from C0.
 - Shrink of a parked stash. A stash parks behind a memory write to its line, and a shrinking commit arrives while it is parked. Expected: it is written to memory.
 - Late return to parking (top-level test ``order_parked_head``). The case above and its mirror, with N's W gap after H swept from 1 to 6 cycles. Expected: N lands after H in every case.
-
 - AR behind a held old-epoch line (the first trace above). With one port saturated so that its line waits for a tracker entry, a commit lands in the cycle of that line's handshake and an AR on the other port reaches C0 while the line is held. Expected: the AR takes the old epoch, the old bank stays locked until the AR's decision, and both decisions use the old bank's regulator settings.
 - Hinted AR in C4 in the commit cycle. A hint-eligible AR of partition p is decided in the commit cycle t of a commit that takes a way from p, with no other old-epoch traffic. Expected: the AR leaves its gate with ``m_axi_aruser`` = 0, ``HINT_DRAIN`` stays 0, and ``COMMIT_DONE`` is set no earlier than the end of cycle t+1.
 - Hinted read held by ARREADY at a shrink. A hinted read of p has left its gate and waits for ARREADY when the commit comes. Expected: ``HINT_DRAIN`` reads 1 from t+2 until the cycle after its last R beat, and the fill uses the mask it left with.
