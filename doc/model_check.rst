@@ -29,7 +29,7 @@ The design drains nothing on a NACK in the commit cycle itself. In the model tha
 
 One extra invariant is checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired, every credit returned and every read ended.
 
-Hinted reads run beside the writes. An AR enters C0 with the epoch of that moment and counts toward its epoch's lock until its decision. The decision gives a hint or none, and no hint for an old-epoch AR decided after a shrinking commit while the bank is locked (rule 6c). The decision then travels to the gate, the AR leaves the gate and takes a hint slot (there is one, so a second hinted read goes without a hint, as with ``HINT_DROPPED``), and the read ends with its last R beat, which frees the slot. A shrinking commit clears the hint of every AR whose decision is in the gate or on its way there, and marks the slot of every hinted read that has left. ``HINT_DRAIN`` is 1 while a marked read has not had its last R beat. Software gives the taken ways to another partition once the lock is clear (``COMMIT_DONE``) and ``HINT_DRAIN`` is 0. The memory side may fill at any time before the last R beat, and the model checks the fill at the last R beat, the latest moment, which is the one that can meet the reuse. A fill that carries the old mask after the ways were reused is an error. A second liveness property checks that ``HINT_DRAIN`` can always clear, and four cover properties show a hint cleared in the gate, a marked read outliving the lock, the ways reused, and a read sent without a slot.
+Hinted reads run beside the writes. An AR enters C0 with the epoch of that moment and counts toward its epoch's lock until its decision. The decision gives a hint or none, and no hint for an old-epoch AR decided after a shrinking commit while the bank is locked (rule 6c). The decision then travels to the gate, the AR leaves the gate and takes a hint slot (there is one, so a second hinted read goes without a hint, as with ``HINT_DROPPED``), and the read ends with its last R beat, which frees the slot. A shrinking commit clears the hint of every AR whose decision is in the gate or on its way there, and marks the slot of every hinted read that has left. ``HINT_DRAIN`` is 1 while a marked read has not had its last R beat. Software gives the taken ways to another partition once the lock is clear (``COMMIT_DONE``) and ``HINT_DRAIN`` is 0. The memory side may fill at any time before the last R beat, and the model checks the fill at the last R beat, the latest moment, so it finds every reuse that an earlier fill would meet. A fill that carries the old mask after the ways were reused is an error. A second liveness property checks that ``HINT_DRAIN`` can always clear, and four cover properties show a hint cleared in the gate, a marked read outliving the lock, the ways reused, and a read sent without a slot.
 
 It has a single partition, so every hint is one of the shrinking partition, and leaves out donor mode, B-response records and the error log. The read gate's wait for earlier writes, the read table's limit, the regulator and the comparison of later writes with hinted reads (Writes after a hinted read) are left out. The read run has one write, and the write run no reads. Slices always follow the protocol, so the SSU's tolerance of slice protocol errors is not checked.
 
@@ -200,9 +200,9 @@ Building the models forced these decisions:
 - A write whose W handshake is in the commit cycle takes the old epoch, and it is counted in that epoch from C0.
 - A slice ACK is applied in the tracker one cycle after it arrives and a NACK one cycle later.
 - Two writes of one chain never land in the same cycle on different channels. The models count that as an order violation.
-- A line's ID and line address are first read at its C1 compare, so the model picks them when the line enters C0. Nothing before C1 reads them in the pipeline (the read gate's compare with holding registers is in the read gate, which this model leaves out).
+- A line's ID and line address are first read at its C1 compare, so the model picks them when the line enters C0. Nothing in the pipeline reads them earlier. The read gate compares AR ranges with the holding registers, but this model leaves the gate out.
 - The old bank's lock clears at the end of a cycle in which no old-epoch line is in flight and no old-epoch AR is in C1 to C4. An old-epoch AR in C0 needs no term of its own, because it took the old epoch from a held line, which is in flight in that cycle.
 - An AR takes its epoch from the holding registers as they stand at the start of its C0 cycle. Both decisions of a held line and of an AR that entered ahead of it then use the same bank, and decisions reach C4 in epoch order.
 - The hint of an AR whose decision is on its way to the gate at a shrinking commit is cleared as one in the gate. The specification lists the decision of cycle t-1 (written at the end of t) and the decisions after t, but not a decision made in C4 in the commit cycle t itself, which is written at the end of t+1. It is cleared because the shrink bit is set in t+1 and the lock clears at the end of t+1 at the earliest. The table of Where reads and writes meet should give that row.
-- The memory side may fill a hinted read at any time before its last R beat. The model checks the fill at the last R beat, the latest time, which is the only one that can meet a reuse of the ways.
+- The memory side may fill a hinted read at any time before its last R beat. The model checks the fill at the last R beat, the latest time, so it finds every reuse that an earlier fill would meet.
 - Software waits for ``COMMIT_DONE`` and then for ``HINT_DRAIN`` = 0. The lock covers old-epoch stashes and the ARs in C0 to C4, and ``HINT_DRAIN`` the hinted reads that have left their gates, which the lock does not wait for. The planted fault that leaves every slot unmarked is the same as software that skips the second wait, and it lets a fill land in reused ways.
