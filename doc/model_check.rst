@@ -29,7 +29,7 @@ The design drains nothing on a NACK in the commit cycle itself. In the model tha
 
 One extra invariant is checked here. The stash credits held by the SSU must equal the stashes that hold a credit plus the credits a slice has not yet returned. Deadlock freedom is checked as a liveness property, so from every reachable state the run can still finish with every write retired, every credit returned and every read ended.
 
-Hinted reads run beside the writes. An AR enters C0 with the epoch of that moment and counts toward its epoch's lock until its decision. The decision gives a hint or none, and no hint for an old-epoch AR decided after a shrinking commit while the bank is locked (rule 6c). The decision then travels to the gate, the AR leaves the gate and takes a hint slot (there is one, so a second hinted read goes without a hint, as with ``HINT_DROPPED``), and the read ends with its last R beat, which frees the slot. A shrinking commit clears the hint of every AR whose decision is in the gate or on its way there, and marks the slot of every hinted read that has left. ``HINT_DRAIN`` is 1 while a marked read has not had its last R beat. Software gives the taken ways to another partition once the lock is clear (``COMMIT_DONE``) and ``HINT_DRAIN`` is 0. The memory side may fill at any time before the last R beat, and the model checks the fill at the last R beat, the latest moment, so it finds every reuse that an earlier fill would meet. A fill that carries the old mask after the ways were reused is an error. A second liveness property checks that ``HINT_DRAIN`` can always clear, and four cover properties show a hint cleared in the gate, a marked read outliving the lock, the ways reused, and a read sent without a slot.
+Hinted reads run beside the writes. An AR enters C0 with the epoch of that moment and counts toward its epoch's lock until its decision. The decision gives a hint or none, and no hint for an old-epoch AR decided after a shrinking commit while the bank is locked (rule 6c). The decision then travels to the gate and is written into it, the AR leaves the gate and takes a hint slot (there is one, so a second hinted read goes without a hint, as with ``HINT_DROPPED``), and the read ends with its last R beat, which frees the slot. A shrinking commit clears the hint of every AR whose decision is in the gate or on its way there (the decision written in the flip cycle), and marks the slot of every hinted read that has left. ``HINT_DRAIN`` is 1 while a marked read has not had its last R beat. Software gives the taken ways to another partition once the lock is clear (``COMMIT_DONE``) and ``HINT_DRAIN`` is 0. The memory side may fill at any time before the last R beat, and the model checks the fill at the last R beat, the latest moment, so it finds every reuse that an earlier fill would meet. A fill that carries the old mask after the ways were reused is an error. A second liveness property checks that ``HINT_DRAIN`` can always clear, and five cover properties show a hint cleared in the gate, a hint cleared on its way there, a marked read outliving the lock, the ways reused, and a read sent without a slot.
 
 It has a single partition, so every hint is one of the shrinking partition, and leaves out donor mode, B-response records and the error log. The read gate's wait for earlier writes, the read table's limit, the regulator and the comparison of later writes with hinted reads (Writes after a hinted read) are left out. The read run has one write, and the write run no reads. Slices always follow the protocol, so the SSU's tolerance of slice protocol errors is not checked.
 
@@ -73,16 +73,16 @@ Three entries with both slices did not finish within the budget before the two-l
 Results
 -------
 
-These figures are from ``make -k model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose one-minute load average was between 5.3 and 9.4 on its eight cores while the runs went on. The whole target took 5 minutes 53 s, compile steps included, and passed. Every run found no error and hit all of its cover properties.
+These figures are from ``make -k model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose one-minute load average was between 7.5 and 12.7 on its eight cores while the runs went on. The whole target took 5 minutes 53 s, compile steps included, and passed. Every run found no error and hit all of its cover properties.
 
 =========================== ======= ====== ====== ===== ===== ========= =========== ========
 run                         entries writes slices ports reads states    rules fired time (s)
 =========================== ======= ====== ====== ===== ===== ========= =========== ========
 bss_nack_exchange           3       3      2      1     0     1,291,072 4,103,802   56
-bss_nack_exchange_reads     1       1      2      1     2     97,834    493,990     3
-bss_tracker_pipeline        3       3      1      1     0     1,370,601 1,958,531   91
-bss_tracker_pipeline_e2     2       3      2      1     0     865,028   1,226,131   63
-bss_tracker_pipeline_ports  1       3      1      2     1     421,918   679,541     41
+bss_nack_exchange_reads     1       1      2      1     2     191,910   1,002,430   5
+bss_tracker_pipeline        3       3      1      1     0     1,370,601 1,958,531   106
+bss_tracker_pipeline_e2     2       3      2      1     0     865,028   1,226,131   55
+bss_tracker_pipeline_ports  1       3      1      2     1     421,918   679,541     46
 =========================== ======= ====== ====== ===== ===== ========= =========== ========
 
 In the tracker runs, slices counts the slices that C4 may choose, and entries in the message runs counts the writes, which have no tracker entries there. An earlier pass of the same models, with the load average between 13 and 19, took 146 s for the three-entry run and 111 s for the two-port run, so the margin to the budget is about half of it on a busy machine.
@@ -157,12 +157,13 @@ planted fault                                                   run          out
 =============================================================== ============ =============================================== =========
 an AR always takes the active bank in C0                        ports        decision out of epoch order                     102,934
 the lock does not wait for an old-epoch AR in C1 to C4          ports        old bank unlocked with an old-epoch AR in C2    1,463
-a shrinking commit does not clear a hint in the gate            reads        fill with the old mask in reused ways           4,371
-a shrinking commit does not mark the slots of reads that left   reads        fill with the old mask in reused ways           4,375
-an old-epoch AR does not hold the lock until its decision       reads        fill with the old mask in reused ways           4,409
+a shrinking commit does not clear a hint in the gate            reads        fill with the old mask in reused ways           9,668
+the clear misses a decision on its way to the gate              reads        fill with the old mask in reused ways           9,693
+a shrinking commit does not mark the slots of reads that left   reads        fill with the old mask in reused ways           9,709
+an old-epoch AR does not hold the lock until its decision       reads        fill with the old mask in reused ways           9,851
 =============================================================== ============ =============================================== =========
 
-In the first trace, port 1 accepts a line in the commit cycle while the one entry is taken, so the line waits in its holding register with the old epoch. Port 0's AR, whose handshake was in the same cycle, enters C0 in the next cycle while the held line still has no free entry, and takes the new epoch. The held line enters a cycle later, so C4 sees new and then old. In the second, an AR enters C0 in the commit cycle with no line in flight and takes the old epoch. The lock clears at the end of the next cycle while the AR is in C2. The three message model traces are the same three steps in other orders: the AR is decided with a hint before the commit and leaves after it (the first), leaves before it (the second), or is decided after it (the third), then software reuses the ways and the read ends.
+In the first trace, port 1 accepts a line in the commit cycle while the one entry is taken, so the line waits in its holding register with the old epoch. Port 0's AR, whose handshake was in the same cycle, enters C0 in the next cycle while the held line still has no free entry, and takes the new epoch. The held line enters a cycle later, so C4 sees new and then old. In the second, an AR enters C0 in the commit cycle with no line in flight and takes the old epoch. The lock clears at the end of the next cycle while the AR is in C2. The four message model traces are the same steps in other orders. The AR is decided with a hint and its decision is written into the gate before the commit (the first), or written after it (the second), or the AR has left the gate before the commit (the third), or it is decided after the commit (the fourth). Then it leaves, software reuses the ways and the read ends.
 
 The counterexamples and the planted faults gave these directed tests:
 

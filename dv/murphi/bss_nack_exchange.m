@@ -67,10 +67,10 @@ type
     outstanding: write_queue;
   end;
 
-  read_state: enum {R_IDLE, R_CLASSIFY, R_DECIDED, R_TABLE, R_DONE};
+  read_state: enum {R_IDLE, R_CLASSIFY, R_DECIDED, R_GATED, R_TABLE, R_DONE};
 
-  -- R_CLASSIFY is C0 to C4, R_DECIDED the decision on its way back to the gate or in it,
-  -- R_TABLE from leaving the gate to the last R beat, with or without ARREADY
+  -- R_CLASSIFY is C0 to C4, R_DECIDED the decision on its way back to the gate, R_GATED
+  -- the decision in the gate, R_TABLE from leaving the gate to the last R beat
   read_entry: record
     state: read_state;
     epoch: epoch;                       -- from C0
@@ -110,6 +110,7 @@ var
   ways_reused: boolean;                 -- software gave the taken ways to another partition
   hint_dropped: boolean;                -- checker only, for the covers
   hint_cleared: boolean;
+  hint_cleared_on_way: boolean;
 
 -- QUEUE HELPERS
 
@@ -336,6 +337,7 @@ begin
   ways_reused := false;
   hint_dropped := false;
   hint_cleared := false;
+  hint_cleared_on_way := false;
 end;
 
 -- INGRESS
@@ -641,8 +643,9 @@ ruleset shrinks: boolean do
     -- slots of reads that have left are marked.
     if shrinks then
       for r: read_index do
-        if reads[r].state = R_DECIDED then
-          hint_cleared := hint_cleared | reads[r].hint;
+        if reads[r].state = R_DECIDED | reads[r].state = R_GATED then
+          hint_cleared := hint_cleared | reads[r].state = R_GATED & reads[r].hint;
+          hint_cleared_on_way := hint_cleared_on_way | reads[r].state = R_DECIDED & reads[r].hint;
           reads[r].hint := false;
           reads[r].old_mask := false;
         elsif reads[r].state = R_TABLE then
@@ -694,8 +697,15 @@ ruleset r: read_index; hinted: boolean do
     release_drains();
   end;
 
-  rule "AR leaves the gate"
+  rule "decision written into the gate"
     reads[r].state = R_DECIDED
+  ==>
+  begin
+    reads[r].state := R_GATED;
+  end;
+
+  rule "AR leaves the gate"
+    reads[r].state = R_GATED
   ==>
   begin
     reads[r].state := R_TABLE;
@@ -784,6 +794,7 @@ liveness "HINT_DRAIN clears"
 
 -- The read run drops the drain covers above and the write run these.
 cover "hint cleared in the gate by a shrink" hint_cleared;
+cover "hint cleared on its way to the gate by a shrink" hint_cleared_on_way;
 cover "hinted read marked by a shrink" hint_drain() & !locked();
 cover "taken ways reused after the drain" ways_reused;
 cover "hinted read sent without a slot" hint_dropped;

@@ -36,7 +36,7 @@ $(MODEL_BUILD)/bss_nack_exchange_reads.m: $(MODEL_DIR)/bss_nack_exchange.m
 	    -e '/^cover "old-epoch/d' $< > $@
 	grep -q '^  READS: true;' $@
 	grep -q '^  NWRITES: 1;' $@
-	test $$(grep -c '^cover ' $@) -eq 4
+	test $$(grep -c '^cover ' $@) -eq 5
 
 $(MODEL_BUILD)/bss_tracker_pipeline.m: $(MODEL_DIR)/bss_tracker_pipeline.m
 	@mkdir -p $(@D)
