@@ -485,6 +485,8 @@ hinted AR of partition p still in its gate, the commit in t     hint cleared fro
 takes a way from p
 hinted AR of p decided in cycle t-1 and written into its gate   hint cleared, as above
 at the end of cycle t
+hinted AR of p decided in the commit cycle t and written into   hint cleared, as above, and no slot is marked for it
+its gate at the end of cycle t+1
 old-epoch AR of p decided after cycle t while locked            no hint (rule 6c)
 hinted read of p left its gate at or before t+1, the commit in  slot marked, HINT_DRAIN is 1 from t+2 until the cycle after its last
 t takes a way from p                                            R beat, and it fills with its old mask
