@@ -875,7 +875,7 @@ Read hints
 - ``ing_rgt_read_take[p]``: combinational, the AR offered by gate p enters C0 in this cycle. The gate may offer its next eligible AR in the next cycle.
 - ``ing_all_line_c1`` carries an AR with ``valid`` = 0 and ``read`` = 1, its port, ``read_slot``, ``read_span``, its epoch, the line of its start address, ARID in ``awid``, ARUSER in ``user``, ARPROT in ``awprot`` and ARCACHE in ``awcache``. ``index`` and ``record`` are unused. The tracker, the data buffer and the gates' wait capture look at ``valid`` only. ``read`` is never high with ``valid``.
 - ``cls_rgt_decision_c5`` (``read_decision_t``): registered, valid exactly five cycles after the AR's entry cycle, with its port, slot, epoch and hint. Every AR that enters C0 gets exactly one decision. The hint is already cleared for rule 6c of Read hints.
-- ``cls_rcf_read_inflight[b]``: registered, an AR of epoch b is in C1, C2, C3 or C4 in this cycle. ``bss_reconfig`` keeps the old bank locked while it is high for the old bank, as it does for a nonzero ``trk_rcf_inflight_count``.
+- ``cls_rcf_read_inflight[b]``: from flops (the C1 line register and one flop per bank), an AR of epoch b is in C1, C2, C3 or C4 in this cycle. ``bss_reconfig`` keeps the old bank locked while it is high for the old bank, as it does for a nonzero ``trk_rcf_inflight_count``.
 - ``rgt_hgd_watch[p][k]``, ``rgt_hgd_range[p][k]`` (``line_range_t``): registered. Entry k of gate p holds a hint-eligible AR that is waiting for its decision or holds a hint that has not been cleared, and its line range. An entry filled at the end of cycle a is watched from cycle a+1 and stops being watched in the cycle after it leaves.
 - ``rgt_mm_ar_hint[p]`` (``hint_t``) and ``rgt_mm_ar_range[p]`` (``line_range_t``): valid with ``rgt_mm_ar_valid[p]``, the hint the AR leaves with, after the shrink clear, and its range.
 - ``mm_hgd_slot_busy``, ``mm_hgd_slot_range`` (32 each): registered, hint slot k is held, and its range. A slot taken in cycle g is busy from g+1, and a slot whose read's last R beat is in cycle r is free from r+1.
