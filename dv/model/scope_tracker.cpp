@@ -17,11 +17,11 @@ void ScopeTracker::reset() {
 
 // EVENTS
 
-void ScopeTracker::line(uint64_t serial, int scope, uint64_t early, uint64_t late, size_t error) {
+void ScopeTracker::line(uint64_t serial, int scope, uint64_t early, uint64_t late, size_t error, int cause) {
   Filter& filter = filters_[scope];
   bool settled = late == early;
-  pending_.push_back(Pending{serial, scope, early, late, settled, error});
-  filter.sets.push_back(Set{serial, early, late, false});
+  pending_.push_back(Pending{serial, scope, early, late, settled, error, cause});
+  filter.sets.push_back(Set{serial, early, late, Tri::kMaybe});
   filter.counts.push_back(CountEvent{serial, early, late});
 }
 
@@ -94,15 +94,18 @@ ScopeTracker::Resolved ScopeTracker::resolve(Filter& filter, const Pending& pend
   }
   if (pending.late > pending.early) open_checks_++;
 
+  // Only an offer sets the bit, so a clear in h + 4 stands when the line is held back
   std::vector<std::pair<World, bool>> checked;
+  bool rearm = false;
   for (uint64_t entry : entries) {
     for (const World& start : filter.worlds) {
       World seen;
       expand(filter, start, entry + kOfferLag - 1, &seen);
       bool offered = !seen.bit;
+      rearm |= offered && start.bit;
       World updated;
       expand(filter, seen, entry + kOfferLag, &updated);
-      updated.bit = true;
+      if (offered) updated.bit = true;
       checked.emplace_back(updated, offered);
     }
   }
@@ -129,9 +132,15 @@ ScopeTracker::Resolved ScopeTracker::resolve(Filter& filter, const Pending& pend
   prune(filter);
 
   for (Set& set : filter.sets)
-    if (set.serial == pending.serial) set.resolved = true;
+    if (set.serial == pending.serial) set.offered = outcome;
+  if (outcome == Tri::kNo)
+    filter.sets.erase(std::remove_if(filter.sets.begin(), filter.sets.end(),
+                                     [&pending](const Set& set) { return set.serial == pending.serial; }),
+                      filter.sets.end());
   if (outcome != Tri::kNo) offered_++;
   if (outcome != Tri::kYes) filtered_++;
+  if (outcome != Tri::kYes) held_back_[pending.cause & 0xF]++;
+  if (rearm) rearmed_++;
   return resolved;
 }
 
@@ -175,12 +184,13 @@ std::vector<ScopeTracker::Resolved> ScopeTracker::advance(uint64_t cycle) {
     size_t latest = SIZE_MAX;
     for (size_t i = 0; i < filter.sets.size(); i++) {
       const Set& set = filter.sets[i];
-      if (set.late != kLateUnknown && set.late + kShowLag <= cycle) latest = i;
+      if (set.offered == Tri::kYes && set.late != kLateUnknown && set.late + kShowLag <= cycle) latest = i;
     }
     if (latest == SIZE_MAX || latest == 0) continue;
     std::vector<Set> kept;
     for (size_t i = 0; i < filter.sets.size(); i++)
-      if (i >= latest || filter.sets[i].late == kLateUnknown) kept.push_back(filter.sets[i]);
+      if (i >= latest || filter.sets[i].late == kLateUnknown || filter.sets[i].offered != Tri::kYes)
+        kept.push_back(filter.sets[i]);
     filter.sets.swap(kept);
   }
 
@@ -212,8 +222,10 @@ Tri ScopeTracker::bit(int scope, uint64_t cycle) const {
   bool certain = false, possible = false;
   for (const Set& set : filter.sets) {
     bool known = set.late != kLateUnknown;
-    if (known && int64_t(set.early + kOfferLag) >= clear && set.late + kShowLag <= cycle) certain = true;
-    if ((!known || int64_t(set.late + kOfferLag) >= clear) && set.early <= cycle) possible = true;
+    if (set.offered == Tri::kYes && known && int64_t(set.early + kOfferLag) >= clear && set.late + kShowLag <= cycle)
+      certain = true;
+    if (set.offered != Tri::kNo && (!known || int64_t(set.late + kOfferLag) >= clear) && set.early <= cycle)
+      possible = true;
   }
   return certain ? Tri::kYes : possible ? Tri::kMaybe : Tri::kNo;
 }

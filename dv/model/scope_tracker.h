@@ -9,13 +9,18 @@
 
 namespace bss {
 
+// A filtered error: SIDEBAND_SCOPE_RANGE, and SIDEBAND_NO_TPH or RESERVED_ACTION of a scoped line
+inline bool scope_filtered(int cause, int scope) {
+  return cause == kCauseScopeRange || (scope >= 0 && (cause == kCauseNoTph || cause == kCauseReservedAction));
+}
+
 // SCOPE_ERROR, its log filter and SCOPE_ERROR_COUNT, as seen from the ports.
 //
-// A SCOPE_RANGE line is offered to the log when the bit of its scope stood at 0 at the end of h + 3, for entry
-// cycle h, and every such line sets the bit at the end of h + 4, offered or not, winning over a clear in that
-// cycle. Clears come only from APB writes at known cycles, so the filter is exact for a known entry cycle. A line held for a full tracker
-// is resolved once its entry window is final, over every entry cycle in it, and the entries whose outcome
-// differs between those cycles form a group with a count range, as the ECC log filter does.
+// A filtered error with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of
+// h + 3, and only an offered error sets the bit, at the end of h + 4, winning over a clear in that cycle. Clears
+// come only from APB writes at known cycles, so the filter is exact for a known entry cycle. A line held for a
+// full tracker is resolved once its entry window is final, over every entry cycle in it, and the entries whose
+// outcome differs between those cycles form a group with a count range, as the ECC log filter does.
 class ScopeTracker {
  public:
   struct Resolved {
@@ -28,9 +33,9 @@ class ScopeTracker {
   void reset();
 
   // EVENTS
-  // A SCOPE_RANGE line of scope s in acceptance order, with entry cycles from early to late (kLateUnknown until
+  // A filtered error of scope s in acceptance order, with entry cycles from early to late (kLateUnknown until
   // settle() gives it) and the index of its expected log entry
-  void line(uint64_t serial, int scope, uint64_t early, uint64_t late, size_t error);
+  void line(uint64_t serial, int scope, uint64_t early, uint64_t late, size_t error, int cause = kCauseScopeRange);
   void settle(uint64_t serial, uint64_t early, uint64_t late);
   void bits_clear(uint64_t cycle, uint32_t mask);  // W1C write of SCOPE_ERROR
   void count_clear(int scope, uint64_t cycle);     // any write of SCOPE_ERROR_COUNT[s]
@@ -48,6 +53,8 @@ class ScopeTracker {
   uint64_t offered() const { return offered_; }
   uint64_t filtered() const { return filtered_; }
   uint64_t open_checks() const { return open_checks_; }
+  uint64_t rearmed() const { return rearmed_; }  // offers that followed a clear while the bit was set
+  uint64_t held_back(int cause) const { return held_back_[cause & 0xF]; }  // filtered errors not offered, by cause
 
   static constexpr uint64_t kOfferLag = 4;   // offered and set in cycle h + 4
   static constexpr uint64_t kShowLag = 12;   // a read shows the set by this many cycles after the entry cycle
@@ -62,14 +69,15 @@ class ScopeTracker {
     uint64_t late;
     bool settled;
     size_t error;
+    int cause;
   };
 
-  // A line's set of its bit, within its entry window plus four
+  // A line's set of its bit, within its entry window plus four, once it is known to be offered
   struct Set {
     uint64_t serial;
     uint64_t early;
     uint64_t late;
-    bool resolved;
+    Tri offered;
   };
 
   // A SCOPE_ERROR_COUNT event, in the decision cycle
@@ -119,6 +127,8 @@ class ScopeTracker {
   uint64_t offered_ = 0;
   uint64_t filtered_ = 0;
   uint64_t open_checks_ = 0;
+  uint64_t rearmed_ = 0;
+  uint64_t held_back_[16] = {};
 };
 
 }  // namespace bss
