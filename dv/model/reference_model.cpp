@@ -112,6 +112,7 @@ void ReferenceModel::reset(uint64_t cycle) {
   errors_.clear();
   ecc_.reset();
   scope_.reset();
+  log_.reset(cycle);
   inject_mask_ = 0;
   regulator_.reset();
   regulator_cycle_ = cycle;
@@ -439,6 +440,7 @@ void ReferenceModel::apply_events(uint64_t accept_cycle) {
       } else {
         add_error(kCauseCreditUnderflow, uint16_t(event.slice | (event.partition << 8)), 0, visible_from + 2,
                   maybe == 0);
+        log_.side_error(visible_from + 2, maybe != 0);
       }
       continue;
     }
@@ -638,14 +640,16 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
   }
   ports_in_cycle_++;
 
-  // SCOPE_RANGE log entry and count until the filter is resolved
+  // Filtered log entry and count until the filter is resolved
   const Classification& table = line.table;
-  if (table.error == kCauseScopeRange) {
-    add_error(kCauseScopeRange, key.user.rid, key.line_addr, line.entry_low + kDecisionLag, false, port);
+  if (scope_filtered(table.error, table.scope)) {
+    add_error(table.error, key.user.rid, key.line_addr, line.entry_low + kDecisionLag, false, port);
     errors_.back().scope = table.scope;
+    errors_.back().scoped = true;
     errors_.back().pending = true;
+    line.pending_error = errors_.size() - 1;
     uint64_t late = line.entry_high == kEntryUnknown ? ScopeTracker::kLateUnknown : line.entry_high;
-    scope_.line(serial, table.scope, line.entry_low, late, errors_.size() - 1);
+    scope_.line(serial, table.scope, line.entry_low, late, errors_.size() - 1, table.error);
   }
 
   // ECC events of a line that uses an entry, and its log entry until the filter is resolved
@@ -657,6 +661,7 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
       errors_.back().tag = reg::errlog_tag_word(line.epoch, table.tag_index);
       errors_.back().pending = true;
       error = errors_.size() - 1;
+      line.pending_error = error;
     }
     EccTracker::Kind kind = uncorrectable ? EccTracker::kUncorrectable : EccTracker::kCorrected;
     uint64_t late = line.entry_high == kEntryUnknown ? EccTracker::kLateUnknown : line.entry_high;
@@ -691,9 +696,21 @@ void ReferenceModel::decide(ModelLine& line) {
   uint64_t low = line.entry_low;
   uint64_t high = line.entry_high;
 
-  if (decision.table.error == kCauseScopeRange) scope_.settle(line.serial, low, high);
-  if (decision.table.error != kCauseNone && decision.table.error != kCauseScopeRange)
+  // Log entry of the line, in acceptance order for the LEVEL and LOST model
+  bool filtered = scope_filtered(decision.table.error, decision.table.scope);
+  if (filtered) scope_.settle(line.serial, low, high);
+  if (decision.table.error != kCauseNone && !filtered) {
     add_error(decision.table.error, line.key.user.rid, line.key.line_addr, low + kDecisionLag, true, line.port);
+    errors_.back().log_slot = log_.line_error(low + kDecisionLag, high + kDecisionLag, Tri::kYes);
+  }
+  if (line.pending_error != SIZE_MAX) {
+    ExpectedError& error = errors_[line.pending_error];
+    if (error.pending)
+      error.log_slot = log_.line_error(low + kDecisionLag, high + kDecisionLag, Tri::kMaybe, false);
+    else if (!error.excluded)
+      error.log_slot =
+          log_.line_error(low + kDecisionLag, high + kDecisionLag, error.group >= 0 ? Tri::kMaybe : Tri::kYes);
+  }
 
   if (decision.table.stash) {
     int slice = decision.table.slice;
@@ -841,6 +858,26 @@ void ReferenceModel::advance(uint64_t cycle) {
                      lines_[undecided_.front()].entry_low > cycle - 3))
     apply_events(cycle - 3);
 
+  // The log steps through a cycle once every error that can arise in it is known, and two cycles of APB after
+  uint64_t horizon = cycle >= ErrorLog::kFree + 1 ? cycle - ErrorLog::kFree - 1 : 0;
+  for (uint64_t serial : undecided_) {
+    auto found = lines_.find(serial);
+    if (found == lines_.end() || found->second.decided) continue;
+    horizon = std::min(horizon, found->second.entry_low + kDecisionLag - 1);
+    break;
+  }
+  uint64_t unresolved = log_.first_unresolved_low();
+  if (unresolved != UINT64_MAX) horizon = std::min(horizon, unresolved - 1);
+
+  // A credit return is known to underflow only once its event is applied, two cycles before its port cycle
+  for (const auto& [visible_from, event] : events_) {
+    if (!event.port_return) continue;
+    uint64_t earliest = visible_from + 2 - ErrorLog::kSideEarly;
+    if (earliest >= 1) horizon = std::min(horizon, earliest - 1);
+    break;
+  }
+  log_.advance(horizon);
+
   InflightRange range{cycle, 0, 0};
   inflight_range(cycle, &range.low, &range.high);
   old_inflight_history_.push_back(range);
@@ -970,10 +1007,12 @@ void ReferenceModel::memory_error(uint64_t serial, uint64_t cycle) {
   auto found = lines_.find(serial);
   if (found == lines_.end()) return;
   add_error(kCauseMemWrite, found->second.key.user.rid, found->second.key.line_addr, cycle, true, found->second.port);
+  log_.side_error(cycle);
 }
 
 void ReferenceModel::slice_error(int cause, int slice, int tag, uint64_t cycle) {
   add_error(cause, uint16_t(slice | (tag << 8)), 0, cycle, true);
+  log_.side_error(cycle);
 }
 
 // COUNTERS AND ERRORS
@@ -996,10 +1035,11 @@ void ReferenceModel::add_error(int cause, uint16_t source, uint64_t line_addr, u
 }
 
 bool ReferenceModel::match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port,
-                                        int scope) {
+                                        int scope, bool scoped, bool read) {
   for (ExpectedError& error : errors_) {
     if (error.logged || error.excluded || error.cause != cause || error.source != source ||
-        error.line_addr != line_addr || error.tag != tag || error.port != port || error.scope != scope)
+        error.line_addr != line_addr || error.tag != tag || error.port != port || error.scope != scope ||
+        error.scoped != scoped || error.read != read)
       continue;
     error.logged = true;
     return true;
@@ -1036,7 +1076,8 @@ bool ReferenceModel::pass_log_entry(ExpectedError& error) {
   for (ExpectedError& other : errors_) {
     if (&other == &error || other.logged || other.excluded || other.cause != error.cause ||
         other.source != error.source || other.line_addr != error.line_addr || other.tag != error.tag ||
-        other.port != error.port || other.scope != error.scope)
+        other.port != error.port || other.scope != error.scope || other.scoped != error.scoped ||
+        other.read != error.read)
       continue;
     other.logged = true;
     return true;
@@ -1044,10 +1085,11 @@ bool ReferenceModel::pass_log_entry(ExpectedError& error) {
   return false;
 }
 
-// The SCOPE_RANGE filter of a line is known once its entry window is final and every clear it may see is seen
+// The scope filter of a line is known once its entry window is final and every clear it may see is seen
 void ReferenceModel::resolve_scope(const ScopeTracker::Resolved& resolved) {
   ExpectedError& error = errors_[resolved.error];
   error.pending = false;
+  if (error.log_slot != SIZE_MAX) log_.resolve_line(error.log_slot, resolved.logged);
   if (resolved.logged == Tri::kYes) {
     error.certain = true;
     return;
@@ -1058,15 +1100,16 @@ void ReferenceModel::resolve_scope(const ScopeTracker::Resolved& resolved) {
   }
   error.excluded = true;
   if (!error.logged || pass_log_entry(error)) return;
-  report().error("SIDEBAND_SCOPE_RANGE logged for RID 0x%04x line 0x%llx scope %d, but its SCOPE_ERROR bit stood "
-                 "at 1 for its offer at every entry cycle the ports allow",
-                 error.source, (unsigned long long)error.line_addr, error.scope);
+  report().error("error cause %d logged for RID 0x%04x line 0x%llx scope %d, but its SCOPE_ERROR bit stood at 1 for "
+                 "its offer at every entry cycle the ports allow",
+                 error.cause, error.source, (unsigned long long)error.line_addr, error.scope);
 }
 
 // The log filter of an uncorrectable lookup is known once every APB access that it may see has been seen
 void ReferenceModel::resolve_ecc(const EccTracker::Resolved& resolved) {
   ExpectedError& error = errors_[resolved.error];
   error.pending = false;
+  if (error.log_slot != SIZE_MAX) log_.resolve_line(error.log_slot, resolved.logged);
   if (resolved.logged == Tri::kYes) {
     error.certain = true;
     return;
@@ -1259,18 +1302,21 @@ void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write
       known_bits = 0;
     }
   } else if (addr == reg::kErrlogStatus) {
-    if (!write) {
+    if (write) {
+      log_.clear_lost(cycle);
+    } else {
       if ((prdata & 0x1F) > kErrlogDepth) report().error("ERRLOG_STATUS.LEVEL %u above 16", prdata & 0x1F);
+      log_.status_read(cycle, prdata);
       known_bits = 0x0000FFE0;
     }
   } else if (addr == reg::kErrlogInfo) {
-    known_bits = 0x70820000;
+    known_bits = 0x70000000;
   } else if (addr == reg::kErrlogAddrLo) {
     known_bits = 0;
   } else if (addr == reg::kErrlogAddrHi) {
     known_bits = 0xFFFFFC00;
   } else if (addr == reg::kErrlogPop) {
-    // read returns 0
+    if (write) log_.pop(cycle);
   } else if (addr == reg::kErrlogTag) {
     // the head entry's bank and index are checked where the entry is popped
     known_bits = 0xFFFEFC00;

@@ -10,6 +10,7 @@
 
 #include "bank.h"
 #include "ecc_tracker.h"
+#include "error_log.h"
 #include "regulator.h"
 #include "scope_tracker.h"
 #include "spec.h"
@@ -72,6 +73,8 @@ struct ModelLine {
   bool landed = false;
 
   // Old bank lock
+  size_t pending_error = SIZE_MAX;  // its log entry while a filter may hold it back
+
   bool lock_counted = false;       // old-epoch line whose final cycle is not yet bounded
   uint64_t final_by = UINT64_MAX;  // the lock was seen clear, so the path was final by this cycle
 
@@ -99,7 +102,10 @@ struct ExpectedError {
   int group = -1;          // uncertain entries that share a count range
   bool excluded = false;   // filtered, so never logged
   int port = 0;            // ERRLOG_INFO.PORT: the line's port when SOURCE is a RID
-  int scope = 0;           // ERRLOG_INFO.SCOPE: the line's scope for SIDEBAND_SCOPE_RANGE
+  int scope = 0;           // ERRLOG_INFO.SCOPE and SCOPED: the line's scope for a filtered error
+  bool scoped = false;
+  bool read = false;       // ERRLOG_INFO.READ
+  size_t log_slot = SIZE_MAX;  // its place among the line errors of the LEVEL and LOST model
 };
 
 // Running counts of ECC events, for the cover points
@@ -179,7 +185,9 @@ class ReferenceModel {
   // Range that a counter read in the given cycle may return
   void counter_range(bool stash, int partition, uint64_t cycle, uint64_t* low, uint64_t* high) const;
   const std::vector<ExpectedError>& expected_errors() const { return errors_; }
-  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port, int scope = 0);
+  bool match_logged_error(int cause, uint16_t source, uint64_t line_addr, uint32_t tag, int port, int scope = 0,
+                          bool scoped = false, bool read = false);
+  const ErrorLog& error_log() const { return log_; }
   void error_count_range(int* low, int* high) const;
   uint32_t irq_enable() const { return irq_enable_; }
   Tri commit_done_at(uint64_t cycle) const;
@@ -350,6 +358,7 @@ class ReferenceModel {
 
   EccTracker ecc_;
   ScopeTracker scope_;
+  ErrorLog log_;
   uint64_t inject_mask_ = 0;
   EccObserved ecc_observed_;
 };
