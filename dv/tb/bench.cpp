@@ -371,6 +371,8 @@ ErrlogEntry Bench::pop_errlog() {
   entry.source = uint16_t(info);
   entry.port = int((info >> 16) & 1);
   entry.scope = int((info >> reg::kErrlogInfoScopeShift) & 0x1F);
+  entry.scoped = (info >> reg::kErrlogInfoScopedShift) & 1;
+  entry.read = (info >> reg::kErrlogInfoReadShift) & 1;
   uint32_t low = read(reg::kErrlogAddrLo);
   uint32_t high = read(reg::kErrlogAddrHi);
   entry.line_addr = (uint64_t(high & 0x3FF) << 32) | low;
@@ -378,16 +380,19 @@ ErrlogEntry Bench::pop_errlog() {
   write(reg::kErrlogPop, uint32_t(rng.next()));
   if (entry.cause != kCauseTagEccUncorrectable && entry.tag != 0)
     report().error("ERRLOG_TAG 0x%08x for an entry of cause %d", entry.tag, entry.cause);
-  if (entry.cause != kCauseScopeRange && entry.scope != 0)
-    report().error("ERRLOG_INFO.SCOPE %d for an entry of cause %d", entry.scope, entry.cause);
-  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port, entry.scope))
-    report().error("error log entry cause %d port %d scope %d source 0x%04x line 0x%llx tag 0x%05x matches no "
-                   "expected error",
-                   entry.cause, entry.port, entry.scope, entry.source, ull(entry.line_addr), entry.tag);
+  if (!entry.scoped && entry.scope != 0)
+    report().error("ERRLOG_INFO.SCOPE %d with SCOPED 0 for an entry of cause %d", entry.scope, entry.cause);
+  if (!model.match_logged_error(entry.cause, entry.source, entry.line_addr, entry.tag, entry.port, entry.scope,
+                                entry.scoped, entry.read))
+    report().error("error log entry cause %d port %d scoped %d scope %d read %d source 0x%04x line 0x%llx tag 0x%05x "
+                   "matches no expected error",
+                   entry.cause, entry.port, entry.scoped, entry.scope, entry.read, entry.source, ull(entry.line_addr),
+                   entry.tag);
   errlog_logged_++;
   return entry;
 }
 
+// The model checks the read and follows the clear, errors between the two included
 uint32_t Bench::errlog_lost() {
   uint32_t lost = read(reg::kErrlogStatus) >> 16;
   if (lost) {
@@ -412,8 +417,12 @@ void Bench::check_errlog_empty_all() {
     report().error("error log empty but ERRLOG_INFO 0x%08x, ADDR_LO 0x%08x, ADDR_HI 0x%08x, TAG 0x%08x", info,
                    low_word, high_word, tag_word);
   errlog_lost();
+
+  // A loss within two cycles of a clear may be wiped before any read shows it. The model checks LOST around such
+  // clears, so the sum then bounds the run from above only.
   int low = 0, high = 0;
   model.error_count_range(&low, &high);
+  if (model.error_log().losses_at_clears() > 0) low = 0;
   uint64_t total = errlog_logged_ + errlog_lost_;
   if (total < uint64_t(low) || total > uint64_t(high))
     report().error("error log took %llu errors (%llu logged, %llu lost), model expects %d to %d", ull(total),

@@ -37,6 +37,8 @@ struct ErrlogEntry {
   uint32_t tag = 0;  // ERRLOG_TAG
   int port = 0;      // ERRLOG_INFO.PORT
   int scope = 0;     // ERRLOG_INFO.SCOPE
+  bool scoped = false;  // ERRLOG_INFO.SCOPED
+  bool read = false;    // ERRLOG_INFO.READ
 };
 
 // The block, its neighbours, the reference model and the scoreboard, stepped one clock at a time.
@@ -124,7 +126,7 @@ class Bench {
 
   // ERROR LOG
   ErrlogEntry pop_errlog();      // reads the head, checks it against the model and pops it
-  uint32_t errlog_lost();        // reads LOST and clears it
+  uint32_t errlog_lost();        // reads LOST and clears it, under traffic too
   void check_errlog_empty_all();  // pops everything and checks the totals
 
   // END OF TEST

@@ -91,6 +91,9 @@ CoverPoints::CoverPoints() {
   scope_steer_[kSteerOff] = add("scope_steer_off");
   scope_range_offered_ = add("scope_range_offered");
   scope_range_filtered_ = add("scope_range_filtered");
+  scope_no_tph_filtered_ = add("scope_no_tph_filtered");
+  scope_reserved_filtered_ = add("scope_reserved_filtered");
+  scope_clear_rearm_ = add("scope_clear_rearm");
   rule_skipped_by_class_ = add("rule_skipped_by_class");
   rule_class_hit_[kClassUnscoped] = add("rule_class_unscoped_hit");
   rule_class_hit_[kClassAll] = add("rule_class_all_hit");
@@ -559,6 +562,14 @@ void CoverPoints::sample_scopes(Bench& bench) {
   hit(scope_range_filtered_, scopes.filtered() - scope_filtered_seen_);
   scope_offered_seen_ = scopes.offered();
   scope_filtered_seen_ = scopes.filtered();
+
+  // NO_TPH and reserved actions of scoped lines held back, and a clear that let a line of a set bit through
+  hit(scope_no_tph_filtered_, scopes.held_back(kCauseNoTph) - scope_no_tph_seen_);
+  hit(scope_reserved_filtered_, scopes.held_back(kCauseReservedAction) - scope_reserved_seen_);
+  hit(scope_clear_rearm_, scopes.rearmed() - scope_rearm_seen_);
+  scope_no_tph_seen_ = scopes.held_back(kCauseNoTph);
+  scope_reserved_seen_ = scopes.held_back(kCauseReservedAction);
+  scope_rearm_seen_ = scopes.rearmed();
 }
 
 void CoverPoints::sample_ecc(Bench& bench) {

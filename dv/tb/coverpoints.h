@@ -73,9 +73,13 @@ class CoverPoints {
   int same_line_other_port_, nack_port_1_, redirect_port_1_, ecc_port_1_[2], throttled_port_1_;
   int commit_held_line_, ports_alternate_;
   int scope_steer_[4], scope_range_offered_, scope_range_filtered_, rule_skipped_by_class_;
+  int scope_no_tph_filtered_, scope_reserved_filtered_, scope_clear_rearm_;
   int rule_class_hit_[3];  // UNSCOPED, ALL, SCOPE
   uint64_t scope_offered_seen_ = 0;
   uint64_t scope_filtered_seen_ = 0;
+  uint64_t scope_no_tph_seen_ = 0;
+  uint64_t scope_reserved_seen_ = 0;
+  uint64_t scope_rearm_seen_ = 0;
   uint64_t regulator_loads_seen_ = 0;
 
   // PORT STATE
