@@ -1102,12 +1102,12 @@ BSS_TEST(scope_error_timing) {
       settle(bench);
       expected_count++;
 
-      // Offered when the bit stood 0 at the end of h + 3. The line sets it at the end of h + 4, offered or not,
-      // and the set wins over a clear in that cycle.
+      // Offered when the bit stood 0 at the end of h + 3. Only an offered line sets it, at the end of h + 4, and
+      // the set wins over a clear in that cycle.
       uint64_t h = history(bench, line.serial).accept_cycle;
       int64_t a = int64_t(clear.cycle);
       bool zero_at_check = !bit || a <= int64_t(h) + 3;
-      bool after = a <= int64_t(h) + 4;
+      bool after = zero_at_check && a <= int64_t(h) + 4;
       std::vector<ErrlogEntry> logged = pop_all(bench);
       char what[96];
       std::snprintf(what, sizeof(what), "bit %d before, clear at h%+lld", set_before, (long long)(a - int64_t(h)));
@@ -1207,18 +1207,26 @@ BSS_TEST(scope_error_held_lines) {
   for (int i = 0; i < bad_lines; i++) bad.push_back(send(bench, lines, guest, 0, uint16_t(4 + i), uint8_t(0x40 + i)));
   bench.wait_until([&] { return bench.scoreboard.accepted_lines() >= 144 + bad_lines / 2; }, 20000,
                    "half of the bad lines accepted");
-  // Lines that follow at line rate set the bit in every cycle, so the clear may be lost to them
+
+  // Only an offered line sets the bit, so the clear re-arms the log for the first bad line after it, and half
+  // of the bad lines are still to come
   bench.write(reg::kScopeError, 1u << scope);
   settle(bench, 60000);
 
   for (const Sent& line : bad) expect_route(bench, watch, line, kMemory, "held bad line");
   std::vector<ErrlogEntry> logged = pop_all(bench);
   int entries = count_cause(logged, kCauseScopeRange);
-  check(entries >= 1 && entries <= 2 && logged.size() == size_t(entries),
-        "%zu log entries, %d of them SCOPE_RANGE, expected one or two SCOPE_RANGE entries only", logged.size(), entries);
+  check(entries == 2 && logged.size() == 2, "%zu log entries, %d of them SCOPE_RANGE, expected two SCOPE_RANGE entries",
+        logged.size(), entries);
   if (!logged.empty())
     check(logged.front().line_addr == bad.front().line_addr, "first SCOPE_RANGE entry for line 0x%llx, expected 0x%llx",
           ull(logged.front().line_addr), ull(bad.front().line_addr));
+  if (logged.size() == 2) {
+    auto later = std::find_if(bad.begin() + 1, bad.end(),
+                              [&](const Sent& line) { return line.line_addr == logged[1].line_addr; });
+    check(later != bad.end(), "second SCOPE_RANGE entry for line 0x%llx, expected a later bad line",
+          ull(logged[1].line_addr));
+  }
   std::vector<uint32_t> counts(kScopes, 0);
   counts[scope] = bad_lines;
   expect_scope_counts(bench, counts, "held lines");
