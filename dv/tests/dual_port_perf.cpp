@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <vector>
 
 #include "directed_support.h"
 #include "performance_stream.h"
@@ -24,6 +25,39 @@ BurstRequest port_burst(const TrafficProfile& profile, Random& rng, int port) {
   return burst;
 }
 
+// SCOPED STREAMS
+// Four scopes for each port by exact requester ID, and one scope by an RID mask that takes the other four IDs of
+// both ports. Each scope holds a copy of the stream's tags at its own base. MODE.STEER is OFF, so a line that the
+// lookup leaves unscoped goes to memory.
+constexpr int kPortScopes = 4;
+constexpr int kSharedScope = 20;
+constexpr int kDualScopeBase = 1010;  // the first range wraps past entry 1023
+
+// Ranges of 100 entries 110 apart, the shared scope's in the place of entry 1, so no two overlap
+int dual_scope_base(int scope) { return (kDualScopeBase + 110 * (scope == kSharedScope ? 1 : scope)) % kTags; }
+
+// Scope entry of a port's own requester ID k, or of the shared scope for k of 4 and up
+int dual_scope_of(int port, int k) { return k < kPortScopes ? 2 + port * kPortScopes + k : kSharedScope; }
+
+void dual_scopes(Bank& bank) {
+  uint32_t tags[kStreamTags];
+  std::copy(bank.tag, bank.tag + kStreamTags, tags);
+  bank.mode = (bank.mode & ~3u) | kSteerOff;
+  std::vector<int> entries;
+  for (int port = 0; port < kPorts; port++) {
+    for (int k = 0; k < kPortScopes; k++) {
+      int scope = dual_scope_of(port, k);
+      uint16_t rid = uint16_t((port ? kPort1Rids : 0x100) + k);
+      bank.set_scope(scope, true, kSteerTph, dual_scope_base(scope), kStreamTags, rid, 0xFFFF, 0, 0);
+      entries.push_back(scope);
+    }
+  }
+  bank.set_scope(kSharedScope, true, kSteerTph, dual_scope_base(kSharedScope), kStreamTags, 0x0004, 0x00FC, 0, 0);
+  entries.push_back(kSharedScope);
+  for (int scope : entries)
+    for (int k = 0; k < kStreamTags; k++) bank.tag[(dual_scope_base(scope) + k) % kTags] = tags[k];
+}
+
 // Both ports saturated, each with a stream of its own drawn from its own generator
 class DualFeed {
  public:
@@ -33,11 +67,21 @@ class DualFeed {
 
   bool feeding = true;
   size_t depth = 8;
+  uint64_t bursts[kPorts] = {};
+  uint64_t scoped[kPorts] = {};  // bursts in a scope of the active bank
+  uint64_t shared[kPorts] = {};  // of them in the shared scope
 
   void operator()() {
-    for (int port = 0; port < kPorts; port++)
-      while (feeding && upstream(bench_, port).queued_bursts() < depth)
-        upstream(bench_, port).write(port_burst(profile_, rng_[port], port));
+    for (int port = 0; port < kPorts; port++) {
+      while (feeding && upstream(bench_, port).queued_bursts() < depth) {
+        BurstRequest burst = port_burst(profile_, rng_[port], port);
+        int scope = bench_.model.bank(bench_.model.active_bank()).scope_of(burst.user.rid, burst.user.pasid);
+        bursts[port]++;
+        scoped[port] += scope >= 0;
+        shared[port] += scope == kSharedScope;
+        upstream(bench_, port).write(burst);
+      }
+    }
   }
 
  private:
@@ -46,13 +90,32 @@ class DualFeed {
   Random rng_[kPorts];
 };
 
+// Every burst of both ports scoped, and the shared scope reached from both
+void check_dual_scoped(const DualFeed& feed) {
+  for (int port = 0; port < kPorts; port++) {
+    report().info("port %d: %llu of %llu bursts scoped, %llu in the shared scope", port,
+                  (unsigned long long)feed.scoped[port], (unsigned long long)feed.bursts[port],
+                  (unsigned long long)feed.shared[port]);
+    if (feed.bursts[port] == 0 || feed.scoped[port] != feed.bursts[port] || feed.shared[port] == 0)
+      report().error("port %d: %llu of %llu bursts scoped and %llu in the shared scope, expected every burst scoped "
+                     "and some in the shared scope",
+                     port, (unsigned long long)feed.scoped[port], (unsigned long long)feed.bursts[port],
+                     (unsigned long long)feed.shared[port]);
+  }
+}
+
 }  // namespace
 
 // ACCEPTANCE
 
-BSS_TEST(perf_dual_acceptance) {
+namespace {
+
+void dual_acceptance(Bench& bench, bool scoped) {
+  const char* stream = scoped ? "scoped " : "";
   bench.start();
-  bench.configure(stream_bank(bench.rng, 0.7, kStreamTags));
+  Bank bank = stream_bank(bench.rng, 0.7, kStreamTags);
+  if (scoped) dual_scopes(bank);
+  bench.configure(bank);
   stream_neighbours(bench);
   DualFeed feed(bench, bench.rng.next());
   bench.on_cycle = [&] { feed(); };
@@ -78,19 +141,34 @@ BSS_TEST(perf_dual_acceptance) {
   double ratio = double(total) / double(kStreamCycles);
   report().info("%llu lines landed, %.1f%% of them in memory", (unsigned long long)landed,
                 landed ? 100.0 * double(memory) / double(landed) : 0.0);
-  report().info("measured two-port acceptance, 256 IDs on each port: %.2f%% over %llu cycles (target at least %.0f%%)",
-                100 * ratio, (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
-  if (ratio < kAcceptanceTarget) report().error("two-port acceptance %.2f%% below the target", 100 * ratio);
+  if (scoped) {
+    check_dual_scoped(feed);
+    if (landed == 0 || 2 * memory > landed)
+      report().error("%llu of %llu lines went to memory, so the stream's lines were not scoped",
+                     (unsigned long long)memory, (unsigned long long)landed);
+  }
+  report().info("measured %stwo-port acceptance, 256 IDs on each port: %.2f%% over %llu cycles (target at least "
+                "%.0f%%)",
+                stream, 100 * ratio, (unsigned long long)kStreamCycles, 100 * kAcceptanceTarget);
+  if (ratio < kAcceptanceTarget) report().error("%stwo-port acceptance %.2f%% below the target", stream, 100 * ratio);
 
   for (int port = 0; port < kPorts; port++) {
     double share = total ? double(taken[port]) / double(total) : 0.0;
-    report().info("measured port %d share: %.2f%% (%llu of %llu lines, target %.0f%% to %.0f%%)", port, 100 * share,
-                  (unsigned long long)taken[port], (unsigned long long)total, 100 * kShareLow, 100 * kShareHigh);
+    report().info("measured %sport %d share: %.2f%% (%llu of %llu lines, target %.0f%% to %.0f%%)", stream, port,
+                  100 * share, (unsigned long long)taken[port], (unsigned long long)total, 100 * kShareLow,
+                  100 * kShareHigh);
     if (share < kShareLow || share > kShareHigh)
-      report().error("port %d share %.2f%% outside %.0f%% to %.0f%%", port, 100 * share, 100 * kShareLow,
+      report().error("%sport %d share %.2f%% outside %.0f%% to %.0f%%", stream, port, 100 * share, 100 * kShareLow,
                      100 * kShareHigh);
   }
 }
+
+}  // namespace
+
+BSS_TEST(perf_dual_acceptance) { dual_acceptance(bench, false); }
+
+// Every line of both ports scoped, by a scope of its own port or by the shared one
+BSS_TEST(perf_dual_acceptance_scoped) { dual_acceptance(bench, true); }
 
 // COMMIT STALL
 
@@ -107,12 +185,14 @@ struct StallRun {
 // One run from reset of both saturated streams. With a commit, the COMMIT write has its access phase at the same
 // offset from the reset as the IRQ_ENABLE write that takes its place without one. Both runs start from the same
 // generator state and make the same APB transfers, so they differ only by the commit.
-StallRun stall_run(Bench& bench, uint64_t seed, bool with_commit) {
+StallRun stall_run(Bench& bench, uint64_t seed, bool with_commit, bool scoped) {
   StallRun run;
   bench.rng.seed(seed);
   bench.start();
   Random tables(mix64(seed));
-  bench.configure(stream_bank(tables, 0.7, kStreamTags));
+  Bank bank = stream_bank(tables, 0.7, kStreamTags);
+  if (scoped) dual_scopes(bank);
+  bench.configure(bank);
   bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
   bench.write(reg::kIrqEnable, reg::kIrqCommitDone);
   stream_neighbours(bench);
@@ -166,23 +246,23 @@ StallRun stall_run(Bench& bench, uint64_t seed, bool with_commit) {
   }
   feed.feeding = false;
   bench.on_cycle = nullptr;
+  if (scoped) check_dual_scoped(feed);
   bench.drain();
   if (with_commit) bench.write(reg::kIrqStatus, reg::kIrqCommitDone);
   bench.write(reg::kIrqEnable, 0);
   return run;
 }
 
-}  // namespace
-
 // Stalled cycles after a commit under both saturated ports, against the same run without the commit
-BSS_TEST(perf_dual_commit_stall) {
+void dual_commit_stall(Bench& bench, bool scoped) {
+  const char* stream = scoped ? "scoped " : "";
   uint64_t worst = 0;
   uint64_t release_worst = 0;
   uint64_t base_seed = bench.rng.next();
   for (int round = 0; round < kStallRounds; round++) {
     uint64_t seed = mix64(base_seed + uint64_t(round));
-    StallRun with_commit = stall_run(bench, seed, true);
-    StallRun without = stall_run(bench, seed, false);
+    StallRun with_commit = stall_run(bench, seed, true, scoped);
+    StallRun without = stall_run(bench, seed, false, scoped);
     uint64_t stall = with_commit.stalled > without.stalled ? with_commit.stalled - without.stalled : 0;
     report().info("round %d: %llu stalled cycles with the commit and %llu without (port stalls %llu and %llu against "
                   "%llu and %llu), %llu and %llu lines taken, old bank released %llu cycles after the last old-epoch "
@@ -199,12 +279,20 @@ BSS_TEST(perf_dual_commit_stall) {
     worst = std::max(worst, stall);
     release_worst = std::max(release_worst, with_commit.release);
   }
-  report().info("measured two-port commit stall: %llu cycles (target %d)", (unsigned long long)worst,
+  report().info("measured %stwo-port commit stall: %llu cycles (target %d)", stream, (unsigned long long)worst,
                 kCommitStallLimit);
   if (worst > uint64_t(kCommitStallLimit))
-    report().error("two-port commit stall %llu cycles above the target", (unsigned long long)worst);
-  report().info("measured two-port old bank release: %llu cycles (target at most %d)", (unsigned long long)release_worst,
-                kReleaseLimit);
+    report().error("%stwo-port commit stall %llu cycles above the target", stream, (unsigned long long)worst);
+  report().info("measured %stwo-port old bank release: %llu cycles (target at most %d)", stream,
+                (unsigned long long)release_worst, kReleaseLimit);
   if (release_worst > uint64_t(kReleaseLimit))
-    report().error("two-port old bank release %llu cycles above the target", (unsigned long long)release_worst);
+    report().error("%stwo-port old bank release %llu cycles above the target", stream,
+                   (unsigned long long)release_worst);
 }
+
+}  // namespace
+
+BSS_TEST(perf_dual_commit_stall) { dual_commit_stall(bench, false); }
+
+// The same with every line of both ports scoped, the shared scope included
+BSS_TEST(perf_dual_commit_stall_scoped) { dual_commit_stall(bench, true); }
