@@ -172,16 +172,18 @@ BSS_TEST(random_dual) {
 
   const uint64_t end = bench.cycle() + 12000;
   int commits = 0;
+  int lost_clears = 0;
   uint64_t release_worst = 0;
   while (bench.cycle() < end) {
     bench.step(uint64_t(bench.rng.range(150, 500)));
 
-    // Registers under traffic, each read checked by the model
+    // Registers under traffic, each read checked by the model, LOST exactly outside a clear's free cycles
     bench.read(reg::kRegulatorEmpty);
     int p = int(bench.rng.range(0, kPartitions - 1));
     bench.read(reg::throttle_count(p));
     if (bench.rng.chance(0.2)) bench.write(reg::throttle_count(p), uint32_t(bench.rng.next()));
     if (bench.rng.chance(0.3)) bench.pop_errlog();
+    if (bench.rng.chance(0.5)) lost_clears += bench.errlog_lost() != 0;
 
     bench.wait_unlocked();
     Bank next = bench.model.bank(bench.model.active_bank() ^ 1);
@@ -214,6 +216,10 @@ BSS_TEST(random_dual) {
                 (unsigned long long)(regulator.throttled_lines() - regulator.throttled_certain()),
                 (unsigned long long)regulator.switches());
   report().info("%d of %d configurations with scopes", scoped, commits + 1);
+  const ErrorLog& log = bench.model.error_log();
+  report().info("LOST read nonzero and cleared %d times under traffic, %llu of %llu ERRLOG_STATUS reads exact",
+                lost_clears, (unsigned long long)log.reads_exact(), (unsigned long long)log.reads_checked());
+  if (lost_clears == 0) report().error("LOST never read nonzero under traffic, so its check went unexercised");
   check_both_ports(bench, lines, 1000);
   if (nacks == 0) report().error("no NACK in the run");
   if (commits < 10) report().error("only %d commits in the run", commits);

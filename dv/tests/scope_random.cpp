@@ -82,6 +82,7 @@ struct ScopeTally {
   int scope_entries = 0;  // SIDEBAND_SCOPE_RANGE entries popped from the log
   int error_clears = 0;
   int count_clears = 0;
+  int lost_clears = 0;  // LOST read nonzero and cleared under traffic
 };
 
 // Reads and clears under traffic, each read checked by the model
@@ -109,9 +110,9 @@ void probe_scope_registers(Bench& bench, ScopeTally& tally) {
   int pops = rng.chance(0.5) ? int(bench.read(reg::kErrlogStatus) & 0x1F) : int(rng.range(0, 2));
   for (int i = 0; i < pops; i++) {
     ErrlogEntry entry = bench.pop_errlog();
-    if (entry.valid && entry.cause == kCauseScopeRange) tally.scope_entries++;
+    if (entry.valid && entry.scoped) tally.scope_entries++;
   }
-  if (rng.chance(0.2)) bench.errlog_lost();
+  if (rng.chance(0.2)) tally.lost_clears += bench.errlog_lost() != 0;
 }
 
 }  // namespace
@@ -215,4 +216,8 @@ BSS_TEST(scope_random) {
   if (tally.counted == 0) report().error("no scope error was counted, so the range check went unchecked");
   if (filter.filtered() == 0) report().error("no scope error was held back by its SCOPE_ERROR bit");
   if (tally.scope_entries == 0) report().error("no scope error reached the log, so the filter went unchecked");
+  const ErrorLog& log = bench.model.error_log();
+  report().info("LOST read nonzero and cleared %d times under traffic, %llu of %llu ERRLOG_STATUS reads exact",
+                tally.lost_clears, (unsigned long long)log.reads_exact(), (unsigned long long)log.reads_checked());
+  if (tally.lost_clears == 0) report().error("LOST never read nonzero under traffic, so its check went unexercised");
 }
