@@ -123,15 +123,29 @@ Scopes
 
 The 32 scope entries of each bank and the CLASS and SCOPE fields of ``RULE_CTRL`` are held with the other shadow words, so they follow APB writes, the lock and commits, and the ``ACTIVE_SCOPE_*`` registers read the active bank. A test sets them in the ``Bank`` that it loads, with ``set_scope`` and ``set_rule_class``. The model finds a line's scope from its RID and PASID in its epoch's bank when the line is accepted, and the scope then gives the steering mode, the scoped TPH index with its size check, and the rules that apply. Windows and every other table stay shared by the bank's scopes.
 
-A SCOPE_RANGE line with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3. Every SCOPE_RANGE line sets the bit at the end of h+4, offered or not, and the set wins over a clear in that cycle. Only these lines set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
+The filtered errors are SIDEBAND_SCOPE_RANGE, and SIDEBAND_NO_TPH and RESERVED_ACTION of a scoped line. Such an error with entry cycle h is offered to the log when the bit of its scope stood at 0 at the end of h+3. Only an offered error sets the bit, at the end of h+4, and the set wins over a clear in that cycle. An error that is held back sets nothing, so a clear always takes effect. Only offers set the bit and only ``SCOPE_ERROR`` writes clear it, at known cycles, so the filter is exact for every line with a known entry cycle. A line held for a full tracker is resolved once its window is final, by the same method as the ECC log check: every entry cycle in the window whose h+3 or h+4 reaches a clear is tried, and an outcome that differs between them puts the entry in a group with a count range. Reads are checked as follows:
 
-- A bit of ``SCOPE_ERROR`` is 1 when a set after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no such set can be, and either otherwise. A clear shows from the next transfer on.
-- ``SCOPE_ERROR_COUNT[s]`` counts every SCOPE_RANGE line of scope s in its decision cycle, with the show lag and clear window of ``THROTTLE_COUNT``. An event in the 8 cycles up to a clearing write may count before or after it.
-- ``ERRLOG_INFO.SCOPE`` must name the line's scope for cause 10 and read 0 for every other cause.
+- A bit of ``SCOPE_ERROR`` is 1 when a certain offer after its last clear is certainly shown (12 cycles after the high end of the line's window), 0 when no offer can be, and either otherwise. A clear shows from the next transfer on.
+- ``SCOPE_ERROR_COUNT[s]`` counts every filtered error of scope s in its decision cycle, offered or not, with the show lag and clear window of ``THROTTLE_COUNT``. An event in the 8 cycles up to a clearing write may count before or after it.
+- ``ERRLOG_INFO.SCOPED`` must be 1 and ``ERRLOG_INFO.SCOPE`` must name the line's scope for a filtered error, and both read 0 for every other entry. ``ERRLOG_INFO.READ`` must be 0 for every entry of a write.
 
 The ``scope_`` tests also expect their results from their own reading of the specification. Each tag index that a test can reach holds a stash entry with a slice and partition of its own, so a line's landing names the index it found, and the tests count the log entries, ``SCOPE_ERROR`` bits and ``SCOPE_ERROR_COUNT`` values that their lines must give. The cover points for scopes (``scope_steer_<mode>``, ``scope_range_offered``, ``scope_range_filtered``, ``rule_skipped_by_class`` and ``rule_class_<class>_hit``) are listed under Coverage.
 
-Every ``scope_`` line of ``dv/tests/list.txt`` passes against the RTL with scopes, and seeds 2 and 3 of each ``scope_`` test pass as well, seed 3 on port 1. With a guest's bad lines at line rate, every cycle sets the bit, so a clear in that time is lost and the log stays closed to the scope until the stream pauses. ``scope_error_held_lines`` shows it with one entry for 24 lines and a clear among them.
+Under a guest's bad lines at line rate the log takes one entry of the scope per clear, because the lines that are held back no longer set the bit. ``scope_no_tph_line_rate`` and ``scope_reserved_line_rate`` saturate both ports with bad lines of one scope, NO_TPH lines in the first and lines that hit a reserved entry of the scope's own tag range in the second, and clear ``SCOPE_ERROR`` eight times, 150 cycles apart. Each must log exactly nine entries of the scope, with SCOPED 1, and ``SCOPE_ERROR_COUNT`` must count every line. Memory answers in 16 cycles there, so the 64 outstanding memory writes keep up with one line per cycle, and the tests fail when a window between two clears takes fewer than 0.9 lines per cycle. ``scope_error_held_lines`` expects two entries for its 24 held lines, the second from a line after the clear.
+
+Error log
+~~~~~~~~~
+
+The model keeps ``ERRLOG_STATUS`` as a set of states, each a level and a LOST, and steps them one cycle at a time once every error that can arise in the cycle is known. An error with one possible cycle and a known filter outcome moves every state the same way: it is logged while the level is below 16 and adds to LOST otherwise, and every further error of its cycle adds to LOST. A line raises at most one error, in its decision cycle, and lines are decided in acceptance order, so the line errors of the states are always a prefix of the model's list. The states branch only where the specification leaves the outcome open:
+
+- a pop takes effect in one of the cycles from two before its access phase to two after it,
+- a loss within two cycles of a clear of LOST may count before or after the clear, and every loss before that window is wiped,
+- a line held for a full tracker raises its error in one cycle of its entry window plus four, and an error whose scope or ECC filter outcome is open may be offered or not,
+- a slice, credit or memory error reaches the log from one cycle before its port cycle to three cycles after it. The specification gives no latency for these, so this window is an assumption of the model, and a collision with a line error inside it may cost one more loss or not.
+
+A read of ``ERRLOG_STATUS`` with its access phase in cycle a must show a level and a LOST within the range of the states at the end of the cycles a-3 to a+2, which is the free window of a clear applied to the read. Outside these windows there is one state, so LOST and LEVEL are checked exactly, and ``Bench::errlog_lost`` can read and clear LOST under traffic. The errors that arise between its read and its clear are not lost to the check, because the model counts them into the states that the next read is checked against. The end of every test still compares the popped entries and the LOST values read with the model's count of expected errors. Where a loss fell within the free window of a clear, that comparison keeps only its upper bound, because such a loss may have been wiped unseen.
+
+``scope_random`` and ``random_dual`` read and clear LOST under traffic and fail unless LOST read above zero at least once.
 
 Scoreboard
 ----------
@@ -149,107 +163,111 @@ The scoreboard checks every run as follows.
 Test plan
 ---------
 
-========================= ================================================================================ =======================================
-test                      what it covers                                                                   specification section
-========================= ================================================================================ =======================================
-smoke                     reset, sweep, identity registers, a few writes in every steering mode            Clock and reset, Steering decision
-random_stream             random tables, every burst kind, reads, backpressure, NACKs, commits             Ordering, Reconfiguration
-random_nack               frequent NACKs, few credits, eight IDs on a small set of lines                   Slice ports, Credits and fallback
-random_commit             a commit every 60 to 200 cycles with shrinking partitions, each release printed  Reconfiguration
-random_rule               rule mode with AWID, RID, page and tag rules                                     Tag index
-random_window             window mode with reads to the written pages                                      Tag index, Read path
-random_deep               slow slices, many IDs, the tracker near 128 lines                                Write path, Ordering
-random_bready_few_ids     2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs                 B responses, Ordering
-fallback_full             full partitions, zero effective mask, zero limit, returns by credit port         Credits and fallback, Counters
-donor_fallback            donor stash, donor exhaustion, NACKed donor stashes, donor without ways          Credits and fallback, Counters
-burst_types               narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads                     Write path, Read path
-read_range_every_size     reads of every ARSIZE and burst type, a write at each end of the range           Read path
-order_parked_head         one ID across a parked head, memory and slice both ways, gaps 1 to 6             Ordering
-b_pick_successor_setup    a held B taken around the first beat of the next burst of its ID                 B responses
-sideband                  malformed sideband and reserved action in every mode, error log drained          Tag index, Error log
-memory_errors             SLVERR and DECERR, an error on the first line with late later beats              B responses, Memory port
-errlog_counters           each error cause in order, LOST, irq, counters read under traffic                Error log, Counters, Control and status
-reset_traffic             reset in mid-traffic with both banks half-written, then traffic again            Clock and reset
-first_access              APB access in the first cycle after reset, AXI offered through the sweep         Clock and reset
-apb_across_reset          TCAM, tag-table, register and unmapped APB transfers set up in reset             Clock and reset
-perf_latency              AW handshake to slice request valid on an idle block                             Performance targets
-perf_acceptance           acceptance over 20,000 cycles of the 95% stream                                  Performance targets
-perf_acceptance_16id      the 16-ID stream, reported without a target                                      Performance targets
-perf_acceptance_one_id    acceptance over 20,000 cycles of the one-ID stream                               Performance targets
-perf_commit_stall         stalled W cycles in the 256 cycles after a commit                                Performance targets
-perf_release              last old-epoch acceptance to the lock clearing after a drain chain               Performance targets
-perf_release_chain_80     release after a one-ID chain over two slices, 80 lines in flight                 Performance targets
-perf_release_chain_126    the same chain with 126 lines in flight                                          Performance targets
-perf_release_full_memory  128 old-epoch memory lines in flight at the commit, memory B near 96             Reconfiguration, Performance targets
-perf_release_nack         128 old-epoch stashes to one slice answering in 24 cycles, four NACKs            Reconfiguration, Performance targets
-dr3_commit_in_w_cycle     commit in a W cycle, shadow accesses and COMMIT while a memory line is looked up Reconfiguration
-ecc_single_bit_all        a one-bit flip at each of the 39 codeword bits in both banks, each corrected     Tag-table ECC
-ecc_multi_bit             3 to 39 flipped bits decoded by the syndrome rule, a mask kept through writes    Tag-table ECC, APB reads and error injection
-ecc_double_bit            two-bit flips of every kind sent to memory, counted, only the first logged       Lookups
-ecc_miss_no_event         flipped words that misses, TPH = 0, malformed lines and STEER OFF would address  Lookups
-ecc_status_window         clears and reads three to five and nine cycles around a line's log check         Lookups, Control and status
-ecc_log_priority          an uncorrectable error against a slice error in one cycle and a full log         Error log
-ecc_repair                the three-step repair across two commits, and the bad word back without it       Repair and a bad hot entry
-ecc_hot_entry_slice_error one log entry for a hot uncorrectable entry, a slice error logged during it      Repair and a bad hot entry
-ecc_hot_entry_long        a bad hot entry hit every cycle for thousands of cycles, a clear re-arms the log Repair and a bad hot entry
-ecc_apb_read              APB reads of clean, one-bit and two-bit words, PSLVERR and ECC_STATUS            APB reads and error injection
-ecc_inject_commit_traffic an injected word made active by a commit while traffic hits it                   APB reads and error injection
-ecc_inject_locked         a TAG_ENTRY write refused by the lock keeps the mask for the next write          APB reads and error injection
-ecc_reset_traffic         reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
-ecc_reset_sweep           every word of both banks read and used by a line after reset, twice              Tag-table ECC, Clock and reset
-ecc_alternating_entries   two bad entries hit in turn, one log entry before and one after a clear          Repair and a bad hot entry
-ecc_stuck_zero_bank0      a tag macro stuck at 0 in bank 0 under a stream with a slice error               Tag-table ECC, Repair and a bad hot entry
-ecc_stuck_zero_bank1      the same in bank 1                                                               Tag-table ECC, Repair and a bad hot entry
-ecc_stuck_one_bank0       a tag macro stuck at 1 in bank 0                                                 Tag-table ECC, Repair and a bad hot entry
-ecc_stuck_one_bank1       a tag macro stuck at 1 in bank 1                                                 Tag-table ECC, Repair and a bad hot entry
-random_ecc                random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
-perf_latency_ecc          the latency test with a corrected flip in every used entry                       Performance targets
-perf_acceptance_ecc       the 95% stream with a corrected flip in every used entry                         Performance targets
-perf_acceptance_regulated acceptance over 20,000 cycles of the regulated 95% stream                        Performance targets
-perf_latency_regulated    the latency test with every regulator on and a bucket of 16 lines                Performance targets
-random_regulator          random regulator settings changed by commits, NACKs, backpressure everywhere      Bandwidth regulators
-reg_one_partition         a regulated partition over 20,000 cycles of stashes, bucket bound, others free   Bandwidth regulators, Counters
-reg_donor_unregulated     DONOR mode, throttled lines to memory and never to an unregulated donor          Bandwidth regulators
-reg_donor_regulated       credit-refused lines stash in a regulated donor only while it has tokens         Bandwidth regulators
-reg_commit_switch         commits under traffic that change the period, RATE, BURST and enables            Bandwidth regulators
-reg_lower_burst           BURST lowered from 4095 to 16 on a full bucket, PERIOD 65535, idle and loaded    Bandwidth regulators
-reg_turn_on               a partition turned on by a commit starts full, each time, also under traffic     Bandwidth regulators
-reg_period_edges          PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
-reg_registers             regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
-reg_reset_traffic         reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
-random_two_ports          both ports with commits, NACKs, reads and backpressure on one line pool          Upstream AXI4 slave ports, Where the ports meet
-random_two_ports_deep     both ports with the tracker full, so lines wait in the holding registers         Ingress arbitration
-random_ports_regulator    regulators changed by commits under the traffic of both ports                    Bandwidth regulators, Ingress arbitration
-dual_same_line_same_cycle one line written by both ports in one cycle, eight times, and a cycle apart      Where the ports meet
-dual_same_awid            one AWID on both ports with one port's lines slow, B order kept per port only    B responses, Where the ports meet
-dual_read_held            an AR to a line held in the other port's holding register behind a full tracker  Read path, Ingress arbitration
-dual_release_held         a held line as the last old-epoch acceptance, release measured, both ports busy  Reconfiguration, Ingress arbitration
-dual_equal_arid           equal ARIDs on both ports under R backpressure, every beat to its own port       Read path, Memory port
-dual_errlog_ports         sideband, memory and slice errors of both ports, PORT, a rule on AWID alone      Error log, Classification key
-dual_rready_stall         one port holds RREADY low for 200 cycles, the other port's read stall measured   Read path
-dual_reset_mid_traffic    reset with both ports busy, AW, W and AR of both taken when INIT_DONE reads 1    Clock and reset
-dual_first_access         AXI offered on each port and on both in the first cycle out of reset             Clock and reset
-perf_dual_acceptance      both ports saturated by their own 95% streams, total and each port's share       Ingress arbitration, Performance targets
-perf_latency_port1        ``perf_latency`` with ``port=1`` in the list, so port 0 stays idle               Performance targets
-perf_acceptance_port1     ``perf_acceptance`` with ``port=1`` in the list, so port 0 stays idle            Performance targets
-perf_dual_commit_stall    stalls after a commit under both saturated ports against a run without it        Performance targets
-dual_nack_shrink_ecc      NACKs, shrinking commits and flips in the entries in use, with both ports busy   Reconfiguration, Tag-table ECC
-random_dual               random streams on both ports, commits, NACKs, regulators, backpressure           Ingress arbitration, Ordering
-scope_rule_classes        R34: scoped lines skip UNSCOPED, class-3 and other scopes' rules, ALL hits all   Scopes
-scope_error_filter        R35: bad STs of one scope at line rate and a slice error, one entry, exact count Scope errors
-scope_error_timing        a bad line against a SCOPE_ERROR clear from h-2 to h+7, the bit set or clear     Scope errors
-scope_error_log_full      an offer to a full log counts in LOST and sets the bit, held back until cleared  Scope errors
-scope_error_held_lines    bad lines held behind a full tracker with a clear among them, the count exact    Scope errors
-scope_tag_size            ST at TAG_SIZE-1 and TAG_SIZE, TAG_SIZE 0, 1024, 1025 and 2047, wrap past 1023   Tag index
-scope_overlap             overlapping entries, the lowest valid match, invalid lower entries skipped       Scopes, Where scopes meet
-scope_masks               one VF by RID, VFs by an RID mask, PASID tenants under one RID, PASID masks      Scopes
-scope_modes               TPH, RULE, WINDOW and OFF scopes in a TPH bank and in a RULE bank                Tag index
-scope_commit_race         commits that delete a scope or a scoped rule or change a class, k from -3 to 6   Where scopes meet
-scope_ecc                 corrected and uncorrectable words at a scoped index, none read past the size     Lookups
-scope_two_ports           scoped lines of both ports, two scopes' errors in one cycle, a scope on both     Scope errors, Error log
-scope_reset_traffic       reset under scoped traffic, AW and W on both ports and an APB read at release    Clock and reset
-scope_registers           shadow and active scope words across a commit, the lock, W1C, RULE_CTRL, header  Registers
-========================= ================================================================================ =======================================
+=============================== ================================================================================ =======================================
+test                            what it covers                                                                   specification section
+=============================== ================================================================================ =======================================
+smoke                           reset, sweep, identity registers, a few writes in every steering mode            Clock and reset, Steering decision
+random_stream                   random tables, every burst kind, reads, backpressure, NACKs, commits             Ordering, Reconfiguration
+random_nack                     frequent NACKs, few credits, eight IDs on a small set of lines                   Slice ports, Credits and fallback
+random_commit                   a commit every 60 to 200 cycles with shrinking partitions, each release printed  Reconfiguration
+random_rule                     rule mode with AWID, RID, page and tag rules                                     Tag index
+random_window                   window mode with reads to the written pages                                      Tag index, Read path
+random_deep                     slow slices, many IDs, the tracker near 128 lines                                Write path, Ordering
+random_bready_few_ids           2 to 4 IDs, BREADY stalls of random length, memory errors, NACKs                 B responses, Ordering
+fallback_full                   full partitions, zero effective mask, zero limit, returns by credit port         Credits and fallback, Counters
+donor_fallback                  donor stash, donor exhaustion, NACKed donor stashes, donor without ways          Credits and fallback, Counters
+burst_types                     narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads                     Write path, Read path
+read_range_every_size           reads of every ARSIZE and burst type, a write at each end of the range           Read path
+order_parked_head               one ID across a parked head, memory and slice both ways, gaps 1 to 6             Ordering
+b_pick_successor_setup          a held B taken around the first beat of the next burst of its ID                 B responses
+sideband                        malformed sideband and reserved action in every mode, error log drained          Tag index, Error log
+memory_errors                   SLVERR and DECERR, an error on the first line with late later beats              B responses, Memory port
+errlog_counters                 each error cause in order, LOST, irq, counters read under traffic                Error log, Counters, Control and status
+reset_traffic                   reset in mid-traffic with both banks half-written, then traffic again            Clock and reset
+first_access                    APB access in the first cycle after reset, AXI offered through the sweep         Clock and reset
+apb_across_reset                TCAM, tag-table, register and unmapped APB transfers set up in reset             Clock and reset
+perf_latency                    AW handshake to slice request valid on an idle block                             Performance targets
+perf_acceptance                 acceptance over 20,000 cycles of the 95% stream                                  Performance targets
+perf_acceptance_16id            the 16-ID stream, reported without a target                                      Performance targets
+perf_acceptance_one_id          acceptance over 20,000 cycles of the one-ID stream                               Performance targets
+perf_commit_stall               stalled W cycles in the 256 cycles after a commit                                Performance targets
+perf_release                    last old-epoch acceptance to the lock clearing after a drain chain               Performance targets
+perf_release_chain_80           release after a one-ID chain over two slices, 80 lines in flight                 Performance targets
+perf_release_chain_126          the same chain with 126 lines in flight                                          Performance targets
+perf_release_full_memory        128 old-epoch memory lines in flight at the commit, memory B near 96             Reconfiguration, Performance targets
+perf_release_nack               128 old-epoch stashes to one slice answering in 24 cycles, four NACKs            Reconfiguration, Performance targets
+dr3_commit_in_w_cycle           commit in a W cycle, shadow accesses and COMMIT while a memory line is looked up Reconfiguration
+ecc_single_bit_all              a one-bit flip at each of the 39 codeword bits in both banks, each corrected     Tag-table ECC
+ecc_multi_bit                   3 to 39 flipped bits decoded by the syndrome rule, a mask kept through writes    Tag-table ECC, APB reads and error injection
+ecc_double_bit                  two-bit flips of every kind sent to memory, counted, only the first logged       Lookups
+ecc_miss_no_event               flipped words that misses, TPH = 0, malformed lines and STEER OFF would address  Lookups
+ecc_status_window               clears and reads three to five and nine cycles around a line's log check         Lookups, Control and status
+ecc_log_priority                an uncorrectable error against a slice error in one cycle and a full log         Error log
+ecc_repair                      the three-step repair across two commits, and the bad word back without it       Repair and a bad hot entry
+ecc_hot_entry_slice_error       one log entry for a hot uncorrectable entry, a slice error logged during it      Repair and a bad hot entry
+ecc_hot_entry_long              a bad hot entry hit every cycle for thousands of cycles, a clear re-arms the log Repair and a bad hot entry
+ecc_apb_read                    APB reads of clean, one-bit and two-bit words, PSLVERR and ECC_STATUS            APB reads and error injection
+ecc_inject_commit_traffic       an injected word made active by a commit while traffic hits it                   APB reads and error injection
+ecc_inject_locked               a TAG_ENTRY write refused by the lock keeps the mask for the next write          APB reads and error injection
+ecc_reset_traffic               reset in mid-traffic with flipped words in both banks, clean after the sweep     Clock and reset
+ecc_reset_sweep                 every word of both banks read and used by a line after reset, twice              Tag-table ECC, Clock and reset
+ecc_alternating_entries         two bad entries hit in turn, one log entry before and one after a clear          Repair and a bad hot entry
+ecc_stuck_zero_bank0            a tag macro stuck at 0 in bank 0 under a stream with a slice error               Tag-table ECC, Repair and a bad hot entry
+ecc_stuck_zero_bank1            the same in bank 1                                                               Tag-table ECC, Repair and a bad hot entry
+ecc_stuck_one_bank0             a tag macro stuck at 1 in bank 0                                                 Tag-table ECC, Repair and a bad hot entry
+ecc_stuck_one_bank1             a tag macro stuck at 1 in bank 1                                                 Tag-table ECC, Repair and a bad hot entry
+random_ecc                      random stream with commits and one-, two- and multi-bit injections               Tag-table ECC
+perf_latency_ecc                the latency test with a corrected flip in every used entry                       Performance targets
+perf_acceptance_ecc             the 95% stream with a corrected flip in every used entry                         Performance targets
+perf_acceptance_regulated       acceptance over 20,000 cycles of the regulated 95% stream                        Performance targets
+perf_latency_regulated          the latency test with every regulator on and a bucket of 16 lines                Performance targets
+random_regulator                random regulator settings changed by commits, NACKs, backpressure everywhere      Bandwidth regulators
+reg_one_partition               a regulated partition over 20,000 cycles of stashes, bucket bound, others free   Bandwidth regulators, Counters
+reg_donor_unregulated           DONOR mode, throttled lines to memory and never to an unregulated donor          Bandwidth regulators
+reg_donor_regulated             credit-refused lines stash in a regulated donor only while it has tokens         Bandwidth regulators
+reg_commit_switch               commits under traffic that change the period, RATE, BURST and enables            Bandwidth regulators
+reg_lower_burst                 BURST lowered from 4095 to 16 on a full bucket, PERIOD 65535, idle and loaded    Bandwidth regulators
+reg_turn_on                     a partition turned on by a commit starts full, each time, also under traffic     Bandwidth regulators
+reg_period_edges                PERIOD 0, 1, 2, 3 and 65535, RATE 0, BURST 0, a take and a refill in one cycle   Bandwidth regulators
+reg_registers                   regulator read-back, active copies, lock, THROTTLE_COUNT clear, REGULATOR_EMPTY  Registers
+reg_reset_traffic               reset under regulated traffic, a read and a write at once after it, all off      Clock and reset
+random_two_ports                both ports with commits, NACKs, reads and backpressure on one line pool          Upstream AXI4 slave ports, Where the ports meet
+random_two_ports_deep           both ports with the tracker full, so lines wait in the holding registers         Ingress arbitration
+random_ports_regulator          regulators changed by commits under the traffic of both ports                    Bandwidth regulators, Ingress arbitration
+dual_same_line_same_cycle       one line written by both ports in one cycle, eight times, and a cycle apart      Where the ports meet
+dual_same_awid                  one AWID on both ports with one port's lines slow, B order kept per port only    B responses, Where the ports meet
+dual_read_held                  an AR to a line held in the other port's holding register behind a full tracker  Read path, Ingress arbitration
+dual_release_held               a held line as the last old-epoch acceptance, release measured, both ports busy  Reconfiguration, Ingress arbitration
+dual_equal_arid                 equal ARIDs on both ports under R backpressure, every beat to its own port       Read path, Memory port
+dual_errlog_ports               sideband, memory and slice errors of both ports, PORT, a rule on AWID alone      Error log, Classification key
+dual_rready_stall               one port holds RREADY low for 200 cycles, the other port's read stall measured   Read path
+dual_reset_mid_traffic          reset with both ports busy, AW, W and AR of both taken when INIT_DONE reads 1    Clock and reset
+dual_first_access               AXI offered on each port and on both in the first cycle out of reset             Clock and reset
+perf_dual_acceptance            both ports saturated by their own 95% streams, total and each port's share       Ingress arbitration, Performance targets
+perf_latency_port1              ``perf_latency`` with ``port=1`` in the list, so port 0 stays idle               Performance targets
+perf_acceptance_port1           ``perf_acceptance`` with ``port=1`` in the list, so port 0 stays idle            Performance targets
+perf_dual_commit_stall          stalls after a commit under both saturated ports against a run without it        Performance targets
+perf_dual_acceptance_scoped     ``perf_dual_acceptance`` with every line scoped, see below                       Performance targets
+perf_dual_commit_stall_scoped   ``perf_dual_commit_stall`` with every line scoped, see below                     Performance targets
+dual_nack_shrink_ecc            NACKs, shrinking commits and flips in the entries in use, with both ports busy   Reconfiguration, Tag-table ECC
+random_dual                     random streams on both ports, commits, NACKs, regulators, backpressure           Ingress arbitration, Ordering
+scope_rule_classes              R34: scoped lines skip UNSCOPED, class-3 and other scopes' rules, ALL hits all   Scopes
+scope_error_filter              R35: bad STs of one scope at line rate and a slice error, one entry, exact count Scope errors
+scope_error_timing              a bad line against a SCOPE_ERROR clear from h-2 to h+7, the bit set or clear     Scope errors
+scope_error_log_full            an offer to a full log counts in LOST and sets the bit, held back until cleared  Scope errors
+scope_error_held_lines          bad lines held behind a full tracker, a clear among them re-arms the log         Scope errors
+scope_no_tph_line_rate          scoped NO_TPH lines on both ports at line rate, one entry per clear, full count  Scope errors
+scope_reserved_line_rate        a reserved entry in a guest's tag range hit at line rate, one entry per clear    Scope errors
+scope_tag_size                  ST at TAG_SIZE-1 and TAG_SIZE, TAG_SIZE 0, 1024, 1025 and 2047, wrap past 1023   Tag index
+scope_overlap                   overlapping entries, the lowest valid match, invalid lower entries skipped       Scopes, Where scopes meet
+scope_masks                     one VF by RID, VFs by an RID mask, PASID tenants under one RID, PASID masks      Scopes
+scope_modes                     TPH, RULE, WINDOW and OFF scopes in a TPH bank and in a RULE bank                Tag index
+scope_commit_race               commits that delete a scope or a scoped rule or change a class, k from -3 to 6   Where scopes meet
+scope_ecc                       corrected and uncorrectable words at a scoped index, none read past the size     Lookups
+scope_two_ports                 scoped lines of both ports, two scopes' errors in one cycle, a scope on both     Scope errors, Error log
+scope_reset_traffic             reset under scoped traffic, AW and W on both ports and an APB read at release    Clock and reset
+scope_registers                 shadow and active scope words across a commit, the lock, W1C, RULE_CTRL, header  Registers
+=============================== ================================================================================ =======================================
 
 The lines ``smoke 1 port=1`` and ``random_stream 1 port=1`` run those tests on port 1 with port 0 idle.
 
@@ -273,6 +291,8 @@ In the two-port tests each port draws its stream from a generator of its own, so
 ``random_dual`` runs 12,000 cycles with 4, 16, 64 or 256 AXI IDs on each port, drawn by the seed, and commits every 150 to 500 cycles with 24 changed words and new settings for up to eight regulators, drawn from the same ranges as in ``random_regulator``. Backpressure is on every channel: slice ready 70%, memory AW, W and AR ready 80%, a gap before 20% of memory R beats, BREADY and RREADY 80% on both ports, and BREADY stalls of up to 40 cycles. The block's memory BREADY is always high, so the memory B channel varies only in latency, drawn from 60 to 130 cycles. ``dual_nack_shrink_ecc`` commits 20 times, and each commit shrinks or restores one to three partitions that the stream stashes into and plants one to three words with one or two flipped bits at tags that the stream uses. Both tests fail when a port takes fewer than 1,000 lines or when the NACKs, throttles, shrinks, redirects or ECC errors they are meant to cause do not occur.
 
 ``perf_dual_commit_stall`` runs each of its four rounds twice from reset, with the same seed, the same tables in both banks and the same APB transfers. The first run commits under both saturated ports and the second writes the unchanged ``IRQ_ENABLE`` in the same cycle instead. A stalled cycle is one in which both ports offer W and neither is accepted, and the test fails when the count from the COMMIT's access cycle to 256 cycles after it differs between the two runs. The release is taken from ``irq``, with COMMIT_DONE as its only enabled cause, because polling ``STATUS`` would change the APB transfers of one run only. ``irq`` rises two cycles after the lock clears, so the lock is counted as seen clear one cycle before the rise, as a ``STATUS`` read would show it. The streams keep every port ready, so the release must be within 256 cycles.
+
+``perf_dual_acceptance_scoped`` and ``perf_dual_commit_stall_scoped`` run the same streams with every line scoped. Scopes 2 to 5 take the requester IDs 0x100 to 0x103 of port 0, scopes 6 to 9 take 0x200 to 0x203 of port 1, and scope 20 takes the other four IDs of both ports by an RID mask, so one scope is shared by the ports. Each scope holds a copy of the stream's tags in a range of its own, the first of which wraps past entry 1023, and ``MODE.STEER`` is OFF, so a line left unscoped would go to memory. Both tests fail unless every burst of both ports was drawn in a scope, the shared scope was reached from both ports and, for the acceptance, fewer than half of the lines went to memory.
 
 A missed performance target fails its test and is listed as a known issue. It is never rewritten.
 
@@ -558,8 +578,11 @@ random_throttled_port_1     the model throttles a line of port 1 for certain
 perf_commit_held_line       a line accepted in the cycle of a COMMIT enters C0 in a later cycle
 perf_ports_alternate_1000   the two ports take one line each in turn for 1,000 cycles in a row
 scope_steer_<mode>          a scoped line is decided in that mode (tph, rule, window, off)
-scope_range_offered         a SCOPE_RANGE line is offered to the error log
-scope_range_filtered        a SCOPE_RANGE line is not offered, because its scope's bit stood at 1
+scope_range_offered         a filtered error is offered to the error log
+scope_range_filtered        a filtered error is not offered, because its scope's bit stood at 1
+scope_no_tph_filtered       a NO_TPH line of a scope is not offered, because its scope's bit stood at 1
+scope_reserved_filtered     a reserved action of a scoped line is not offered, because its scope's bit stood at 1
+scope_clear_rearm           a filtered error is offered because a clear came after the bit was last set
 rule_skipped_by_class       a valid rule matches a line's key ahead of its hit, or without one, and does not apply to the line
 rule_class_<class>_hit      a line takes its tag index from a rule of that class (unscoped, all, scope)
 =========================== =====================================================================================
