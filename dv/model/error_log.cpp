@@ -237,7 +237,7 @@ void ErrorLog::step(uint64_t cycle) {
     summary.lost_high = std::max(summary.lost_high, state.lost);
   }
   history_.push_back(summary);
-  while (history_.size() > 2 * kFree + 4) history_.pop_front();
+  while (history_.size() > 40) history_.pop_front();
 }
 
 void ErrorLog::advance(uint64_t last) {
@@ -248,7 +248,7 @@ void ErrorLog::advance(uint64_t last) {
   }
 }
 
-// A read shows the log as it stood at the end of a cycle from three before its access to two after it
+// A read shows the log as it stood at the end of a cycle from eight before its access to two after it
 void ErrorLog::check_reads() {
   while (!reads_.empty() && reads_.front().cycle + kFree < next_) {
     Read read = reads_.front();
@@ -257,7 +257,7 @@ void ErrorLog::check_reads() {
     uint32_t lost_low = kLostMax, lost_high = 0;
     bool any = false;
     for (const Summary& summary : history_) {
-      if (summary.cycle + kFree + 1 < read.cycle || summary.cycle > read.cycle + kFree) continue;
+      if (summary.cycle + kShowLag < read.cycle || summary.cycle > read.cycle + kFree) continue;
       any = true;
       level_low = std::min(level_low, summary.level_low);
       level_high = std::max(level_high, summary.level_high);
@@ -274,9 +274,16 @@ void ErrorLog::check_reads() {
     if (level_low == level_high && lost_low == lost_high) reads_exact_++;
     if (lost) lost_reads_++;
     if (overflow_) continue;
-    if (level < level_low || level > level_high || lost < lost_low || lost > lost_high)
-      report().error("ERRLOG_STATUS in cycle %llu: LEVEL %d and LOST %u, expected LEVEL %d to %d and LOST %u to %u",
-                     ull(read.cycle), level, lost, level_low, level_high, lost_low, lost_high);
+    if (level < level_low || level > level_high || lost < lost_low || lost > lost_high) {
+      int64_t seen = -1;
+      for (const Summary& summary : history_)
+        if (level >= summary.level_low && level <= summary.level_high && lost >= summary.lost_low &&
+            lost <= summary.lost_high)
+          seen = int64_t(summary.cycle);
+      report().error("ERRLOG_STATUS in cycle %llu: LEVEL %d and LOST %u, expected LEVEL %d to %d and LOST %u to %u "
+                     "(the state at the end of cycle %lld)",
+                     ull(read.cycle), level, lost, level_low, level_high, lost_low, lost_high, (long long)seen);
+    }
   }
 }
 

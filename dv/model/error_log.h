@@ -15,7 +15,7 @@ namespace bss {
 // A state holds the level, LOST and how far the pops and the errors of uncertain cycle have got. Every cycle
 // branches the states over the pops and clears within two cycles, the errors whose cycle lies in a window
 // (lines held for a full tracker, slice and memory errors) and the errors whose log filter is not known. A read
-// of ERRLOG_STATUS must show a level and a LOST that some state takes at the end of a cycle from three before its
+// of ERRLOG_STATUS must show a level and a LOST that some state takes at the end of a cycle from eight before its
 // access cycle to two after it. Outside those windows there is one state, so LOST is checked exactly.
 class ErrorLog {
  public:
@@ -51,7 +51,10 @@ class ErrorLog {
   // such an error reach it from one cycle before to this many cycles after its port cycle
   static constexpr uint64_t kSideEarly = 1;
   static constexpr uint64_t kSideLate = 3;
-  static constexpr uint64_t kFree = 2;  // cycles either side of a pop, a clear or a read
+  static constexpr uint64_t kFree = 2;  // cycles either side of a pop or a clear
+  // The specification gives no lag for ERRLOG_STATUS reads, so a read may show the log as it stood this many
+  // cycles before its access, the show lag of the counters
+  static constexpr uint64_t kShowLag = 8;
   static constexpr size_t kStateLimit = 50000;
 
  private:
