@@ -145,7 +145,7 @@ The model keeps ``ERRLOG_STATUS`` as a set of states, each a level and a LOST, a
 
 A read of ``ERRLOG_STATUS`` with its access phase in cycle a must show a level and a LOST within the range of the states at the end of the cycles a-8 to a+2. The specification gives no lag for this read, so the model allows the counters' show lag of 8 cycles, and the block was seen to need more than two: a line error decided in cycle 350 of ``err_log_causes`` was not yet in the LEVEL read in cycle 353. Outside these windows there is one state, so LOST and LEVEL are checked exactly, and ``Bench::errlog_lost`` can read and clear LOST under traffic. The errors that arise between its read and its clear are not lost to the check, because the model counts them into the states that the next read is checked against. The end of every test still compares the popped entries and the LOST values read with the model's count of expected errors. Where a loss fell within the free window of a clear, that comparison keeps only its upper bound, because such a loss may have been wiped unseen.
 
-``scope_random`` and ``random_dual`` read and clear LOST under traffic and fail unless LOST read above zero at least once. ``errlog_lost_clear_timing`` fills the log and then puts one lost error at each offset from seven cycles before a clear of LOST to seven after it. It expects the error wiped when it was decided three or more cycles before the clear and counted when three or more after, and either within two. At seed 1 the errors up to three cycles before the clear were wiped and those from two cycles before on were counted.
+``scope_random`` and ``random_dual`` read and clear LOST under traffic and fail unless LOST read above zero at least once. ``errlog_lost_clear_timing`` fills the log and then puts one lost error at each offset from seven cycles before a clear of LOST to seven after it. It expects the error wiped when it was decided three or more cycles before the clear and counted when three or more after, and either within two. At seed 1 the errors decided three or more cycles before the clear were wiped, and those decided two cycles before it or later were counted.
 
 Scoreboard
 ----------
