@@ -44,7 +44,7 @@ Write tracker and hazard CAM    ``bss_write_tracker``, ``bss_tracker_links``, ``
 Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``
 Reconfiguration manager         ``bss_reconfig``
-Registers and events            ``bss_regs``, ``bss_event_log``
+Registers and events            ``bss_regs``, ``bss_regs_bank``, ``bss_regs_counters``, ``bss_regs_event_counts``, ``bss_regs_count_bank``, ``bss_event_log``
 Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw``, ``bss_ram_1r1w``, ``bss_reset_sync``, ``bss_fifo``, ``bss_skid``, ``bss_rr_arbiter``, ``bss_find_first``, ``bss_top``
 =============================== ==================================================================
 
@@ -61,6 +61,16 @@ Each upstream port has its own ingress, and ``bss_ingress_arb`` puts at most one
 - The older-line flag, ``ing_cls_next_epoch`` and ``ing_rgt_take_held`` depend on no handshake.
 
 A winning new beat is in the C1 register at the end of its handshake cycle, so the arbiter adds no cycle to the 8-cycle latency.
+
+With read hints on, the two read gates also offer ARs for classification, and the arbiter still lets one AR or one line into C0 per cycle, as Read entry into C0 in the specification gives:
+
+- A read pointer picks between two gates that offer in one cycle, and a turn flag records whether an AR or a write entered C0 last. They reset to port 0 and to a write first.
+- The choice between an AR and the write candidate comes from flops: the gates' offer valids, the turn flag, the holding valids and the tracker's free valid. Only an AR against a new beat on the write's turn is left to the handshakes, and the AR then enters when neither port handshakes.
+- A write that loses to an AR waits in its holding register with its own epoch, as it does behind the other port, and its port's WREADY drops through ``arb_ing_hold_empty``.
+- An AR goes into the C1 line register with ``valid`` low and ``read`` high. It takes no tracker index and writes no data buffer entry, and its epoch is ``ing_cls_next_epoch``. The data buffer word has a register of its own that loads only when an entry is offered, so the AR fields add no select to the 576-bit word.
+- The line register still drives C1 straight from flops, because the TCAM and scope compares behind it are the block's critical path.
+
+Each kind waits at most one cycle for the other. A write candidate that keeps wanting C0 therefore enters within two cycles, and an AR within four, behind a write, the other gate's AR and a write again. A held line now enters no later than the second cycle in which an entry is free and no AR enters. With no AR offered the arbiter behaves exactly as before, cycle for cycle.
 
 The classify pipeline runs from C1 to C4 and never stalls:
 
@@ -167,10 +177,32 @@ The tracker keeps an old-epoch flag and a blocked flag of every entry in registe
 
 The egress scheduler keeps registered held, pickable and old-epoch pickable bits of every list head, formed from the entry's next flags whenever the head or its flags change, so the pick reads no table in its own cycle. Its held bit also covers a blocked head, from the cycle after the head is blocked, which keeps the late blocked flag of the next cycle off the hold. The blocked flag alone keeps the head from being picked in between. The flags first show a commit in the cycle after the commit pulse, and no slice port gets a pick in the pulse cycle itself. A drain shows in the head bits two cycles after the NACK event, and the port is still paused then.
 
+Registers
+---------
+
+``bss_regs`` decodes an APB transfer in its setup cycle and registers the target, the read source and one-hot selects, so the wide read muxes in the access phase start from flops and not from the late APB address. Each bank's flop tables sit in a ``bss_regs_bank`` of their own. The stash and fallback counters wrap and are read through a register sampled in the setup cycle.
+
+The counters that any write clears (``THROTTLE_COUNT``, ``SCOPE_ERROR_COUNT``, ``READ_HINT_COUNT`` and ``HINT_DROPPED``) are kept in ``bss_regs_event_counts``. The three per-index groups are instances of one ``bss_regs_count_bank``, with the number of counters and the index width as parameters. Every event is registered once on its way in and counted at the end of the next cycle, and an event in the cycle of a clear counts after it, so the clear rule of the Counters section holds for all four.
+
+``STATUS.HINT_DRAIN`` is the one control field taken in the access phase rather than the setup cycle, because a read must show it as it stood at the start of its access phase. The memory master registers it, so it reaches ``apb_prdata`` from a flop.
+
+``ERRLOG_INFO`` shows SCOPED and SCOPE only for causes 2, 3 and 10, and READ only for causes 1, 2, 3, 9 and 10. The log keeps both marks with each entry, and the register gates them by cause, so a mark carried by any other event never reaches software.
+
 Reads
 -----
 
-Each port has its own read gate with a queue of four ARs. In the cycle after an AR handshake the gate captures a wait vector from the pending tracker entries, the C1 line and both holding registers. A held line has no tracker index yet, so each queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to its take index (set directly for an AR captured in that cycle). A round-robin arbiter in the memory master passes the two gates' reads to the memory port, one per cycle, with the port as the top bit of the 9-bit ARID. R beats pass through unbuffered to the port that the RID names, so a port that holds RREADY low also stalls the other port's read data. Both ports face PCIe bridges, which sink completions without limit, so we accept that rather than spend about 1 KB per port on an R buffer.
+Each port has its own read gate with a queue of eight ARs, filled in turn from entry 0 after reset. In the cycle after an AR handshake the gate captures a wait vector from the pending tracker entries, the C1 line and both holding registers. A held line has no tracker index yet, so each queued AR keeps one wait bit per holding register, and in the cycle the held line enters C0 the bit moves to its take index (set directly for an AR captured in that cycle). A round-robin arbiter in the memory master passes the two gates' reads to the memory port, one per cycle, with the port as the top bit of the 9-bit ARID. R beats pass through unbuffered to the port that the RID names, so a port that holds RREADY low also stalls the other port's read data. Both ports face PCIe bridges, which sink completions without limit, so we accept that rather than spend about 1 KB per port on an R buffer.
+
+An AR is hint-eligible when ``READ_HINT`` of the active bank is high in its handshake cycle. Its entry then also keeps a sent bit, a decision bit, the epoch and the hint. We offer the oldest eligible entry that has not entered C0 from a register, so the C0 select in the ingress arbiter sees no queue logic. The offer stays until C0 takes it. In the cycle of the take the next one is picked from the other entries, oldest first from the head, and a new AR goes straight into the register when no older entry waits. The decision is written into its entry at the end of C5. An eligible AR leaves in AR order once its hazards have cleared and its decision is back, and the ARs behind it wait for it. A non-eligible AR leaves exactly as it did before read hints, with no added cycle.
+
+Each entry keeps its line range from the cycle after the handshake. In that cycle the range still sits in the capture registers and is taken from there, so the hint guard sees it at once and ARVALID still drives no enable of a range flop. The offer of a new AR takes its span from the range of the handshake cycle, a 6-bit subtract behind the last-line adder.
+
+The shrink clear is applied in two places:
+
+- An entry's hint is cleared at the end of every cycle in which the shrink bit of its partition is set and its epoch differs from the active bank. A decision is checked on its way in, so one written in such a cycle is never stored.
+- The head's hint is masked the same way on its way to the memory master. A hint decided in the commit cycle is only cleared from the store at the end of the first shrink cycle, and an AR leaving in that cycle must not carry it.
+
+The watch bits for the hint guard are registered from each entry's next state. An entry is watched while it is valid and eligible and either waits for its decision or holds an uncleared hint, and the bit drops in the cycle after the AR leaves. The watch shows a shrink clear one cycle late. The interface specification allows this (Writes after a hinted read), because an AR that leaves without its hint may redirect writes until it is valid on the memory port.
 
 RAMs
 ----

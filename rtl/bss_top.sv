@@ -329,6 +329,7 @@ module bss_top
   );
 
   // INGRESS ARBITER
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_ingress_arb u_ingress_arb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -349,10 +350,15 @@ module bss_top
       .ing_rgt_held_valid     (ing_rgt_held_valid),
       .ing_rgt_held_line_addr (ing_rgt_held_line_addr),
       .ing_rgt_take_held      (ing_rgt_take_held),
-      .ing_cls_next_epoch     (ing_cls_next_epoch)
+      .ing_cls_next_epoch     (ing_cls_next_epoch),
+      .rgt_ing_read_valid     ('0),
+      .rgt_ing_read           ('0),
+      .ing_rgt_read_take      ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ GATES, ONE PER PORT
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_read_gate u_read_gate_0 (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -367,6 +373,18 @@ module bss_top
       .s_axi_arlock          (s0_axi_arlock),
       .s_axi_arcache         (s0_axi_arcache),
       .s_axi_arprot          (s0_axi_arprot),
+      .s_axi_aruser          (s0_axi_aruser),
+      .rgs_rgt_read_hint     (1'b0),
+      .rcf_rgt_active_bank   (rcf_all_active_bank),
+      .rcf_rgt_shrink        (rcf_all_shrink),
+      .rgt_ing_read_valid    (),
+      .rgt_ing_read          (),
+      .ing_rgt_read_take     (1'b0),
+      .cls_rgt_decision_c5   ('0),
+      .rgt_hgd_watch         (),
+      .rgt_hgd_range         (),
+      .rgt_mm_ar_hint        (),
+      .rgt_mm_ar_range       (),
       .ing_all_take_index_c0 (ing_all_take_index_c0),
       .ing_rgt_take_held     (ing_rgt_take_held),
       .ing_rgt_held_valid    (ing_rgt_held_valid),
@@ -401,6 +419,18 @@ module bss_top
       .s_axi_arlock          (s1_axi_arlock),
       .s_axi_arcache         (s1_axi_arcache),
       .s_axi_arprot          (s1_axi_arprot),
+      .s_axi_aruser          (s1_axi_aruser),
+      .rgs_rgt_read_hint     (1'b0),
+      .rcf_rgt_active_bank   (rcf_all_active_bank),
+      .rcf_rgt_shrink        (rcf_all_shrink),
+      .rgt_ing_read_valid    (),
+      .rgt_ing_read          (),
+      .ing_rgt_read_take     (1'b0),
+      .cls_rgt_decision_c5   ('0),
+      .rgt_hgd_watch         (),
+      .rgt_hgd_range         (),
+      .rgt_mm_ar_hint        (),
+      .rgt_mm_ar_range       (),
       .ing_all_take_index_c0 (ing_all_take_index_c0),
       .ing_rgt_take_held     (ing_rgt_take_held),
       .ing_rgt_held_valid    (ing_rgt_held_valid),
@@ -420,6 +450,7 @@ module bss_top
       .rgt_mm_ar_cache       (rgt_mm_ar_cache[1]),
       .rgt_mm_ar_prot        (rgt_mm_ar_prot[1])
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CLASSIFY PATH
   /* verilator lint_off PINCONNECTEMPTY */
@@ -603,11 +634,7 @@ module bss_top
   );
 
   // READ HINTS
-  // Not yet connected: the ARUSER inputs are unread and no read carries a hint.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *) logic [NUM_PORTS-1:0][AWUSER_W-1:0] unused_aruser;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_aruser = {s1_axi_aruser, s0_axi_aruser};
+  // Not yet connected: no read carries a hint.
   assign m_axi_aruser = '0;
 
   // READ DATA BY PORT
@@ -630,6 +657,7 @@ module bss_top
       .rgs_rcf_commit        (rgs_rcf_commit),
       .rgs_rcf_bank_cfg      (rgs_all_bank_cfg),
       .trk_rcf_inflight_count(trk_rcf_inflight_count),
+      .cls_rcf_read_inflight ('0),
       .rcf_all_active_bank   (rcf_all_active_bank),
       .rcf_all_shadow_locked (rcf_all_shadow_locked),
       .rcf_trk_commit        (rcf_trk_commit),
@@ -697,6 +725,9 @@ module bss_top
       .cls_rgs_throttle         (cls_rgs_throttle),
       .trk_rgs_inflight_count   (trk_rcf_inflight_count),
       .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
+      .mm_rgs_read_hint         ('0),
+      .mm_rgs_hint_dropped      (1'b0),
+      .mm_rgs_hint_drain        (1'b0),
       .rgs_evt_pop              (rgs_evt_pop),
       .rgs_evt_clear_lost       (rgs_evt_clear_lost),
       .evt_rgs_head             (evt_rgs_head),
