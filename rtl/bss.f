@@ -14,6 +14,7 @@ rtl/bss_read_gate.sv
 rtl/bss_rule_tcam.sv
 rtl/bss_scope_match.sv
 rtl/bss_window_match.sv
+rtl/bss_hint_guard.sv
 rtl/bss_ecc_encode.sv
 rtl/bss_ecc_decode.sv
 rtl/bss_tag_table.sv
@@ -31,6 +32,7 @@ rtl/bss_tracker_retire.sv
 rtl/bss_write_tracker.sv
 rtl/bss_egress_sched.sv
 rtl/bss_slice_port.sv
+rtl/bss_read_table.sv
 rtl/bss_mem_master.sv
 rtl/bss_reconfig.sv
 rtl/bss_sat_counter.sv

@@ -26,6 +26,8 @@ rtl/checkers/bss_scope_match_checker.sv
 rtl/checkers/bss_scope_match_bind.sv
 rtl/checkers/bss_window_match_checker.sv
 rtl/checkers/bss_window_match_bind.sv
+rtl/checkers/bss_hint_guard_checker.sv
+rtl/checkers/bss_hint_guard_bind.sv
 rtl/checkers/bss_tag_table_checker.sv
 rtl/checkers/bss_tag_table_bind.sv
 rtl/checkers/bss_ecc_decode_checker.sv
@@ -52,6 +54,8 @@ rtl/checkers/bss_slice_port_checker.sv
 rtl/checkers/bss_slice_port_bind.sv
 rtl/checkers/bss_mem_master_checker.sv
 rtl/checkers/bss_mem_master_bind.sv
+rtl/checkers/bss_read_table_formal_checker.sv
+rtl/checkers/bss_read_table_formal_bind.sv
 rtl/checkers/bss_fifo_formal_checker.sv
 rtl/checkers/bss_fifo_formal_bind.sv
 rtl/checkers/bss_rr_arbiter_formal_checker.sv

@@ -254,6 +254,10 @@ module bss_top
   logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] mm_s_axi_rresp;
   logic [NUM_PORTS-1:0] mm_s_axi_rlast;
 
+  part_event_t mm_rgs_read_hint;
+  logic mm_rgs_hint_dropped;
+  logic mm_rgs_hint_drain;
+
   err_event_t [NUM_ERR_SOURCES-1:0] all_evt_error;
   logic rgs_evt_pop;
   logic rgs_evt_clear_lost;
@@ -570,6 +574,7 @@ module bss_top
   end
 
   // MEMORY MASTER
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_mem_master u_mem_master (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -590,6 +595,15 @@ module bss_top
       .rgt_mm_ar_lock      (rgt_mm_ar_lock),
       .rgt_mm_ar_cache     (rgt_mm_ar_cache),
       .rgt_mm_ar_prot      (rgt_mm_ar_prot),
+      .rgt_mm_ar_hint      ('0),
+      .rgt_mm_ar_range     ('0),
+      .mm_hgd_slot_busy    (),
+      .mm_hgd_slot_range   (),
+      .rcf_mm_commit       (rcf_trk_commit),
+      .rcf_mm_shrink       (rcf_all_shrink),
+      .mm_rgs_read_hint    (mm_rgs_read_hint),
+      .mm_rgs_hint_dropped (mm_rgs_hint_dropped),
+      .mm_rgs_hint_drain   (mm_rgs_hint_drain),
       .m_axi_awvalid       (m_axi_awvalid),
       .m_axi_awready       (m_axi_awready),
       .m_axi_awid          (m_axi_awid),
@@ -619,6 +633,7 @@ module bss_top
       .m_axi_arlock        (m_axi_arlock),
       .m_axi_arcache       (m_axi_arcache),
       .m_axi_arprot        (m_axi_arprot),
+      .m_axi_aruser        (m_axi_aruser),
       .m_axi_rvalid        (m_axi_rvalid),
       .m_axi_rready        (m_axi_rready),
       .m_axi_rid           (m_axi_rid),
@@ -632,10 +647,7 @@ module bss_top
       .s_axi_rresp         (mm_s_axi_rresp),
       .s_axi_rlast         (mm_s_axi_rlast)
   );
-
-  // READ HINTS
-  // Not yet connected: no read carries a hint.
-  assign m_axi_aruser = '0;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ DATA BY PORT
   assign mm_s_axi_rready = {s1_axi_rready, s0_axi_rready};
@@ -725,9 +737,9 @@ module bss_top
       .cls_rgs_throttle         (cls_rgs_throttle),
       .trk_rgs_inflight_count   (trk_rcf_inflight_count),
       .cls_rgs_regulator_empty  (cls_rgs_regulator_empty),
-      .mm_rgs_read_hint         ('0),
-      .mm_rgs_hint_dropped      (1'b0),
-      .mm_rgs_hint_drain        (1'b0),
+      .mm_rgs_read_hint         (mm_rgs_read_hint),
+      .mm_rgs_hint_dropped      (mm_rgs_hint_dropped),
+      .mm_rgs_hint_drain        (mm_rgs_hint_drain),
       .rgs_evt_pop              (rgs_evt_pop),
       .rgs_evt_clear_lost       (rgs_evt_clear_lost),
       .evt_rgs_head             (evt_rgs_head),

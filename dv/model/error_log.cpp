@@ -69,8 +69,11 @@ uint64_t ErrorLog::first_unresolved_low() const {
 }
 
 void ErrorLog::side_error(uint64_t cycle, bool optional) {
-  uint64_t low = cycle >= kSideEarly ? cycle - kSideEarly : 0;
-  uint64_t high = cycle + kSideLate;
+  side_window(cycle >= kSideEarly ? cycle - kSideEarly : 0, cycle + kSideLate, optional);
+}
+
+void ErrorLog::side_window(uint64_t low, uint64_t high, bool optional) {
+  uint64_t cycle = low;
   if (low < next_) {
     report().error("error log model: an error of cycle %llu was reported after cycle %llu was stepped", ull(cycle),
                    ull(next_ - 1));

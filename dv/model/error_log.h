@@ -29,6 +29,8 @@ class ErrorLog {
   void resolve_line(size_t handle, Tri offered);
   // A slice, credit or memory error seen at the ports in this cycle; optional when it may not arise at all
   void side_error(uint64_t cycle, bool optional = false);
+  // An error raised in one cycle of low to high outside the order of the lines, such as a read's classification
+  void side_window(uint64_t low, uint64_t high, bool optional);
 
   // APB
   void pop(uint64_t cycle);

@@ -11,6 +11,7 @@
 #include "bank.h"
 #include "ecc_tracker.h"
 #include "error_log.h"
+#include "hint_tracker.h"
 #include "regulator.h"
 #include "scope_tracker.h"
 #include "spec.h"
@@ -82,6 +83,8 @@ struct ModelLine {
   bool count_pending = false;
   uint64_t count_from = 0;
   std::vector<int> count_partitions;
+
+  bool hint_memory = false;  // a hinted read of its line redirects it to memory
 };
 
 // Cycles within which a line's path became final
@@ -104,7 +107,7 @@ struct ExpectedError {
   int port = 0;            // ERRLOG_INFO.PORT: the line's port when SOURCE is a RID
   int scope = 0;           // ERRLOG_INFO.SCOPE and SCOPED: the line's scope for a filtered error
   bool scoped = false;
-  bool read = false;       // ERRLOG_INFO.READ
+  bool read = false;       // ERRLOG_INFO.READ: raised by a read's classification
   size_t log_slot = SIZE_MAX;  // its place among the line errors of the LEVEL and LOST model
 };
 
@@ -206,6 +209,10 @@ class ReferenceModel {
   // SCOPES
   const ScopeTracker& scope_errors() const { return scope_; }
 
+  // READ HINTS
+  ReadHintTracker& read_hints() { return hints_; }
+  const ReadHintTracker& read_hints() const { return hints_; }
+
   // ENTRY WINDOWS
   uint64_t open_windows() const { return open_windows_; }  // lines decided with an entry window of two cycles or more
   uint64_t widest_window() const { return widest_window_; }
@@ -256,7 +263,8 @@ class ReferenceModel {
   bool memory_candidate(const ModelLine& line, uint64_t* earliest) const;
   bool may_be_final_by(uint64_t cycle) const;
   void inflight_range(uint64_t cycle, int* low, int* high) const;
-  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain, int port = 0);
+  void add_error(int cause, uint16_t source, uint64_t line_addr, uint64_t cycle, bool certain, int port = 0,
+                 bool read = false);
   void add_pending_partition(ModelLine& line, int partition, uint64_t from);
   int undecided_events(int partition, uint64_t cycle, bool throttle) const;
 
@@ -359,6 +367,8 @@ class ReferenceModel {
   EccTracker ecc_;
   ScopeTracker scope_;
   ErrorLog log_;
+  ReadHintTracker hints_{*this};
+  friend class ReadHintTracker;
   uint64_t inject_mask_ = 0;
   EccObserved ecc_observed_;
 };

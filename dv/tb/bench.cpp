@@ -36,6 +36,7 @@ std::vector<uint16_t> shadow_addresses() {
     addresses.push_back(reg::win_limit_lo(w));
     addresses.push_back(reg::win_limit_hi(w));
     addresses.push_back(reg::win_ctrl(w));
+    addresses.push_back(reg::win_dir(w));
   }
   for (int s = 0; s < kScopes; s++) {
     addresses.push_back(reg::scope_rid(s));
@@ -49,6 +50,7 @@ std::vector<uint16_t> shadow_addresses() {
       addresses.push_back(reg::rule_mask(r, i));
     }
     addresses.push_back(reg::rule_ctrl(r));
+    addresses.push_back(reg::rule_dir(r));
   }
   for (int i = 0; i < kTags; i++) addresses.push_back(reg::tag_entry(i));
   return addresses;
@@ -372,7 +374,7 @@ ErrlogEntry Bench::pop_errlog() {
   entry.port = int((info >> 16) & 1);
   entry.scope = int((info >> reg::kErrlogInfoScopeShift) & 0x1F);
   entry.scoped = (info >> reg::kErrlogInfoScopedShift) & 1;
-  entry.read = (info >> reg::kErrlogInfoReadShift) & 1;
+  entry.read = info & reg::kErrlogInfoRead;
   uint32_t low = read(reg::kErrlogAddrLo);
   uint32_t high = read(reg::kErrlogAddrHi);
   entry.line_addr = (uint64_t(high & 0x3FF) << 32) | low;

@@ -228,6 +228,7 @@ class Scoreboard {
 
   std::deque<ReadState> reads_[2];  // per port, in AR order
   bool ar_offered_ = false;
+  uint32_t ar_stalls_ = 0;  // bit k: the memory port's AR stalled k + 1 cycles ago
   size_t reads_forwarded_[2] = {0, 0};
   uint64_t r_beats_ = 0;
 
