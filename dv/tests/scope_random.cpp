@@ -106,13 +106,13 @@ void probe_scope_registers(Bench& bench, ScopeTally& tally) {
     }
   }
 
-  // Empty the log now and then, so new scope errors find room
-  int pops = rng.chance(0.5) ? int(bench.read(reg::kErrlogStatus) & 0x1F) : int(rng.range(0, 2));
+  // Empty the log now and then, so new scope errors find room, but seldom enough for it to fill and lose errors
+  int pops = rng.chance(0.2) ? int(bench.read(reg::kErrlogStatus) & 0x1F) : int(rng.range(0, 2));
   for (int i = 0; i < pops; i++) {
     ErrlogEntry entry = bench.pop_errlog();
     if (entry.valid && entry.scoped) tally.scope_entries++;
   }
-  if (rng.chance(0.2)) tally.lost_clears += bench.errlog_lost() != 0;
+  if (rng.chance(0.5)) tally.lost_clears += bench.errlog_lost() != 0;
 }
 
 }  // namespace
