@@ -612,7 +612,7 @@ scope_range_offered         a filtered error is offered to the error log
 scope_range_filtered        a filtered error is not offered, because its scope's bit stood at 1
 scope_no_tph_filtered       a NO_TPH line of a scope is not offered, because its scope's bit stood at 1
 scope_reserved_filtered     a reserved action of a scoped line is not offered, because its scope's bit stood at 1
-scope_clear_rearm           a filtered error is offered because a clear came after the bit was last set
+scope_clear_rearm           a filtered error is offered after errors of its scope that the bit held back
 rule_skipped_by_class       a valid rule matches a line's key ahead of its hit, or without one, and does not apply to the line
 rule_class_<class>_hit      a line takes its tag index from a rule of that class (unscoped, all, scope)
 read_hint_<action>          an AR goes out with the hint of that action (forced_slice, stash_near, stash_home)

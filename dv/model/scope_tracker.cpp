@@ -96,13 +96,11 @@ ScopeTracker::Resolved ScopeTracker::resolve(Filter& filter, const Pending& pend
 
   // Only an offer sets the bit, so a clear in h + 4 stands when the line is held back
   std::vector<std::pair<World, bool>> checked;
-  bool rearm = false;
   for (uint64_t entry : entries) {
     for (const World& start : filter.worlds) {
       World seen;
       expand(filter, start, entry + kOfferLag - 1, &seen);
       bool offered = !seen.bit;
-      rearm |= offered && start.bit;
       World updated;
       expand(filter, seen, entry + kOfferLag, &updated);
       if (offered) updated.bit = true;
@@ -140,7 +138,10 @@ ScopeTracker::Resolved ScopeTracker::resolve(Filter& filter, const Pending& pend
   if (outcome != Tri::kNo) offered_++;
   if (outcome != Tri::kYes) filtered_++;
   if (outcome != Tri::kYes) held_back_[pending.cause & 0xF]++;
-  if (rearm) rearmed_++;
+  // An offer after lines that the bit held back was let through by a clear
+  if (outcome != Tri::kNo && filter.held_since_offer) rearmed_++;
+  if (outcome != Tri::kNo) filter.held_since_offer = false;
+  if (outcome == Tri::kNo) filter.held_since_offer = true;
   return resolved;
 }
 

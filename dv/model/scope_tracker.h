@@ -53,7 +53,7 @@ class ScopeTracker {
   uint64_t offered() const { return offered_; }
   uint64_t filtered() const { return filtered_; }
   uint64_t open_checks() const { return open_checks_; }
-  uint64_t rearmed() const { return rearmed_; }  // offers that followed a clear while the bit was set
+  uint64_t rearmed() const { return rearmed_; }  // offers after errors that the bit held back
   uint64_t held_back(int cause) const { return held_back_[cause & 0xF]; }  // filtered errors not offered, by cause
 
   static constexpr uint64_t kOfferLag = 4;   // offered and set in cycle h + 4
@@ -103,6 +103,7 @@ class ScopeTracker {
     std::vector<World> worlds;
     int open_group = -1;
     int64_t last_clear = -1;  // latest clear of the bit, for reads
+    bool held_since_offer = false;
     std::vector<Set> sets;
 
     int64_t count_clear = -1;
