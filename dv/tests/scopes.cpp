@@ -405,10 +405,21 @@ BSS_TEST(scope_tag_size) {
     const Case& c = cases[i];
     expect_route(bench, watch, sent[i], c.tag < 0 ? kMemory : route_of(c.tag), c.what);
     int scope = int(c.rid - rid[0]);
-    if (c.cause == kCauseScopeRange) {
+
+    // A scoped NO_TPH line is filtered by its scope's bit, as a SCOPE_RANGE line is
+    bool filtered = c.cause == kCauseScopeRange || (c.cause == kCauseNoTph && c.rid != host);
+    if (filtered) {
       counts[size_t(scope)]++;
       if (!((bits >> scope) & 1)) {
-        expect_scope_entry(logged, scope, sent[i], c.what);
+        if (c.cause == kCauseScopeRange) {
+          expect_scope_entry(logged, scope, sent[i], c.what);
+        } else {
+          bool found = false;
+          for (const ErrlogEntry& entry : logged)
+            found |= entry.cause == c.cause && entry.line_addr == sent[i].line_addr && entry.scoped &&
+                     entry.scope == scope;
+          check(found, "%s: no entry of cause %d with scope %d", c.what, c.cause, scope);
+        }
         expected_entries++;
       }
       bits |= 1u << scope;
@@ -633,10 +644,13 @@ BSS_TEST(scope_modes) {
        {rule_guest, 0x33, 5, true, 0, scope_rule, 0, "RULE scope in the RULE bank"}},
       "RULE bank");
 
+  // The NO_TPH lines of the RULE and OFF scopes are filtered and counted, and each is offered and sets its bit
   std::vector<uint32_t> counts(kScopes, 0);
+  counts[1] = 1;
+  counts[3] = 1;
   counts[4] = 2;
   expect_scope_counts(bench, counts, "modes");
-  expect_scope_bits(bench, 1u << 4, "modes");
+  expect_scope_bits(bench, (1u << 1) | (1u << 3) | (1u << 4), "modes");
   verdict("scope_modes");
 }
 
@@ -1054,8 +1068,8 @@ BSS_TEST(scope_registers) {
   expect_scope_bits(bench, 1u << 10, "after clearing bit 9");
   uint32_t info = bench.read(reg::kErrlogInfo);
   check((info >> 31) && ((info >> 24) & 0xF) == uint32_t(kCauseScopeRange) && ((info >> 18) & 0x1F) == 9 &&
-            (info & 0xFFFF) == 0x0B09 && (info & 0x70820000u) == 0,
-        "ERRLOG_INFO 0x%08x, expected cause 10, scope 9, RID 0x0B09", info);
+            (info & 0xFFFF) == 0x0B09 && ((info >> 23) & 1) && (info & 0x70020000u) == 0,
+        "ERRLOG_INFO 0x%08x, expected cause 10, SCOPED 1, scope 9, RID 0x0B09", info);
   std::vector<ErrlogEntry> logged = pop_all(bench);
   expect_scope_entry(logged, 9, nine, "registers");
   expect_scope_entry(logged, 10, ten, "registers");
