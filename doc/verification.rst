@@ -133,7 +133,7 @@ The ``scope_`` tests also expect their results from their own reading of the spe
 
 Under a guest's bad lines at line rate the log takes one entry of the scope per clear, because the lines that are held back no longer set the bit. ``scope_no_tph_line_rate`` and ``scope_reserved_line_rate`` saturate both ports with bad lines of one scope, NO_TPH lines in the first and lines that hit a reserved entry of the scope's own tag range in the second, and clear ``SCOPE_ERROR`` eight times, 150 cycles apart. Each must log exactly nine entries of the scope, with SCOPED 1, and ``SCOPE_ERROR_COUNT`` must count every line. Memory answers in 16 cycles there, so the 64 outstanding memory writes keep up with one line per cycle, and the tests fail when a window between two clears takes fewer than 0.9 lines per cycle. ``scope_error_held_lines`` expects two entries for its 24 held lines, the second from a line after the clear.
 
-These tests were run under Verilator against two designs. The design before the widened filter fails ``scope_no_tph_line_rate``, ``scope_reserved_line_rate``, ``scope_error_held_lines`` (one entry, the clear lost), ``scope_random`` and ``random_dual`` at seed 1, as it must. The design with the widened filter and the read hints connected passes all five at seed 1, and ``scope_error_timing``, ``scope_error_filter``, ``scope_error_log_full``, ``scope_two_ports``, ``errlog_lost_clear_timing``, ``err_log_causes``, ``errlog_counters``, ``sideband``, ``smoke``, seeds 2 and 3 of ``scope_random`` and ``random_dual``, seed 3 of ``scope_random`` on port 1, and ``perf_dual_acceptance_scoped`` and ``perf_dual_commit_stall_scoped`` at seed 1. The scoped two-port acceptance measured 99.59% with a port share of 50.00%, and the scoped two-port commit stall 0 cycles with a worst release of 117 cycles.
+These tests were run under Verilator against two designs. The design before the widened filter fails ``scope_no_tph_line_rate``, ``scope_reserved_line_rate``, ``scope_error_held_lines`` (one entry, the clear lost), ``scope_random`` and ``random_dual`` at seed 1, as it must. The design with the widened filter and the read hints connected passes all five at seed 1, and ``scope_error_timing``, ``scope_error_filter``, ``scope_error_log_full``, ``scope_two_ports``, ``errlog_lost_clear_timing``, ``err_log_causes``, ``errlog_counters``, ``sideband``, ``smoke``, seeds 2 and 3 of ``scope_random`` and ``random_dual``, seed 3 of ``scope_random`` on port 1, and ``perf_dual_acceptance_scoped`` and ``perf_dual_commit_stall_scoped`` at seed 1. The scoped two-port acceptance measured 99.59% with a port share of 50.00%, and the scoped two-port commit stall 0 cycles with a worst release of 117 cycles. The whole list then ran under Verilator against the merged design, and 166 of its 172 runs passed. The six failures are read hint runs of the list's known issues (``read_hint_r37``, ``read_hint_r39``, ``read_hint_reset`` and three seeds of ``read_hint_random``), none of them with an error log mismatch. The list was not run in the four-state simulator against the merged design.
 
 Error log
 ~~~~~~~~~
