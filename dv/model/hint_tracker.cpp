@@ -267,16 +267,20 @@ void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
     const Classification& table = outcome.table;
     uint16_t rid = read.key.user.rid;
     uint64_t line_addr = read.key.line_addr;
-    if (table.error == kCauseScopeRange) {
-      model_.add_error(kCauseScopeRange, rid, line_addr, decide_low, false, read.port, true);
+    if (scope_filtered(table.error, table.scope)) {
+      model_.add_error(table.error, rid, line_addr, decide_low, false, read.port, true);
       model_.errors_.back().scope = table.scope;
+      model_.errors_.back().scoped = true;
       model_.errors_.back().pending = single;
+      model_.log_.side_window(decide_low, decide_high, true);
       if (single) {
-        model_.scope_.line(read.id, table.scope, read.entry_low, read.entry_high, model_.errors_.size() - 1);
+        model_.scope_.line(read.id, table.scope, read.entry_low, read.entry_high, model_.errors_.size() - 1,
+                           table.error);
         model_.scope_.settle(read.id, read.entry_low, read.entry_high);
       }
     } else if (table.error != kCauseNone) {
       model_.add_error(table.error, rid, line_addr, decide_low, single, read.port, true);
+      model_.log_.side_window(decide_low, decide_high, !single);
     }
     if (table.found && table.ecc != EccResult::kClean && table.error == kCauseNone) {
       bool uncorrectable = table.ecc == EccResult::kUncorrectable;
@@ -286,6 +290,7 @@ void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
         model_.errors_.back().tag = reg::errlog_tag_word(outcome.epoch, table.tag_index);
         model_.errors_.back().pending = single;
         error = model_.errors_.size() - 1;
+        model_.log_.side_window(decide_low, decide_high, true);
       }
       if (single) {
         EccTracker::Kind kind = uncorrectable ? EccTracker::kUncorrectable : EccTracker::kCorrected;

@@ -204,6 +204,7 @@ constexpr uint32_t kRuleCtrlMask = 0x81F303FF;
 constexpr uint32_t kScopePasidMask = 0xFFFFF;
 constexpr uint32_t kScopeCtrlMask = 0xB7FF03FF;
 constexpr uint32_t kErrlogInfoScopeShift = 18;
+constexpr uint32_t kErrlogInfoScopedShift = 23;
 constexpr uint32_t kRefillPeriodMask = 0xFFFF;
 constexpr uint32_t kRegulatorMask = 0x8FFF0FFF;
 constexpr uint32_t kRegulatorEnable = 1u << 31;
