@@ -312,7 +312,7 @@ PNR_DIR := $(BUILD)/pnr
 LAYOUT_DIR := syn/layout
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
-PNR_UNITS ?= bss_event_log bss_reconfig bss_mem_master bss_slice_port bss_read_gate \
+PNR_UNITS ?= bss_event_log bss_reconfig bss_mem_master bss_slice_port bss_read_gate bss_hint_guard \
 	bss_regs bss_data_buffer bss_classify bss_write_tracker bss_ingress bss_ingress_arb
 PNR_PARAMETERS_bss_slice_port ?= SLICE=0
 PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=3

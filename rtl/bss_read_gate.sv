@@ -118,6 +118,9 @@ module bss_read_gate
   logic [SlotW:0] offer_pick_sum;
   logic [SlotW-1:0] offer_pick;
   logic offer_load;
+  logic offer_span_late_q;
+  logic [PAGE_LINE_W-1:0] offer_span_q;  // offer came from the AR port, span from the capture range
+  logic [PAGE_LINE_W-1:0] capture_span;
   read_request_t offer_next;
   hint_t head_hint;
   logic head_hint_cleared;
@@ -131,9 +134,6 @@ module bss_read_gate
   logic [ADDR_W-1:PageOffsetW] incoming_page;
   logic [PAGE_LINE_W-1:0] incoming_lowest;
   logic [PAGE_LINE_W-1:0] incoming_highest;
-  logic [PAGE_LINE_W-1:0] incoming_span;
-  logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_span;  // INCR, by beat size
-  logic [PAGE_LINE_W-1:0] size_span_pick;
   logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_highest;  // INCR, by beat size
   logic [2**AXI_SIZE_W-1:0][PAGE_LINE_W-1:0] size_wrap_lines;
   logic [2**AXI_SIZE_W-1:0] size_onehot;
@@ -223,21 +223,16 @@ module bss_read_gate
     assign size_highest[s] = (last_line[SpanW-LINE_OFFSET_W-1:PAGE_LINE_W] != '0) ? '1
         : last_line[PAGE_LINE_W-1:0];
     assign size_wrap_lines[s] = PAGE_LINE_W'((PageOffsetW'(incoming.len[3:0]) << s) >> LINE_OFFSET_W);
-    assign size_span[s] = size_highest[s] - incoming.addr[PageOffsetW-1:LINE_OFFSET_W];
   end
 
   // The size is decoded and each row is gated by its own bit, so the sums
-  // stay apart and are not merged into one adder behind the size. The span
-  // of a new AR goes straight into the offer register, so it is also formed
-  // per size and picked, not subtracted after the pick.
+  // stay apart and are not merged into one adder behind the size.
   always_comb begin
     size_onehot = '0;
     size_onehot[incoming.size] = 1'b1;
     size_highest_pick = '0;
-    size_span_pick = '0;
     for (int s = 0; s < 2 ** AXI_SIZE_W; s++) begin
       size_highest_pick |= size_onehot[s] ? size_highest[s] : '0;
-      size_span_pick |= size_onehot[s] ? size_span[s] : '0;
     end
   end
 
@@ -255,15 +250,12 @@ module bss_read_gate
     if (incoming.burst == BURST_FIXED) begin
       incoming_lowest  = offset_line;
       incoming_highest = offset_line;
-      incoming_span    = '0;
     end else if (wraps) begin
       incoming_lowest  = offset_line & ~wrap_lines;
       incoming_highest = offset_line | wrap_lines;
-      incoming_span    = wrap_lines;
     end else begin
       incoming_lowest  = offset_line;
       incoming_highest = size_highest_pick;
-      incoming_span    = size_span_pick;
     end
   end
 
@@ -272,7 +264,6 @@ module bss_read_gate
   for (genvar s = LINE_SIZE_CODE + 1; s < 2 ** AXI_SIZE_W; s++) begin : g_size_past_line
     assign size_highest[s] = size_highest[LINE_SIZE_CODE];
     assign size_wrap_lines[s] = size_wrap_lines[LINE_SIZE_CODE];
-    assign size_span[s] = size_span[LINE_SIZE_CODE];
   end
 
   // The range is registered in every cycle and read only in the cycle after a
@@ -529,7 +520,7 @@ module bss_read_gate
       offer_next = '{
           slot: write_slot_q,
           line_addr: incoming.addr[ADDR_W-1:LINE_OFFSET_W],
-          span: incoming_span,
+          span: '0,
           arid: incoming.id,
           user: incoming.user,
           arprot: incoming.prot,
@@ -552,8 +543,33 @@ module bss_read_gate
     end
   end
 
+  // An AR offered straight from the AR port takes its span from the capture
+  // range in the next cycle, because synthesis shares the range adders across
+  // beat sizes and a subtract behind them missed the clock from ARSIZE.
+  assign capture_span = highest_line_q - lowest_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_span_late_q <= 1'b0;
+    end else if (offer_load || offer_span_late_q) begin
+      offer_span_late_q <= offer_load && !offer_found && ar_handshake && rgs_rgt_read_hint;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_span_late_q && !offer_load) begin
+      offer_span_q <= capture_span;
+    end else if (offer_load) begin
+      offer_span_q <= offer_next.span;
+    end
+  end
+
   assign rgt_ing_read_valid = offer_valid_q;
-  assign rgt_ing_read = offer_q;
+
+  always_comb begin
+    rgt_ing_read = offer_q;
+    rgt_ing_read.span = offer_span_late_q ? capture_span : offer_span_q;
+  end
 
   // HINT GUARD OUTPUTS
   assign rgt_hgd_watch = watch_q;
