@@ -119,6 +119,7 @@ module bss_classify
 
   logic write_c2_q;
   logic read_c2_q;
+  logic busy_c2_q;  // a write line or an AR, one flop for the regulator's bank
   logic live_c2_q;  // a write line, or an AR whose bank has READ_HINT set
   stage_c2_t stage_c2_q;
   scope_sel_t scope_c2;
@@ -132,6 +133,7 @@ module bss_classify
 
   logic write_c3_q;
   logic read_c3_q;
+  logic busy_c3_q;
   stage_c3_t stage_c3_q;
   fallback_mode_e fallback_mode_c3;
   logic [PARTITION_W-1:0] donor_c3;
@@ -248,10 +250,12 @@ module bss_classify
     if (!rst_n) begin
       write_c2_q <= 1'b0;
       read_c2_q  <= 1'b0;
+      busy_c2_q  <= 1'b0;
       live_c2_q  <= 1'b0;
     end else begin
       write_c2_q <= ing_cls_line_c1.valid;
       read_c2_q  <= ing_cls_line_c1.read;
+      busy_c2_q  <= ing_cls_line_c1.valid || ing_cls_line_c1.read;
       live_c2_q  <= ing_cls_line_c1.valid || (ing_cls_line_c1.read && hint_on_c1);
     end
   end
@@ -320,9 +324,11 @@ module bss_classify
     if (!rst_n) begin
       write_c3_q <= 1'b0;
       read_c3_q  <= 1'b0;
+      busy_c3_q  <= 1'b0;
     end else begin
       write_c3_q <= write_c2_q;
       read_c3_q  <= read_c2_q;
+      busy_c3_q  <= busy_c2_q;
     end
   end
 
@@ -484,7 +490,7 @@ module bss_classify
       .rst_n            (rst_n),
       .cfg              ({rgs_cls_bank_cfg[1].regulator, rgs_cls_bank_cfg[0].regulator}),
       .next_bank        (ing_cls_next_epoch),
-      .stage_valid      ({write_c3_q || read_c3_q, write_c2_q || read_c2_q}),
+      .stage_valid      ({busy_c3_q, busy_c2_q}),
       .stage_epoch      ({stage_c3_q.epoch, stage_c2_q.epoch}),
       .primary_partition(stage_c4_q.partition),
       .donor_partition  (stage_c4_q.donor),

@@ -1,8 +1,8 @@
 # Bingley-SSU
 
-This is release 1.0 of the block with SECDED protection of the steering-tag table, per-partition bandwidth regulators, a second upstream port and PASID-scoped rule tables added. Its known issues are listed at the end of this file.
+This is release 1.0 of the block with SECDED protection of the steering-tag table, per-partition bandwidth regulators, a second upstream port, PASID-scoped rule tables and stash hints for read completions added. Its known issues are listed at the end of this file.
 
-Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from two PCIe root ports' AXI4 bridges on two identical upstream ports, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs.
+Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It takes 64-byte posted writes from two PCIe root ports' AXI4 bridges on two identical upstream ports, classifies one line per cycle through 64 ternary rules, 16 address windows and a double-banked 1,024-entry steering-tag table, and sends each line exactly once to one LLC slice as a stash or to the memory controller. Order is kept per AXI ID and per line across all 17 downstream channels, with 128 writes in flight and per-slice stash credits for 32 partitions. Tables are committed at a cycle boundary while traffic runs. Reads that carry TPH can be classified through the same tables and sent to the memory side with a hint that fills their data into the LLC.
 
 ```
    port 0 AXI4 slave     port 1 AXI4 slave (512b, AWUSER = TPH/RID/PASID)   APB4
@@ -24,8 +24,8 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
    +----+---------------+-------------------------------------------+
         | data buffer   |
    +----v-----+    +----v------+
-   | slice    |    | memory    |  reads of both ports, R back by RID
-   | ports x16|    | master    |
+   | slice    |    | memory    |  reads of both ports, R back by RID,
+   | ports x16|    | master    |  read table (128), hint slots (32)
    +----------+    +-----------+
 ```
 
@@ -34,7 +34,8 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - Two identical AXI4 slave ports with 512-bit data, INCR, FIXED, WRAP and narrow bursts split into line writes, an AW bypass so the first beat is taken with its AW, and one B per burst in AW order per ID with the worst line response, each port with its own 128 burst records.
 - An ingress arbiter with a one-line holding register per port: one line per cycle into the shared pipeline, older lines first and round robin between lines accepted in the same cycle, so lines enter in acceptance order across ports and two saturated ports share the pipeline evenly. No ready of one port depends on the other port's inputs, and one port alone keeps the full rate and latency. Order is kept per port and AXI ID, and per line across both ports.
 - Steering by TPH steering tag, by 64 ternary rules on a 112-bit key, or by 16 address windows, chosen at run time, with malformed sideband logged and sent to memory.
-- Scopes for virtual functions and PASID tenants: 32 banked scope entries, each matching a requester ID and a PASID under masks, with its own steering mode and a range of tag entries (TAG_BASE and TAG_SIZE). A scoped line in TPH mode uses tag index TAG_BASE + ST modulo 1,024, and an ST outside its scope's range is malformed sideband that goes to memory. Every rule has a scope class (unscoped lines only, every line, or one scope), applied inside the one rule priority order, so a host rule never reaches a tenant's lines unless software marks it for every line. A sticky per-scope bit lets each scope put one out-of-range entry in the error log per clear, and a per-scope counter counts every one. With no valid scope every line is decided as before, and the scope compare adds no stage.
+- Stash hints for read completions. With MODE.READ_HINT set, every AR is classified once, as the line of its start address, through the shared classify pipeline (reads and writes alternate when both want it), and its hint (slice or home slices, partition, effective way mask) goes out on the memory port's ARUSER. Rules and windows have READ and WRITE enables that reset to writes only. A hinted read of a regulated partition takes one token per line it covers, down to -63. The memory master keeps a 128-entry read table in order per memory ID and 32 hint slots. A write line that falls in the range of a queued or outstanding hinted read goes to memory, so a fill never hides it. A commit that shrinks a partition clears the hints of its queued reads and marks its outstanding ones, and STATUS.HINT_DRAIN shows when those fills are done. Per-partition READ_HINT_COUNT and a HINT_DROPPED counter come with it. With READ_HINT clear, reads pass through as before, and each port's AR queue now holds eight.
+- Scopes for virtual functions and PASID tenants: 32 banked scope entries, each matching a requester ID and a PASID under masks, with its own steering mode and a range of tag entries (TAG_BASE and TAG_SIZE). A scoped line in TPH mode uses tag index TAG_BASE + ST modulo 1,024, and an ST outside its scope's range is malformed sideband that goes to memory. Every rule has a scope class (unscoped lines only, every line, or one scope), applied inside the one rule priority order, so a host rule never reaches a tenant's lines unless software marks it for every line. A sticky per-scope bit lets each scope put one entry in the error log per clear for the errors of its own sideband and tag entries (a steering tag outside its range, TPH absent with PH or ST set, a reserved action), and a per-scope counter counts every one. Only an offered error sets the bit, so a clear always re-arms the log. With no valid scope every line is decided as before, and the scope compare adds no stage.
 - Tag entries with memory, stash-near-cluster and stash-home actions and a forced slice.
 - SECDED on every tag-table word, a (39,32) Hsiao code checked inside the lookup stages, so the latency and one lookup per cycle stand. A one-bit error is corrected, and a line that finds a two-bit error goes to memory and is logged, unless an earlier uncorrectable error is still flagged. Check bits C0 and C1 are stored inverted, so a RAM macro whose read data is stuck at 0 or at 1 reads as uncorrectable. Correction and error counters, a status register with the bank and index of the latest errors, two interrupt causes, corrected APB reads of the shadow table and an injection mask for planting errors come with it.
 - Stash credits per (slice, partition) pair with fallback to memory or to a donor partition in the decision cycle.
@@ -42,7 +43,7 @@ Bingley-SSU is an I/O stash steering unit for a 16-slice last-level cache. It ta
 - 16 slice ports with go-back-N NACK handling, where every NACKed stash is written to memory in its original order position.
 - Memory master with 64 writes outstanding, and reads of both ports held behind pending writes of either port to their lines, including lines waiting in a holding register. Memory IDs are 9 bits, with the port above the ARID, and read data returns to the port the RID names.
 - Double-banked tables with a commit at one cycle boundary. The old bank stays locked until no old-epoch line can still reach a slice or read a table (a stash until its ACK, a memory write until it is picked for the memory port), with shrink, drain and NACK drain redirects to memory.
-- APB4 registers with per-partition stash, fallback and throttle counters, a 16-entry error log whose entries name the upstream port, and an interrupt with four causes.
+- APB4 registers with per-partition stash, fallback, throttle and read hint counters, a 16-entry error log whose entries name the upstream port, the scope and whether a read raised them, and an interrupt with four causes.
 
 What is seen at the ports and registers is specified in the [Bingley-SSU interface specification](doc/interface.rst). Software uses the C register header in `include/`.
 
