@@ -7,7 +7,6 @@ module bss_read_table_harness #(
     input logic            rst_n,
     input logic            alloc_valid,
     input logic [ID_W-1:0] alloc_id,
-    input logic            alloc_data,
     input logic            end_valid,
     input logic [ID_W-1:0] end_id
 );
@@ -20,7 +19,8 @@ module bss_read_table_harness #(
   logic free_next;
   logic ended_valid;
   logic [IndexW-1:0] ended_index;
-  logic ended_data;
+  logic ended_next_valid;
+  logic [IndexW-1:0] ended_next_index;
 
   // RESET AT THE START
   always_ff @(posedge clk) begin
@@ -40,24 +40,26 @@ module bss_read_table_harness #(
     end
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_read_table #(
       .ENTRIES(ENTRIES),
-      .ID_W   (ID_W),
-      .DATA_W (1)
+      .ID_W   (ID_W)
   ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .free_valid (free_valid),
-      .free_index (free_index),
-      .free_next  (free_next),
-      .alloc_valid(alloc_valid),
-      .alloc_id   (alloc_id),
-      .alloc_data (alloc_data),
-      .end_valid  (end_valid),
-      .end_id     (end_id),
-      .ended_valid(ended_valid),
-      .ended_index(ended_index),
-      .ended_data (ended_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_valid      (free_valid),
+      .free_index      (free_index),
+      .free_next       (free_next),
+      .alloc_valid     (alloc_valid),
+      .alloc_id        (alloc_id),
+      .alloc_head      (),
+      .end_valid       (end_valid),
+      .end_id          (end_id),
+      .ended_valid     (ended_valid),
+      .ended_index     (ended_index),
+      .ended_next_valid(ended_next_valid),
+      .ended_next_index(ended_next_index)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

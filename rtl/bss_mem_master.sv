@@ -298,7 +298,10 @@ module bss_mem_master
   logic table_free_next;
   hint_t grant_hint;
   logic hint_placed;
-  logic [HINT_SLOT_W-1:0] slot_free_index;
+  // Only the bound checker reads the slot number.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) logic [HINT_SLOT_W-1:0] slot_free_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign mm_rgt_ar_ready = read_ready_q;
   assign read_other = ~read_grant_q;
@@ -366,53 +369,58 @@ module bss_mem_master
   assign m_axi_aruser = read_out.user;
 
   // READ TABLE
-  typedef struct packed {
-    logic                   hinted;
-    logic [HINT_SLOT_W-1:0] slot;
-  } table_slot_t;
-
-  // Only the bound checker reads the entry numbers.
+  // Only the bound checker reads the ended entry.
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *) logic table_free_valid;
-  (* unused *) logic [READ_W-1:0] table_free_index;
   (* unused *) logic table_ended_valid;
   (* unused *) logic [READ_W-1:0] table_ended_index;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [READ_W-1:0] table_free_index;
   logic last_beat;
+  logic last_beat_q;
+  logic [MEM_ID_W-1:0] last_id_q;
   logic table_alloc_head;
-  logic table_promote_valid;
-  table_slot_t table_slot_in;
-  table_slot_t table_promote_slot;
+  logic table_successor_valid;
+  logic [READ_W-1:0] table_successor_index;
 
   assign last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
-  assign table_slot_in.hinted = hint_placed;
-  assign table_slot_in.slot = slot_free_index;
 
-  // The slots find their own ended read, so the table's copy is not read.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // The table ends a read in the cycle after its last beat. Comparing the RID
+  // with the 128 head entries in its arrival cycle missed the clock, so the
+  // beat is registered first. The hint slots still free in the beat's cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_beat_q <= 1'b0;
+    end else begin
+      last_beat_q <= last_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_beat) begin
+      last_id_q <= m_axi_rid;
+    end
+  end
+
   bss_read_table #(
       .ENTRIES(NUM_READS),
-      .ID_W   (MEM_ID_W),
-      .DATA_W ($bits(table_slot_t))
+      .ID_W   (MEM_ID_W)
   ) u_read_table (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .free_valid   (table_free_valid),
-      .free_index   (table_free_index),
-      .free_next    (table_free_next),
-      .alloc_valid  (read_taken),
-      .alloc_id     (read_in.id),
-      .alloc_data   (table_slot_in),
-      .alloc_head   (table_alloc_head),
-      .end_valid    (last_beat),
-      .end_id       (m_axi_rid),
-      .ended_valid  (table_ended_valid),
-      .ended_index  (table_ended_index),
-      .ended_data   (),
-      .promote_valid(table_promote_valid),
-      .promote_data (table_promote_slot)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_valid      (table_free_valid),
+      .free_index      (table_free_index),
+      .free_next       (table_free_next),
+      .alloc_valid     (read_taken),
+      .alloc_id        (read_in.id),
+      .alloc_head      (table_alloc_head),
+      .end_valid       (last_beat_q),
+      .end_id          (last_id_q),
+      .ended_valid     (table_ended_valid),
+      .ended_index     (table_ended_index),
+      .ended_next_valid(table_successor_valid),
+      .ended_next_index(table_successor_index)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // HINT SLOTS
   logic [NUM_HINT_SLOTS-1:0] slot_busy_q;
@@ -420,7 +428,8 @@ module bss_mem_master
   line_range_t [NUM_HINT_SLOTS-1:0] slot_range_q;
   logic [NUM_HINT_SLOTS-1:0][PARTITION_W-1:0] slot_partition_q;
   logic [NUM_HINT_SLOTS-1:0][MEM_ID_W-1:0] slot_id_q;
-  logic [NUM_HINT_SLOTS-1:0] slot_head_q;  // as the table's head flag of the slot's read
+  logic [NUM_HINT_SLOTS-1:0][READ_W-1:0] slot_entry_q;  // the read's table entry
+  logic [NUM_HINT_SLOTS-1:0] slot_head_q;  // oldest of its ID before the previous cycle's beat
   logic [NUM_HINT_SLOTS-1:0] slot_head;
   logic [NUM_HINT_SLOTS-1:0] slot_take;
   logic [NUM_HINT_SLOTS-1:0] slot_release;
@@ -451,12 +460,13 @@ module bss_mem_master
   assign slot_take = hint_placed ? slot_free_one_hot : '0;
 
   // SLOT RELEASE
-  // Each slot keeps its read's memory ID and a copy of the table's head flag,
-  // and compares the RID itself. The table's ended entry comes through a
-  // 128-way select and would miss the clock on the way to the marks.
+  // Each slot keeps its read's memory ID and head flag and compares the RID
+  // itself, in the cycle of the beat. The table ends the previous cycle's
+  // beat now, and the successor it names is the oldest of its ID from now on,
+  // so two last beats of one ID in a row free their slots in order.
   for (genvar k = 0; k < NUM_HINT_SLOTS; k++) begin : g_slot_release
-    assign slot_head[k] = slot_head_q[k] || (table_promote_valid && table_promote_slot.hinted
-        && table_promote_slot.slot == HINT_SLOT_W'(k));
+    assign slot_head[k] = slot_head_q[k]
+        || (table_successor_valid && table_successor_index == slot_entry_q[k]);
     assign slot_release[k] = last_beat && slot_busy_q[k] && slot_head[k]
         && (slot_id_q[k] == m_axi_rid);
   end
@@ -500,6 +510,7 @@ module bss_mem_master
         slot_range_q[k] <= grant_range;
         slot_partition_q[k] <= grant_hint.partition;
         slot_id_q[k] <= read_in.id;
+        slot_entry_q[k] <= table_free_index;
       end
     end
   end

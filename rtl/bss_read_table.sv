@@ -2,7 +2,6 @@
 module bss_read_table #(
     parameter int ENTRIES = 128,
     parameter int ID_W = 9,
-    parameter int DATA_W = 6,
     localparam int IndexW = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -14,19 +13,15 @@ module bss_read_table #(
     output logic              free_next,   // an entry will be free in the next cycle
     input  logic              alloc_valid,
     input  logic [  ID_W-1:0] alloc_id,
-    input  logic [DATA_W-1:0] alloc_data,
     output logic              alloc_head,  // the new read is the oldest held of its ID
 
-    // END BY THE LAST BEAT
+    // END OF THE OLDEST READ OF AN ID
     input  logic              end_valid,
     input  logic [  ID_W-1:0] end_id,
     output logic              ended_valid,
     output logic [IndexW-1:0] ended_index,
-    output logic [DATA_W-1:0] ended_data,
-
-    // HEAD PASSED ON BY THE PREVIOUS CYCLE'S END
-    output logic              promote_valid,  // from flops
-    output logic [DATA_W-1:0] promote_data
+    output logic              ended_next_valid,  // a younger read of the ID stays held
+    output logic [IndexW-1:0] ended_next_index   // and becomes the oldest
 );
 
   logic [ENTRIES-1:0] valid_q;
@@ -34,21 +29,18 @@ module bss_read_table #(
   logic [ENTRIES-1:0] tail_q;  // youngest held read of its ID
   logic [ENTRIES-1:0][ID_W-1:0] id_q;
   logic [ENTRIES-1:0][IndexW-1:0] next_q;  // next younger read of the ID while not tail
-  logic [ENTRIES-1:0][DATA_W-1:0] data_q;
   logic promote_valid_q;
   logic [IndexW-1:0] promote_index_q;
 
   // PENDING PROMOTION
   // The successor of an ended head becomes head one cycle late, which keeps
-  // the next-pointer decode off the RID path. Until then it is merged in here,
-  // so a last beat in the next cycle still finds it.
+  // the next-pointer decode out of the cycle of the ID compare. Until then it
+  // is merged in here, so an end in the next cycle still finds it.
   logic [ENTRIES-1:0] promote_one_hot;
   logic [ENTRIES-1:0] head;
 
   assign promote_one_hot = promote_valid_q ? (ENTRIES'(1) << promote_index_q) : '0;
   assign head = head_q | promote_one_hot;
-  assign promote_valid = promote_valid_q;
-  assign promote_data = data_q[promote_index_q];
 
   // ID COMPARES
   logic [ENTRIES-1:0] head_match;
@@ -67,19 +59,17 @@ module bss_read_table #(
   assign alloc_one_hot = alloc_take ? (ENTRIES'(1) << free_index) : '0;
 
   // The new read is the head of its ID when no other read of the ID stays
-  // held, which includes a tail that its last beat ends in this cycle.
+  // held, which includes a tail that ends in this cycle.
   assign alloc_head = (tail_match & ~head_match) == '0;
 
   // ENDED ENTRY
   always_comb begin
     ended_index = '0;
-    ended_data = '0;
     ended_next = '0;
     ended_has_next = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (head_match[e]) begin
         ended_index = ended_index | IndexW'(e);
-        ended_data = ended_data | data_q[e];
         ended_next = ended_next | next_q[e];
         ended_has_next = ended_has_next | !tail_q[e];
       end
@@ -87,6 +77,8 @@ module bss_read_table #(
   end
 
   assign ended_valid = head_match != '0;
+  assign ended_next_valid = ended_has_next;
+  assign ended_next_index = ended_next;
 
   // ENTRY FLAGS
   logic [ENTRIES-1:0] valid_next;
@@ -117,8 +109,7 @@ module bss_read_table #(
   for (genvar e = 0; e < ENTRIES; e++) begin : g_fields
     always_ff @(posedge clk) begin
       if (alloc_one_hot[e]) begin
-        id_q[e]   <= alloc_id;
-        data_q[e] <= alloc_data;
+        id_q[e] <= alloc_id;
       end
     end
 
@@ -131,7 +122,7 @@ module bss_read_table #(
 
   // FREE ENTRY
   // The index comes from the valid flops, and the room for the next cycle is
-  // a plain reduction, so no priority encode follows the RID compare.
+  // a plain reduction, so no priority encode follows the ID compare.
   /* verilator lint_off PINCONNECTEMPTY */
   bss_find_first #(
       .WIDTH(ENTRIES)

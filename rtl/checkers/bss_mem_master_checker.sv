@@ -224,6 +224,7 @@ module bss_mem_master_checker
   logic [PARTITION_W-1:0] grant_partition;
   line_range_t grant_range;
   logic [NUM_HINT_SLOTS-1:0] shadow_busy_q;
+  logic [NUM_HINT_SLOTS-1:0] shadow_held;
   logic hint_expected;
   logic hint_dropped_expected;
 
@@ -231,8 +232,8 @@ module bss_mem_master_checker
   assign grant_hint_valid = rgt_mm_ar_hint[read_grant].valid;
   assign grant_partition = rgt_mm_ar_hint[read_grant].partition;
   assign grant_range = rgt_mm_ar_range[read_grant];
-  assign hint_expected = read_granted && grant_hint_valid && shadow_busy_q != '1;
-  assign hint_dropped_expected = read_granted && grant_hint_valid && shadow_busy_q == '1;
+  assign hint_expected = read_granted && grant_hint_valid && shadow_held != '1;
+  assign hint_dropped_expected = read_granted && grant_hint_valid && shadow_held == '1;
   logic [PORT_W-1:0] r_port;
 
   assign read_taken = rgt_mm_ar_valid & mm_rgt_ar_ready;
@@ -320,17 +321,21 @@ module bss_mem_master_checker
   else $error("memory AR id %h addr %h is not the oldest read taken", m_axi_arid, m_axi_araddr);
 
   // READ TABLE
+  // The table ends a read in the cycle after its last beat.
   logic [READ_W:0] held_count_q;
   logic last_beat;
+  logic last_beat_q;
 
   assign last_beat = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_count_q <= '0;
+      last_beat_q  <= 1'b0;
     end else begin
       held_count_q <= held_count_q + (READ_W + 1)'(read_granted)
           - (READ_W + 1)'(table_ended_valid);
+      last_beat_q <= last_beat;
     end
   end
 
@@ -342,27 +347,39 @@ module bss_mem_master_checker
   assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= (READ_W + 1)'(NUM_READS))
   else $error("%0d reads held", held_count_q);
 
-  read_end_only_by_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) !table_ended_valid || last_beat)
-  else $error("read ended without a last R beat");
+  read_ended_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ended_valid == last_beat_q)
+  else $error("read ended %0d in the cycle after last beat %0d", table_ended_valid, last_beat_q);
 
   // HINT SLOTS
   // The shadow keeps each held read's slot by table entry, and each slot's
-  // range, partition and mark, from the grants and the ended entries.
+  // range, partition and mark, from the grants and the ended entries. A slot
+  // is free from the cycle after its read's last beat, which is the cycle in
+  // which the table ends the read, so the ended entry's slot is taken out of
+  // the shadow's busy and mark flops in that cycle.
   logic [NUM_READS-1:0] entry_hinted_q;
   logic [NUM_READS-1:0][HINT_SLOT_W-1:0] entry_slot_q;
   logic [NUM_HINT_SLOTS-1:0][PARTITION_W-1:0] shadow_partition_q;
   line_range_t [NUM_HINT_SLOTS-1:0] shadow_range_q;
   logic [NUM_HINT_SLOTS-1:0] shadow_mark_q;
+  logic [NUM_HINT_SLOTS-1:0] shadow_ended;
+  logic [NUM_HINT_SLOTS-1:0] shadow_marked;
   logic [NUM_HINT_SLOTS-1:0] shadow_busy_next;
   logic [NUM_HINT_SLOTS-1:0] shadow_mark_next;
   logic [NUM_HINT_SLOTS-1:0] shadow_range_mismatch;
 
   always_comb begin
-    shadow_busy_next = shadow_busy_q;
+    shadow_ended = '0;
     if (table_ended_valid && entry_hinted_q[table_ended_index]) begin
-      shadow_busy_next[entry_slot_q[table_ended_index]] = 1'b0;
+      shadow_ended[entry_slot_q[table_ended_index]] = 1'b1;
     end
+  end
+
+  assign shadow_held = shadow_busy_q & ~shadow_ended;
+  assign shadow_marked = shadow_mark_q & ~shadow_ended;
+
+  always_comb begin
+    shadow_busy_next = shadow_held;
     if (hint_expected) begin
       shadow_busy_next[slot_taken] = 1'b1;
     end
@@ -374,8 +391,8 @@ module bss_mem_master_checker
       partition = hint_expected && HINT_SLOT_W'(k) == slot_taken
           ? grant_partition : shadow_partition_q[k];
       shadow_mark_next[k] = shadow_busy_next[k]
-          && (shadow_mark_q[k] || rcf_mm_commit && rcf_mm_shrink[partition]);
-      shadow_range_mismatch[k] = shadow_busy_q[k] && mm_hgd_slot_range[k] != shadow_range_q[k];
+          && (shadow_marked[k] || rcf_mm_commit && rcf_mm_shrink[partition]);
+      shadow_range_mismatch[k] = shadow_held[k] && mm_hgd_slot_range[k] != shadow_range_q[k];
     end
   end
 
@@ -402,12 +419,12 @@ module bss_mem_master_checker
 
   slot_never_held_twice :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !hint_expected || !shadow_busy_q[slot_taken])
+      !hint_expected || !shadow_held[slot_taken])
   else $error("hint slot %0d taken while held", slot_taken);
 
   slot_busy_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_hgd_slot_busy == shadow_busy_q)
-  else $error("slot busy %h, expected %h", mm_hgd_slot_busy, shadow_busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n) mm_hgd_slot_busy == shadow_held)
+  else $error("slot busy %h, expected %h", mm_hgd_slot_busy, shadow_held);
 
   slot_range_held :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_range_mismatch == '0)
@@ -433,8 +450,8 @@ module bss_mem_master_checker
     );
 
   drain_is_or_of_marks :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_rgs_hint_drain == (shadow_mark_q != '0))
-  else $error("HINT_DRAIN %b with marks %h", mm_rgs_hint_drain, shadow_mark_q);
+  assert property (@(posedge clk) disable iff (!rst_n) mm_rgs_hint_drain == (shadow_marked != '0))
+  else $error("HINT_DRAIN %b with marks %h", mm_rgs_hint_drain, shadow_marked);
 
   // READ DATA
   assign r_port = m_axi_rid[MEM_ID_W-1-:PORT_W];

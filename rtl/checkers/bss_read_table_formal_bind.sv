@@ -4,15 +4,18 @@ bind bss_read_table bss_read_table_formal_checker #(
     .ID_W       (ID_W),
     .ASSUME_ENDS(1'b0)
 ) u_bss_read_table_formal_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .free_valid (free_valid),
-    .free_index (free_index),
-    .free_next  (free_next),
-    .alloc_valid(alloc_valid),
-    .alloc_id   (alloc_id),
-    .end_valid  (end_valid),
-    .end_id     (end_id),
-    .ended_valid(ended_valid),
-    .ended_index(ended_index)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .free_valid      (free_valid),
+    .free_index      (free_index),
+    .free_next       (free_next),
+    .alloc_valid     (alloc_valid),
+    .alloc_id        (alloc_id),
+    .alloc_head      (alloc_head),
+    .end_valid       (end_valid),
+    .end_id          (end_id),
+    .ended_valid     (ended_valid),
+    .ended_index     (ended_index),
+    .ended_next_valid(ended_next_valid),
+    .ended_next_index(ended_next_index)
 );

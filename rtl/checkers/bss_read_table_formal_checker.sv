@@ -12,10 +12,13 @@ module bss_read_table_formal_checker #(
     input logic              free_next,
     input logic              alloc_valid,
     input logic [  ID_W-1:0] alloc_id,
+    input logic              alloc_head,
     input logic              end_valid,
     input logic [  ID_W-1:0] end_id,
     input logic              ended_valid,
-    input logic [IndexW-1:0] ended_index
+    input logic [IndexW-1:0] ended_index,
+    input logic              ended_next_valid,
+    input logic [IndexW-1:0] ended_next_index
 );
 
   // SHADOW
@@ -27,6 +30,9 @@ module bss_read_table_formal_checker #(
   logic [ENTRIES-1:0] id_held;
   logic end_has_read;
   logic ended_is_oldest;
+  logic next_expected;
+  logic next_is_oldest;
+  logic alloc_id_stays;
   logic [ENTRIES-1:0] held_next;
 
   assign alloc_take = alloc_valid && free_valid;
@@ -39,6 +45,25 @@ module bss_read_table_formal_checker #(
       end_has_read = end_has_read || id_held[e];
       if (id_held[e] && older_q[e][ended_index]) begin
         ended_is_oldest = 1'b0;
+      end
+    end
+  end
+
+  // SUCCESSOR AND NEW HEAD
+  always_comb begin
+    next_expected = 1'b0;
+    next_is_oldest = held_q[ended_next_index] && held_id_q[ended_next_index] == end_id
+        && ended_next_index != ended_index;
+    alloc_id_stays = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (id_held[e] && IndexW'(e) != ended_index) begin
+        next_expected = 1'b1;
+        if (older_q[e][ended_next_index]) begin
+          next_is_oldest = 1'b0;
+        end
+      end
+      if (held_q[e] && held_id_q[e] == alloc_id && !(ended_valid && IndexW'(e) == ended_index)) begin
+        alloc_id_stays = 1'b1;
       end
     end
   end
@@ -94,6 +119,21 @@ module bss_read_table_formal_checker #(
   formal_ended_is_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) !ended_valid || ended_is_oldest)
   else $error("entry %0d ended for ID %h is not the oldest held read of the ID", ended_index, end_id);
+
+  formal_successor_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ended_valid || ended_next_valid == next_expected)
+  else $error("successor flag %0d for the end of ID %h", ended_next_valid, end_id);
+
+  formal_successor_is_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ended_valid && ended_next_valid) || next_is_oldest)
+  else $error("entry %0d named after the end of ID %h is not its next oldest", ended_next_index, end_id);
+
+  formal_alloc_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !alloc_take || alloc_head == !alloc_id_stays)
+  else $error("new read of ID %h made head %0d against the held reads", alloc_id, alloc_head);
 
   // NOTHING DUPLICATED OR OVER THE SIZE
   formal_free_entry_not_held :

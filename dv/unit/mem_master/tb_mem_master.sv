@@ -206,10 +206,13 @@ module tb_mem_master;
   int phase_cycle;
   int held_before;  // reads held at the end of the previous cycle
   int held_two_before;
+  int held_three_before;
   int hinted_before;  // slots held at the end of the previous cycle
   int hinted_two_before;
   bit freed_slot_before;  // a hinted read ended in the previous cycle
   bit last_beat_before;
+  bit last_beat_two_before;
+  bit taken_before;  // a read was taken in the previous cycle
   bit offered_before;
 
   // Coverage counts.
@@ -218,7 +221,7 @@ module tb_mem_master;
   int beats_delivered[NUM_PORTS];
   int blocked_beats;  // R beats stalled by their own port's RREADY
   int full_waits;  // cycles with 128 held and a read waiting
-  int full_releases;  // reads taken in the cycle after a last beat freed a full table
+  int full_releases;  // reads taken two cycles after a last beat freed a full table
   int hints_placed;
   int hints_dropped;
   int slot_reuses;  // slot taken in the cycle after a last beat freed the last one
@@ -257,10 +260,13 @@ module tb_mem_master;
     active_cycles = 0;
     held_before = 0;
     held_two_before = 0;
+    held_three_before = 0;
     hinted_before = 0;
     hinted_two_before = 0;
     freed_slot_before = 0;
     last_beat_before = 0;
+    last_beat_two_before = 0;
+    taken_before = 0;
     offered_before = 0;
   endtask
 
@@ -457,10 +463,11 @@ module tb_mem_master;
         check(taken != '0, $sformatf("phase %0d: no read taken with %b offered", phase, ar_valid));
       end
 
-      // A full table takes the next read in the cycle after a last beat
-      if (held_two_before == NUM_READS && last_beat_before && offered_before && ar_valid != '0
-          && phase == 4) begin
-        check(taken != '0, "read not taken in the cycle after a last beat freed the full table");
+      // A full table takes the next read two cycles after a last beat, since
+      // the table ends the read in the cycle after the beat
+      if (held_three_before == NUM_READS && last_beat_two_before && !taken_before && offered_before
+          && ar_valid != '0 && phase == 4) begin
+        check(taken != '0, "read not taken two cycles after a last beat freed the full table");
         full_releases++;
       end
 
@@ -557,12 +564,15 @@ module tb_mem_master;
       drain_expected = 0;
       foreach (held[i]) if (held[i].marked) drain_expected = 1;
 
+      held_three_before = held_two_before;
       held_two_before = held_before;
       held_before = held.size();
       hinted_two_before = hinted_before;
       hinted_before = hinted_count();
       freed_slot_before = freed_slot;
+      last_beat_two_before = last_beat_before;
       last_beat_before = last_beat;
+      taken_before = taken != '0;
       offered_before = ar_valid != '0;
 
       // Next cycle
