@@ -236,16 +236,16 @@ The watch bits for the hint guard are registered from each entry's next state. A
 The memory master keeps every read that has left its gate in ``bss_read_table`` until the read's last R beat. The table has 128 entries in flops. Each entry holds the read's 9-bit memory ID, a head flag for the oldest held read of that ID, a tail flag for the youngest, and a pointer to the next read of the ID. The reads of one ID thus form a list in the order they left their gates.
 
 - A new read is linked behind the tail of its ID. Its ID is compared with every tail entry, and the match, if any, takes the new entry as its next. Without a match the new read is its ID's head.
-- A last R beat ends the head entry whose ID equals the RID. The RID is compared with every head entry, and the one-hot match selects the entry and its next pointer.
-- A new read whose ID has one held read, ended by a last beat in the same cycle, becomes the head itself.
+- A last R beat is registered with its RID, and in the next cycle it ends the head entry whose ID equals the registered RID. That ID is compared with every head entry, and the one-hot match selects the entry and its next pointer.
+- A new read whose ID has one held read, ended in the same cycle, becomes the head itself.
 
-Both compares are flat across the 128 entries, so nothing searches the table. The successor of an ended head gets its head flag one cycle late, because decoding the next pointer after the RID compare missed the clock. In that cycle the pending promotion is ORed into the head flags before the compare, so a last beat of the same ID in the very next cycle still finds it. The free entry is found from the valid flops, and the gate ready, which now also needs a free entry, is registered from a plain reduction of the next valid vector. With 128 reads held, a last beat in cycle r frees its entry and the next read can leave in r+1.
+Both compares are flat across the 128 entries, so nothing searches the table. The last beat is registered because the RID arrives late in its cycle, and comparing it with the 128 head entries there and updating the head flags missed the clock by 110 ps in the full design. The successor of an ended head gets its head flag one cycle after the end, which keeps the next-pointer decode out of the compare cycle. In that cycle the pending promotion is ORed into the head flags before the compare, so a second last beat of the same ID in the cycle after the first still ends the right read. The free entry is found from the valid flops, and the gate ready, which now also needs a free entry, is registered from a plain reduction of the next valid vector. With 128 reads held, a last beat in cycle r frees its entry in r+1 and the next read can leave in r+2, which the specification allows.
 
-Hinted reads also take one of 32 hint slots, which hold the read's line range, partition and shrink mark for the hint guard. The free slot is found from the busy flops in the grant cycle, so a slot freed by a last beat in cycle r is first offered in r+1, and a slot is never freed and taken in one cycle. Each slot also keeps its read's memory ID and a copy of the table's head flag for it, and compares the RID itself. The table's ended entry would have to pass a 128-way select and a decode before reaching the marks, which missed the clock by 186 ps. The hint, or zero when no slot was free, travels through the AR skid with the rest of the read and leaves on ``m_axi_aruser``.
+Hinted reads also take one of 32 hint slots, which hold the read's line range, partition and shrink mark for the hint guard. The free slot is found from the busy flops in the grant cycle, so a slot freed by a last beat in cycle r is first offered in r+1, and a slot is never freed and taken in one cycle. Each slot also keeps its read's memory ID, its table entry and a head flag, and compares the RID itself, so a slot is freed in the cycle of its last beat although the table ends the read a cycle later. The table's ended entry would have to pass a 128-way select and a decode before reaching the marks, which missed the clock by 186 ps. The head flag is set when the read is allocated as the head of its ID. In the cycle after a last beat the table names the successor of the read it ends, and the slot whose entry equals it counts as head from that cycle on. Two last beats of one ID in consecutive cycles thus free the slots of the two oldest reads in order. The hint, or zero when no slot was free, travels through the AR skid with the rest of the read and leaves on ``m_axi_aruser``.
 
 In the cycle of the commit pulse, every slot that is busy at the end of the cycle and whose partition has its shrink bit set is marked, including a slot taken in that cycle. A mark clears with its slot. HINT_DRAIN is registered from the OR of the next marks, so it is 1 from the cycle after the pulse until the cycle after the last marked read's last beat. The mark of the slot taken in the pulse cycle is ORed in after the reduction, which keeps the gate valid off the 32-input OR.
 
-Synthesized alone at the slow corner (``make synth TOPS=bss_mem_master``), the memory master meets 2,083 ps with 96 ps of slack. The worst path runs from the RID through the head compare to the head flags. The read table is about 9,000 cells of the unit's 36,000.
+Synthesized alone at the slow corner (``make synth TOPS=bss_mem_master``), the memory master meets 2,083 ps with 33 ps of slack. The worst path runs from the gate's ARID through the tail compare and the new read's head flag to the slot head flags, with the 625 ps input delay of the constraints, which is pessimistic for an input that comes from the read gate's flops. The read table is about 5,900 cells of the unit's 34,000. In the full design (``make synth``) the memory master has 46 ps of slack, on the path from the valid flops through the free entry and the next room to the gate readies.
 
 RAMs
 ----
@@ -261,7 +261,7 @@ decision payload  128 x 21 (partition, way mask),    one ``fakeregfile_128x64`` 
 tag table         2 banks x 1,024 x 39 (entry and    eight ``fakeram7_128x64`` macros per bank behind ``bss_ram_1rw``
                   check bits)
 TCAM              2 banks x 64 rules                 flops
-read table        128 x 25 (ID, next, slot, flags)   flops in ``bss_read_table``
+read table        128 x 19 (ID, next, flags)         flops in ``bss_read_table``
 ================= ================================== ==========================================================
 
 The tag-table macros come out of reset with unknown contents, so a sweep writes every word of both banks with the codeword of the all-zero entry (action MEMORY, with C0 and C1 set by the inversion) in 128 cycles before the AXI ports open. We use 128-word macros because the platform's only 39-bit RAM is 2,048 deep. One of those per bank would need a 1,024-cycle sweep, past the specification's limit of 300 cycles to INIT_DONE. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.

@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 1,107 s in all with a load average between 10 and 26 on the eight cores, close to the limit of 1,500 s per file. The unit with one-token takes had taken 802 s in an earlier run on a loaded machine. The ``prove`` task still runs at depth 3. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with a load average near 20 on the eight cores, in which the PDR task took 118 s of processor time. The run before it, on the same RTL with a load average near 26, took 439 s.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 1,107 s in all with a load average between 10 and 26 on the eight cores, close to the limit of 1,500 s per file. The unit with one-token takes had taken 802 s in an earlier run on a loaded machine. The ``prove`` task still runs at depth 3. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with the successor and new-head checks, with a load average near 11 on the eight cores while a synthesis of the full design ran, in which the PDR task took 115 s of processor time.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -50,8 +50,8 @@ bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  14 
 bss_ingress_arb     two ports, full width         cover, 6 cycles            8 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
 bss_scope_match     full size, both banks         cover, 4 cycles            79 s
-bss_read_table      4 entries, 2-bit IDs          full, PDR                  167 s
-bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    24 s
+bss_read_table      4 entries, 2-bit IDs          full, PDR                  109 s
+bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    49 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -162,9 +162,11 @@ bss_scope_match. The checker finds the specified scope by walking the 32 entries
 
 Both banks' entries, the line's epoch, RID and PASID, and every rule's class and scope number are free in every cycle, so the proof holds for all of them at full size. No induction invariant is needed, because the checker's history is one cycle of the unit's own inputs. The cover task shows that 4 cycles reach a scope of entry 31 with STEER = WINDOW, a lookup that matches two or more valid entries other than entry 0, an UNSCOPED rule skipped beside SCOPE rules that do and do not apply, and an unscoped line with entries 0 and 31 valid.
 
-bss_read_table. The checker keeps its own record of the held reads from the table's ports: which entries are held, the ID of each, and for every pair of held entries which one was taken first. Its bind covers every read table, so simulation runs it at 128 entries and 9-bit IDs, and the memory master's own checker adds the hint slots, events and drain flag against a shadow of its own.
+bss_read_table. The checker keeps its own record of the held reads from the table's ports: which entries are held, the ID of each, and for every pair of held entries which one was taken first. Its bind covers every read table, so simulation runs it at 128 entries and 9-bit IDs, and the memory master's own checker adds the hint slots, events and drain flag against a shadow of its own. In the memory master the table ends a read in the cycle after its last R beat, and that checker asserts that every registered last beat ends exactly one read.
 
 - A last beat of an ID with a read held ends exactly one entry, and that entry holds the oldest held read of the ID.
+- With an end, the table names a successor exactly when another read of the ID stays held, and the successor is the oldest of those. The memory master's hint slots take their head flags from it.
+- A new read is made head exactly when no other read of its ID stays held after the cycle's end.
 - The offered free entry is not held, an entry is offered exactly while fewer reads than entries are held, and the room flag for the next cycle agrees with the held entries after the cycle's take and end. With the first property, nothing is lost or duplicated and the table never holds more reads than it has entries.
 - Simulation asserts that no last beat comes for an ID with no read held, which the memory side never does. The proof assumes it.
 
@@ -177,7 +179,7 @@ Assumptions
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Scope match: none. Every input is free from the first cycle after reset.
-- Read table: a read is offered only while a free entry is, as the memory master's registered gate ready ensures, and a last beat comes only for an ID with a read held. IDs, data and the timing of reads and last beats are otherwise free.
+- Read table: a read is offered only while a free entry is, as the memory master's registered gate ready ensures, and a last beat comes only for an ID with a read held. IDs and the timing of reads and last beats are otherwise free.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 - Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
@@ -271,6 +273,7 @@ bss_read_table      last beat compared with the head flops, not the pending prom
 bss_read_table      old tail of the ID kept when a new read links behind it                end check fails at step 5
 bss_read_table      room for the next cycle taken from the valid flops                     room check fails at step 5
 bss_read_table      last beat matched with every held entry of its ID, not the head        oldest check fails at step 4
+bss_read_table      successor flagged on every end, not only with a younger read held      successor check fails at step 3 (bounded)
 =================== ====================================================================== =======================================
 
 The burst-record steps are those of the bound task, where an invariant fails first. The induction of the proof task fails on each of its six RTL faults as well. The ``MAX_WAIT`` change leaves the proof task passing, because that task does not check the wait bound.
@@ -295,4 +298,4 @@ The four codec rows were run on the codec with C0 and C1 stored inverted. The sa
 
 Two faults in the tracker's unpark and redirect choice, planted for the tracker's unit testbench rather than for a proof, are described in the verification notes (Bingley-SSU verification, Planted faults in the tracker unit cases).
 
-The read table faults were run with the ``entries4`` task, whose PDR engine gives the trace.
+The read table faults were run with the ``entries4`` task, whose PDR engine gives the trace, except the successor fault, which was run with the ``entries8`` task.
