@@ -171,23 +171,23 @@ ReadOutcome ReadHintTracker::outcome_in(const ModelRead& read, int epoch) const 
       outcome.hint = HintWord::make(home, table.slice, entry.partition, table.effective_mask);
     }
 
-    // Rule 6c: the old bank still locked at the decision, the old epoch, and a way taken from the partition
+    // Rule 6c. An AR holds its own epoch's lock from C0 to its decision, so an old-epoch AR decided after the
+    // commit always finds the old bank locked.
     uint64_t decide_low = read.entry_low + kDecisionLag;
     uint64_t decide_high = read.entry_high + kDecisionLag;
+    const Commit* before = nullptr;
     for (const Commit& commit : commits_) {
-      if (commit.old_bank != epoch || !((commit.shrunk >> entry.partition) & 1) || commit.cycle >= decide_high)
-        continue;
-      bool latest = &commit == &commits_.back();
-      if (!latest) continue;  // an earlier commit's lock cleared before the next commit was taken
-      Tri locked_late = model_.locked_at(decide_high);
-      Tri locked_early = model_.locked_at(decide_low);
-      if (locked_late == Tri::kNo && locked_early == Tri::kNo) continue;
-      if (commit.cycle < decide_low && locked_late == Tri::kYes) {
-        outcome.hint = 0;
-        outcome.reason = NoHint::kShrink;
-      } else {
+      if (commit.cycle >= decide_high) continue;
+      bool applies = commit.old_bank == epoch && ((commit.shrunk >> entry.partition) & 1);
+      if (commit.cycle < decide_low) {
+        before = &commit;
+      } else if (applies) {
         outcome.shrink = true;
       }
+    }
+    if (before && before->old_bank == epoch && ((before->shrunk >> entry.partition) & 1)) {
+      outcome.hint = 0;
+      outcome.reason = NoHint::kShrink;
     }
   }
   return outcome;
