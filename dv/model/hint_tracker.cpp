@@ -106,6 +106,7 @@ void ReadHintTracker::on_ar(int port, const LineKey& key, const LineRange& range
     eligible_++;
   }
   reads_.push_back(read);
+  if (read.eligible) model_.read_may_enter(read.entry_low);
   prune(cycle);
 }
 
@@ -496,10 +497,10 @@ void ReadHintTracker::check_obligations(ModelRead& read) {
   read.obliged.clear();
 }
 
-bool ReadHintTracker::may_contend(uint64_t cycle) const {
+bool ReadHintTracker::may_contend(uint64_t low, uint64_t high) const {
   for (auto it = reads_.rbegin(); it != reads_.rend(); ++it) {
-    if (it->ar_cycle + 64 < cycle) break;
-    if (it->eligible && !it->evaluated && it->entry_low <= cycle && cycle <= it->entry_high) return true;
+    if (it->ar_cycle + 64 < low) break;
+    if (it->eligible && it->entry_low <= high && low <= it->entry_high) return true;
   }
   return false;
 }

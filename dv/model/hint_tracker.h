@@ -137,8 +137,8 @@ class ReadHintTracker {
   Tri redirect(uint64_t serial, uint64_t accept_cycle, uint64_t entry_low, uint64_t entry_high, uint64_t line_addr);
   // An eligible AR of the old epoch may be between C0 and C4 after a commit in cycle t
   bool old_read_window(uint64_t commit_cycle, int old_bank, uint64_t* low, uint64_t* high, bool* certain) const;
-  // Eligible ARs that may still enter C0 in this cycle, which may hold a write line back
-  bool may_contend(uint64_t cycle) const;
+  // An eligible AR may enter C0 within these cycles, which may hold a write line back
+  bool may_contend(uint64_t low, uint64_t high) const;
 
   // REGISTERS
   Tri hint_drain(uint64_t cycle) const;

@@ -587,7 +587,8 @@ void ReferenceModel::propagate_entries() {
     if (have) {
       line.entry_low = std::max(line.entry_low, low + 1);
       if (line.free_entry && high != kEntryUnknown)
-        line.entry_high = std::min(line.entry_high, std::max(line.accept_cycle, high + 1));
+        line.entry_high =
+            std::min(line.entry_high, after_reads(line.entry_low, std::max(line.accept_cycle, high + 1)));
     }
     low = line.entry_low;
     high = line.entry_high;
@@ -613,6 +614,24 @@ void ReferenceModel::propagate_entries() {
   }
 }
 
+// A write candidate that wants C0 from some cycle enters no later than the next, because reads and writes take
+// turns, so an AR that may enter within the window costs the line at most one cycle
+uint64_t ReferenceModel::after_reads(uint64_t low, uint64_t high) const {
+  return hints_.may_contend(low, high) ? high + 1 : high;
+}
+
+// Every AR that enters C0 delays each later write line by at most one cycle
+void ReferenceModel::read_may_enter(uint64_t low) {
+  for (uint64_t serial : undecided_) {
+    auto found = lines_.find(serial);
+    if (found == lines_.end() || found->second.decided) continue;
+    ModelLine& line = found->second;
+    if (line.entry_high != kEntryUnknown && line.entry_high >= low) line.entry_high++;
+  }
+  if (any_line_ && last_entry_high_ != kEntryUnknown && last_entry_high_ >= low) last_entry_high_++;
+  propagate_entries();
+}
+
 bool ReferenceModel::decidable(const ModelLine& line) const {
   return line.entry_high != kEntryUnknown && line.entry_high + kDecisionLag <= last_cycle_;
 }
@@ -635,14 +654,11 @@ int ReferenceModel::accept_line(uint64_t serial, uint64_t cycle, const LineKey& 
       accepted_total_ - (line.entry_low >= uint64_t(kFreeLag) ? landed_by(line.entry_low - kFreeLag) : 0);
   line.free_entry = in_flight < uint64_t(kTrackerEntries);
   line.entry_high = kEntryUnknown;
-  if (line.free_entry && (!any_line_ || last_entry_high_ != kEntryUnknown))
-    line.entry_high = any_line_ ? std::max(cycle, last_entry_high_ + 1) : cycle;
-
   // An eligible AR may take C0 ahead of the line, which then waits in its holding register
-  if (hints_.may_contend(cycle)) {
-    line.free_entry = false;
-    line.entry_high = kEntryUnknown;
-    hints_.count_contention();
+  if (line.free_entry && (!any_line_ || last_entry_high_ != kEntryUnknown)) {
+    uint64_t alone = any_line_ ? std::max(cycle, last_entry_high_ + 1) : cycle;
+    line.entry_high = after_reads(line.entry_low, alone);
+    if (line.entry_high != alone) hints_.count_contention();
   }
   last_entry_low_ = line.entry_low;
   last_entry_high_ = line.entry_high;

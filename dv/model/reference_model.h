@@ -235,6 +235,8 @@ class ReferenceModel {
   void bound_entry_high(ModelLine& line, uint64_t high, const char* why);
   void raise_entry_low(ModelLine& line, uint64_t low);
   void propagate_entries();
+  uint64_t after_reads(uint64_t low, uint64_t high) const;
+  void read_may_enter(uint64_t low);
   uint64_t landed_by(uint64_t cycle) const;
   int regulator_bank(uint64_t cycle, bool* uncertain) const;
   Tri has_credit_window(int slice, int partition, int limit, uint64_t low, uint64_t high) const;
