@@ -615,9 +615,10 @@ void ReferenceModel::propagate_entries() {
 }
 
 // A write candidate that wants C0 from some cycle enters no later than the next, because reads and writes take
-// turns, so an AR that may enter within the window costs the line at most one cycle
+// turns, so an AR that may enter within the window costs the line at most one cycle. The window ends at the
+// latest cycle the line would enter without reads, even where the ports have since shown a later entry.
 uint64_t ReferenceModel::after_reads(uint64_t low, uint64_t high) const {
-  return hints_.may_contend(low, high) ? high + 1 : high;
+  return hints_.may_contend(std::min(low, high), high) ? high + 1 : high;
 }
 
 // Every AR that enters C0 delays each later write line by at most one cycle
@@ -764,8 +765,7 @@ void ReferenceModel::decide(ModelLine& line) {
       request.donor_shrunk = true;
     }
     RegulatorTracker::Choice choice = regulator_.decide(request, bank);
-    if (redirect == Tri::kMaybe) decision.memory_allowed = true;
-    decision.memory_allowed = choice.memory;
+    decision.memory_allowed = choice.memory || redirect == Tri::kMaybe;
     decision.throttled = choice.throttled;
     if (choice.primary)
       decision.options.push_back(StashOption{slice, partition, decision.table.effective_mask, false});
