@@ -105,6 +105,9 @@ void ReadHintTracker::on_ar(int port, const LineKey& key, const LineRange& range
     any_eligible_[port] = true;
     eligible_++;
   }
+  report().debug("model: read %llu port %d ARID %d page 0x%llx lines %d to %d, %s, C0 in %llu to %llu",
+                 ull(read.id), port, key.awid, ull(range.page), range.first, range.last,
+                 read.eligible ? "eligible" : "not eligible", ull(read.entry_low), ull(read.entry_high));
   reads_.push_back(read);
   if (read.eligible) model_.read_may_enter(read.entry_low);
   prune(cycle);
@@ -319,6 +322,8 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
   }
   if (!found) return;  // the scoreboard reports a memory AR without an upstream read
   ModelRead& read = *found;
+  report().debug("model: read %llu of port %d on the memory port with %s", ull(read.id), port,
+                 HintWord::describe(aruser).c_str());
   read.issued = true;
   read.valid_cycle = cycle;
   read.hint = aruser;
@@ -435,6 +440,7 @@ void ReadHintTracker::on_last_beat(int port, uint8_t arid, uint64_t cycle) {
     if (read.port == port && read.issued && !read.done && read.key.awid == arid) {
       read.done = true;
       read.last_beat = cycle;
+      report().debug("model: read %llu of port %d ended", ull(read.id), port);
       return;
     }
   }
