@@ -360,14 +360,18 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
   bool drop_possible = slots_high >= kHintSlots;
   bool drop_certain = slots_low >= kHintSlots;
 
-  // The gate clears an old-epoch hint of a partition that lost a way while the lock holds
+  // A commit that takes a way from the partition clears an old-epoch hint still in its gate in cycle t + 1, and
+  // the hint stays cleared whenever the AR leaves. The lock always holds in t + 1.
   auto clear_state = [&](const ReadOutcome& outcome) {
-    if (commits_.empty() || outcome.candidate < 0) return Tri::kNo;
-    const Commit& commit = commits_.back();
-    if (commit.old_bank != outcome.epoch || !((commit.shrunk >> outcome.candidate) & 1)) return Tri::kNo;
-    if (commit.cycle + 1 > read.gate_high || model_.locked_at(read.gate_low) == Tri::kNo) return Tri::kNo;
-    if (commit.cycle + 1 <= read.gate_low && model_.locked_at(cycle) == Tri::kYes) return Tri::kYes;
-    return Tri::kMaybe;
+    Tri state = Tri::kNo;
+    if (outcome.candidate < 0) return state;
+    for (const Commit& commit : commits_) {
+      if (commit.old_bank != outcome.epoch || !((commit.shrunk >> outcome.candidate) & 1)) continue;
+      if (read.ar_cycle > commit.cycle || commit.cycle + 1 > read.gate_high) continue;
+      if (commit.cycle + 1 <= read.gate_low) return Tri::kYes;
+      state = Tri::kMaybe;
+    }
+    return state;
   };
 
   bool allowed = false;
