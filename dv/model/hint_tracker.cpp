@@ -230,6 +230,17 @@ void ReadHintTracker::refine_entry(ModelRead& read) {
   if (!other_gate && !write_may_want(offer_low)) read.entry_high = offer_low;
 }
 
+// A line of the commit's old epoch may still wait in a holding register when the AR enters C0, which a full
+// tracker can make last far beyond the commit
+bool ReadHintTracker::old_line_held(const Commit& commit, const ModelRead& read) const {
+  uint64_t first = std::max(read.entry_low, commit.cycle + 1);
+  for (const auto& [serial, line] : model_.lines_) {
+    if (line.accept_cycle > commit.cycle || line.epoch != commit.old_bank) continue;
+    if (line.entry_high == kEntryUnknown || line.entry_high >= first) return true;
+  }
+  return false;
+}
+
 void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
   if (read.evaluated) return;
   read.evaluated = true;
@@ -240,7 +251,8 @@ void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
   std::vector<int> epochs;
   for (uint64_t cycle = read.entry_low; cycle <= read.entry_high; cycle++) epochs.push_back(active_at(cycle));
   for (const Commit& commit : commits_)
-    if (commit.cycle + 3 >= read.entry_low && commit.cycle < read.entry_high) epochs.push_back(commit.old_bank);
+    if (commit.cycle < read.entry_high && (commit.cycle + 3 >= read.entry_low || old_line_held(commit, read)))
+      epochs.push_back(commit.old_bank);
   std::sort(epochs.begin(), epochs.end());
   epochs.erase(std::unique(epochs.begin(), epochs.end()), epochs.end());
   for (int epoch : epochs) read.outcomes.push_back(outcome_in(read, epoch));

@@ -171,6 +171,7 @@ class ReadHintTracker {
     uint32_t shrunk;
   };
 
+  bool old_line_held(const Commit& commit, const ModelRead& read) const;
   void evaluate(ModelRead& read, uint64_t latest);
   void refine_entry(ModelRead& read);
   bool write_may_want(uint64_t cycle) const;
