@@ -138,9 +138,9 @@ Read hints
 
 The upstream masters drive ARUSER in the AWUSER layout, and the memory model records ``m_axi_aruser`` of every read with its AR handshake and its last R beat. At a hinted read's last R beat the memory model fills each line of the read into one way of WAY_MASK in its slice (the home slice of the line for HOME = 1, SLICE otherwise), and keeps the fills for the tests. A read takes its data from the image at its AR handshake, so a slice ACK of one of its lines after that handshake and before the fill would be hidden by the fill, and the memory model reports it. A memory write in that time is ordered after the fill, as the specification has the memory side do, and is not an error. The one-image coherence check is unchanged.
 
-The model takes an AR as hint-eligible when ``READ_HINT`` of the active bank is set in its handshake cycle. Its entry cycle is bounded by the C0 rules: no earlier than the cycle after its handshake and after its port's previous eligible AR, and no later than three cycles after its first offer. The model classifies the AR in every epoch that the window allows (the active bank in each cycle of the window, and the old epoch of a line that may still be held after a commit) and accepts any of the outcomes, so a decision with an open window is counted, as for held lines. Within one epoch the hint is exact: the tables, the effective mask, rule 6c, and the regulator, which keeps the read's token charge of one token per line in its worlds and lets the count go to -63. When the memory port shows the AR, the model also allows HINT = 0 where the 32 hint slots may all be held in the window of its gate cycle, and where the gate may have cleared the hint after a shrink. From what was seen it counts ``READ_HINT_COUNT``, ``HINT_DROPPED`` and ``THROTTLE_COUNT`` with the show lag and clear window of ``THROTTLE_COUNT``, and ``STATUS.HINT_DRAIN`` from the slots held at the end of t+1 and their last beats, either value being allowed where a gate cycle or a last beat falls on a boundary. Log entries of an AR's classification carry ``READ`` = 1.
+The model takes an AR as hint-eligible when ``READ_HINT`` of the active bank is set in its handshake cycle. Its entry cycle is bounded by the C0 rules: no earlier than the cycle after its handshake and after its port's previous eligible AR, and no later than three cycles after its first offer. The model classifies the AR in every epoch that the window allows (the active bank in each cycle of the window, and the old epoch of a line that may still be held after a commit) and accepts any of the outcomes, so a decision with an open window is counted, as for held lines. Within one epoch the hint is exact: the tables, the effective mask, rule 6c, and the regulator, which keeps the read's token charge of one token per line in its worlds and lets the count go to -63. Rule 6c needs no lock estimate, because the AR holds its own epoch's lock until its decision, so an old-epoch AR decided after a commit that took a way from its partition never gets a hint. When the memory port shows the AR, the model also allows HINT = 0 where the 32 hint slots may all be held in the window of its gate cycle. A hint that is still in its gate in cycle t+1 of such a commit is cleared there and stays cleared, however long the AR then waits, so the model expects HINT = 0 when the AR left its gate after t+1 and allows either value when the gate cycle window covers t+1. From what was seen it counts ``READ_HINT_COUNT``, ``HINT_DROPPED`` and ``THROTTLE_COUNT`` with the show lag and clear window of ``THROTTLE_COUNT``, and ``STATUS.HINT_DRAIN`` from the slots held at the end of t+1 and their last beats, either value being allowed where a gate cycle or a last beat falls on a boundary. Log entries of an AR's classification carry ``READ`` = 1.
 
-A stash line is redirected for certain when its entry window lies between the handshake of a hinted read of its line and the cycle before that read's last beat, and may be redirected where the rules leave it free: a write accepted in the AR's own cycle, an unhinted eligible AR before its first ARVALID, and an AR still in its gate. A line judged while its AR is in the gate is kept on a list, and if the AR then goes out hinted the line must go to memory. A write accepted while an eligible AR may take C0 has no exact entry cycle until its port's WREADY or its first request bounds it. The old bank's lock also covers an old-epoch AR until its decision.
+A stash line is redirected for certain when its entry window lies between the handshake of a hinted read of its line and the cycle before that read's last beat, and may be redirected where the rules leave it free: a write accepted in the AR's own cycle, an unhinted eligible AR before its first ARVALID, and an AR still in its gate. A line judged while its AR is in the gate is kept on a list, and if the AR then goes out hinted the line must go to memory. Because reads and writes take turns at C0, an eligible AR that may enter C0 within a write line's entry window delays that line, and every later one, by at most one cycle, so the model widens those windows by one cycle for each such AR, also when the AR is seen after the line. An AR takes the old epoch of a commit while any old-epoch line may still be held, which a full tracker can stretch far past the commit. The old bank's lock also covers an old-epoch AR until its decision.
 
 The memory model can return a later ready read of another ID first (``reorder``), whole reads at a time, so a last beat ends the oldest read of its port and ARID. ``read_hint_capacity`` and ``read_hint_random`` use it, and both the model's slots and the block's must then end the right read. A read that may take two epochs does not narrow the regulator of its partition, and a scoped read error with an open entry window is counted as an open log entry.
 
@@ -596,7 +596,7 @@ read_no_hint_<reason>       an eligible AR goes out without a hint for that reas
 read_hint_write_redirect    a stash line is redirected to memory by a hinted read of its line for certain
 read_hint_dropped           a hinted decision goes out without a hint because every slot is held
 read_hint_slot_marked       a commit marks the slot of an outstanding hinted read of a shrunk partition
-read_hint_c0_contention     a write line is accepted while an eligible AR may take C0
+read_hint_c0_contention     a write line is accepted while an eligible AR may take C0 within its entry window
 read_hint_negative_count    a hinted read surely leaves its partition's token count below zero
 =========================== =====================================================================================
 
@@ -649,10 +649,5 @@ Known issues
 ------------
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
-
-The read hint tests below are marked known while the read hint RTL is merged unit by unit. Each fails on the design as it stands for the reason given, and is expected to pass once classify, the read gates, the hint guard and the memory master hint reads.
-
-- ``read_hint_header``, ``read_hint_directions`` and ``read_hint_random`` (seeds 1 to 3): an APB access to ``RULE_DIR`` reaches the rule TCAM as word 9, which its checker still refuses, so the run stops.
-- ``read_hint_actions``, ``read_hint_r36``, ``read_hint_r37``, ``read_hint_r38``, ``read_hint_r39``, ``read_hint_capacity``, ``read_hint_reset``, ``perf_release_read_hint``, ``perf_mixed_read_hint`` and ``perf_read_rate``: every read goes out with ``m_axi_aruser`` = 0, so the hints, the redirects of later writes, the counters and ``HINT_DRAIN`` differ from the model. ``perf_release_read_hint`` meets its target.
 
 ``perf_release_chain_126`` was, at 292 cycles, while the old bank stayed locked until the B of every old-epoch memory write. Now that a memory write is final at its pick, it measures 190 cycles.
