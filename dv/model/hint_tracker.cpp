@@ -105,7 +105,11 @@ void ReadHintTracker::on_ar(int port, const LineKey& key, const LineRange& range
     any_eligible_[port] = true;
     eligible_++;
   }
+  report().debug("model: read %llu port %d ARID %d page 0x%llx lines %d to %d, %s, C0 in %llu to %llu",
+                 ull(read.id), port, key.awid, ull(range.page), range.first, range.last,
+                 read.eligible ? "eligible" : "not eligible", ull(read.entry_low), ull(read.entry_high));
   reads_.push_back(read);
+  if (read.eligible) model_.read_may_enter(read.entry_low);
   prune(cycle);
 }
 
@@ -171,23 +175,23 @@ ReadOutcome ReadHintTracker::outcome_in(const ModelRead& read, int epoch) const 
       outcome.hint = HintWord::make(home, table.slice, entry.partition, table.effective_mask);
     }
 
-    // Rule 6c: the old bank still locked at the decision, the old epoch, and a way taken from the partition
+    // Rule 6c. An AR holds its own epoch's lock from C0 to its decision, so an old-epoch AR decided after the
+    // commit always finds the old bank locked.
     uint64_t decide_low = read.entry_low + kDecisionLag;
     uint64_t decide_high = read.entry_high + kDecisionLag;
+    const Commit* before = nullptr;
     for (const Commit& commit : commits_) {
-      if (commit.old_bank != epoch || !((commit.shrunk >> entry.partition) & 1) || commit.cycle >= decide_high)
-        continue;
-      bool latest = &commit == &commits_.back();
-      if (!latest) continue;  // an earlier commit's lock cleared before the next commit was taken
-      Tri locked_late = model_.locked_at(decide_high);
-      Tri locked_early = model_.locked_at(decide_low);
-      if (locked_late == Tri::kNo && locked_early == Tri::kNo) continue;
-      if (commit.cycle < decide_low && locked_late == Tri::kYes) {
-        outcome.hint = 0;
-        outcome.reason = NoHint::kShrink;
-      } else {
+      if (commit.cycle >= decide_high) continue;
+      bool applies = commit.old_bank == epoch && ((commit.shrunk >> entry.partition) & 1);
+      if (commit.cycle < decide_low) {
+        before = &commit;
+      } else if (applies) {
         outcome.shrink = true;
       }
+    }
+    if (before && before->old_bank == epoch && ((before->shrunk >> entry.partition) & 1)) {
+      outcome.hint = 0;
+      outcome.reason = NoHint::kShrink;
     }
   }
   return outcome;
@@ -226,6 +230,17 @@ void ReadHintTracker::refine_entry(ModelRead& read) {
   if (!other_gate && !write_may_want(offer_low)) read.entry_high = offer_low;
 }
 
+// A line of the commit's old epoch may still wait in a holding register when the AR enters C0, which a full
+// tracker can make last far beyond the commit
+bool ReadHintTracker::old_line_held(const Commit& commit, const ModelRead& read) const {
+  uint64_t first = std::max(read.entry_low, commit.cycle + 1);
+  for (const auto& [serial, line] : model_.lines_) {
+    if (line.accept_cycle > commit.cycle || line.epoch != commit.old_bank) continue;
+    if (line.entry_high == kEntryUnknown || line.entry_high >= first) return true;
+  }
+  return false;
+}
+
 void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
   if (read.evaluated) return;
   read.evaluated = true;
@@ -236,7 +251,8 @@ void ReadHintTracker::evaluate(ModelRead& read, uint64_t latest) {
   std::vector<int> epochs;
   for (uint64_t cycle = read.entry_low; cycle <= read.entry_high; cycle++) epochs.push_back(active_at(cycle));
   for (const Commit& commit : commits_)
-    if (commit.cycle + 3 >= read.entry_low && commit.cycle < read.entry_high) epochs.push_back(commit.old_bank);
+    if (commit.cycle < read.entry_high && (commit.cycle + 3 >= read.entry_low || old_line_held(commit, read)))
+      epochs.push_back(commit.old_bank);
   std::sort(epochs.begin(), epochs.end());
   epochs.erase(std::unique(epochs.begin(), epochs.end()), epochs.end());
   for (int epoch : epochs) read.outcomes.push_back(outcome_in(read, epoch));
@@ -323,6 +339,8 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
   }
   if (!found) return;  // the scoreboard reports a memory AR without an upstream read
   ModelRead& read = *found;
+  report().debug("model: read %llu of port %d on the memory port with %s", ull(read.id), port,
+                 HintWord::describe(aruser).c_str());
   read.issued = true;
   read.valid_cycle = cycle;
   read.hint = aruser;
@@ -359,14 +377,18 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
   bool drop_possible = slots_high >= kHintSlots;
   bool drop_certain = slots_low >= kHintSlots;
 
-  // The gate clears an old-epoch hint of a partition that lost a way while the lock holds
+  // A commit that takes a way from the partition clears an old-epoch hint still in its gate in cycle t + 1, and
+  // the hint stays cleared whenever the AR leaves. The lock always holds in t + 1.
   auto clear_state = [&](const ReadOutcome& outcome) {
-    if (commits_.empty() || outcome.candidate < 0) return Tri::kNo;
-    const Commit& commit = commits_.back();
-    if (commit.old_bank != outcome.epoch || !((commit.shrunk >> outcome.candidate) & 1)) return Tri::kNo;
-    if (commit.cycle + 1 > read.gate_high || model_.locked_at(read.gate_low) == Tri::kNo) return Tri::kNo;
-    if (commit.cycle + 1 <= read.gate_low && model_.locked_at(cycle) == Tri::kYes) return Tri::kYes;
-    return Tri::kMaybe;
+    Tri state = Tri::kNo;
+    if (outcome.candidate < 0) return state;
+    for (const Commit& commit : commits_) {
+      if (commit.old_bank != outcome.epoch || !((commit.shrunk >> outcome.candidate) & 1)) continue;
+      if (read.ar_cycle > commit.cycle || commit.cycle + 1 > read.gate_high) continue;
+      if (commit.cycle + 1 <= read.gate_low) return Tri::kYes;
+      state = Tri::kMaybe;
+    }
+    return state;
   };
 
   bool allowed = false;
@@ -439,6 +461,7 @@ void ReadHintTracker::on_last_beat(int port, uint8_t arid, uint64_t cycle) {
     if (read.port == port && read.issued && !read.done && read.key.awid == arid) {
       read.done = true;
       read.last_beat = cycle;
+      report().debug("model: read %llu of port %d ended", ull(read.id), port);
       return;
     }
   }
@@ -501,10 +524,10 @@ void ReadHintTracker::check_obligations(ModelRead& read) {
   read.obliged.clear();
 }
 
-bool ReadHintTracker::may_contend(uint64_t cycle) const {
+bool ReadHintTracker::may_contend(uint64_t low, uint64_t high) const {
   for (auto it = reads_.rbegin(); it != reads_.rend(); ++it) {
-    if (it->ar_cycle + 64 < cycle) break;
-    if (it->eligible && !it->evaluated && it->entry_low <= cycle && cycle <= it->entry_high) return true;
+    if (it->ar_cycle + 64 < low) break;
+    if (it->eligible && it->entry_low <= high && low <= it->entry_high) return true;
   }
   return false;
 }

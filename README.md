@@ -179,12 +179,7 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
-- The Murphi pipeline model follows the design's unpark and redirect choices, including the kept stopped choice and the skip of the last choice, and finds no error. It leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions. Its two-entry run took 244 s of its 300 s budget on a quieter machine. In the regulator work both of its runs ran past the budget on the same machine with a load average near 38 on eight cores, so `make model` did not pass as a whole then. It was not run in this work, and the two-port changes are not in either Murphi model.
+- The Murphi models hold the second port's holding register and C0 select, an AR entering C0 with its epoch and holding the lock until its decision, and a hinted read meeting a shrinking commit (see the model checking notes). `make model MODEL_THREADS=2` passed as a whole in 5 minutes 53 s with a load average of 7.5 to 12.7 on eight cores, with the longest run at 106 s. To stay inside the 300 s budget per run the runs are cut down: the pipeline model's completion property is off in every run (the deadlock invariant is still checked), the two-port run has one tracker entry and one AR, and the read run of the message model has one write and two reads and leaves out the read gate's hazard wait, the read table limit, the regulator and the write compare. The pipeline model still leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
-- The Murphi models were not run in this work, and neither includes the second port or the scopes. The scopes do not change the NACK exchange or the tracker pipeline that they model.
-- A scoped line whose TPH is 0 with PH or ST nonzero is logged as SIDEBAND_NO_TPH without the per-scope filter, as every line is. A guest that sends such lines at line rate can still fill the error log, and only the steering tags outside the scope's range are filtered.
-- Under back-to-back SCOPE_RANGE lines of one scope every SCOPE_ERROR clear loses to a set, so the log re-arms for that scope only after the first cycle without such a line (see Scope errors in the interface specification). `scope_error_held_lines` shows one entry for 24 lines with a clear among them.
-- The testbench reads LOST and then clears it (`Bench::errlog_lost`). An error counted between the read and the clear is missing from the testbench's total, and the model widens its range for this only when the block is idle. `scope_random` reads LOST under traffic, so it could report a false mismatch. It has not done so on its three seeds.
 - The scope match holds its registered scope in a cycle without a lookup. The specification does not say what it holds then, so the unit testbench does not check it, and only the checkers assert it.
-- There is no two-port test of acceptance or commit stall with every line scoped. The scoped targets are measured on each port alone.
