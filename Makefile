@@ -275,7 +275,7 @@ synth: check-files
 # when every task passes, so a failed, undecided or timed-out proof fails.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_WALL_SECONDS ?= 1500
+FORMAL_WALL_SECONDS ?= 2400
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal:

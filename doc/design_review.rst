@@ -269,7 +269,7 @@ Findings
      - A driver of the released block writes 0 to clear LOST. With the subtract, LOST stays at 7 and climbs to saturation.
      - medium
      - LOST keeps "any write clears it". The model counts LOST exactly outside the two cycles that the specification leaves free around a clear, and accepts either side for errors inside them, so a read and clear under traffic can give neither a false mismatch nor an unchecked gap.
-     - ``scope_random`` and ``random_dual``, which read and clear LOST under traffic
+     - ``scope_random`` and ``random_dual``, which read and clear LOST under traffic; ``errlog_lost_clear_timing`` (one lost error at each offset from 7 cycles before to 7 cycles after a clear)
    * - R43
      - A guest streams to an address that the memory side answers with DECERR, and every line logs a memory write error, unfiltered.
      - medium

@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 1,107 s in all with a load average between 10 and 26 on the eight cores, close to the limit of 1,500 s per file. The unit with one-token takes had taken 802 s in an earlier run on a loaded machine. The ``prove`` task still runs at depth 3. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit of 1,500 s per file in the Makefile. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with the successor and new-head checks, with a load average near 11 on the eight cores while a synthesis of the full design ran, in which the PDR task took 115 s of processor time.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 1,107 s in all with a load average between 10 and 26 on the eight cores, against the limit of 2,400 s per file in the Makefile, which was 1,500 s before this run. The unit with one-token takes had taken 802 s in an earlier run on a loaded machine. The ``prove`` task still runs at depth 3. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit per file in the Makefile, then 1,500 s. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with the successor and new-head checks, with a load average near 11 on the eight cores while a synthesis of the full design ran, in which the PDR task took 115 s of processor time.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time

@@ -55,7 +55,7 @@ make lint elab test
 
 This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone of the design as committed, with an empty HOME and nothing else running, took 30.4 minutes (1,821 s) on that machine, with every step passing. That is just over the half-hour aim. The mutants step ends first, and the top-level tests and their coverage runs finish last.
 
-Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 1,500 s. The `prove` task of `bss_bw_regulator` took 535 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
+Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 2,400 s. The limit was 1,500 s until the regulator's counts became signed with takes of up to 64 lines, after which the `bss_bw_regulator` file took 1,107 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` with a load average between 10 and 26 on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
 
 Other targets:
 
@@ -107,12 +107,20 @@ All figures below were measured on the design as committed. Targets are the requ
 | AW accepted to slice request, idle block, every regulator on | at most 8 cycles | 8 cycles | `make test` (`perf_latency_regulated`) |
 | AW accepted to slice request, idle block, every line scoped | at most 8 cycles | 8 cycles on either port | `make test` (`perf_latency_scoped`, also on port 1) |
 | acceptance of the 95% stream with every line scoped (ten scopes by RID and PASID, MODE.STEER off) | at least 95% | 99.00% | `make test` (`perf_acceptance_scoped`) |
+| both ports saturated with every line scoped (scopes per port and one shared), total acceptance | at least 95% | 99.59%, each port 50.00% | `make test` (`perf_dual_acceptance_scoped`) |
+| AW accepted to slice request, idle block, MODE.READ_HINT on, no reads | at most 8 cycles | 8 cycles | `make test` (`perf_latency_read_hint`) |
+| acceptance of the 95% stream, MODE.READ_HINT on, no reads | at least 95% | 99.06% | `make test` (`perf_acceptance_read_hint`) |
+| mixed stream, one hinted AR per four bursts | none | 90.92% write acceptance, 0.091 ARs per cycle (1,260 hinted reads in 20,000 cycles) | `make test` (`perf_mixed_read_hint`) |
+| single-line reads of one port, ARVALID always high | none | 1.000 ARs per cycle with read hints off and on | `make test` (`perf_read_rate`) |
 | acceptance of the 16-ID stream | none | 54.10% | `make test` (`perf_acceptance_16id`) |
 | ingress stall cycles caused by a commit under full traffic | 0 | 0 | `make test` (`perf_commit_stall`) |
 | the same with both ports saturated, against the same run without the commit | 0 | 0 | `make test` (`perf_dual_commit_stall`) |
 | the same with every line scoped and each commit moving every scope | 0 | 0 | `make test` (`perf_commit_stall_scoped`) |
+| the same with both ports saturated and every line scoped, against the same run without the commit | 0 | 0 | `make test` (`perf_dual_commit_stall_scoped`) |
+| the same on one port with MODE.READ_HINT on | 0 | 0 | `make test` (`perf_stall_read_hint`) |
 | last old-epoch acceptance to old bank release | at most 256 cycles | 22 cycles | `make test` (`perf_release`) |
 | the same with every line scoped and the commit moving the scope's tag range | at most 256 cycles | 22 cycles | `make test` (`perf_release_scoped`) |
+| the same with hinted reads in flight | at most 256 cycles | 22 cycles | `make test` (`perf_release_read_hint`) |
 | the same with both ports saturated | at most 256 cycles | 110 cycles (worst of four commits) | `make test` (`perf_dual_commit_stall`) |
 | the same when the last old-epoch line waits in a holding register behind a full tracker | at most 256 cycles | 140 cycles (worst round) | `make test` (`dual_release_held`) |
 | the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 142 cycles | `make test` (`perf_release_chain_80`) |
