@@ -26,8 +26,9 @@ set_load 2.0 [all_outputs]
 # DESIGN RULES
 # The key bits of the C1 line reach about 200 compare inputs of the TCAM and
 # the scope match. Without a fan-out limit synthesis drove them through chains
-# of the smallest inverters, so every net is held to 24 loads.
-set_max_fanout 24 [current_design]
+# of the smallest inverters, so every net is held to 16 loads. With 24 the
+# APB write data reached the tag-table macros 146 ps late.
+set_max_fanout 16 [current_design]
 
 # EXCEPTIONS
 # rst_n is asserted asynchronously and only reaches the two flops of the reset
