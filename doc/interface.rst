@@ -663,7 +663,7 @@ A counter shows an event no later than 8 cycles after it. Counters read after th
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. One error is logged per cycle. When several errors arise in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF. While the log is empty, ERRLOG_INFO, ERRLOG_ADDR_LO and ERRLOG_ADDR_HI read 0.
+The error log is a FIFO of 16 entries. One error is logged per cycle. A read of ``ERRLOG_STATUS`` shows an error no later than 8 cycles after the error's cycle. A line's error has its decision cycle, a slice or memory error its response or B cycle, and a slice or memory error meets the errors of that cycle or of the next one. When several errors arise in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF. While the log is empty, ERRLOG_INFO, ERRLOG_ADDR_LO and ERRLOG_ADDR_HI read 0.
 
 ===== ====================== ====================================== ============================= ============
 cause name                   raised when                            SOURCE                        line address

@@ -133,7 +133,7 @@ The ``scope_`` tests also expect their results from their own reading of the spe
 
 Under a guest's bad lines at line rate the log takes one entry of the scope per clear, because the lines that are held back no longer set the bit. ``scope_no_tph_line_rate`` and ``scope_reserved_line_rate`` saturate both ports with bad lines of one scope, NO_TPH lines in the first and lines that hit a reserved entry of the scope's own tag range in the second, and clear ``SCOPE_ERROR`` eight times, 150 cycles apart. Each must log exactly nine entries of the scope, with SCOPED 1, and ``SCOPE_ERROR_COUNT`` must count every line. Memory answers in 16 cycles there, so the 64 outstanding memory writes keep up with one line per cycle, and the tests fail when a window between two clears takes fewer than 0.9 lines per cycle. ``scope_error_held_lines`` expects two entries for its 24 held lines, the second from a line after the clear.
 
-These tests were run under Verilator against two designs. The design before the widened filter fails ``scope_no_tph_line_rate``, ``scope_reserved_line_rate``, ``scope_error_held_lines`` (one entry, the clear lost), ``scope_random`` and ``random_dual`` at seed 1, as it must. The design with the widened filter and the read hints connected passes all five at seed 1, and ``scope_error_timing``, ``scope_error_filter``, ``scope_error_log_full``, ``scope_two_ports``, ``errlog_lost_clear_timing``, ``err_log_causes``, ``errlog_counters``, ``sideband``, ``smoke``, seeds 2 and 3 of ``scope_random`` and ``random_dual``, seed 3 of ``scope_random`` on port 1, and ``perf_dual_acceptance_scoped`` and ``perf_dual_commit_stall_scoped`` at seed 1. The scoped two-port acceptance measured 99.59% with a port share of 50.00%, and the scoped two-port commit stall 0 cycles with a worst release of 117 cycles. The whole list then ran under Verilator against the merged design, and 166 of its 172 runs passed. The six failures are read hint runs of the list's known issues (``read_hint_r37``, ``read_hint_r39``, ``read_hint_reset`` and three seeds of ``read_hint_random``), none of them with an error log mismatch. The list was not run in the four-state simulator against the merged design.
+These tests were run under Verilator against two designs. The design before the widened filter fails ``scope_no_tph_line_rate``, ``scope_reserved_line_rate``, ``scope_error_held_lines`` (one entry, the clear lost), ``scope_random`` and ``random_dual`` at seed 1, as it must. The design with the widened filter and the read hints connected passes all five at seed 1, and ``scope_error_timing``, ``scope_error_filter``, ``scope_error_log_full``, ``scope_two_ports``, ``errlog_lost_clear_timing``, ``err_log_causes``, ``errlog_counters``, ``sideband``, ``smoke``, seeds 2 and 3 of ``scope_random`` and ``random_dual``, seed 3 of ``scope_random`` on port 1, and ``perf_dual_acceptance_scoped`` and ``perf_dual_commit_stall_scoped`` at seed 1. The scoped two-port acceptance measured 99.59% with a port share of 50.00%, and the scoped two-port commit stall 0 cycles with a worst release of 117 cycles. The whole list then ran under Verilator against the merged design, and 166 of its 172 runs passed. The six failures were read hint runs then marked known (``read_hint_r37``, ``read_hint_r39``, ``read_hint_reset`` and three seeds of ``read_hint_random``), none of them with an error log mismatch. They pass since the read hint model's slips were fixed (see Read hints), and the whole list passed in ``make test`` on the merged design. The list was not run in the four-state simulator against the merged design.
 
 Error log
 ~~~~~~~~~
@@ -643,7 +643,7 @@ Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fau
 
 Where several operators apply, the line number picks one. Conditions and lines that drive valid, ready, count, pointer and similar signals are counted as control, the rest as data, and each draw keeps the table at half control and half data lines. Reset values of data registers are not drawn, because they are mostly equivalent faults.
 
-Later features add rows drawn only from the lines they added or changed (``DRAW_SINCE`` set to the commit before the feature). The tag-table ECC added M54 to M59, and the bandwidth regulators, the ECC hardening, the register changes and the tracker's unpark restructure added M60 to M67 (three from the regulator, one from the codec, two from the registers and two from the tracker), committed before their first run. The second upstream port added M68 to M75 (two from the ingress and its arbiter, two from the read gate, two from the write tracker and two from classify), with the regulator and shrink lines of classify given to ``random_dual`` seed 1. M74 (the donor's shrink check ORed instead of ANDed, so every donor stash counts as shrunk) survived ``random_dual`` seed 1, whose banks gave no old-epoch donor stash of an unshrunk donor while the old bank was locked. ``random_commit`` seed 1, which commits random banks with donor fallback under traffic, kills it through the fallback counters, so the row names that test. The gap in ``random_dual`` is listed among the known issues.
+Later features add rows drawn only from the lines they added or changed (``DRAW_SINCE`` set to the commit before the feature). The tag-table ECC added M54 to M59, and the bandwidth regulators, the ECC hardening, the register changes and the tracker's unpark restructure added M60 to M67 (three from the regulator, one from the codec, two from the registers and two from the tracker), committed before their first run. The second upstream port added M68 to M75 (two from the ingress and its arbiter, two from the read gate, two from the write tracker and two from classify), with the regulator and shrink lines of classify given to ``random_dual`` seed 1. M74 (the donor's shrink check ORed instead of ANDed, so every donor stash counts as shrunk) survived ``random_dual`` seed 1, whose banks gave no old-epoch donor stash of an unshrunk donor while the old bank was locked. ``random_commit`` seed 1, which commits random banks with donor fallback under traffic, kills it through the fallback counters, so the row names that test. The gap in ``random_dual`` is listed among the known issues. The read hints and the scope filter added M84 to M94 (two from the read gate, one from the ingress arbiter, four from classify, two from the memory master and its read table, and two from the counter bank and its registers). M89, the corrected flag of an APB read's ECC status set to 0, survived ``read_hint_actions``, which makes no APB read of a corrected word, and ``ecc_apb_read`` kills it, so the row names that test. Five rows left the table because their lines are gone: M60 to M62 with the regulator's signed counts, and M64 and M77 with the throttle and scope error counter files, which one counter bank replaced.
 
 The 30 rows are shared out by unit. A unit is drawn from only once its files exist and its own tests pass, and its rows join ``make mutants`` in CI from then on.
 

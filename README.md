@@ -131,56 +131,58 @@ All figures below were measured on the design as committed. Targets are the requ
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,271 of 2,271) of line points, 99.3% (7,409 of 7,463) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 58 of 60 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +14.6 ps, 0 failing endpoints, margin missed (see known issues) | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 11 of 11, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
-| routed unit netlists proved equal to their RTL | all | 11 of 11 | `make pnr-equiv` (see below) |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | -152.3 ps, 29 failing endpoints, clock missed (see known issues) | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 12 of 12, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
+| routed unit netlists proved equal to their RTL | all | 12 of 12 | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
 
 Every single-port test of `dv/tests/list.txt` runs on port 0 with port 1 idle. Of those, `smoke`, `random_stream`, `perf_latency` and `perf_acceptance` also run on port 1 with port 0 idle, and the two-port tests drive both ports.
 
-Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros):
+Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the design as committed:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| ingress, port 0 | 25,816 | 3,818.6 | +14.6 | 0 |
-| write tracker (with its 2 payload macros) | 205,130 | 27,795.7 | +72.9 | 0 |
-| registers | 57,957 | 10,714.6 | +102.5 | 0 |
-| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators) | 239,832 | 40,222.3 | +136.4 | 0 |
-| ingress, port 1 | 25,856 | 3,826.6 | +175.0 | 0 |
-| read gate, port 1 | 12,908 | 1,679.5 | +333.5 | 0 |
-| read gate, port 0 | 13,217 | 1,694.7 | +338.6 | 0 |
-| slice ports (16) | 153,336 | 23,813.8 | +387.9 | 0 |
-| data buffer (macros) | 33 | 2,480.9 | +475.5 | 0 |
-| event log | 3,349 | 673.3 | +488.4 | 0 |
-| ingress arbiter | 6,908 | 1,125.0 | +649.2 | 0 |
-| memory master | 11,274 | 1,693.4 | +778.4 | 0 |
-| reconfiguration | 762 | 106.3 | +785.2 | 0 |
-| top level and reset synchronizer | 62,144 | 5,463.4 | | 0 |
-| total | 818,522 | 125,108.0 | +14.6 | 0 |
+| ingress, port 1 | 26,088 | 3,831.2 | -152.3 | 13 |
+| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators, read decisions) | 251,750 | 41,513.3 | -1.6 | 16 |
+| ingress, port 0 | 26,000 | 3,821.1 | +41.4 | 0 |
+| registers | 64,874 | 11,627.2 | +104.6 | 0 |
+| memory master (with the read table and hint slots) | 34,035 | 4,861.8 | +117.7 | 0 |
+| write tracker (with its 2 payload macros) | 220,964 | 28,870.6 | +201.6 | 0 |
+| read gate, port 0 | 21,869 | 2,992.6 | +255.3 | 0 |
+| read gate, port 1 | 21,639 | 2,976.1 | +307.5 | 0 |
+| event log | 3,549 | 697.4 | +435.8 | 0 |
+| slice ports (16) | 155,026 | 23,936.5 | +479.7 | 0 |
+| ingress arbiter | 7,371 | 1,166.4 | +509.3 | 0 |
+| data buffer (macros) | 48 | 2,481.1 | +534.9 | 0 |
+| hint guard | 3,013 | 377.0 | +730.3 | 0 |
+| reconfiguration | 780 | 107.3 | +791.8 | 0 |
+| top level and reset synchronizer (top 69,796, reset synchronizer 3) | 69,799 | 5,980.0 | | 0 |
+| total | 906,805 | 135,239.6 | -152.3 | 29 |
 
-The worst paths are the beat address increment of port 0's ingress, from its registered carry into the upper address bits (+14.6 ps), the write tracker's retire report from an entry state (+72.9 ps) and the registers' counter read data from PSEL (+102.5 ps). Port 1's ingress, with the same logic, has +175.0 ps, which shows how far the figure moves with the buffering that the synthesis picks. The classify path's worst endpoint is a TCAM group register, fed from the C1 line through the scope compare (+136.4 ps). The constraints hold every net to 24 loads. Without that limit, the same RTL missed by 20.4 ps at four TCAM group registers, whose path began at an RID bit of the C1 line that the synthesis drove through two of the smallest inverters with 42 and then 33 loads.
+The design misses 480 MHz in synthesis (see known issues). The worst path runs from AWADDR bit 7 of port 1 into the registered increment of the upper beat address (-152.3 ps), through a chain of about 25 AND gates that the synthesis made of the increment's prefix tree. Port 0's ingress, with the same logic, has +41.4 ps, and the same path had +14.6 ps and +175.0 ps on the two ports before the read hints, which touched no ingress logic. The classify path misses by 1.6 ps at the tag-table macros' write data from PWDATA through the check-bit encoder. The constraints hold every net to 16 loads. With 24, as before, the same RTL missed by 160.8 ps in the same ingress path and by 146.1 ps at the tag-table write data.
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 820,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. Every unit that the scopes changed (the classify path, the registers and the event log, whose error events gained the scope field) was laid out again on the design as committed, by calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The slice port and the write tracker gained the scope field on their error event outputs, which their unchanged RTL ties to zero, and they were not laid out again. The rows of the ingress, the ingress arbiter, the read gate, the memory master, the slice port and the write tracker come from the second port's work, the reconfiguration manager's from the bandwidth regulators and the data buffer's from release 1.0.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 820,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. Every unit that the read hints and the scope filter changed (the ingress arbiter, the read gate, the classify path, the hint guard, the memory master, the registers, the event log, whose entries gained the read and scoped fields, and the reconfiguration manager) was laid out again on the design as committed, by calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The slice port and the write tracker gained the new fields on their error event outputs and C1 line input, which their unchanged logic ties to zero or leaves unread, and they were not laid out again. The reconfiguration manager takes both banks' tables as pins (12,875 of them since the scopes), so its utilization is now 0.3%. The rows of the ingress, the slice port and the write tracker come from the second port's work and the data buffer's from release 1.0.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
-| event log | full | 9,475 | 1,174.0 | +659.6 | +21.2 | 0 | 0 | yes |
-| reconfiguration | full | 2,481 | 210.7 | +527.6 | +26.9 | 0 | 0 | yes |
-| memory master | full | 22,128 | 2,514.6 | +497.9 | +25.3 | 0 | 0 | yes |
+| event log | full | 9,685 | 1,197.4 | +537.2 | +21.9 | 0 | 0 | yes |
+| reconfiguration | full | 2,608 | 219.0 | +547.2 | +29.1 | 0 | 0 | yes |
+| memory master (read table and hint slots) | full | 52,396 | 6,419.0 | +404.3 | +23.5 | 0 | 0 | yes |
 | slice port | full, `SLICE=0` | 13,923 | 1,841.5 | +973.1 | +21.9 | 0 | 0 | yes |
-| read gate | full | 19,789 | 2,308.4 | +633.4 | +23.7 | 0 | 0 | yes |
-| registers (with the throttle counters, scope tables and scope error counters) | full | 147,067 | 18,261.1 | +114.2 | +21.4 | 0 | 0 | yes |
+| read gate | full | 31,555 | 3,861.3 | +169.0 | +23.1 | 0 | 0 | yes |
+| hint guard | full | 5,472 | 600.5 | +843.1 | +44.6 | 0 | 0 | yes |
+| registers (with the counter banks, scope tables and read hint registers) | full | 171,511 | 20,607.9 | +106.9 | +24.5 | 0 | 0 | yes |
 | data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
-| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators) | full | 325,024 | 48,487.4 | +99.2 | +31.5 | 0 | 0 | yes |
+| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators, read decisions) | full | 328,303 | 49,221.3 | +81.4 | +25.2 | 0 | 0 | yes |
 | ingress with burst records | full | 32,319 | 4,344.7 | +413.8 | +22.5 | 0 | 0 | yes |
-| ingress arbiter (holding registers, C0 select, C1 line) | full | 12,544 | 1,533.2 | +578.5 | +22.0 | 0 | 0 | yes |
+| ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 12,849 | 1,555.1 | +491.5 | +22.1 | 0 | 0 | yes |
 | write tracker (2 payload macros) | full | 294,644 | 35,657.4 | +38.3 | +25.4 | 0 | 0 | yes |
 
-The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All eleven routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 319 s, the registers 145 s and the event log 20 s. The synthesized netlist of the whole design (818,522 cells, from `make synth`) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All twelve routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 361 s, the registers 101 s, the memory master 41 s, the read gate 21 s, and the event log, the reconfiguration manager, the ingress arbiter and the hint guard 3 to 11 s each. The synthesized netlist of the whole design (878,764 cells, from a `make synth` run of the committed RTL under the earlier limit of 24 loads) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
 
 ## Known issues
 
-- Synthesis closes 480 MHz with +14.6 ps of worst setup slack and no failing endpoint (`make synth`), short of the +100 ps margin target. Release 1.0 met it (+126.2 ps), the regulators had brought it to +48.2 ps and the second port to +44.0 ps. The first synthesis with the scopes missed by 43.6 ps on the tag-table write data from PWDATA. Two changes of the scope match followed (both banks compared side by side with the epoch select at the end, and one masked compare of the match vector per rule), and that synthesis missed by 20.4 ps at TCAM group registers behind an RID bit of the C1 line, which it drove through chains of the smallest inverters. With the constraints' limit of 24 loads per net the same RTL gives +14.6 ps, with the classify path at +136.4 ps and the worst path in port 0's ingress, whose logic did not change. Port 1's ingress, with the same logic, has +175.0 ps, so the figure moves by well over 100 ps with the buffering that the synthesis picks. This miss is listed after those attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- Synthesis misses 480 MHz (`make synth`): -152.3 ps of worst setup slack on 29 endpoints, against the target of +100 ps of margin. Release 1.0 met the margin (+126.2 ps), and the later features had brought it down to +14.6 ps with the scopes. With the read hints the first synthesis missed by 154.9 ps, from ARSIZE through the read gate's range adders into a subtract in front of its C0 offer register. Two attempts on that path followed: the span formed per beat size (no change, because the synthesis shares the range adders across sizes), then the span of an AR offered straight from the AR port taken from the registered range a cycle later, which gave the read gates +255.3 and +307.5 ps. The memory master's read table then missed by 109.6 ps from RID through the 128 head compares, which registering the last R beat before the table ends its read closed (+117.7 ps), and one occupancy flop per classify stage took the regulator's bank logic off the read and write flag OR. What is left is port 1's ingress (-152.3 ps), whose logic this work did not touch and whose twin on port 0 has +41.4 ps: the synthesis makes the beat address increment behind AWADDR into a chain of about 25 AND gates. The tag-table write data from PWDATA misses by 1.6 ps with every net held to 16 loads (by 146.1 ps with 24). The miss is listed after these attempts. Restructuring the ingress increment so that no chain can be made of it is the next step. Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The reference model takes a tracker entry to be free again 56 cycles after its line lands, which the specification does not state. The tracker's checker asserts in every simulation that a landed entry waits at most 48 cycles for its retire report. The write tracker's unit testbench, which lands many lines in one cycle, reached 40 cycles. Lines held for a full tracker have an entry cycle that the ports show only within bounds, and the model checks them over that window. Every run prints how many lines it decided with an open window.
 - The two-port random test (`random_dual`) gave no old-epoch donor stash of an unshrunk donor while the old bank was locked, so mutant M74 (every donor stash taken as shrunk) survived it. `random_commit` kills that fault, and the row names it.
 - A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
