@@ -122,12 +122,13 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same with every line scoped and the commit moving the scope's tag range | at most 256 cycles | 22 cycles | `make test` (`perf_release_scoped`) |
 | the same with hinted reads in flight | at most 256 cycles | 22 cycles | `make test` (`perf_release_read_hint`) |
 | the same with both ports saturated | at most 256 cycles | 110 cycles (worst of four commits) | `make test` (`perf_dual_commit_stall`) |
+| the same with both ports saturated and every line scoped | at most 256 cycles | 117 cycles | `make test` (`perf_dual_commit_stall_scoped`) |
 | the same when the last old-epoch line waits in a holding register behind a full tracker | at most 256 cycles | 140 cycles (worst round) | `make test` (`dual_release_held`) |
 | the same after a one-ID chain over two slices, 80 lines | at most 256 cycles | 142 cycles | `make test` (`perf_release_chain_80`) |
 | the same, 126 lines | at most 256 cycles | 191 cycles | `make test` (`perf_release_chain_126`) |
 | the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 101 cycles | `make test` (`perf_release_full_memory`) |
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
-| the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 123 to 246 cycles per test | `make test` (`random_*`) |
+| the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 117 to 245 cycles per test | `make test` (`random_*`) |
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,271 of 2,271) of line points, 99.3% (7,409 of 7,463) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 58 of 60 killed, 2 waived as equivalent | `make mutants` |
@@ -188,8 +189,9 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 - A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
-- The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved.
+- The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved. The read table's order per memory ID is proved in full at 4 entries with 2-bit IDs and checked for 10 cycles at 8 entries. At full size it rests on the same checker in every simulation.
 - The Murphi models hold the second port's holding register and C0 select, an AR entering C0 with its epoch and holding the lock until its decision, and a hinted read meeting a shrinking commit (see the model checking notes). `make model MODEL_THREADS=2` passed as a whole in 5 minutes 53 s with a load average of 7.5 to 12.7 on eight cores, with the longest run at 106 s. To stay inside the 300 s budget per run the runs are cut down: the pipeline model's completion property is off in every run (the deadlock invariant is still checked), the two-port run has one tracker entry and one AR, and the read run of the message model has one write and two reads and leaves out the read gate's hazard wait, the read table limit, the regulator and the write compare. The pipeline model still leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
 - The scope match holds its registered scope in a cycle without a lookup. The specification does not say what it holds then, so the unit testbench does not check it, and only the checkers assert it.
+- `random_stream` ends with a segmentation fault after it has stopped on 40 errors, because a cycle callback of the test outlives it. The run fails either way, so no fault can pass because of it, but the log ends in the crash instead of the summary.
