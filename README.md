@@ -179,7 +179,7 @@ Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is abo
 | ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 12,849 | 1,555.1 | +491.5 | +22.1 | 0 | 0 | yes |
 | write tracker (2 payload macros) | full | 294,644 | 35,657.4 | +38.3 | +25.4 | 0 | 0 | yes |
 
-The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All twelve routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 361 s, the registers 101 s, the memory master 41 s, the read gate 21 s, and the event log, the reconfiguration manager, the ingress arbiter and the hint guard 3 to 11 s each. The synthesized netlist of the whole design (878,764 cells, from a `make synth` run of the committed RTL under the earlier limit of 24 loads) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`).
+The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All twelve routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 361 s, the registers 101 s, the memory master 41 s, the read gate 21 s, and the event log, the reconfiguration manager, the ingress arbiter and the hint guard 3 to 11 s each. The synthesized netlist of the whole design (878,764 cells, from a `make synth` run of the committed RTL under the earlier limit of 24 loads) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`, which in this work built the netlist testbench in 146 s and ran the two tests in 7 s and 43 s).
 
 ## Known issues
 
