@@ -232,6 +232,7 @@ read_hint_r37                   commits with both ports saturated, a held line, 
 read_hint_r38                   64-line hinted reads of a regulated partition, fill rate over many periods       Bandwidth regulators, Read hints
 read_hint_r39                   a commit near a read's decision, with ARREADY low, and with reads outstanding    Shrink, Read table and hint slots
 read_hint_capacity              read order per ARID, 128 reads outstanding, 32 hint slots and HINT_DROPPED        Read table and hint slots
+read_hint_disabled_epoch        a commit turning READ_HINT off while accepted ARs wait for C0 (rule 1)           Read hints
 read_hint_reset                 reset under hinted read traffic, a write and a read on each port after the sweep Clock and reset, Read hints
 read_hint_random                both ports, shared lines, hinted reads, commits and shrinks under backpressure   Read hints, Ordering
 perf_latency_read_hint          latency with READ_HINT on and no reads                                           Performance targets
@@ -616,9 +617,9 @@ scope_clear_rearm           a filtered error is offered after errors of its scop
 rule_skipped_by_class       a valid rule matches a line's key ahead of its hit, or without one, and does not apply to the line
 rule_class_<class>_hit      a line takes its tag index from a rule of that class (unscoped, all, scope)
 read_hint_<action>          an AR goes out with the hint of that action (forced_slice, stash_near, stash_home)
-read_no_hint_<reason>       an eligible AR goes out without a hint for that reason alone (disabled, sideband,
-                            uncorrectable, no_entry, memory, reserved, throttled, zero_mask, shrink, dropped,
-                            cleared)
+read_no_hint_<reason>       an eligible AR goes out without a hint for that reason alone, counting only the epochs
+                            that can give no hint (disabled, sideband, uncorrectable, no_entry, memory, reserved,
+                            throttled, zero_mask, shrink, dropped, cleared)
 read_hint_write_redirect    a stash line is redirected to memory by a hinted read of its line for certain
 read_hint_dropped           a hinted decision goes out without a hint because every slot is held
 read_hint_slot_marked       a commit marks the slot of an outstanding hinted read of a shrunk partition

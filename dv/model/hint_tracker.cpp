@@ -446,14 +446,23 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
       if (!cleared) model_.regulator_.resolve_read(read.id, false);
     }
   }
-  if (read.outcomes.size() == 1) {
-    const ReadOutcome& outcome = read.outcomes[0];
+  // The reason counts when every epoch that can give no hint gives the same one. An AR whose window
+  // straddles a commit that turned the hints off is hinted in the old epoch, so no hint settles it.
+  NoHint counted = NoHint::kNone;
+  bool agreed = true;
+  for (const ReadOutcome& outcome : read.outcomes) {
     NoHint reason = outcome.reason;
-    if (reason == NoHint::kNone && outcome.throttled == Tri::kMaybe) reason = NoHint::kThrottled;
+    if (reason == NoHint::kNone && outcome.throttled != Tri::kNo) reason = NoHint::kThrottled;
     if (reason == NoHint::kNone && clear_state(outcome) != Tri::kNo) reason = NoHint::kCleared;
     if (reason == NoHint::kNone && outcome.shrink) reason = NoHint::kShrink;
-    if (reason != NoHint::kNone) no_hint_[int(reason)]++;
+    if (reason == NoHint::kNone && read.outcomes.size() > 1) continue;
+    if (counted == NoHint::kNone) {
+      counted = reason;
+    } else if (counted != reason) {
+      agreed = false;
+    }
   }
+  if (agreed && counted != NoHint::kNone && (read.outcomes.size() == 1 || !drop_possible)) no_hint_[int(counted)]++;
 }
 
 void ReadHintTracker::on_last_beat(int port, uint8_t arid, uint64_t cycle) {

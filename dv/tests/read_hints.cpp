@@ -239,3 +239,37 @@ BSS_TEST(read_hint_directions) {
   check(bench.read(reg::scope_error_count(0)) == 1, "SCOPE_ERROR_COUNT[0] not 1 after the read");
   verdict("read_hint_directions");
 }
+
+// A commit that turns READ_HINT off while ARs accepted with it on still wait for C0: each such AR is
+// decided with its own epoch's bank, so the ones that enter C0 after the flip get no hint and raise nothing
+BSS_TEST(read_hint_disabled_epoch) {
+  begin(bench, "read_hint_disabled_epoch", 200000);
+  bench.start();
+  Bank bank = hint_bank();
+  bench.configure(bank);
+  Bank off = bank;
+  off.mode &= ~reg::kModeReadHint;
+  bench.load_shadow(off);
+
+  // Sixteen ARs on the two ports enter C0 one per cycle, so the later ones wait behind the commit
+  size_t first = bench.memory.issued_reads().size();
+  for (int i = 0; i < 8; i++)
+    for (int p = 0; p < kPorts; p++) bench.axi[size_t(p)].read(hint_read(1, page_line(4 + p, 2 * i), kNearTag));
+  bench.step(6);
+  bench.commit();
+  bench.drain();
+  bench.step(16);
+
+  const std::vector<MemoryRead>& issued = bench.memory.issued_reads();
+  check(issued.size() == first + 16, "%zu reads on the memory port, expected 16", issued.size() - first);
+  size_t hinted = 0;
+  for (size_t i = first; i < issued.size(); i++) {
+    if (issued[i].hint == 0) continue;
+    hinted++;
+    check(issued[i].hint == near_hint(), "read %zu went out with %s, expected %s or none", i - first,
+          HintWord::describe(issued[i].hint).c_str(), HintWord::describe(near_hint()).c_str());
+  }
+  check(hinted < 16, "every read was hinted, so none was decided with the bank the commit turned off");
+  check((bench.read(reg::kErrlogStatus) & 0x1F) == 0, "a read raised a log entry");
+  verdict("read_hint_disabled_epoch");
+}
