@@ -53,7 +53,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone of the design as committed, with an empty HOME and nothing else running, took 30.4 minutes (1,821 s) on that machine, with every step passing. That is just over the half-hour aim. The mutants step ends first, and the top-level tests and their coverage runs finish last.
+This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone of the read hint design, with an empty HOME and a layout equivalence and a gate-level build running beside it at first, took 36 minutes on that machine. Formal ended after 14 minutes, mutants after 17, coverage after 32 and the top-level tests after 36. In that run `make lint elab test` (189 passed, 0 failed) and `make formal` passed. `make mutants` failed on one row whose line a later timing fix had removed (M92, since taken out of the table), and `make coverage` on one cover point that no test reached (`read_no_hint_disabled`, since reached by `read_hint_disabled_epoch`). Those two fixes and the new test were run on their own afterwards, and `.ci/run` was not repeated after them. That is over the half-hour aim.
 
 Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 2,400 s. The limit was 1,500 s until the regulator's counts became signed with takes of up to 64 lines, after which the `bss_bw_regulator` file took 1,107 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` with a load average between 10 and 26 on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
 
@@ -130,8 +130,8 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 117 to 245 cycles per test | `make test` (`random_*`) |
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,271 of 2,271) of line points, 99.3% (7,409 of 7,463) of branch points, every cover point hit | `make coverage` |
-| mutants killed | 30, at most two waived | 58 of 60 killed, 2 waived as equivalent | `make mutants` |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,567 of 2,567) of line points, 98.9% (8,559 of 8,650) of branch points, every cover point hit but `read_no_hint_disabled`, which `read_hint_disabled_epoch` (added after that run) hits 9 times | `make coverage` |
+| mutants killed | 30, at most two waived | 64 of 66 killed, 2 waived as equivalent (M95 in a run of its own after the CI run) | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | -152.3 ps, 29 failing endpoints, clock missed (see known issues) | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 12 of 12, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
 | routed unit netlists proved equal to their RTL | all | 12 of 12 | `make pnr-equiv` (see below) |
