@@ -235,6 +235,7 @@ read_hint_capacity              read order per ARID, 128 reads outstanding, 32 h
 read_hint_disabled_epoch        a commit turning READ_HINT off while accepted ARs wait for C0 (rule 1)           Read hints
 read_hint_reset                 reset under hinted read traffic, a write and a read on each port after the sweep Clock and reset, Read hints
 read_hint_random                both ports, shared lines, hinted reads, commits and shrinks under backpressure   Read hints, Ordering
+read_hint_random_off            the same with a quarter of the commits turning READ_HINT off                     Read hints
 perf_latency_read_hint          latency with READ_HINT on and no reads                                           Performance targets
 perf_acceptance_read_hint       the 95% stream with READ_HINT on and no reads                                    Performance targets
 perf_stall_read_hint            the commit stall with READ_HINT on and no reads                                  Performance targets
@@ -676,5 +677,7 @@ Known issues
 ------------
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
+
+``read_hint_random_off`` seed 1 is known: a read with its AR in cycle 4797 and its C0 window 4798 to 4801 went out hinted where the model expected no hint after a commit that turned READ_HINT off. Whether the model or the design is wrong has not been found out.
 
 ``perf_release_chain_126`` was, at 292 cycles, while the old bank stayed locked until the B of every old-epoch memory write. Now that a memory write is final at its pick, it measures 190 cycles.

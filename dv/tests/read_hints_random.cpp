@@ -27,12 +27,11 @@ void resize_partition(Bank& bank, Random& rng) {
   bank.part_ways[partition] = ways & ~removed;
 }
 
-}  // namespace
-
 // Both ports write and read lines of one small pool with READ_HINT set, under backpressure on every channel,
-// with a commit every few hundred cycles that changes tags, directions and partition masks
-BSS_TEST(read_hint_random) {
-  directed::begin(bench, "read_hint_random", 900000);
+// with a commit every few hundred cycles that changes tags, directions and partition masks, and with hints_off
+// a quarter of the commits turn READ_HINT off
+void run_read_hint_random(Bench& bench, const char* name, bool hints_off) {
+  directed::begin(bench, name, 900000);
   bench.start();
   std::vector<uint64_t> pool = make_line_pool(bench.rng, 3, 12);
   BankOptions options;
@@ -100,7 +99,11 @@ BSS_TEST(read_hint_random) {
     mutate_bank(next, bench.rng, 12, options, pool);
     if (bench.rng.chance(0.5)) random_directions(next, bench.rng);
     for (int i = 0; i < 3; i++) resize_partition(next, bench.rng);
-    next.mode |= reg::kModeReadHint;
+    if (hints_off && bench.rng.chance(0.25)) {
+      next.mode &= ~reg::kModeReadHint;
+    } else {
+      next.mode |= reg::kModeReadHint;
+    }
     bench.load_shadow(next);
     bench.commit();
     commits++;
@@ -120,5 +123,11 @@ BSS_TEST(read_hint_random) {
   directed::check(hinted > 0, "no read was hinted, so the run checked no hint");
   directed::check(bench.memory.hidden_writes() == 0, "%llu fills hid a write",
                   (unsigned long long)bench.memory.hidden_writes());
-  directed::verdict("read_hint_random");
+  directed::verdict(name);
 }
+
+}  // namespace
+
+BSS_TEST(read_hint_random) { run_read_hint_random(bench, "read_hint_random", false); }
+
+BSS_TEST(read_hint_random_off) { run_read_hint_random(bench, "read_hint_random_off", true); }
