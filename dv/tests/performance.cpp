@@ -183,16 +183,6 @@ double one_id_acceptance(Bench& bench) {
   return ratio;
 }
 
-BurstRequest single(uint8_t awid, uint64_t line, int tag, int len = 0) {
-  BurstRequest burst;
-  burst.awid = awid;
-  burst.addr = line << 6;
-  burst.len = uint8_t(len);
-  burst.user.tph = true;
-  burst.user.st = uint16_t(tag);
-  return burst;
-}
-
 // Lines with an even PASID fall in a TPH scope whose range wraps past entry 1023, and lines with an odd PASID in a
 // RULE scope. An UNSCOPED rule to a MEMORY entry comes first and must be skipped. MODE.STEER is OFF, so an
 // unscoped line goes to memory.
@@ -236,7 +226,7 @@ uint64_t latency(Bench& bench, bool flipped, bool regulated = false, bool scoped
   uint64_t worst = 0;
   for (int i = 0; i < 8; i++) {
     uint64_t serial = bench.upstream().next_serial();
-    BurstRequest burst = single(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1 + i);
+    BurstRequest burst = stream_line(uint8_t(i), 0x30000 + uint64_t(bench.rng.range(0, 1 << 20)), 1 + i);
     if (scoped) burst.user.pasid = uint32_t(i);
     bench.send(burst);
     bench.drain();
@@ -400,8 +390,8 @@ uint64_t release(Bench& bench, bool scoped) {
     bench.load_shadow(configs[(round + 1) % 2]);
     uint64_t base = 0x50000 + uint64_t(round) * 0x100;
     uint64_t before = bench.scoreboard.accepted_lines();
-    bench.send(single(5, base, 1));
-    bench.send(single(5, base + 16, 2, 7));
+    bench.send(stream_line(5, base, 1));
+    bench.send(stream_line(5, base + 16, 2, 7));
     bench.wait_until([&] { return bench.scoreboard.accepted_lines() == before + 9; }, 200, "nine lines accepted");
     bench.commit();
     uint64_t last_old = bench.scoreboard.last_accept_cycle(bench.model.old_bank());

@@ -22,6 +22,17 @@ inline void stream_neighbours(Bench& bench) {
   bench.memory.config.write_jitter = 2;
 }
 
+// One TPH burst of full lines to a line address
+inline BurstRequest stream_line(uint8_t awid, uint64_t line, int tag, int len = 0) {
+  BurstRequest burst;
+  burst.awid = awid;
+  burst.addr = line << 6;
+  burst.len = uint8_t(len);
+  burst.user.tph = true;
+  burst.user.st = uint16_t(tag);
+  return burst;
+}
+
 inline TrafficProfile stream_profile(int ids) {
   TrafficProfile profile;
   profile.id_count = ids;

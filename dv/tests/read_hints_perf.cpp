@@ -11,16 +11,6 @@ namespace {
 
 unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
-BurstRequest stream_line(uint8_t awid, uint64_t line, int tag, int len = 0) {
-  BurstRequest burst;
-  burst.awid = awid;
-  burst.addr = line << 6;
-  burst.len = uint8_t(len);
-  burst.user.tph = true;
-  burst.user.st = uint16_t(tag);
-  return burst;
-}
-
 // The 95% stream's tables with READ_HINT set in both banks
 Bank hinted_stream_bank(Random& rng) {
   Bank bank = stream_bank(rng, 0.7, kStreamTags);
