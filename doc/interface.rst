@@ -13,7 +13,7 @@ While ``rst_n`` is low, and until the synchronizer releases it, every valid and 
 After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY, a valid codeword with zero check bits), which takes 128 cycles. Until the sweep is done:
 
 - ``s0_axi_awready``, ``s0_axi_wready``, ``s0_axi_arready`` and the same readies of port 1 are low.
-- ``STATUS.INIT_DONE`` reads 0, and an APB access to the tag table waits with ``apb_pready`` low until the sweep is done. Every other register answers with zero wait states.
+- ``STATUS.INIT_DONE`` reads 0, and an APB access to the tag table waits with ``apb_pready`` low until the sweep is done (see Registers for its timing after that). Every other register answers with zero wait states.
 - A write to ``COMMIT`` gets PSLVERR and has no effect.
 
 ``INIT_DONE`` rises no later than 300 cycles after ``rst_n`` rises. From the cycle in which it reads 1, the AXI ready outputs may be high, and the readies of both ports can first rise in that same cycle. An AW, W or AR offered in that first cycle is accepted normally, on either port or on both. Every other register, table and counter has its reset value as soon as the logic leaves reset.
@@ -40,7 +40,9 @@ Write path
 
 Each port has its own AW queue of four. When the queue is empty, the first W beat of a burst can be accepted in the same cycle as its AW. ``s_axi_awready`` is high whenever the queue has room and the sweep is done.
 
-Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3, and a WRAP burst whose length is not 2, 4, 8 or 16 beats, are treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned. Bursts that cross a 4 KB boundary are illegal AXI and get no special treatment.
+Every W beat becomes one line write, whatever its size. The beat address follows the AXI rules for INCR, FIXED and WRAP bursts, and the line address is bits [47:6] of the beat address. A narrow beat (AWSIZE below 6) is its own line write, with the beat's WSTRB as its strobe. WSTRB is passed on as given. AWSIZE above 6 is treated as 6. Burst type 3, and a WRAP burst whose length is not 2, 4, 8 or 16 beats, are treated as INCR. The burst ends after AWLEN+1 beats, and WLAST is not checked. AWLOCK is ignored and EXOKAY is never returned.
+
+A burst must not cross a 4 KB boundary, as AXI requires. Bits [47:12] of every beat address are those of AWADDR, and only bits [11:0] step. The beats of an INCR burst that would cross its page therefore wrap to the start of the same page: a 4-beat burst of full lines that starts at line 62 of page P writes lines 62, 63, 0 and 1 of page P, in that order. The lines are accepted, ordered, classified and answered as any others.
 
 ``s_axi_wready`` is high exactly when all of these hold:
 
@@ -76,7 +78,7 @@ Read path
 
 Reads pass through to the memory port. Each port has its own AR queue of eight (``s_axi_arready`` is high while the queue has room and the sweep is done). Reads of a port leave its queue in AR order, and a round-robin arbiter passes the two ports' reads to the memory port, one per cycle. A read also needs a free entry of the memory master's read table (128 entries, see Read hints), and a hint-eligible AR waits for its classification. An AR is held until every write line that it must wait for has landed, whichever port wrote it:
 
-- The AR waits for every unlanded line, of either port, accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container). Size, burst type and WRAP length are taken as in the write path. A line waiting in a holding register is unlanded and is waited for.
+- The AR waits for every unlanded line, of either port, accepted in an earlier cycle than the AR whose 4 KB page equals the AR's page and whose line index lies between the AR's lowest and highest line (inclusive). The AR's lines are the lines its beats touch (for WRAP bursts, the wrap container), cut at the end of its page. Size, burst type and WRAP length are taken as in the write path. An AR that crosses its page is passed to memory unchanged, and the lines it reads beyond the end of its page are not compared, because no write reaches them through the crossing (a crossing write wraps to the start of its own page). A line waiting in a holding register is unlanded and is waited for.
 - A line accepted in the same cycle as the AR, on either port, may or may not be waited for. Lines accepted after the AR are never waited for.
 
 All AR fields are passed to ``m_axi_ar*`` unchanged, except that ``m_axi_arid`` has the port number as its top bit above the 8-bit ARID, ARUSER is not passed on, and ``m_axi_aruser`` carries the read's hint (0 for an AR that is not hint-eligible). R beats go back to the port that the top bit of ``m_axi_rid`` names, unchanged and without delay, with ARID in ``s_axi_rid``. The other port's ``s_axi_rvalid`` stays low, and while ``m_axi_rvalid`` is high, ``m_axi_rready`` follows ``s_axi_rready`` of the named port. While it is low, ``m_axi_rready`` is low.
@@ -335,6 +337,11 @@ case                                          outcome
 W and AR to one line in one cycle             free: the AR may or may not wait for the W, on either port
 AR one cycle after a W to the same line       the AR waits for that line to land, on either port
 COMMIT access phase in a W handshake cycle    the line takes the old epoch and holds the old bank locked, held or not
+INCR write burst that crosses its 4 KB page   its beats wrap to the start of the same page (see Write path)
+AR that crosses its 4 KB page, and a write    the AR goes to memory unchanged and waits only for the write's lines
+crossing the same page                        in its own page from its start line to the page end
+TAG_ENTRY write, then a read of that entry    the read returns the written entry, also when the write was set up
+in the next transfer                          in the first cycle after reset and waited for the sweep
 credit taken and returned on one pair         both apply in the same cycle, none is lost
 several slices ACK one partition in one cycle every ACK is counted
 APB access to the shadow bank while locked    PSLVERR, no effect, PRDATA 0
@@ -534,7 +541,7 @@ A line uses a tag entry when it has no malformed sideband and its decision reads
 - Corrected: the line is decided with the corrected entry. ``ECC_CORRECTED`` counts it, and ``ECC_STATUS`` sets CORRECTED with the line's bank and tag index.
 - Uncorrectable: the line goes to memory as a reserved action does, takes no credit and counts in no partition counter. ``ECC_UNCORRECTABLE`` counts it. The error is logged (TAG_ECC_UNCORRECTABLE, with the line's RID and address and the bank and tag index in ``ERRLOG_TAG``) only when ``ECC_STATUS`` holds UNCORRECTABLE = 0 in the status that the line's log check sees. That is the first uncorrectable error after reset or after software last cleared the flag, whatever bank and index it has. An APB read that finds an uncorrectable word sets the flag too, and so holds back the next lookup's entry. A logged entry that finds the log full counts in LOST as any error does. ``ECC_STATUS`` then sets UNCORRECTABLE with the line's bank and tag index. The log entry is raised in the decision cycle and takes the log priority of a reserved action, which the same line cannot raise.
 
-Lines are checked in acceptance order. A line with entry cycle h (see Ingress arbitration) updates ``ECC_STATUS`` at the end of cycle h+4, and its log check in that cycle sees the status left by the end of cycle h+3. An APB read that finds an error updates ``ECC_STATUS`` at the end of its access cycle, and so does a clearing write. When updates meet in one cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
+Lines are checked in acceptance order. A line with entry cycle h (see Ingress arbitration) updates ``ECC_STATUS`` at the end of cycle h+4, and its log check in that cycle sees the status left by the end of cycle h+3. An APB read that finds an error updates ``ECC_STATUS`` at the end of the cycle in which it completes (its second access cycle, see Registers), and a clearing write at the end of its access cycle. When updates meet in one cycle, a set wins over a clear, and a lookup's bank and index win over an APB read's.
 
 The check and correction add no cycle: the latency target and one line per cycle stand.
 
@@ -555,7 +562,7 @@ A bad entry that every line hits is counted once per line, and the counter stops
 Registers
 ---------
 
-The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for tag-table accesses before INIT_DONE. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. An address whose two low bits are not zero is not in the map. Reserved bits read 0. Writes to read-only registers are ignored without an error.
+The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for reads of the tag table and for tag-table accesses before INIT_DONE. A ``TAG_ENTRY`` access is registered in its setup phase (the index, and for a write the entry with its check bits and the pending injection mask), and the RAM is accessed from that register, never from the APB inputs in the same cycle. The RAM access comes in the first cycle after the setup phase in which the sweep is done. A write completes in the cycle of its RAM write, so after INIT_DONE it has no wait state. A read completes in the cycle after its RAM read, so after INIT_DONE it has one wait state. The next transfer's setup phase therefore never meets a pending RAM access. A tag-table access refused by the lock completes without a wait state, with PSLVERR. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. An address whose two low bits are not zero is not in the map. Reserved bits read 0. Writes to read-only registers are ignored without an error.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -776,7 +783,7 @@ Classify and tracker
 - ``cls_trk_decision_c5`` (``decision_t``): registered. Every line gets exactly one decision, valid exactly five cycles after its entry cycle (four after ``ing_all_line_c1``). ``partition`` is the partition charged (the donor for a donor stash).
 - ``cls_rgs_fallback``, ``cls_evt_sideband`` and ``cls_evt_entry``: registered, in the cycle of the line's decision, with the line's port in the event's ``port`` field. ``cls_evt_entry`` carries RESERVED_ACTION or TAG_ECC_UNCORRECTABLE, already filtered against the held UNCORRECTABLE flag. ``cls_rgs_throttle`` (``part_event_t``) is registered in the same cycle and names the entry partition of a throttled line, which also raises ``cls_rgs_fallback``.
 - ``cls_rgs_ecc`` (``ecc_event_t``): registered, in the cycle of the line's decision, one bit for a corrected and one for an uncorrectable word of a line that uses an entry. It feeds the two ECC counters.
-- ``cls_rgs_ecc_status`` (``ecc_status_t``): registered, the fields of ``ECC_STATUS``. Classify holds them, because the log check of a line needs the status left by the line just before it. Lookups update them at the end of C4, APB reads at the end of the read's access cycle. ``rgs_cls_ecc_clear[1:0]`` (CORRECTED, UNCORRECTABLE) are the W1C pulses, in the access cycle of the ``ECC_STATUS`` write, and a set in the same cycle wins.
+- ``cls_rgs_ecc_status`` (``ecc_status_t``): registered, the fields of ``ECC_STATUS``. Classify holds them, because the log check of a line needs the status left by the line just before it. Lookups update them at the end of C4, APB reads at the end of the cycle in which the read completes. ``rgs_cls_ecc_clear[1:0]`` (CORRECTED, UNCORRECTABLE) are the W1C pulses, in the access cycle of the ``ECC_STATUS`` write, and a set in the same cycle wins.
 - ``trk_cls_nack_credit[s]``: a NACKed stash on slice s returns the credit of its partition. It must come no later than the cycle after ``sp_trk_nack``.
 - ``trk_cls_redirect_credit``: a redirected stash returns the credit of its slice and partition. At most one per cycle.
 - The credit tracker registers every return, so a return offered in cycle c is seen by lines whose C4 is in cycle c+2 or later. ``cls_evt_credit[s]`` comes in cycle c+2 for a credit-port return in cycle c.
@@ -860,8 +867,8 @@ Registers and tables
 ~~~~~~~~~~~~~~~~~~~~
 
 - ``rgs_all_bank_cfg[b]`` (``bank_cfg_t``): the flop tables of bank b (mode, cluster map, partitions, windows, regulator settings, scope entries).
-- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``cls_rgs_tag_rdata`` is the corrected entry, and ``cls_rgs_tag_uncorrectable`` is valid with it. The ``flip`` field of a tag-table write carries the pending injection mask, and ``bss_regs`` clears its mask when it issues that write. ``bss_regs`` issues them in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so reads have zero wait states. A tag-table access is issued only when ``init_done`` is high.
-- A tag-table write takes effect at the end of its access cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
+- ``rgs_cls_tcam_access``, ``rgs_cls_tag_access``: one-cycle accesses to the shadow bank of the TCAM and the tag table. Read data (``cls_rgs_tcam_rdata``, ``cls_rgs_tag_rdata``) is valid in the next cycle. ``cls_rgs_tag_rdata`` is the corrected entry, and ``cls_rgs_tag_uncorrectable`` is valid with it. ``bss_regs`` issues a TCAM access in the first cycle of the transfer with PSEL high, which is the setup cycle unless the setup phase fell in reset, so TCAM reads have zero wait states. A tag-table access is registered in ``bss_regs`` in that same cycle, with the codeword of a write (entry, check bits, and the pending injection mask XORed in) formed before the register, and ``rgs_cls_tag_access`` is driven from that register in the next cycle, or later in the first cycle with ``init_done`` high. ``bss_regs`` clears its injection mask when it issues the write. No APB input reaches a tag-table macro pin in the cycle it is sampled. A tag-table write completes in its issue cycle and a read in the cycle after, with ``cls_rgs_tag_rdata``.
+- A tag-table write takes effect at the end of its issue cycle. The TCAM registers its write, which takes effect at the end of the cycle after the access. A read issued in that next cycle already returns the new value, and a lookup sees it from the second cycle after the access. This is not visible at the APB port, because the next transfer's setup cycle is at least two cycles after this one's and lookups never use the shadow bank.
 - Counter events (``part_event_t``): ``trk_rgs_stash[s]`` for an ACKed stash, ``trk_rgs_nack_fallback[s]`` for a NACKed stash, ``trk_rgs_redirect_fallback`` for a redirect, ``cls_rgs_fallback`` for a stash line decided to memory, ``cls_rgs_throttle`` for a throttled line. Each is a one-cycle pulse and all may arrive in one cycle.
 - Error events (``err_event_t``): one-cycle pulses, gathered in ``all_evt_error`` in source priority order. The ``tag`` field (bank and index) is nonzero only for TAG_ECC_UNCORRECTABLE, and the log keeps it with the entry for ``ERRLOG_TAG``. The ``port`` field names the line's upstream port for causes whose SOURCE is a RID and is 0 otherwise. The log keeps it for ``ERRLOG_INFO.PORT``.
 
