@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33, and a reading of the PASID scopes gave R34 and R35. A reading of the read completion stash hints gave R36 to R40, and a reading of the widened scope error filter gave R41 to R45. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
+The plan was reviewed before design work with only the requirements and the plan at hand. Each finding below was shown with a failing case, and the architecture carries its fix. A second reading of the plan later added the rows R1 to R4, and a reading of the timing restructure of the tracker choices and the burst records added R5 to R10. A reading of the release changes to the old bank's lock added R11 and R12. The same reading covered the tag-table ECC and gave R13 to R15, and a reading of the ECC plan and its specification, with budgets recomputed from the tool notes' figures, gave R16 to R23. A reading of the bandwidth regulators and the ECC hardening gave R24 to R29. A reading of the second upstream port gave R30 to R33, and a reading of the PASID scopes gave R34 and R35. A reading of the read completion stash hints gave R36 to R40, and a reading of the widened scope error filter gave R41 to R45. A reading of the timing closure changes, which keep the beat address inside its 4 KB page and register the APB accesses to the tag table, gave R46 to R48. Where a row of that reading found the design already right, the fix column says so and the plan was reworded. The last column names the test or run that covers the row. Tests are top-level tests in ``dv/tests/list.txt`` unless a unit testbench is named, and the known-issues list in the README says which of them do not pass yet.
 
 Findings
 --------
@@ -285,3 +285,18 @@ Findings
      - low
      - None built. Every log entry carries the requester ID, which attributes it, and the window is the few cycles of lines in flight.
      - None.
+   * - R46
+     - A tag-table write set up in the first cycle after reset waits for the init sweep and is issued in the access cycle that ends it. Registered, it reaches the one-port macro a cycle later, in the setup cycle of a back-to-back read of the same entry, so the macro sees two accesses and the read returns an old or mixed word, possibly with PSLVERR and a held UNCORRECTABLE flag.
+     - medium
+     - A tag-table write completes no earlier than the cycle of its RAM write, and a read one cycle after its RAM read, so the next setup phase never meets a pending access. The RAM wrapper's checker asserts one access per macro per cycle.
+     - ``tag_write_after_reset``; ``tb_regs``
+   * - R47
+     - Registering only the write leaves tag reads driving the macro address from PADDR in their setup cycle, which is the path the change was meant to remove.
+     - low
+     - Tag reads are registered too and take one wait state, as the APB timing of the specification says.
+     - ``make synth``; ``tb_regs`` and ``tag_write_after_reset`` with the wait state
+   * - R48
+     - The specification still says that a burst crossing its 4 KB page gets no special treatment, so a model written from it sends lines 0 and 1 of a burst that starts at line 62 of page P to page P+1, while the RTL wraps them to page P.
+     - medium
+     - The write path states the wrap (bits [47:12] of every beat from AWADDR), the table of requests that meet says it, and an AR is passed on unchanged with its line range cut at the page end. The model follows. Legal traffic in the random streams does not cross.
+     - ``page_cross_write_read``; ``tb_ingress``
