@@ -447,7 +447,7 @@ The memory master keeps a table of 128 outstanding reads, in order per memory ID
 
 A read that leaves its gate with a hint also takes one of 32 hint slots in that cycle. A slot holds the read's line range, its partition and a shrink mark until the read's last R beat, and is free for a read leaving in the next cycle. When no slot is free, the read goes out with ``m_axi_aruser`` = 0 and counts once in ``HINT_DROPPED``. A read that goes out with HINT = 1 counts once in ``READ_HINT_COUNT`` of its partition.
 
-A read that leaves its gate in cycle g is offered on the memory port from cycle g+1 when the memory port's AR channel was empty or handshaking in cycle g. At most two reads wait between their gate and the AR handshake. The ports therefore show the cycle a read left its gate exactly while ARREADY is high, and within those two places otherwise. A check of ``HINT_DROPPED`` counts the slots held at the read's gate cycle: those of hinted reads that left before it and whose last R beat came before that cycle.
+A read that leaves its gate in cycle g is offered on the memory port from cycle g+1 when the memory port's AR channel was empty or handshaking in cycle g. At most two reads wait between their gate and the AR handshake, one of them valid on the memory port, and the other waits for as many cycles as the first one does. The ports therefore show the gate cycle within these bounds: a read first valid on the memory port in cycle v left its gate in cycle v-1, unless the read before it on the memory port handshook in cycle v-1, and then it left its gate in a cycle from the first cycle in which that read was valid to v-1. A check that depends on the gate cycle (the shrink clear of Leaving the gate, the slots held, the counters) must allow every cycle within those bounds. A check of ``HINT_DROPPED`` counts the slots held at the read's gate cycle: those of hinted reads that left before it and whose last R beat came before that cycle.
 
 Shrink mark and HINT_DRAIN. At a commit whose access phase is in cycle t, every slot that holds a read of a partition that lost a way at the end of cycle t+1 is marked. A hinted read that has left its gate fills with the mask it carries. ``STATUS.HINT_DRAIN`` reads 1 from cycle t+2 until the cycle after the last marked read's last R beat. The old bank's lock does not wait for these reads, so the release bound stands. Software that gives taken ways to another partition waits for ``COMMIT_DONE`` and then for ``HINT_DRAIN`` = 0:
 
