@@ -41,24 +41,9 @@ module bss_ingress
 );
 
   localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
-  localparam int StepW = LINE_OFFSET_W + 1;  // low bits that one beat can carry out of
-  localparam int UpperW = ADDR_W - StepW;
+  localparam int PageOffsetW = PAGE_LINE_W + LINE_OFFSET_W;  // byte offset inside a 4 KB page
   localparam int WrapLenW = 4;  // a WRAP burst has at most 16 beats
   localparam int WrapW = LINE_OFFSET_W + WrapLenW;  // largest wrap container
-  localparam int WrapUpperW = WrapW - StepW;  // upper bits inside a wrap container
-
-  // Plus one with a prefix AND for the carry, so the depth grows with the log
-  // of the width rather than the width.
-  function automatic logic [UpperW-1:0] plus_one(input logic [UpperW-1:0] value);
-    logic [UpperW-1:0] ones;  // ones[i] when value[i:0] are all ones
-    ones = value;
-    for (int span = 1; span < UpperW; span = span * 2) begin
-      for (int i = UpperW - 1; i >= span; i--) begin
-        ones[i] = ones[i] & ones[i-span];
-      end
-    end
-    return value ^ {ones[UpperW-2:0], 1'b1};
-  endfunction
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
@@ -69,12 +54,42 @@ module bss_ingress
     logic [AXI_CACHE_W-1:0] cache;
     logic [AXI_PROT_W-1:0]  prot;
     awuser_t                user;
-    logic [UpperW-1:0]      upper_plus;  // upper address bits plus one
   } aw_request_t;
+
+  // Offset of the beat after the one at the given offset, inside its page
+  function automatic logic [PageOffsetW-1:0] step_offset(
+      input logic [AXI_SIZE_W-1:0] size, input logic [AXI_BURST_W-1:0] burst_type,
+      input logic [AXI_LEN_W-1:0] len, input logic [PageOffsetW-1:0] offset);
+    logic [AXI_SIZE_W-1:0] beat_size;
+    logic [PageOffsetW-1:0] step;
+    logic [PageOffsetW-1:0] incremented;
+    logic [WrapW-1:0] wrap_mask;
+    logic wraps;
+
+    beat_size = (size > LineSize) ? LineSize : size;
+    step = PageOffsetW'(1'b1) << beat_size;
+    incremented = (offset & ~(step - 1'b1)) + step;
+    wrap_mask = (WrapW'(len[WrapLenW-1:0]) << beat_size) | WrapW'(step - 1'b1);
+    wraps = (burst_type == BURST_WRAP) && (len == AXI_LEN_W'(1'b1) || len == AXI_LEN_W'(2'd3)
+        || len == AXI_LEN_W'(3'd7) || len == AXI_LEN_W'(4'd15));
+
+    if (burst_type == BURST_FIXED) begin
+      return offset;
+    end else if (wraps) begin
+      return {
+        offset[PageOffsetW-1:WrapW],
+        (offset[WrapW-1:0] & ~wrap_mask) | (incremented[WrapW-1:0] & wrap_mask)
+      };
+    end
+    return incremented;
+  endfunction
 
   aw_request_t aw_incoming;
   aw_request_t aw_head;
+  // The step reads the size and burst type of each source, not of the chosen one.
+  /* verilator lint_off UNUSEDSIGNAL */
   aw_request_t burst;  // burst of the W beat on offer
+  /* verilator lint_on UNUSEDSIGNAL */
   logic aw_queue_valid;
   logic aw_queue_ready;
   logic aw_handshake;
@@ -87,21 +102,15 @@ module bss_ingress
   logic last_beat;
   logic [AXI_LEN_W-1:0] beat_count_q;  // beats of the head burst already taken
   logic [RECORD_W-1:0] burst_record_q;
-  logic [ADDR_W-1:0] beat_addr;
+  logic [LINE_ADDR_W-1:0] beat_line_addr;
   logic [RECORD_W-1:0] beat_record;
 
   // NEXT BEAT ADDRESS
-  logic [StepW-1:0] beat_low_q;  // low bits of the next beat
-  logic [UpperW-1:0] beat_upper_q;  // upper bits of the last beat
-  logic [UpperW-1:0] beat_upper_plus_q;  // the same plus one
-  logic beat_carry_q;  // the next beat carries into the upper bits
-  logic beat_incr_q;  // the carry reaches every upper bit
-  logic [WrapUpperW-1:0] beat_wrap_mask_q;  // else only these, inside the wrap container
-  logic [UpperW-1:0] beat_upper;
-  logic [StepW-1:0] next_low;
-  logic next_carry;
-  logic next_incr;
-  logic [WrapUpperW-1:0] next_wrap_mask;
+  logic [PageOffsetW-1:0] beat_offset_q;  // page offset of the next beat
+  logic [PAGE_LINE_W-1:0] beat_page_line;
+  logic [PageOffsetW-1:0] head_next_offset;
+  logic [PageOffsetW-1:0] port_next_offset;
+  logic [PageOffsetW-1:0] next_offset;
 
   logic record_free_valid;
   logic [RECORD_W-1:0] record_free_index;
@@ -119,8 +128,7 @@ module bss_ingress
           burst: s_axi_awburst,
           cache: s_axi_awcache,
           prot: s_axi_awprot,
-          user: awuser_t'(s_axi_awuser),
-          upper_plus: plus_one(s_axi_awaddr[ADDR_W-1:StepW])
+          user: awuser_t'(s_axi_awuser)
       };
 
   assign s_axi_awready = init_done && aw_queue_ready;
@@ -157,56 +165,28 @@ module bss_ingress
   assign record_alloc = w_handshake && first_beat;
 
   // BEAT ADDRESS
-  // The next beat's low bits are added up in the beat cycle, but its carry
-  // into the upper bits is applied in the next one, by a choice between the
-  // upper bits and their registered increment. The increment of a first beat
-  // is made from the AW pins and kept in the AW queue with its burst, so no
-  // adder sits behind the AW size pins or the queue read.
-  always_comb begin
-    logic [UpperW-1:0] taken;
-    taken = beat_incr_q ? beat_upper_plus_q
-        : {beat_upper_q[UpperW-1:WrapUpperW],
-           (beat_upper_q[WrapUpperW-1:0] & ~beat_wrap_mask_q)
-           | (beat_upper_plus_q[WrapUpperW-1:0] & beat_wrap_mask_q)};
-    beat_upper = beat_carry_q ? taken : beat_upper_q;
-  end
-
-  assign beat_addr   = first_beat ? burst.addr : {beat_upper, beat_low_q};
+  // Only the page offset steps. The page bits of every beat are those of
+  // AWADDR, so an INCR burst that would cross its page wraps to the start of
+  // the same page.
+  assign beat_page_line = first_beat ? burst.addr[PageOffsetW-1:LINE_OFFSET_W]
+      : beat_offset_q[PageOffsetW-1:LINE_OFFSET_W];
+  assign beat_line_addr = {burst.addr[ADDR_W-1:PageOffsetW], beat_page_line};
   assign beat_record = first_beat ? record_free_index : burst_record_q;
 
-  always_comb begin
-    logic [AXI_SIZE_W-1:0] size;
-    logic [StepW-1:0] step;
-    logic [StepW-1:0] aligned;
-    logic [StepW:0] low_sum;
-    logic [WrapW-1:0] wrap_mask;
-    logic wraps;
-
-    size = (burst.size > LineSize) ? LineSize : burst.size;
-    step = StepW'(1'b1) << size;
-    aligned = beat_addr[StepW-1:0] & ~(step - 1'b1);
-    low_sum = {1'b0, aligned} + {1'b0, step};
-    wrap_mask = (WrapW'(burst.len[WrapLenW-1:0]) << size) | WrapW'(step - 1'b1);
-    wraps = (burst.burst == BURST_WRAP) && (burst.len == AXI_LEN_W'(1'b1)
-        || burst.len == AXI_LEN_W'(2'd3) || burst.len == AXI_LEN_W'(3'd7)
-        || burst.len == AXI_LEN_W'(4'd15));
-
-    next_wrap_mask = wrap_mask[WrapW-1:StepW];
-    if (burst.burst == BURST_FIXED) begin
-      next_low   = beat_addr[StepW-1:0];
-      next_carry = 1'b0;
-      next_incr  = 1'b0;
-    end else if (wraps) begin
-      next_low = (beat_addr[StepW-1:0] & ~wrap_mask[StepW-1:0])
-          | (low_sum[StepW-1:0] & wrap_mask[StepW-1:0]);
-      next_carry = low_sum[StepW];
-      next_incr = 1'b0;
-    end else begin
-      next_low   = low_sum[StepW-1:0];
-      next_carry = low_sum[StepW];
-      next_incr  = 1'b1;
-    end
-  end
+  // The step is worked out for the queue head and for the AW port apart, and
+  // the queue's valid only picks the result, because it selects the whole
+  // burst and reaches the adder late through its buffer tree. While the queue
+  // is empty the beat on offer is the first of the burst on the AW port.
+  assign head_next_offset = step_offset(
+      aw_head.size,
+      aw_head.burst,
+      aw_head.len,
+      first_beat ? aw_head.addr[PageOffsetW-1:0] : beat_offset_q
+  );
+  assign port_next_offset = step_offset(
+      s_axi_awsize, s_axi_awburst, s_axi_awlen, s_axi_awaddr[PageOffsetW-1:0]
+  );
+  assign next_offset = aw_queue_valid ? head_next_offset : port_next_offset;
 
   // HEAD BURST STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,23 +205,9 @@ module bss_ingress
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_carry_q <= 1'b0;
-      beat_incr_q <= 1'b0;
-      beat_wrap_mask_q <= '0;
-    end else if (w_handshake && !last_beat) begin
-      beat_carry_q <= next_carry;
-      beat_incr_q <= next_incr;
-      beat_wrap_mask_q <= next_wrap_mask;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (w_handshake && !last_beat) begin
-      beat_low_q <= next_low;
-      beat_upper_q <= beat_addr[ADDR_W-1:StepW];
-      beat_upper_plus_q <= first_beat ? burst.upper_plus : plus_one(beat_upper);
+      beat_offset_q <= next_offset;
     end
   end
 
@@ -249,7 +215,7 @@ module bss_ingress
   assign ing_arb_beat_valid = w_handshake;
   assign ing_arb_beat = '{
           record: beat_record,
-          line_addr: beat_addr[ADDR_W-1:LINE_OFFSET_W],
+          line_addr: beat_line_addr,
           awid: burst.id,
           user: burst.user,
           awprot: burst.prot,
