@@ -22,5 +22,6 @@ bind bss_ingress bss_ingress_checker u_bss_ingress_checker (
     .s_axi_bid         (s_axi_bid),
     .s_axi_bresp       (s_axi_bresp),
     .arb_ing_hold_empty(arb_ing_hold_empty),
-    .ing_arb_beat_valid(ing_arb_beat_valid)
+    .ing_arb_beat_valid(ing_arb_beat_valid),
+    .ing_arb_beat_page (ing_arb_beat.line_addr[LINE_ADDR_W-1:PAGE_LINE_W])
 );

@@ -24,10 +24,13 @@ module bss_ingress_checker
     input logic [   AXI_ID_W-1:0] s_axi_bid,
     input logic [ AXI_RESP_W-1:0] s_axi_bresp,
     input logic                   arb_ing_hold_empty,
-    input logic                   ing_arb_beat_valid
+    input logic                   ing_arb_beat_valid,
+    input logic [     PAGE_W-1:0] ing_arb_beat_page
 );
 
   localparam int BeatsW = AXI_LEN_W + 4;  // beats owed by up to four queued bursts
+  localparam int PageSlots = AW_QUEUE_DEPTH + 1;  // one spare, so an overrun shows
+  localparam int SlotCountW = $clog2(PageSlots + 1);
 
   logic aw_handshake;
   logic w_handshake;
@@ -42,6 +45,14 @@ module bss_ingress_checker
   logic [AXI_ID_W+AXI_RESP_W-1:0] b_payload_q;
   logic [BeatsW-1:0] beats_owed_q;
   logic [BeatsW-1:0] beats_offered;
+  logic [PageSlots-1:0][PAGE_W-1:0] burst_page_q;  // bursts owing beats, oldest first
+  logic [PageSlots-1:0][AXI_LEN_W-1:0] burst_len_q;
+  logic [SlotCountW-1:0] burst_count_q;
+  logic [AXI_LEN_W-1:0] head_beat_q;  // beats of the oldest burst already taken
+  logic [PAGE_W-1:0] aw_page;
+  logic [PAGE_W-1:0] head_page;
+  logic [AXI_LEN_W-1:0] head_len;
+  logic head_done;
 
   assign aw_handshake = s_axi_awvalid && s_axi_awready;
   assign w_handshake = s_axi_wvalid && s_axi_wready;
@@ -77,6 +88,41 @@ module bss_ingress_checker
     b_payload_q  <= {s_axi_bid, s_axi_bresp};
   end
 
+  // BURST PAGES
+  // The oldest burst owing beats is the one on the AW port while none is
+  // held, as the ingress bypass takes it.
+  assign aw_page   = s_axi_awaddr[ADDR_W-1:ADDR_W-PAGE_W];
+  assign head_page = (burst_count_q == '0) ? aw_page : burst_page_q[0];
+  assign head_len  = (burst_count_q == '0) ? s_axi_awlen : burst_len_q[0];
+  assign head_done = w_handshake && head_beat_q == head_len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_count_q <= '0;
+      head_beat_q   <= '0;
+    end else begin
+      burst_count_q <= burst_count_q + SlotCountW'(aw_handshake) - SlotCountW'(head_done);
+      if (w_handshake) begin
+        head_beat_q <= head_done ? '0 : head_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_done) begin
+      for (int slot = 0; slot + 1 < PageSlots; slot++) begin
+        burst_page_q[slot] <= burst_page_q[slot+1];
+        burst_len_q[slot]  <= burst_len_q[slot+1];
+      end
+    end
+    for (int slot = 0; slot < PageSlots; slot++) begin
+      if (aw_handshake && SlotCountW'(slot) + SlotCountW'(head_done) == burst_count_q) begin
+        burst_page_q[slot] <= aw_page;
+        burst_len_q[slot]  <= s_axi_awlen;
+      end
+    end
+  end
+
   // UPSTREAM STABILITY
   aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,9 +153,18 @@ module bss_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> arb_ing_hold_empty)
   else $error("WREADY while the holding register is full");
 
+  bursts_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_count_q <= SlotCountW'(AW_QUEUE_DEPTH))
+  else $error("more bursts owe beats than the AW queue holds");
+
   // HAND-OFF TO THE ARBITER
   beat_is_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) ing_arb_beat_valid == w_handshake)
   else $error("beat valid differs from the W handshake");
+
+  beat_in_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_handshake |-> ing_arb_beat_page == head_page)
+  else $error("beat address left the 4 KB page of its AWADDR");
 
 endmodule
