@@ -19,6 +19,10 @@ module tb_ingress;
   localparam int OneIdStart = 1500;  // one-line bursts of one ID, back to back
   localparam int OneIdEnd = 3000;
   localparam int OneIdLanding = 8;  // cycles from take to retirement in that stream
+  localparam int CrossingCycle = 600;  // directed writes that would cross their page
+  localparam int CrossingCases = 5;
+  localparam int CrossPercent = 8;  // random INCR writes that would cross their page
+  localparam longint unsigned PageBytes = 4096;
 
   typedef struct {
     int unsigned id;
@@ -29,6 +33,7 @@ module tb_ingress;
     int unsigned cache;
     int unsigned prot;
     logic [AWUSER_W-1:0] user;
+    int lines[$];  // line in the page of each beat, for directed writes only
   } request_t;
 
   typedef struct {
@@ -295,6 +300,12 @@ module tb_ingress;
     return aligned + beat * bytes;
   endfunction
 
+  // A write beat keeps the page of AWADDR, and only its offset in the page
+  // steps, so a burst that would cross the page wraps to its start.
+  function automatic longint unsigned write_beat_address(input request_t r, input int beat);
+    return (r.addr / PageBytes) * PageBytes + beat_address(r, beat) % PageBytes;
+  endfunction
+
   // Lowest and highest line an AR touches, in its own page.
   function automatic void read_lines(input request_t r, output longint unsigned lowest,
                                      output longint unsigned highest);
@@ -329,11 +340,12 @@ module tb_ingress;
     return cycle >= OneIdStart && cycle < OneIdEnd;
   endfunction
 
-  function automatic request_t random_request();
+  function automatic request_t random_request(input bit may_cross);
     request_t r;
     int unsigned choice;
     longint unsigned bytes;
     longint unsigned offset;
+    longint unsigned steps;
     if (one_id()) begin
       r.id = 5;
       r.size = 6;
@@ -360,16 +372,68 @@ module tb_ingress;
     bytes  = longint'(1) << ((r.size > 6) ? 6 : r.size);
     offset = longint'($urandom_range(4095));
     if (wrap_legal(r)) offset = (offset / bytes) * bytes;
-    // Keep INCR bursts inside their page, as AXI requires.
+    // Keep INCR bursts inside their page, as AXI requires, except for a few
+    // writes that start close enough to the page end to cross it.
     if (r.burst != 0 && !wrap_legal(r)) begin
-      while (r.len > 0 && ((offset / bytes) * bytes + r.len * bytes) > 4095) begin
-        r.len = r.len / 2;
+      if (may_cross && $urandom_range(99) < CrossPercent) begin
+        if (r.len == 0) r.len = $urandom_range(1, 15);
+        steps  = $urandom_range(1, (r.len < PageBytes / bytes) ? r.len : PageBytes / bytes);
+        offset = PageBytes - steps * bytes + $urandom_range(bytes - 1);
+      end else begin
+        while (r.len > 0 && ((offset / bytes) * bytes + r.len * bytes) > 4095) begin
+          r.len = r.len / 2;
+        end
       end
     end
     r.addr  = page_base[$urandom_range(NumPages-1)] + offset;
     r.cache = $urandom_range(15);
     r.prot  = $urandom_range(7);
     r.user  = {$urandom, $urandom};
+    return r;
+  endfunction
+
+  // Directed writes that would cross their page, each with the line in the
+  // page that every beat must write, worked out by hand.
+  function automatic request_t crossing_request(input int number);
+    request_t r;
+    r.id = number;
+    r.burst = 1;
+    r.cache = 0;
+    r.prot = 0;
+    r.user = {$urandom, $urandom};
+    case (number)
+      0: begin
+        r.size  = 6;
+        r.len   = 3;
+        r.addr  = page_base[1] + 62 * 64;
+        r.lines = '{62, 63, 0, 1};
+      end
+      1: begin
+        r.size  = 4;
+        r.len   = 7;
+        r.addr  = page_base[1] + PageBytes - 32;
+        r.lines = '{63, 63, 0, 0, 0, 0, 1, 1};
+      end
+      2: begin
+        r.size  = 2;
+        r.len   = 3;
+        r.addr  = page_base[2] + PageBytes - 2;
+        r.lines = '{63, 0, 0, 0};
+      end
+      3: begin
+        r.burst = 3;
+        r.size  = 7;
+        r.len   = 2;
+        r.addr  = page_base[2] + 63 * 64 + 5;
+        r.lines = '{63, 0, 1};
+      end
+      default: begin
+        r.size = 6;
+        r.len  = 255;
+        r.addr = page_base[0] + 10 * 64;
+        for (int beat = 0; beat < 256; beat++) r.lines.push_back((10 + beat) % 64);
+      end
+    endcase
     return r;
   endfunction
 
@@ -421,6 +485,9 @@ module tb_ingress;
   int held_takes;  // lines that waited in the holding register
   int narrow_beats;
   int wrap_beats;
+  int crossing_line_beats;  // beats that wrapped to the start of their page
+  int crossing_narrow_beats;
+  int crossing_lines_checked;  // beats of the directed crossing writes
 
   // Previous B handshake, for the one-ID cadence.
   bit last_b_valid;
@@ -512,7 +579,7 @@ module tb_ingress;
       check(0, "W beat accepted with no AW to fill");
       return;
     end
-    address = beat_address(bursts[k].request, beat_in_burst);
+    address = write_beat_address(bursts[k].request, beat_in_burst);
     check(beat.line_addr == LINE_ADDR_W'(address >> 6), $sformatf(
           "beat %0d of burst %0d: line %h, expected %h",
           beat_in_burst,
@@ -522,6 +589,24 @@ module tb_ingress;
           ));
     check(word.data == s_axi_wdata && word.strobe == s_axi_wstrb,
           "beat word differs from WDATA and WSTRB");
+    if (bursts[k].request.lines.size() > 0) begin
+      check(
+          beat.line_addr == LINE_ADDR_W'((bursts[k].request.addr / PageBytes * PageBytes >> 6)
+            + longint'(bursts[k].request.lines[beat_in_burst])),
+          $sformatf(
+          "beat %0d of crossing burst %0d: line %h, expected line %0d of page %h",
+          beat_in_burst,
+          k,
+          beat.line_addr,
+          bursts[k].request.lines[beat_in_burst],
+          bursts[k].request.addr / PageBytes
+          ));
+      crossing_lines_checked++;
+    end
+    if (address != beat_address(bursts[k].request, beat_in_burst)) begin
+      if (bursts[k].request.size < 6) crossing_narrow_beats++;
+      else crossing_line_beats++;
+    end
     // The record is the design's choice at the first beat, checked for reuse.
     if (beat_in_burst == 0) begin
       check(record_owner[beat.record] < 0, $sformatf(
@@ -970,16 +1055,24 @@ module tb_ingress;
 
       // AW channel.
       if (cycle < StimulusEnd) begin
+        if (cycle == CrossingCycle) begin
+          for (int n = 0; n < CrossingCases; n++) begin
+            request_t r;
+            r = crossing_request(n);
+            aw_plan.push_back(r);
+            w_plan.push_back(int'(r.len) + 1);
+          end
+        end
         while (aw_plan.size() < 6) begin
           request_t r;
-          r = random_request();
+          r = random_request(1);
           aw_plan.push_back(r);
           w_plan.push_back(int'(r.len) + 1);
         end
         while (ar_plan.size() < 2 && $urandom_range(
             99
         ) < 20) begin
-          ar_plan.push_back(random_request());
+          ar_plan.push_back(random_request(0));
         end
       end else if (cycle >= DirectedStart) begin
         drive_directed();
@@ -1128,9 +1221,30 @@ module tb_ingress;
         same_record_retires > 0 && bypass_takes > 0 && narrow_beats > 0 && wrap_beats > 0
           && other_port_retires > 0 && held_takes > 0,
         "a traffic case was never seen");
+    begin
+      int crossing_lines;
+      request_t r;
+      crossing_lines = 0;
+      for (int n = 0; n < CrossingCases; n++) begin
+        r = crossing_request(n);
+        crossing_lines += r.lines.size();
+      end
+      check(crossing_lines_checked == crossing_lines, $sformatf(
+            "%0d of %0d beats of the directed crossing writes checked",
+            crossing_lines_checked,
+            crossing_lines
+            ));
+    end
+    check(crossing_line_beats > 0 && crossing_narrow_beats > 0, $sformatf(
+          "%0d line beats and %0d narrow beats wrapped in their page",
+          crossing_line_beats,
+          crossing_narrow_beats
+          ));
     $display("bursts %0d, reads %0d (%0d waited), record stall cycles %0d, bypass takes %0d",
              bursts.size(), reads_issued, reads_waited, records_exhausted_cycles, bypass_takes);
     $display("held lines %0d, other port's retirements %0d", held_takes, other_port_retires);
+    $display("beats wrapped in their page: %0d lines, %0d narrow", crossing_line_beats,
+             crossing_narrow_beats);
     $display("one-ID stream: %0d takes in %0d cycles, %0d back-to-back B responses checked",
              one_id_takes, OneIdEnd - OneIdStart, one_id_back_to_back);
     $display("%0d passed, %0d failed", passed, failed);
