@@ -83,6 +83,15 @@ module bss_read_gate
     awuser_t                user;
   } ar_request_t;
 
+  typedef struct packed {
+    logic [AR_SLOT_W-1:0]   slot;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [AXI_ID_W-1:0]    arid;
+    awuser_t                user;
+    logic [AXI_PROT_W-1:0]  arprot;
+    logic [AXI_CACHE_W-1:0] arcache;
+  } offer_t;
+
   // QUEUE STATE
   ar_request_t [AR_QUEUE_DEPTH-1:0] slot_request_q;
   logic [AR_QUEUE_DEPTH-1:0] slot_valid_q;
@@ -107,7 +116,7 @@ module bss_read_gate
   logic [AR_QUEUE_DEPTH-1:0] slot_ready;  // decision back, or not eligible
   logic [AR_QUEUE_DEPTH-1:0] watch_q;
   logic offer_valid_q;
-  read_request_t offer_q;
+  offer_t offer_q;
   logic decision_for_port;
 
   // OFFER PICK
@@ -118,10 +127,10 @@ module bss_read_gate
   logic [SlotW:0] offer_pick_sum;
   logic [SlotW-1:0] offer_pick;
   logic offer_load;
-  logic offer_span_late_q;
-  logic [PAGE_LINE_W-1:0] offer_span_q;  // offer came from the AR port, span from the capture range
-  logic [PAGE_LINE_W-1:0] capture_span;
-  read_request_t offer_next;
+  offer_t offer_next;
+  logic offer_capturing;
+  logic [PAGE_LINE_W-1:0] offer_first;
+  logic [PAGE_LINE_W-1:0] offer_last;
   hint_t head_hint;
   logic head_hint_cleared;
 
@@ -510,7 +519,6 @@ module bss_read_gate
       offer_next = '{
           slot: offer_pick,
           line_addr: slot_request_q[offer_pick].addr[ADDR_W-1:LINE_OFFSET_W],
-          span: slot_range[offer_pick].last - slot_range[offer_pick].first,
           arid: slot_request_q[offer_pick].id,
           user: slot_request_q[offer_pick].user,
           arprot: slot_request_q[offer_pick].prot,
@@ -520,7 +528,6 @@ module bss_read_gate
       offer_next = '{
           slot: write_slot_q,
           line_addr: incoming.addr[ADDR_W-1:LINE_OFFSET_W],
-          span: '0,
           arid: incoming.id,
           user: incoming.user,
           arprot: incoming.prot,
@@ -543,33 +550,24 @@ module bss_read_gate
     end
   end
 
-  // An AR offered straight from the AR port takes its span from the capture
-  // range in the next cycle, because synthesis shares the range adders across
-  // beat sizes and a subtract behind them missed the clock from ARSIZE.
-  assign capture_span = highest_line_q - lowest_line_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_span_late_q <= 1'b0;
-    end else if (offer_load || offer_span_late_q) begin
-      offer_span_late_q <= offer_load && !offer_found && ar_handshake && rgs_rgt_read_hint;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (offer_span_late_q && !offer_load) begin
-      offer_span_q <= capture_span;
-    end else if (offer_load) begin
-      offer_span_q <= offer_next.span;
-    end
-  end
+  // The span is taken from the offered entry's range behind the offer
+  // register, to keep the ARADDR and ARSIZE logic out of the subtract. The
+  // capture range is picked after the entry mux, not in front of each entry,
+  // to keep the capture decode off the path.
+  assign offer_capturing = capture_valid_q && (capture_slot_q == offer_q.slot);
+  assign offer_first = offer_capturing ? lowest_line_q : slot_range_q[offer_q.slot].first;
+  assign offer_last = offer_capturing ? highest_line_q : slot_range_q[offer_q.slot].last;
 
   assign rgt_ing_read_valid = offer_valid_q;
-
-  always_comb begin
-    rgt_ing_read = offer_q;
-    rgt_ing_read.span = offer_span_late_q ? capture_span : offer_span_q;
-  end
+  assign rgt_ing_read = '{
+          slot: offer_q.slot,
+          line_addr: offer_q.line_addr,
+          span: offer_last - offer_first,
+          arid: offer_q.arid,
+          user: offer_q.user,
+          arprot: offer_q.arprot,
+          arcache: offer_q.arcache
+      };
 
   // HINT GUARD OUTPUTS
   assign rgt_hgd_watch = watch_q;
