@@ -344,10 +344,10 @@ void ReadHintTracker::on_issue(int port, uint32_t aruser, uint64_t cycle, uint32
   read.issued = true;
   read.valid_cycle = cycle;
   read.hint = aruser;
-  // A read that left its gate in g is offered from g + 1 unless the channel stalled in g, and at most two wait
+  // A read that left its gate in g is offered from g + 1 unless the channel stalled in g. While the read ahead
+  // stalls this one can wait in the second place for any number of cycles, so every cycle of the stall counts.
   read.gate_high = cycle - 1;
-  read.gate_low = cycle - 1;
-  for (int back = 0; back < 2 && ((stalls >> back) & 1); back++) read.gate_low--;
+  read.gate_low = cycle - 1 - std::min<uint64_t>(stalls, cycle - 1);
   if (read.eligible) read.gate_low = std::max(read.gate_low, read.entry_low + kGateLag);
   read.gate_low = std::min(read.gate_low, read.gate_high);
 

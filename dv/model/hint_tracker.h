@@ -124,8 +124,8 @@ class ReadHintTracker {
 
   // OBSERVATIONS
   void on_ar(int port, const LineKey& key, const LineRange& range, uint64_t cycle);
-  // First ARVALID of the next read of the port. Bit k of stalls: ARVALID was high and ARREADY low in cycle
-  // cycle - 2 - k.
+  // First ARVALID of the next read of the port. ARVALID was high and ARREADY low in each of the stalls cycles
+  // before cycle - 1.
   void on_issue(int port, uint32_t aruser, uint64_t cycle, uint32_t stalls);
   void on_last_beat(int port, uint8_t arid, uint64_t cycle);  // ends the oldest read of the port and ARID
   void on_commit(uint64_t cycle, int old_bank, const bool shrunk[kPartitions]);

@@ -52,6 +52,7 @@ void Scoreboard::reset(uint64_t cycle) {
     b_cycles_[port].clear();
   }
   ar_offered_ = false;
+  ar_stall_run_ = 0;
   ar_stalls_ = 0;
   progress_cycle_ = cycle;
 }
@@ -662,7 +663,7 @@ void Scoreboard::sample_reads(Vbss_top* top, uint64_t cycle, bool settled) {
       } else {
         ReadState& read = reads[reads_forwarded_[port]++];
         read.forwarded = true;
-        model_.read_hints().on_issue(port, top->m_axi_aruser, cycle, ar_stalls_ >> 1);
+        model_.read_hints().on_issue(port, top->m_axi_aruser, cycle, ar_stalls_);
         const ReadRequest& request = read.request;
         if ((top->m_axi_arid & 0xFF) != request.arid || top->m_axi_araddr != (request.addr & kAddrMask) ||
             top->m_axi_arlen != request.len || top->m_axi_arsize != request.size ||
@@ -687,7 +688,12 @@ void Scoreboard::sample_reads(Vbss_top* top, uint64_t cycle, bool settled) {
     report().error("memory AR withdrawn before it was taken");
     ar_offered_ = false;
   }
-  ar_stalls_ = (ar_stalls_ << 1 | uint32_t(top->m_axi_arvalid && !top->m_axi_arready)) & 0xF;
+  if (top->m_axi_arvalid && !top->m_axi_arready) {
+    ar_stall_run_++;
+  } else {
+    ar_stalls_ = ar_stall_run_;
+    ar_stall_run_ = 0;
+  }
 
   // R passes through unchanged to the port that the top bit of RID names, and the other port stays quiet
   if (!settled) return;

@@ -228,7 +228,8 @@ class Scoreboard {
 
   std::deque<ReadState> reads_[2];  // per port, in AR order
   bool ar_offered_ = false;
-  uint32_t ar_stalls_ = 0;  // bit k: the memory port's AR stalled k + 1 cycles ago
+  uint32_t ar_stall_run_ = 0;  // cycles the memory port's AR has stalled up to now
+  uint32_t ar_stalls_ = 0;     // the run that ended at the last cycle without a stall
   size_t reads_forwarded_[2] = {0, 0};
   uint64_t r_beats_ = 0;
 
