@@ -154,7 +154,7 @@ Read hints
 
 The upstream masters drive ARUSER in the AWUSER layout, and the memory model records ``m_axi_aruser`` of every read with its AR handshake and its last R beat. At a hinted read's last R beat the memory model fills each line of the read into one way of WAY_MASK in its slice (the home slice of the line for HOME = 1, SLICE otherwise), and keeps the fills for the tests. A read takes its data from the image at its AR handshake, so a slice ACK of one of its lines after that handshake and before the fill would be hidden by the fill, and the memory model reports it. A memory write in that time is ordered after the fill, as the specification has the memory side do, and is not an error. The one-image coherence check is unchanged.
 
-The model takes an AR as hint-eligible when ``READ_HINT`` of the active bank is set in its handshake cycle. Its entry cycle is bounded by the C0 rules: no earlier than the cycle after its handshake and after its port's previous eligible AR, and no later than three cycles after its first offer. The model classifies the AR in every epoch that the window allows (the active bank in each cycle of the window, and the old epoch of a line that may still be held after a commit) and accepts any of the outcomes, so a decision with an open window is counted, as for held lines. Within one epoch the hint is exact: the tables, the effective mask, rule 6c, and the regulator, which keeps the read's token charge of one token per line in its worlds and lets the count go to -63. Rule 6c needs no lock estimate, because the AR holds its own epoch's lock until its decision, so an old-epoch AR decided after a commit that took a way from its partition never gets a hint. When the memory port shows the AR, the model also allows HINT = 0 where the 32 hint slots may all be held in the window of its gate cycle. A hint that is still in its gate in cycle t+1 of such a commit is cleared there and stays cleared, however long the AR then waits, so the model expects HINT = 0 when the AR left its gate after t+1 and allows either value when the gate cycle window covers t+1. From what was seen it counts ``READ_HINT_COUNT``, ``HINT_DROPPED`` and ``THROTTLE_COUNT`` with the show lag and clear window of ``THROTTLE_COUNT``, and ``STATUS.HINT_DRAIN`` from the slots held at the end of t+1 and their last beats, either value being allowed where a gate cycle or a last beat falls on a boundary. Log entries of an AR's classification carry ``READ`` = 1.
+The model takes an AR as hint-eligible when ``READ_HINT`` of the active bank is set in its handshake cycle. Its entry cycle is bounded by the C0 rules: no earlier than the cycle after its handshake and after its port's previous eligible AR, and no later than three cycles after its first offer. The model classifies the AR in every epoch that the window allows (the active bank in each cycle of the window, and the old epoch of a line that may still be held after a commit) and accepts any of the outcomes, so a decision with an open window is counted, as for held lines. Within one epoch the hint is exact: the tables, the effective mask, rule 6c, and the regulator, which keeps the read's token charge of one token per line in its worlds and lets the count go to -63. Rule 6c needs no lock estimate, because the AR holds its own epoch's lock until its decision, so an old-epoch AR decided after a commit that took a way from its partition never gets a hint. When the memory port shows the AR, the model also allows HINT = 0 where the 32 hint slots may all be held in the window of its gate cycle. The gate cycle window ends in the cycle before the read's first ARVALID and reaches back over every cycle of the memory port's AR stall just before that, because a read can wait behind a stalled read for as long as the stall lasts. A hint that is still in its gate in cycle t+1 of such a commit is cleared there and stays cleared, however long the AR then waits, so the model expects HINT = 0 when the AR left its gate after t+1 and allows either value when the gate cycle window covers t+1. From what was seen it counts ``READ_HINT_COUNT``, ``HINT_DROPPED`` and ``THROTTLE_COUNT`` with the show lag and clear window of ``THROTTLE_COUNT``, and ``STATUS.HINT_DRAIN`` from the slots held at the end of t+1 and their last beats, either value being allowed where a gate cycle or a last beat falls on a boundary. Log entries of an AR's classification carry ``READ`` = 1.
 
 A stash line is redirected for certain when its entry window lies between the handshake of a hinted read of its line and the cycle before that read's last beat, and may be redirected where the rules leave it free: a write accepted in the AR's own cycle, an unhinted eligible AR before its first ARVALID, and an AR still in its gate. A line judged while its AR is in the gate is kept on a list, and if the AR then goes out hinted the line must go to memory. Because reads and writes take turns at C0, an eligible AR that may enter C0 within a write line's entry window delays that line, and every later one, by at most one cycle, so the model widens those windows by one cycle for each such AR, also when the AR is seen after the line. An AR takes the old epoch of a commit while any old-epoch line may still be held, which a full tracker can stretch far past the commit. The old bank's lock also covers an old-epoch AR until its decision.
 
@@ -236,6 +236,7 @@ read_hint_disabled_epoch        a commit turning READ_HINT off while accepted AR
 read_hint_reset                 reset under hinted read traffic, a write and a read on each port after the sweep Clock and reset, Read hints
 read_hint_random                both ports, shared lines, hinted reads, commits and shrinks under backpressure   Read hints, Ordering
 read_hint_random_off            the same with a quarter of the commits turning READ_HINT off                     Read hints
+read_hint_commit_sweep          a commit swept across an AR's C0, decision and gate cycles, behind an AR stall   Read entry into C0, Shrink
 perf_latency_read_hint          latency with READ_HINT on and no reads                                           Performance targets
 perf_acceptance_read_hint       the 95% stream with READ_HINT on and no reads                                    Performance targets
 perf_stall_read_hint            the commit stall with READ_HINT on and no reads                                  Performance targets
@@ -678,6 +679,6 @@ Known issues
 
 A test marked ``known`` in ``dv/tests/list.txt`` still runs in ``make test`` and is reported as KNOWN, but does not fail the target. It is reported as FIXED once it passes, and the marker is then removed.
 
-``read_hint_random_off`` seed 1 is known: a read with its AR in cycle 4797 and its C0 window 4798 to 4801 went out hinted where the model expected no hint after a commit that turned READ_HINT off. Whether the model or the design is wrong has not been found out.
+``read_hint_random_off`` seed 1 was known. A read that waited behind a read stalled for three cycles on the memory port went out hinted, with a commit that took a way from its partition in the first cycle of the stall. The model had let the read leave its gate no more than two stalled cycles before its first ARVALID, and so expected the hint to be cleared, while the specification lets it leave in any cycle of the stall and so allows the hint. With the model fixed, seeds 1 to 6 pass. ``read_hint_commit_sweep`` repeats the case and sweeps the commit over the read's C0, decision and gate cycles, with stalls of 0 to 5 cycles, the block idle or both ports writing, and a commit that shrinks the partition, turns READ_HINT off or does both. Where the block is idle the test also expects the hint from its own reading of the specification. It fails on the earlier model with 8 errors and passes on the fixed one.
 
 ``perf_release_chain_126`` was, at 292 cycles, while the old bank stayed locked until the B of every old-epoch memory write. Now that a memory write is final at its pick, it measures 190 cycles.

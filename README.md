@@ -195,4 +195,3 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
 - The scope match holds its registered scope in a cycle without a lookup. The specification does not say what it holds then, so the unit testbench does not check it, and only the checkers assert it.
 - `random_stream` ends with a segmentation fault after it has stopped on 40 errors, because a cycle callback of the test outlives it. The run fails either way, so no fault can pass because of it, but the log ends in the crash instead of the summary.
-- `read_hint_random_off` (the random read hint test with a quarter of its commits turning READ_HINT off) fails on seed 1: a read whose AR came in cycle 4797, with its C0 window 4798 to 4801, went out hinted where the model expected no hint. Seeds 2 and 3 pass. Whether the model or the design is wrong has not been found out, so seed 1 is listed as known. `read_hint_disabled_epoch` covers a commit that turns the hints off under queued ARs in a directed form and passes.
