@@ -3,7 +3,7 @@ const
   NWRITES: 3;
   NSLICES: 2;
   STASH_SLICES: 1;                      -- slices that C4 may choose
-  COMPLETION_CHECK: false;              -- liveness pass, too slow at every size we run
+  COMPLETION_CHECK: false;              -- liveness pass, too slow but in the cut-down runs
   GROUP_SIZE: 2;                        -- entries per unpark and redirect group
   NGROUPS: (NENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
   LATE_MARKS_PIPE: true;               -- late return to parking also marks C3 to C5
