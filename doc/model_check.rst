@@ -54,40 +54,49 @@ Pipeline model
 
 The old bank's lock is a register. It is set by the commit and cleared at the end of a cycle in which no old-epoch line is in flight and no old-epoch AR is in C1 to C4. Every decision in C4, of a line or an AR, asserts that its epoch is the active bank or the locked one, and that its epoch is not older than the one decided before it. An invariant checks that no held line, C1 line, tracker entry or AR of the old epoch exists while the bank is unlocked, and the C0 select asserts that lines enter C0 in acceptance order. Three cover properties show a line held for a full tracker, both holding registers full, and an AR that took the old epoch of a held line.
 
-The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving. The model also states completion as a liveness property (``COMPLETION_CHECK``), but no run checks it now, because rumur's liveness pass proves about 250 constraints a second here and the two-entry run has about 850,000 of them.
+The pick is a free choice among eligible channels, which covers round-robin and the old-epoch-first priority. Two more cover properties show that the late view is reached: a list stopped while a successor of its returning head is listed, and a C5 line whose C4 read saw a predecessor returning to parking. Deadlock is checked as an invariant: while work remains, some stage, port, list or engine must be able to move when every slice and memory is ready and answering. That invariant cannot see a loop that keeps moving. The model therefore also states completion as a liveness property (``COMPLETION_CHECK``). It holds when from every reachable state the run can still reach one with every write retired, every AR decided and every entry free. It asks only that such a state can be reached, so it needs no fairness assumption about the slices, memory or the pick. Rumur proves it in a single-threaded pass after the search, which went at about 250 constraints a second in the two-entry run with its 850,000 of them, so only the three smallest runs check it.
 
 It leaves out credits, donor mode, the read gate, B records and the outstanding limits, which three entries never reach. The ARs end at their decision, and the regulator's bank is not modelled. The epoch order of decisions, which the regulator's bank rule rests on, is checked instead. It also leaves out the unpark of the parked ID successor of the entry that joins in the same cycle, which the design takes when its search finds nothing. That successor is checked again when it is applied, as every unpark is, so it adds speed and no new order. The port holds only its two stages, not the four-entry queue behind them. Memory is always ready. TCAM and tag-table lookups are reduced to the line's epoch bit. A NACK is always applied at the latest cycle that the specification allows.
 
-Groups hold two entries in the three-entry run (entries 0 and 1, and entry 2 alone) and one entry in the two-entry run. That is enough to show a group chosen a cycle ahead and a search inside it, but not the 16-entry groups themselves. No run checks how many cycles an unpark or a redirect takes. The round robin bound, the redirect rate and the number of times a stop can push back the same entry are left to simulation.
+Groups hold two entries in the three-entry runs (entries 0 and 1, and entry 2 alone) and one entry in the others. That is enough to show a group chosen a cycle ahead and a search inside it, but not the 16-entry groups themselves. No run checks how many cycles an unpark or a redirect takes. The round robin bound, the redirect rate and the number of times a stop can push back the same entry are left to simulation.
 
 A line's ID and line address are first read in C1, so the model chooses them when the line enters C0 rather than at its handshake. IDs and lines are only compared, so the first line to enter is taken as ID 0 and line 0 without loss. The downstream side, a COMMIT access phase and an AR handshake are chosen in steps of their own before the clock, to keep the number of rules small, because rumur evaluates every rule's guard in every state.
 
-The model is run at three sizes:
+The model is run at six sizes. The first three leave the completion property off:
 
 - Three entries, three writes and one slice that C4 may choose, on one port without reads. A line is accepted only with a free entry here, so the holding register is left to the third run. The DR1 and review case (a) situations fit (one write issued, one in the port stage, one queued), and so does a chain of three with a stash parked behind its own parked predecessor or behind a head that goes back to parking, but no index is reused and the other channel is always memory. The constant ``LATE_MARKS_PIPE`` selects whether the late event also marks lines in C3 to C5. It is true, which is what the design does (a C5 join reads its predecessor's state in C5, so a head that went back to parking in the cycle before is seen as parked).
 - Two entries, three writes and both slices, on one port without reads. The third write reuses an index, which the retirement forwarding needs, and a predecessor can sit on the other slice. A head can go back to parking, but no line can then wait on it in C4 or be listed behind it, because that takes three live entries. The two readings of the late view are therefore the same here, and this run drops the two cover properties that need three entries.
 - One entry, three writes, one slice that C4 may choose, both ports and one AR (``bss_tracker_pipeline_ports``). Lines wait in the holding registers for the one entry, so both can be full, and the AR meets held lines of either epoch. The egress carries one line at a time, so no line waits on another in the tracker, the ordering checks rest on the assertion that lines enter C0 in acceptance order, and the drain and late-view covers are dropped here.
 
-Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass once raised the two-entry run from 28 s to 113 s, but it has not finished within the budget since the two-level choice was added.
+The other three check completion and are cut down further, so that its pass fits the budget:
+
+- Three entries, three writes and one slice, on one port without reads and without a commit (``bss_tracker_pipeline_completion``). Every line has the one epoch, so the lock, the shrink, the drain and the redirect engine are never used and the two drain covers are dropped. The held returns, the late view with its two cover properties, the unpark engine and NACK reissue are all present, and those are where a loop that keeps moving could form.
+- Two entries, three writes and one slice, on one port without reads, with one commit (``bss_tracker_pipeline_completion_e2``). This is the two-entry run with one slice in place of two, so a predecessor on another channel is always on memory. The commit, the shrink and drain redirects and the two drain covers are kept.
+- One entry, two writes, one slice, both ports and one AR (``bss_tracker_pipeline_completion_ports``). This is the two-port run with one write fewer, so the two holding registers are never full together and that cover is dropped. A line is still held for the full tracker, and the AR can still take the old epoch of a held line.
+
+Three entries with both slices did not finish within the budget before the two-level choice was added (6.96 million states after 288 s on two threads, with the queue still growing), and neither did three entries with four writes before the engines were added (over 9 million states after 300 s). Neither size was tried again with the current model. The liveness pass once raised the two-entry run from 28 s to 113 s, but it has not finished within the budget since the two-level choice was added. To choose the completion runs we timed the whole run with the pass on, on one thread with the load average near 15. Two entries with two writes and a commit took 12 s on one slice (26,592 states) and 24 s on two (63,332 states). The three completion runs above took 67 s, 95 s and 73 s. Three entries on one slice with a commit but without NACKs had 512,548 states before any pass, so that size was not tried with it.
 
 Results
 -------
 
-These figures are from ``make -k model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose one-minute load average was between 7.5 and 12.7 on its eight cores while the runs went on. The whole target took 5 minutes 53 s, compile steps included, and passed. Every run found no error and hit all of its cover properties.
+These figures are from ``make model MODEL_THREADS=2`` with rumur v2025.02.02 (Debian package 2025.02.02-1), on a shared machine whose one-minute load average was between 10.6 and 14.9 on its eight cores at the end of each run. The whole target took 6 minutes 22 s, compile steps included, and passed. Every run found no error and hit all of its cover properties.
 
-=========================== ======= ====== ====== ===== ===== ========= =========== ========
-run                         entries writes slices ports reads states    rules fired time (s)
-=========================== ======= ====== ====== ===== ===== ========= =========== ========
-bss_nack_exchange           3       3      2      1     0     1,291,072 4,103,802   56
-bss_nack_exchange_reads     1       1      2      1     2     191,910   1,002,430   5
-bss_tracker_pipeline        3       3      1      1     0     1,370,601 1,958,531   106
-bss_tracker_pipeline_e2     2       3      2      1     0     865,028   1,226,131   55
-bss_tracker_pipeline_ports  1       3      1      2     1     421,918   679,541     46
-=========================== ======= ====== ====== ===== ===== ========= =========== ========
+===================================== ======= ====== ====== ===== ===== ======= ========== ========= =========== ========
+run                                   entries writes slices ports reads commits completion states    rules fired time (s)
+===================================== ======= ====== ====== ===== ===== ======= ========== ========= =========== ========
+bss_nack_exchange                     3       3      2      1     0     1       yes        1,291,072 4,103,802   46
+bss_nack_exchange_reads               1       1      2      1     2     1       yes        191,910   1,002,430   5
+bss_tracker_pipeline                  3       3      1      1     0     1       no         1,370,601 1,958,531   67
+bss_tracker_pipeline_e2               2       3      2      1     0     1       no         865,028   1,226,131   39
+bss_tracker_pipeline_ports            1       3      1      2     1     1       no         421,918   679,541     35
+bss_tracker_pipeline_completion       3       3      1      1     0     0       yes        131,335   177,111     27
+bss_tracker_pipeline_completion_e2    2       3      1      1     0     1       yes        254,688   355,980     54
+bss_tracker_pipeline_completion_ports 1       2      1      2     1     1       yes        110,394   155,495     38
+===================================== ======= ====== ====== ===== ===== ======= ========== ========= =========== ========
 
-In the tracker runs, slices counts the slices that C4 may choose, and entries in the message runs counts the writes, which have no tracker entries there. An earlier pass of the same models, with the load average between 13 and 19, took 146 s for the three-entry run and 111 s for the two-port run, so the margin to the budget is about half of it on a busy machine.
+In the tracker runs, slices counts the slices that C4 may choose, and entries in the message runs counts the writes, which have no tracker entries there. Completion is the deadlock liveness property in the message runs and ``COMPLETION_CHECK`` in the tracker runs. The search took 6 s to 12 s of each tracker completion run and the single-threaded liveness pass the rest. An earlier pass of the same models, with the load average between 13 and 19, took 146 s for the three-entry run and 111 s for the two-port run, so the margin to the budget is about half of it on a busy machine.
 
-Before this change neither tracker run fitted. With the load average near 20, the three-entry run stopped at 1.64 million states after 300 s, and the two-entry run finished its state search but not its liveness pass. Three things brought them back. The first line is taken as ID 0 and line 0, which cuts the content choices by four. The downstream side's eligible channels are computed once with its choice, and the commit and the AR handshake are steps of their own, so the clock rule has 120 choices in a one-port run and 240 in the two-port run, against 180 before and 2,700 in our first two-port draft, which explored under 1,000 states a second. The liveness pass was dropped, as described above.
+Before this change neither tracker run fitted. With the load average near 20, the three-entry run stopped at 1.64 million states after 300 s, and the two-entry run finished its state search but not its liveness pass. Three things brought them back. The first line is taken as ID 0 and line 0, which cuts the content choices by four. The downstream side's eligible channels are computed once with its choice, and the commit and the AR handshake are steps of their own, so the clock rule has 120 choices in a one-port run and 240 in the two-port run, against 180 before and 2,700 in our first two-port draft, which explored under 1,000 states a second. The liveness pass was dropped from these runs, as described above.
 
 An earlier version of the pipeline model dropped a stopped unpark choice and let both searches find their last choice again. With the kept choice and the skip, which the design has, neither tracker run found an error, so the change gave no new test. The state count fell by about 4 % in both runs. To show that the runs pass through a kept choice, we ran a copy of the three-entry model that stops with an error when it keeps one. It stopped after 93,067 states and 6 s.
 
@@ -164,6 +173,17 @@ an old-epoch AR does not hold the lock until its decision       reads        fil
 =============================================================== ============ =============================================== =========
 
 In the first trace, port 1 accepts a line in the commit cycle while the one entry is taken, so the line waits in its holding register with the old epoch. Port 0's AR, whose handshake was in the same cycle, enters C0 in the next cycle while the held line still has no free entry, and takes the new epoch. The held line enters a cycle later, so C4 sees new and then old. In the second, an AR enters C0 in the commit cycle with no line in flight and takes the old epoch. The lock clears at the end of the next cycle while the AR is in C2. The four message model traces are the same steps in other orders. The AR is decided with a hint and its decision is written into the gate before the commit (the first), or written after it (the second), or the AR has left the gate before the commit (the third), or it is decided after the commit (the fourth). Then it leaves, software reuses the ways and the read ends.
+
+To show that the completion check can fail, we planted two faults in copies of the completion runs outside the repository, on two threads. Each lets work move for ever without finishing, so the deadlock invariant does not see it, and each copy passes with the completion property off and fails with it on:
+
+================================================================ ============== =========== ======================== ========================
+planted fault                                                    run            states      completion off           completion on
+================================================================ ============== =========== ======================== ========================
+an unparked entry always joins its list held                     completion     124,179     no error (9 s)           violated (65 s)
+the redirect engine never applies its choice                     completion_e2  260,337     no error (18 s)          violated (86 s)
+================================================================ ============== =========== ======================== ========================
+
+In the first, a parked entry goes back to parking at its list head and is unparked again without end. In the second, a stash blocked by the shrink or taken by the drain stays parked while the redirect engine keeps choosing it. The completion runs of the unchanged model found no counterexample, so they gave no new test.
 
 The counterexamples and the planted faults gave these directed tests:
 
