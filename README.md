@@ -190,7 +190,7 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
 - The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved. The read table's order per memory ID is proved in full at 4 entries with 2-bit IDs and checked for 10 cycles at 8 entries. At full size it rests on the same checker in every simulation.
-- The Murphi models hold the second port's holding register and C0 select, an AR entering C0 with its epoch and holding the lock until its decision, and a hinted read meeting a shrinking commit (see the model checking notes). `make model MODEL_THREADS=2` passed as a whole in 5 minutes 53 s with a load average of 7.5 to 12.7 on eight cores, with the longest run at 106 s. To stay inside the 300 s budget per run the runs are cut down: the pipeline model's completion property is off in every run (the deadlock invariant is still checked), the two-port run has one tracker entry and one AR, and the read run of the message model has one write and two reads and leaves out the read gate's hazard wait, the read table limit, the regulator and the write compare. The pipeline model still leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions.
+- The Murphi models hold the second port's holding register and C0 select, an AR entering C0 with its epoch and holding the lock until its decision, and a hinted read meeting a shrinking commit (see the model checking notes). `make model MODEL_THREADS=2` passed as a whole in 6 minutes 22 s with a load average of 10.6 to 14.9 on eight cores, with the longest run at 67 s. To stay inside the 300 s budget per run the runs are cut down: the pipeline model's completion property is checked only in three smaller runs (three entries without a commit, two entries on one slice, and both ports with one entry and two writes) and is off in the other three, which check the deadlock invariant, the two-port run has one tracker entry and one AR, and the read run of the message model has one write and two reads and leaves out the read gate's hazard wait, the read table limit, the regulator and the write compare. The pipeline model still leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
 - The scope match holds its registered scope in a cycle without a lookup. The specification does not say what it holds then, so the unit testbench does not check it, and only the checkers assert it.
