@@ -1,18 +1,25 @@
 // Single-port RAM wrapper over the ASAP7 128 x 64 fakeram macro.
 module bss_ram_1rw #(
     parameter int ADDR_WIDTH = 7,
-    parameter int DATA_WIDTH = 39
+    parameter int DATA_WIDTH = 39,
+    parameter int NUM_REQUESTERS = 1
 ) (
-    input  logic                  clk,
-    input  logic                  enable,
-    input  logic                  write,
-    input  logic [ADDR_WIDTH-1:0] address,
-    input  logic [DATA_WIDTH-1:0] write_data,
-    output logic [DATA_WIDTH-1:0] read_data
+    input  logic                      clk,
+    input  logic [NUM_REQUESTERS-1:0] request,
+    input  logic                      write,
+    input  logic [    ADDR_WIDTH-1:0] address,
+    input  logic [    DATA_WIDTH-1:0] write_data,
+    output logic [    DATA_WIDTH-1:0] read_data
 );
 
   localparam int MacroWidth = 64;
   localparam int MacroAddrW = 7;
+
+  logic enable;
+
+  // Each requester has its own enable, so the checker sees two of them meet
+  // on the one port. Write, address and data come already selected.
+  assign enable = |request;
 
   if (ADDR_WIDTH == MacroAddrW && DATA_WIDTH > 0 && DATA_WIDTH <= MacroWidth) begin : g_128x64
     logic [MacroWidth-1:0] write_word;

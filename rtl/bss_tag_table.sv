@@ -26,6 +26,10 @@ module bss_tag_table
 
   localparam int NumMacros = NUM_BANKS * TAG_MACROS_PER_BANK;
   localparam int MacroW = $clog2(NumMacros);
+  localparam int NumRequesters = 3;
+  localparam int RequestSweep = 0;
+  localparam int RequestLookup = 1;
+  localparam int RequestApb = 2;
   localparam logic [TAG_WORD_W-1:0] SweepWord = {ECC_CHECK_INVERT, {TAG_ENTRY_W{1'b0}}};
 
   logic [TAG_MACRO_ADDR_W-1:0] sweep_address_q;
@@ -37,7 +41,7 @@ module bss_tag_table
   logic [MacroW-1:0] access_macro;
   logic [NumMacros-1:0] lookup_hit;
   logic [NumMacros-1:0] access_hit;
-  logic [NumMacros-1:0] macro_enable;
+  logic [NumMacros-1:0][NumRequesters-1:0] macro_request;
   logic [NumMacros-1:0] macro_write;
   logic [NumMacros-1:0][TAG_MACRO_ADDR_W-1:0] macro_address;
   logic [TAG_WORD_W-1:0] macro_write_data;
@@ -83,12 +87,16 @@ module bss_tag_table
     assign access_hit[macro] = rgs_cls_tag_access.valid && (access_macro == MacroW'(macro));
 
     // The sweep owns every macro until it ends, then lookups go ahead of APB.
+    // Each request reaches the wrapper ungated, so that two meeting on one
+    // macro trip its checker.
+    assign macro_request[macro][RequestSweep] = !init_done_q;
+    assign macro_request[macro][RequestLookup] = lookup_hit[macro];
+    assign macro_request[macro][RequestApb] = access_hit[macro];
+
     always_comb begin
-      macro_enable[macro]  = 1'b1;
       macro_write[macro]   = 1'b1;
       macro_address[macro] = sweep_address_q;
       if (init_done_q) begin
-        macro_enable[macro] = lookup_hit[macro] || access_hit[macro];
         macro_write[macro] = !lookup_hit[macro] && rgs_cls_tag_access.write;
         macro_address[macro] = lookup_hit[macro] ? lookup_index_c2[TAG_MACRO_ADDR_W-1:0]
             : rgs_cls_tag_access.index[TAG_MACRO_ADDR_W-1:0];
@@ -96,11 +104,12 @@ module bss_tag_table
     end
 
     bss_ram_1rw #(
-        .ADDR_WIDTH(TAG_MACRO_ADDR_W),
-        .DATA_WIDTH(TAG_WORD_W)
+        .ADDR_WIDTH    (TAG_MACRO_ADDR_W),
+        .DATA_WIDTH    (TAG_WORD_W),
+        .NUM_REQUESTERS(NumRequesters)
     ) u_ram (
         .clk       (clk),
-        .enable    (macro_enable[macro]),
+        .request   (macro_request[macro]),
         .write     (macro_write[macro]),
         .address   (macro_address[macro]),
         .write_data(macro_write_data),

@@ -1,6 +1,7 @@
 // Binds the tag-table checker into bss_tag_table.
 bind bss_tag_table bss_tag_table_checker #(
-    .NUM_MACROS(NumMacros)
+    .NUM_MACROS    (NumMacros),
+    .NUM_REQUESTERS(NumRequesters)
 ) u_bss_tag_table_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -10,7 +11,7 @@ bind bss_tag_table bss_tag_table_checker #(
     .lookup_hit        (lookup_hit),
     .access_hit        (access_hit),
     .access            (rgs_cls_tag_access),
-    .macro_enable      (macro_enable),
+    .macro_request     (macro_request),
     .macro_write       (macro_write),
     .macro_address     (macro_address),
     .macro_write_data  (macro_write_data),

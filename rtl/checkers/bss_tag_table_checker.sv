@@ -2,7 +2,8 @@
 module bss_tag_table_checker
   import bss_pkg::*;
 #(
-    parameter int NUM_MACROS = 16
+    parameter int NUM_MACROS = 16,
+    parameter int NUM_REQUESTERS = 3
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -12,7 +13,7 @@ module bss_tag_table_checker
     input logic        [NUM_MACROS-1:0]                       lookup_hit,
     input logic        [NUM_MACROS-1:0]                       access_hit,
     input tag_access_t                                        access,
-    input logic        [NUM_MACROS-1:0]                       macro_enable,
+    input logic        [NUM_MACROS-1:0][  NUM_REQUESTERS-1:0] macro_request,
     input logic        [NUM_MACROS-1:0]                       macro_write,
     input logic        [NUM_MACROS-1:0][TAG_MACRO_ADDR_W-1:0] macro_address,
     input logic        [TAG_WORD_W-1:0]                       macro_write_data,
@@ -71,13 +72,26 @@ module bss_tag_table_checker
 
     sweep_writes_reset_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !init_done_q |-> macro_enable[macro] && macro_write[macro] && macro_write_data == ResetWord)
+        !init_done_q |-> macro_request[macro] != '0 && macro_write[macro]
+        && macro_write_data == ResetWord)
     else $error("macro %0d is not written with the reset word during the sweep", macro);
+
+    request_follows_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_done_q |-> (macro_request[macro] != '0) == (lookup_hit[macro] || access_hit[macro]))
+    else
+      $error(
+          "macro %0d request %b, lookup %0b, APB %0b",
+          macro,
+          macro_request[macro],
+          lookup_hit[macro],
+          access_hit[macro]
+      );
 
     apb_write_encoded :
     assert property (@(posedge clk) disable iff (!rst_n)
         init_done_q && access_hit[macro] && access.write
-        |-> macro_enable[macro] && macro_write[macro] && macro_write_data == expected_word
+        |-> macro_write[macro] && macro_write_data == expected_word
         && macro_address[macro] == access.index[TAG_MACRO_ADDR_W-1:0])
     else
       $error(
@@ -89,8 +103,7 @@ module bss_tag_table_checker
       );
 
     lookup_reads :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lookup_hit[macro] |-> macro_enable[macro] && !macro_write[macro])
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_hit[macro] |-> !macro_write[macro])
     else $error("macro %0d does not read for a lookup", macro);
   end
 
