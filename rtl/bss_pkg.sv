@@ -437,8 +437,7 @@ package bss_pkg;
     logic                   valid;
     logic                   write;
     logic [TAG_INDEX_W-1:0] index;
-    logic [APB_DATA_W-1:0]  wdata;
-    logic [TAG_WORD_W-1:0]  flip;   // injection mask, writes only
+    logic [TAG_WORD_W-1:0]  word;   // codeword with the injection mask applied, writes only
   } tag_access_t;
 
   // TAG-TABLE ECC

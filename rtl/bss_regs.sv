@@ -183,7 +183,8 @@ module bss_regs
   logic [APB_DATA_W-1:0] setup_table_mask;
   logic [APB_DATA_W-1:0] control_rdata;
   logic active_read;
-  tag_access_t setup_tag_access;
+  logic tag_capture;
+  logic [TAG_WORD_W-1:0] encoded_word;
 
   // Banks and counters
   logic [APB_ADDR_W-1:0] bank_read_offset;
@@ -207,9 +208,12 @@ module bss_regs
   logic [APB_DATA_W-1:0] counter_rdata_q;
   logic [APB_ADDR_W-1:0] offset_q;
   logic hint_drain_read_q;
-  logic tag_wait_q;
-  tag_access_t tag_pending_q;
-  logic tag_issue_late;
+  logic tag_pending_q;
+  logic tag_write_q;
+  logic [TAG_INDEX_W-1:0] tag_index_q;
+  logic [TAG_WORD_W-1:0] tag_word_q;
+  logic tag_issue;
+  logic tag_wait;
 
   // Tag-table ECC
   logic [TAG_WORD_W-1:0] inject_q;
@@ -229,7 +233,7 @@ module bss_regs
   // phase. One that was already in its access phase when reset ended is taken
   // there instead and answered a cycle later, so it cannot hang.
   assign capture = apb_psel && !busy_q;
-  assign complete = busy_q && apb_psel && apb_penable && !tag_wait_q;
+  assign complete = busy_q && apb_psel && apb_penable && !tag_wait;
   assign shadow_bank = !rcf_rgs_active_bank;
 
   // ADDRESS DECODE
@@ -334,31 +338,54 @@ module bss_regs
     end
   end
 
-  always_comb begin
-    setup_tag_access = '0;
-    setup_tag_access.valid = capture && tag_address && !rcf_rgs_shadow_locked;
-    setup_tag_access.write = apb_pwrite;
-    setup_tag_access.index = apb_paddr[TAG_INDEX_W+1:2];
-    setup_tag_access.wdata = apb_pwdata;
+  // A tag-table access is registered in the setup cycle, with the codeword
+  // of a write formed ahead of the register, so no APB input reaches a macro
+  // pin in the cycle it is sampled.
+  assign tag_capture = capture && tag_address && !rcf_rgs_shadow_locked;
+
+  bss_ecc_encode u_encode (
+      .entry(apb_pwdata),
+      .word (encoded_word)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_pending_q <= 1'b0;
+    end else if (tag_capture || tag_issue) begin
+      tag_pending_q <= tag_capture;
+    end
   end
 
-  // A tag-table access taken before the sweep ends waits here and goes out
-  // in the first cycle with init_done high.
-  assign tag_issue_late = tag_wait_q && init_done;
-
-  // Only valid and write are gated. Index and data go to the macro pins
-  // ungated, to keep the decode of the late APB address off the data pins.
-  // The flip mask follows PWRITE alone for the same reason, so a read
-  // carries none.
-  always_comb begin
-    tag_access_t source;
-
-    source = tag_issue_late ? tag_pending_q : setup_tag_access;
-    rgs_cls_tag_access = source;
-    rgs_cls_tag_access.valid = tag_issue_late || (setup_tag_access.valid && init_done);
-    rgs_cls_tag_access.write = rgs_cls_tag_access.valid && source.write;
-    rgs_cls_tag_access.flip = source.write ? inject_q : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_q <= 1'b0;
+      tag_index_q <= '0;
+    end else if (tag_capture) begin
+      tag_write_q <= apb_pwrite;
+      tag_index_q <= apb_paddr[TAG_INDEX_W+1:2];
+    end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_word_q <= '0;
+    end else if (tag_capture && apb_pwrite) begin
+      tag_word_q <= encoded_word ^ inject_q;
+    end
+  end
+
+  assign tag_issue = tag_pending_q && init_done;
+
+  always_comb begin
+    rgs_cls_tag_access.valid = tag_issue;
+    rgs_cls_tag_access.write = tag_issue && tag_write_q;
+    rgs_cls_tag_access.index = tag_index_q;
+    rgs_cls_tag_access.word  = tag_word_q;
+  end
+
+  // A write completes in its issue cycle, a read in the cycle after, when
+  // its data arrives.
+  assign tag_wait = tag_pending_q && !(init_done && tag_write_q);
 
   always_comb begin
     setup_table_mask = '1;
@@ -502,7 +529,7 @@ module bss_regs
 
   // INJECTION MASK
   // The mask clears when the tag-table write that carries it is issued. A
-  // write refused by the lock is never issued, so the mask stays pending.
+  // write refused by the lock is never registered, so the mask stays pending.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_q <= '0;
@@ -623,22 +650,6 @@ module bss_regs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_wait_q <= 1'b0;
-    end else if ((setup_tag_access.valid && !init_done) || tag_issue_late) begin
-      tag_wait_q <= !tag_issue_late;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_pending_q <= '0;
-    end else if (setup_tag_access.valid) begin
-      tag_pending_q <= setup_tag_access;
-    end
-  end
-
   // APB OUTPUTS
   // HINT_DRAIN is taken in the access phase rather than the setup cycle,
   // because a STATUS read must show it as it stood at the start of that phase.
@@ -657,7 +668,7 @@ module bss_regs
     endcase
   end
 
-  assign apb_pready = busy_q && !tag_wait_q;
+  assign apb_pready = busy_q && !tag_wait;
 
   // An uncorrectable tag word is known only in the access phase, when the
   // read data arrives.

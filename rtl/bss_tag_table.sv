@@ -35,8 +35,6 @@ module bss_tag_table
   logic [TAG_MACRO_ADDR_W-1:0] sweep_address_q;
   logic init_done_q;
 
-  logic [TAG_WORD_W-1:0] encoded_word;
-  logic [TAG_WORD_W-1:0] access_word;
   logic [MacroW-1:0] lookup_macro;
   logic [MacroW-1:0] access_macro;
   logic [NumMacros-1:0] lookup_hit;
@@ -66,14 +64,8 @@ module bss_tag_table
 
   assign cls_all_init_done = init_done_q;
 
-  // APB WRITE WORD
-  bss_ecc_encode u_encode (
-      .entry(rgs_cls_tag_access.wdata),
-      .word (encoded_word)
-  );
-
-  assign access_word = encoded_word ^ rgs_cls_tag_access.flip;
-  assign macro_write_data = init_done_q ? access_word : SweepWord;
+  // WRITE WORD
+  assign macro_write_data = init_done_q ? rgs_cls_tag_access.word : SweepWord;
 
   // MACRO SELECT
   // A macro holds one eighth of one bank, picked by the top three index bits.

@@ -21,7 +21,8 @@ module bss_regs_checker
     input logic         [               3:0] rgs_cls_tcam_word,
     input logic                              rgs_cls_tag_valid,
     input logic                              rgs_cls_tag_write,
-    input logic         [    TAG_WORD_W-1:0] rgs_cls_tag_flip,
+    input logic         [   TAG_INDEX_W-1:0] rgs_cls_tag_index,
+    input logic         [    TAG_WORD_W-1:0] rgs_cls_tag_word,
     input logic                              cls_rgs_tag_uncorrectable,
     input logic         [    TAG_WORD_W-1:0] inject_mask,
     input logic         [               1:0] rgs_cls_ecc_clear,
@@ -72,6 +73,15 @@ module bss_regs_checker
   logic direction_read;
   logic event_count_address;
   logic info_read;
+  logic transfer_open_q;  // a transfer has been taken and not answered
+  logic transfer_start;
+  logic tag_start;
+  logic [TAG_WORD_W-1:0] expected_word;
+  logic tag_expected_q;  // set up and not yet issued
+  logic tag_write_q;
+  logic [TAG_INDEX_W-1:0] tag_index_q;
+  logic [TAG_WORD_W-1:0] tag_word_q;
+  logic tag_read_issued_q;
 
   assign access_done = apb_psel && apb_penable && apb_pready;
 
@@ -130,6 +140,88 @@ module bss_regs_checker
       rgs_cls_tag_valid |-> init_done && !rcf_rgs_shadow_locked)
   else $error("tag-table access while locked or before init_done");
 
+  // TAG-TABLE ACCESS TIMING
+  // A transfer is taken in its first cycle with PSEL high. The access it sets
+  // up is issued from a register in the first later cycle with init_done.
+  assign transfer_start = apb_psel && !transfer_open_q;
+  assign tag_start = transfer_start && apb_paddr[1:0] == 2'b00 && apb_paddr[15:12] == 4'h4
+      && !rcf_rgs_shadow_locked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfer_open_q <= 1'b0;
+    end else if (transfer_start || access_done || !apb_psel) begin
+      transfer_open_q <= transfer_start;
+    end
+  end
+
+  // Check bits written out from the mask rows, apart from the encoder, with
+  // C0 and C1 inverted.
+  always_comb begin
+    expected_word = {ECC_CHECK_INVERT, apb_pwdata};
+    for (int row = 0; row < ECC_CHECK_W; row++) begin
+      for (int column = 0; column < TAG_ENTRY_W; column++) begin
+        if (ECC_DATA_MASK[row][column]) begin
+          expected_word[TAG_ENTRY_W+row] ^= apb_pwdata[column];
+        end
+      end
+    end
+    expected_word ^= inject_mask;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_expected_q <= 1'b0;
+      tag_write_q <= 1'b0;
+      tag_index_q <= '0;
+      tag_word_q <= '0;
+      tag_read_issued_q <= 1'b0;
+    end else begin
+      if (tag_start) begin
+        tag_expected_q <= 1'b1;
+        tag_write_q <= apb_pwrite;
+        tag_index_q <= apb_paddr[TAG_INDEX_W+1:2];
+        tag_word_q <= expected_word;
+      end else if (rgs_cls_tag_valid) begin
+        tag_expected_q <= 1'b0;
+      end
+      tag_read_issued_q <= rgs_cls_tag_valid && !rgs_cls_tag_write;
+    end
+  end
+
+  tag_access_from_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tag_valid |-> tag_expected_q && rgs_cls_tag_write == tag_write_q
+      && rgs_cls_tag_index == tag_index_q && (!tag_write_q || rgs_cls_tag_word == tag_word_q))
+  else $error("tag-table access write %0b index %0d word %h, set up as write %0b index %0d word %h",
+              rgs_cls_tag_write, rgs_cls_tag_index, rgs_cls_tag_word, tag_write_q, tag_index_q,
+              tag_word_q);
+
+  tag_access_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_expected_q && init_done |-> rgs_cls_tag_valid)
+  else $error("tag-table access set up at index %0d not issued with init_done high", tag_index_q);
+
+  tag_write_completes_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tag_write && apb_psel && apb_penable |-> apb_pready)
+  else $error("tag-table write issued without completing");
+
+  tag_read_completes_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_cls_tag_valid && !rgs_cls_tag_write |-> !apb_pready)
+  else $error("tag-table read completed in its issue cycle");
+
+  tag_read_data_in_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_read_issued_q && apb_psel && apb_penable |-> apb_pready)
+  else $error("tag-table read not completed in the cycle after its issue");
+
+  tag_waits_for_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_expected_q && !(rgs_cls_tag_valid && rgs_cls_tag_write) |-> !apb_pready)
+  else $error("tag-table transfer completed before its access was issued");
+
   // A table transfer that ends without PSLVERR must have issued its access.
   // After a reset the issue can fall in an access-phase cycle, because the
   // setup phase may have been in reset.
@@ -143,21 +235,16 @@ module bss_regs_checker
     end
   end
 
+  // A tag-table write is issued in the cycle it completes.
   table_access_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_done && !apb_pslverr && table_address |-> table_issued_q)
+      access_done && !apb_pslverr && table_address |-> table_issued_q || rgs_cls_tag_write)
   else $error("table transfer at %h completed without a table access", apb_paddr);
 
   // TAG-TABLE ECC
-  tag_read_carries_no_flip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rgs_cls_tag_valid && !rgs_cls_tag_write |-> rgs_cls_tag_flip == '0)
-  else $error("tag-table read carries flip mask %h", rgs_cls_tag_flip);
-
-  tag_write_carries_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rgs_cls_tag_write |-> rgs_cls_tag_valid && rgs_cls_tag_flip == inject_mask)
-  else $error("tag-table write without the pending mask %h", inject_mask);
+  tag_write_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rgs_cls_tag_write |-> rgs_cls_tag_valid)
+  else $error("tag-table write without valid");
 
   mask_cleared_by_tag_write :
   assert property (@(posedge clk) disable iff (!rst_n) rgs_cls_tag_write |=> inject_mask == '0)

@@ -28,7 +28,6 @@ module bss_tag_table_checker
   // Written out, so that a wrong inversion constant in the package fails
   localparam logic [TAG_WORD_W-1:0] ResetWord = 39'h03_0000_0000;
 
-  logic [TAG_WORD_W-1:0] expected_word;
   logic read_issued_q;
   logic lookup_issued_q;
   tag_ref_t expected_read_tag_q;
@@ -46,20 +45,6 @@ module bss_tag_table_checker
 
   always_ff @(posedge clk) begin
     expected_read_tag_q <= '{bank: !active_bank, index: access.index};
-  end
-
-  // Check bits written out from the mask rows, apart from the encoder, with
-  // C0 and C1 inverted.
-  always_comb begin
-    expected_word = {ECC_CHECK_INVERT, access.wdata};
-    for (int row = 0; row < ECC_CHECK_W; row++) begin
-      for (int column = 0; column < TAG_ENTRY_W; column++) begin
-        if (ECC_DATA_MASK[row][column]) begin
-          expected_word[TAG_ENTRY_W+row] ^= access.wdata[column];
-        end
-      end
-    end
-    expected_word ^= access.flip;
   end
 
   // ONE ACCESS PER MACRO
@@ -88,19 +73,18 @@ module bss_tag_table_checker
           access_hit[macro]
       );
 
-    apb_write_encoded :
+    apb_write_word :
     assert property (@(posedge clk) disable iff (!rst_n)
         init_done_q && access_hit[macro] && access.write
-        |-> macro_write[macro] && macro_write_data == expected_word
+        |-> macro_write[macro] && macro_write_data == access.word
         && macro_address[macro] == access.index[TAG_MACRO_ADDR_W-1:0])
-    else
-      $error(
-          "macro %0d written with %h for entry %h, expected %h",
-          macro,
-          macro_write_data,
-          access.wdata,
-          expected_word
-      );
+    else $error("macro %0d written with %h, access word %h", macro, macro_write_data, access.word);
+
+    apb_read_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_done_q && access_hit[macro] && !access.write
+        |-> !macro_write[macro] && macro_address[macro] == access.index[TAG_MACRO_ADDR_W-1:0])
+    else $error("macro %0d does not read index %0d for APB", macro, access.index);
 
     lookup_reads :
     assert property (@(posedge clk) disable iff (!rst_n) lookup_hit[macro] |-> !macro_write[macro])

@@ -5,6 +5,7 @@ rtl/bss_regs_bank.sv
 rtl/bss_regs_counters.sv
 rtl/bss_regs_count_bank.sv
 rtl/bss_regs_event_counts.sv
+rtl/bss_ecc_encode.sv
 rtl/bss_regs.sv
 rtl/bss_rule_tcam.sv
 rtl/bss_event_log.sv

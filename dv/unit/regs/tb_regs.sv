@@ -2,7 +2,7 @@
 module tb_regs;
   import bss_pkg::*;
 
-  localparam int MaxCycles = 150000;
+  localparam int MaxCycles = 200000;
   localparam int SweepCycles = 40;
   localparam int RandomTransfers = 4000;
   localparam int CounterCycles = 2000;
@@ -24,7 +24,10 @@ module tb_regs;
   localparam logic [31:0] ScopeCtrlMask = 32'hB7FF_03FF;
   localparam logic [31:0] PasidMask = 32'h000F_FFFF;
   localparam logic [31:0] RegulatorMask = 32'h8FFF_0FFF;
-  localparam logic [TAG_WORD_W-1:0] NoFlip = '0;
+
+  // C0 and C1 are stored inverted, so the reset entry is stored as 0x03_0000_0000
+  localparam logic [ECC_CHECK_W-1:0] CheckInvert = 7'h03;
+  localparam logic [TAG_WORD_W-1:0] ResetWord = 39'h03_0000_0000;
 
   // Check bit masks of the (39,32) code, C0 first
   localparam logic [31:0] CheckMasks[ECC_CHECK_W] = '{
@@ -240,7 +243,7 @@ module tb_regs;
   function automatic logic [TAG_WORD_W-1:0] ecc_encode(input logic [31:0] entry);
     logic [ECC_CHECK_W-1:0] check_bits;
     for (int k = 0; k < ECC_CHECK_W; k++) check_bits[k] = ^(entry & CheckMasks[k]);
-    return {check_bits, entry};
+    return {check_bits ^ CheckInvert, entry};
   endfunction
 
   // Returns 0 clean, 1 corrected, 2 uncorrectable
@@ -249,7 +252,7 @@ module tb_regs;
     logic [ECC_CHECK_W-1:0] column;
     entry = word[31:0];
     for (int k = 0; k < ECC_CHECK_W; k++)
-    syndrome[k] = word[32+k] ^ (^(word[31:0] & CheckMasks[k]));
+    syndrome[k] = word[32+k] ^ CheckInvert[k] ^ (^(word[31:0] & CheckMasks[k]));
     if (syndrome == '0) return 0;
     for (int k = 0; k < ECC_CHECK_W; k++) begin
       if (syndrome == ECC_CHECK_W'(1) << k) return 1;
@@ -265,11 +268,11 @@ module tb_regs;
   endfunction
 
   // TAG-TABLE AND ECC STATUS STAND-IN
-  // Both banks of 39-bit words. They clear on reset, as the sweep does, and
-  // init_done rises after it. Writes are encoded and take the flip mask of
-  // the access. A read returns the decoded entry a cycle later, and its
-  // error reaches the status at the end of that cycle, as the access phase
-  // ends. Lookup errors come from the stimulus on cls_rgs_ecc and lookup_tag.
+  // Both banks of 39-bit words. They take the reset word on reset, as the
+  // sweep does, and init_done rises after it. A write stores the codeword of
+  // the access. A read returns the decoded entry a cycle later, and its error
+  // reaches the status at the end of that cycle, as the read completes.
+  // Lookup errors come from the stimulus on cls_rgs_ecc and lookup_tag.
   logic [TAG_WORD_W-1:0] tag_words[NUM_BANKS][NUM_TAGS];
   int sweep_count;
   int read_report_q;
@@ -291,7 +294,7 @@ module tb_regs;
     int kind;
     if (!rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int i = 0; i < NUM_TAGS; i++) tag_words[b][i] = '0;
+        for (int i = 0; i < NUM_TAGS; i++) tag_words[b][i] = ResetWord;
       end
       cls_rgs_tag_rdata <= '0;
       cls_rgs_tag_uncorrectable <= 1'b0;
@@ -322,8 +325,7 @@ module tb_regs;
       if (rgs_cls_tag_access.valid) begin
         check(init_done, "tag-table access before init_done");
         if (rgs_cls_tag_access.write) begin
-          tag_words[!rcf_all_active_bank][rgs_cls_tag_access.index] =
-              ecc_encode(rgs_cls_tag_access.wdata) ^ rgs_cls_tag_access.flip;
+          tag_words[!rcf_all_active_bank][rgs_cls_tag_access.index] = rgs_cls_tag_access.word;
         end else begin
           kind = ecc_decode(tag_words[!rcf_all_active_bank][rgs_cls_tag_access.index], entry);
           read_report_q <= kind;
@@ -520,7 +522,7 @@ module tb_regs;
   bit m_commit_last;
   bit m_commit_done;
   logic [3:0] m_irq_enable;
-  logic [TAG_WORD_W-1:0] m_tag_word[int];  // key bank * NUM_TAGS + index, absent is zero
+  logic [TAG_WORD_W-1:0] m_tag_word[int];  // key bank * NUM_TAGS + index, absent is the reset word
   logic [TAG_WORD_W-1:0] m_inject;
   ecc_status_t m_ecc;
   logic [31:0] m_ecc_corrected;
@@ -589,7 +591,7 @@ module tb_regs;
 
   function automatic logic [TAG_WORD_W-1:0] tag_word(input bit bank, input int index);
     int key = int'(bank) * NUM_TAGS + index;
-    return m_tag_word.exists(key) ? m_tag_word[key] : '0;
+    return m_tag_word.exists(key) ? m_tag_word[key] : ResetWord;
   endfunction
 
   function automatic logic [31:0] saturated_add(input logic [31:0] count);
@@ -790,7 +792,7 @@ module tb_regs;
   endfunction
 
   // A tag-table read reports its corrected or uncorrectable word in ECC_STATUS
-  // at the end of its access phase.
+  // at the end of the cycle in which it completes.
   function automatic void apply_tag_read(input int address);
     map_entry_t entry = address_map[address];
     logic [31:0] decoded;
@@ -814,16 +816,21 @@ module tb_regs;
   // moves the model on.
   bit mon_busy;
   bit mon_write;
-  bit mon_tag_wait;
   int mon_address;
   logic [31:0] mon_data;
+  logic [31:0] mon_wdata;
   bit mon_error;
+  bit mon_tag;  // TAG_ENTRY access not refused by the lock
   bit mon_tag_read;  // unlocked TAG_ENTRY read, which reports to ECC_STATUS
+  bit mon_tag_issued;
 
   always @(posedge clk) begin
     logic [31:0] expected_data;
     bit expected_error;
     bit expected_done;
+    bit expected_ready;
+    bit tag_issue;
+    logic [TAG_WORD_W-1:0] expected_word;
     logic [1:0] expected_clear;
     logic [NUM_SCOPES-1:0] expected_scope_clear;
     int arrivals;
@@ -833,7 +840,8 @@ module tb_regs;
       model_reset();
       for (int k = 0; k < EmptyHistory; k++) empty_history[k] = '0;
       mon_busy = 1'b0;
-      mon_tag_wait = 1'b0;
+      mon_tag = 1'b0;
+      mon_tag_issued = 1'b0;
       quiet_count = 0;
     end else begin
       // Reconfiguration outputs
@@ -863,14 +871,26 @@ module tb_regs;
       m_irq_next = |({m_ecc.uncorrectable, m_ecc.corrected, m_commit_done, m_log.size() != 0}
           & m_irq_enable);
 
-      // Tag-table accesses carry the pending mask on writes and none on reads
-      if (rgs_cls_tag_access.valid) begin
-        check(rgs_cls_tag_access.flip == (rgs_cls_tag_access.write ? m_inject : NoFlip), $sformatf(
-              "tag-table %s carries flip %h, pending mask %h",
-              rgs_cls_tag_access.write ? "write" : "read",
-              rgs_cls_tag_access.flip,
-              m_inject
+      // A TAG_ENTRY access goes to the table once, in the first cycle after
+      // its setup phase with init_done high. A write carries its entry with
+      // the check bits and the pending mask.
+      tag_issue = mon_busy && mon_tag && !mon_tag_issued && init_done;
+      check(rgs_cls_tag_access.valid == tag_issue, $sformatf(
+            "tag-table access valid %0b, expected %0b", rgs_cls_tag_access.valid, tag_issue));
+      if (tag_issue) begin
+        expected_word = ecc_encode(mon_wdata) ^ m_inject;
+        check(rgs_cls_tag_access.write == mon_write
+              && rgs_cls_tag_access.index == TAG_INDEX_W'(address_map[mon_address].index)
+              && (!mon_write || rgs_cls_tag_access.word == expected_word), $sformatf(
+              "tag-table access write %0b index %0d word %h for %s of %h, expected word %h",
+              rgs_cls_tag_access.write,
+              rgs_cls_tag_access.index,
+              rgs_cls_tag_access.word,
+              mon_write ? "a write" : "a read",
+              mon_address,
+              expected_word
               ));
+        mon_tag_issued = 1'b1;
       end
 
       // Table accesses carry the transfer's rule, word and data in its first
@@ -896,15 +916,19 @@ module tb_regs;
         mon_busy = 1'b1;
         mon_write = apb_pwrite;
         mon_address = int'(apb_paddr);
+        mon_wdata = apb_pwdata;
         expect_access(mon_address, apb_pwrite, mon_data, mon_error);
-        mon_tag_read = !apb_pwrite && address_map.exists(mon_address) &&
-            address_map[mon_address].kind == K_TAG && !m_locked;
-        mon_tag_wait = !mon_error && !init_done && apb_paddr >= 'h4000 && apb_paddr < 'h5000;
-        if (mon_tag_wait) tag_waits_seen++;
+        mon_tag = address_map.exists(mon_address) && address_map[mon_address].kind == K_TAG
+            && !m_locked;
+        mon_tag_read = mon_tag && !apb_pwrite;
+        mon_tag_issued = 1'b0;
+        if (mon_tag && !init_done) tag_waits_seen++;
         if (mon_error && m_locked && is_shadow(mon_address)) locked_errors_seen++;
       end else if (mon_busy && apb_psel && apb_penable) begin
-        check(apb_pready == !mon_tag_wait, $sformatf(
-              "apb_pready %0b at %h, tag wait %0b", apb_pready, mon_address, mon_tag_wait));
+        // A tag-table write completes in its issue cycle, a read in the next
+        expected_ready = !mon_tag || (mon_write ? tag_issue : mon_tag_issued && !tag_issue);
+        check(apb_pready == expected_ready, $sformatf(
+              "apb_pready %0b at %h, expected %0b", apb_pready, mon_address, expected_ready));
         if (apb_pready) begin
           check(apb_pslverr == mon_error, $sformatf(
                 "pslverr %0b at %h, expected %0b", apb_pslverr, mon_address, mon_error));
@@ -944,8 +968,7 @@ module tb_regs;
           end
           if (mon_tag_read) apply_tag_read(mon_address);
           mon_busy = 1'b0;
-        end else if (mon_tag_wait && init_done) begin
-          mon_tag_wait = 1'b0;
+          mon_tag = 1'b0;
         end
       end
 
