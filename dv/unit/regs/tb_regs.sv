@@ -1067,6 +1067,33 @@ module tb_regs;
     apb_penable = 1'b0;
   endtask
 
+  // As apb_access, also giving the wait states and init_done in the last
+  // cycle before the transfer completes
+  task automatic apb_access_timed(input bit write, input int address, input logic [31:0] wdata,
+                                  output logic [31:0] rdata, output bit error, output int waits,
+                                  output bit init_done_before);
+    #1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = APB_ADDR_W'(address);
+    apb_pwdata = wdata;
+    @(posedge clk);
+    #1 apb_penable = 1'b1;
+    waits = -1;
+    init_done_before = init_done;
+    do begin
+      @(posedge clk);
+      waits++;
+      if (!apb_pready) init_done_before = init_done;
+    end while (rst_n && !apb_pready);
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
   task automatic apb_write(input int address, input logic [31:0] wdata);
     logic [31:0] rdata;
     bit error;
@@ -1173,6 +1200,44 @@ module tb_regs;
     apb_read('h4000 + 4 * 18, rdata);
     check(init_done, "tag-table access completed before init_done");
     apb_read('h1000 + 64 * 3 + 4 * 8, rdata);
+  endtask
+
+  // A TAG_ENTRY write set up in the first cycle after reset waits for the
+  // sweep and completes in the first cycle with init_done high. A read of
+  // the same entry in the next transfer has one wait state and returns the
+  // entry. The same pair after the sweep, with a check bit flipped by the
+  // mask, has no wait state on the write.
+  task automatic test_tag_write_after_reset();
+    logic [31:0] rdata;
+    bit error;
+    int waits;
+    bit init_done_before;
+    bit shadow;
+    pulse_reset(3);
+    apb_access_timed(1'b1, 'h4000 + 4 * 612, 32'h3C5A_0F61, rdata, error, waits, init_done_before);
+    check(!error && init_done && !init_done_before && waits > 1, $sformatf(
+          "TAG_ENTRY[612] write after reset: error %0b, %0d waits, init_done %0b, before %0b",
+          error,
+          waits,
+          init_done,
+          init_done_before
+          ));
+    apb_access_timed(1'b0, 'h4000 + 4 * 612, '0, rdata, error, waits, init_done_before);
+    check(!error && rdata == 32'h3C5A_0F61 && waits == 1, $sformatf(
+          "TAG_ENTRY[612] read after the write: %h, error %0b, %0d waits", rdata, error, waits));
+
+    shadow = !rcf_all_active_bank;
+    apb_write('h0060, 32'h3);
+    apb_write('h0074, 32'h0000_0040);
+    apb_access_timed(1'b1, 'h4000 + 4 * 613, 32'h0000_A5A5, rdata, error, waits, init_done_before);
+    check(!error && waits == 0, $sformatf(
+          "TAG_ENTRY[613] write: error %0b, %0d waits", error, waits));
+    apb_access_timed(1'b0, 'h4000 + 4 * 613, '0, rdata, error, waits, init_done_before);
+    check(!error && rdata == 32'h0000_A5A5 && waits == 1, $sformatf(
+          "TAG_ENTRY[613] read with a flipped check bit: %h, error %0b, %0d waits", rdata, error,
+          waits));
+    expect_ecc_status({16'b0, shadow, 1'b0, 10'd613, 4'b0001}, "corrected read after the write");
+    apb_write('h0060, 32'h3);
   endtask
 
   task automatic test_lock();
@@ -2841,6 +2906,8 @@ module tb_regs;
 
     $display("%0t: reset release", $time);
     test_reset_release();
+    test_tag_write_after_reset();
+    read_all();
 
     $display("%0t: ECC", $time);
     test_ecc();
