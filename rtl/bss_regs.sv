@@ -170,6 +170,7 @@ module bss_regs
   // Setup decode
   logic capture;
   logic complete;
+  logic transfer_end;
   region_e region;
   logic [WordW-1:0] control_word;
   logic control_mapped;
@@ -233,7 +234,12 @@ module bss_regs
   // phase. One that was already in its access phase when reset ended is taken
   // there instead and answered a cycle later, so it cannot hang.
   assign capture = apb_psel && !busy_q;
-  assign complete = busy_q && apb_psel && apb_penable && !tag_wait;
+  assign transfer_end = busy_q && apb_psel && apb_penable && !tag_wait;
+
+  // Register actions leave out the tag-table wait, which depends on init_done
+  // in the same cycle. Only a TAG_ENTRY transfer waits, and it has no action,
+  // because a new transfer drops any tag-table access still pending.
+  assign complete = busy_q && apb_psel && apb_penable && !tag_pending_q;
   assign shadow_bank = !rcf_rgs_active_bank;
 
   // ADDRESS DECODE
@@ -351,7 +357,7 @@ module bss_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_pending_q <= 1'b0;
-    end else if (tag_capture || tag_issue) begin
+    end else if (capture || tag_issue) begin
       tag_pending_q <= tag_capture;
     end
   end
@@ -611,7 +617,7 @@ module bss_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
-    end else if (capture || complete || !apb_psel) begin
+    end else if (capture || transfer_end || !apb_psel) begin
       busy_q <= capture;
     end
   end

@@ -142,7 +142,8 @@ module bss_regs_checker
 
   // TAG-TABLE ACCESS TIMING
   // A transfer is taken in its first cycle with PSEL high. The access it sets
-  // up is issued from a register in the first later cycle with init_done.
+  // up is issued from a register in the first later cycle with init_done,
+  // unless a new transfer is taken first.
   assign transfer_start = apb_psel && !transfer_open_q;
   assign tag_start = transfer_start && apb_paddr[1:0] == 2'b00 && apb_paddr[15:12] == 4'h4
       && !rcf_rgs_shadow_locked;
@@ -182,7 +183,7 @@ module bss_regs_checker
         tag_write_q <= apb_pwrite;
         tag_index_q <= apb_paddr[TAG_INDEX_W+1:2];
         tag_word_q <= expected_word;
-      end else if (rgs_cls_tag_valid) begin
+      end else if (rgs_cls_tag_valid || transfer_start) begin
         tag_expected_q <= 1'b0;
       end
       tag_read_issued_q <= rgs_cls_tag_valid && !rgs_cls_tag_write;
