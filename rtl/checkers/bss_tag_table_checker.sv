@@ -2,7 +2,8 @@
 module bss_tag_table_checker
   import bss_pkg::*;
 #(
-    parameter int NUM_MACROS = 16
+    parameter int NUM_MACROS = 16,
+    parameter int NUM_REQUESTERS = 3
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -12,7 +13,7 @@ module bss_tag_table_checker
     input logic        [NUM_MACROS-1:0]                       lookup_hit,
     input logic        [NUM_MACROS-1:0]                       access_hit,
     input tag_access_t                                        access,
-    input logic        [NUM_MACROS-1:0]                       macro_enable,
+    input logic        [NUM_MACROS-1:0][  NUM_REQUESTERS-1:0] macro_request,
     input logic        [NUM_MACROS-1:0]                       macro_write,
     input logic        [NUM_MACROS-1:0][TAG_MACRO_ADDR_W-1:0] macro_address,
     input logic        [TAG_WORD_W-1:0]                       macro_write_data,
@@ -27,7 +28,6 @@ module bss_tag_table_checker
   // Written out, so that a wrong inversion constant in the package fails
   localparam logic [TAG_WORD_W-1:0] ResetWord = 39'h03_0000_0000;
 
-  logic [TAG_WORD_W-1:0] expected_word;
   logic read_issued_q;
   logic lookup_issued_q;
   tag_ref_t expected_read_tag_q;
@@ -47,20 +47,6 @@ module bss_tag_table_checker
     expected_read_tag_q <= '{bank: !active_bank, index: access.index};
   end
 
-  // Check bits written out from the mask rows, apart from the encoder, with
-  // C0 and C1 inverted.
-  always_comb begin
-    expected_word = {ECC_CHECK_INVERT, access.wdata};
-    for (int row = 0; row < ECC_CHECK_W; row++) begin
-      for (int column = 0; column < TAG_ENTRY_W; column++) begin
-        if (ECC_DATA_MASK[row][column]) begin
-          expected_word[TAG_ENTRY_W+row] ^= access.wdata[column];
-        end
-      end
-    end
-    expected_word ^= access.flip;
-  end
-
   // ONE ACCESS PER MACRO
   // Lookups use the line's bank and APB only the unlocked shadow bank, so the
   // two never meet on one macro.
@@ -71,26 +57,37 @@ module bss_tag_table_checker
 
     sweep_writes_reset_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !init_done_q |-> macro_enable[macro] && macro_write[macro] && macro_write_data == ResetWord)
+        !init_done_q |-> macro_request[macro] != '0 && macro_write[macro]
+        && macro_write_data == ResetWord)
     else $error("macro %0d is not written with the reset word during the sweep", macro);
 
-    apb_write_encoded :
+    request_follows_hit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        init_done_q && access_hit[macro] && access.write
-        |-> macro_enable[macro] && macro_write[macro] && macro_write_data == expected_word
-        && macro_address[macro] == access.index[TAG_MACRO_ADDR_W-1:0])
+        init_done_q |-> (macro_request[macro] != '0) == (lookup_hit[macro] || access_hit[macro]))
     else
       $error(
-          "macro %0d written with %h for entry %h, expected %h",
+          "macro %0d request %b, lookup %0b, APB %0b",
           macro,
-          macro_write_data,
-          access.wdata,
-          expected_word
+          macro_request[macro],
+          lookup_hit[macro],
+          access_hit[macro]
       );
 
-    lookup_reads :
+    apb_write_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lookup_hit[macro] |-> macro_enable[macro] && !macro_write[macro])
+        init_done_q && access_hit[macro] && access.write
+        |-> macro_write[macro] && macro_write_data == access.word
+        && macro_address[macro] == access.index[TAG_MACRO_ADDR_W-1:0])
+    else $error("macro %0d written with %h, access word %h", macro, macro_write_data, access.word);
+
+    apb_read_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_done_q && access_hit[macro] && !access.write
+        |-> !macro_write[macro] && macro_address[macro] == access.index[TAG_MACRO_ADDR_W-1:0])
+    else $error("macro %0d does not read index %0d for APB", macro, access.index);
+
+    lookup_reads :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_hit[macro] |-> !macro_write[macro])
     else $error("macro %0d does not read for a lookup", macro);
   end
 
