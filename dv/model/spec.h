@@ -23,6 +23,7 @@ constexpr int kMemoryOutstanding = 64;
 constexpr int kTrackerEntries = 128;
 constexpr int kBurstRecords = 128;  // per upstream port
 constexpr int kLineBytes = 64;
+constexpr uint64_t kPageBytes = 4096;  // no burst crosses one
 constexpr int kArQueueDepth = 8;     // per upstream port
 constexpr int kReadTable = 128;      // outstanding reads on the memory port
 constexpr int kHintSlots = 32;

@@ -297,7 +297,7 @@ void CoverPoints::sample_both_ports(Bench& bench) {
   for (int port = 0; port < kPorts; port++) {
     const UpstreamPins& up = bench.pins(port);
     if (!(up.arvalid && up.arready)) continue;
-    std::vector<uint64_t> addresses = beat_addresses(up.araddr, up.arlen, up.arsize, up.arburst);
+    std::vector<uint64_t> addresses = read_beat_addresses(up.araddr, up.arlen, up.arsize, up.arburst);
     for (const HeldLine& held : held_lines_) {
       if (held.port == port || held.cycle >= cycle) continue;
       if (held.cycle + 1 < cycle && held.landed_before != landed_before_) continue;
@@ -388,17 +388,9 @@ void CoverPoints::sample_upstream(Bench& bench) {
 
   // AR behind a write that has not landed
   if (up.arvalid && up.arready) {
-    uint64_t page = (up.araddr & kAddrMask) >> 12;
-    int low = 64, high = -1;
-    for (uint64_t address :
-         beat_addresses(up.araddr, up.arlen, up.arsize, up.arburst)) {
-      int index = int((address >> 6) & 63);
-      low = std::min(low, index);
-      high = std::max(high, index);
-    }
+    LineRange range = read_line_range(up.araddr, up.arlen, up.arsize, up.arburst);
     for (const Tracked& line : tracked_) {
-      int index = int(line.line_addr & 63);
-      if ((line.line_addr >> 6) == page && index >= low && index <= high) {
+      if (range.contains(line.line_addr)) {
         hit(ar_held_by_write_);
         break;
       }

@@ -150,7 +150,7 @@ void MemoryModel::sample(Vbss_top* top, uint64_t cycle, Scoreboard& scoreboard, 
     read.ar_cycle = cycle;
     read.hint = top->m_axi_aruser;
     for (uint64_t address :
-         beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst)) {
+         read_beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst)) {
       read.lines.push_back((address >> 6) & kLineAddrMask);
       read.beats.push_back(image->read(read.lines.back()));
     }

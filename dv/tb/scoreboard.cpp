@@ -203,18 +203,9 @@ void Scoreboard::on_ar(int port, const ReadRequest& request, uint64_t cycle) {
   ReadState read;
   read.request = request;
   read.cycle = cycle;
-  uint64_t page = (request.addr & kAddrMask) >> 12;
-  int low = 64, high = -1;
-  for (uint64_t address : beat_addresses(request.addr, request.len, request.size, request.burst)) {
-    int index = int((address >> 6) & 63);
-    low = std::min(low, index);
-    high = std::max(high, index);
-  }
-  for (auto& [serial, line] : lines_) {
-    if (line.landed || line.accept_cycle >= cycle) continue;
-    int index = int(line.line_addr & 63);
-    if ((line.line_addr >> 6) == page && index >= low && index <= high) read.required.push_back(serial);
-  }
+  LineRange range = read_line_range(request.addr, request.len, request.size, request.burst);
+  for (auto& [serial, line] : lines_)
+    if (!line.landed && line.accept_cycle < cycle && range.contains(line.line_addr)) read.required.push_back(serial);
   reads_[port].push_back(read);
   progress_cycle_ = cycle;
 
@@ -225,8 +216,7 @@ void Scoreboard::on_ar(int port, const ReadRequest& request, uint64_t cycle) {
   key.prot = request.prot;
   key.cache = request.cache;
   key.user = request.user;
-  model_.read_hints().on_ar(port, key, read_line_range(request.addr, request.len, request.size, request.burst),
-                            cycle);
+  model_.read_hints().on_ar(port, key, range, cycle);
 }
 
 // Each port's reads reach the memory in the port's AR order. The memory keeps the order of one ID and may

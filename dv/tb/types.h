@@ -95,8 +95,15 @@ struct ReadRequest {
   Sideband user;  // ARUSER, in the AWUSER layout
 };
 
-// Beat addresses by the AXI rules, with AWSIZE above 6 taken as 6 and burst type 3 as INCR
+// Beat addresses of a write by the AXI rules, with AWSIZE above 6 taken as 6 and burst type 3 as INCR. Only
+// bits [11:0] step, so an INCR burst that would cross its 4 KB page wraps to the start of the page.
 std::vector<uint64_t> beat_addresses(uint64_t addr, int len, int size, int burst);
+
+// Beat addresses of a read as the memory serves it, which go on into the next page when the AR crosses
+std::vector<uint64_t> read_beat_addresses(uint64_t addr, int len, int size, int burst);
+
+// Some beat of the burst lies outside the page of its start address, which AXI forbids
+bool crosses_page(uint64_t addr, int len, int size, int burst);
 
 // Natural strobe of a beat at the given address and size
 uint64_t beat_strobe(uint64_t addr, int size);

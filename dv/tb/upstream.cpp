@@ -3,6 +3,7 @@
 #include <algorithm>
 
 #include "Vbss_top.h"
+#include "report.h"
 #include "scoreboard.h"
 #include "signals.h"
 
@@ -50,6 +51,9 @@ void UpstreamMaster::reset() {
 }
 
 uint64_t UpstreamMaster::write(BurstRequest burst) {
+  if (!config.page_crossing && crosses_page(burst.addr, burst.len, burst.size, burst.burst))
+    report().error("port %d: write burst at 0x%llx with AWLEN %d AWSIZE %d AWBURST %d crosses its 4 KB page", port_,
+                   (unsigned long long)burst.addr, burst.len, burst.size, burst.burst);
   if (burst.beats.empty()) {
     std::vector<uint64_t> addresses = beat_addresses(burst.addr, burst.len, burst.size, burst.burst);
     for (uint64_t address : addresses) {
@@ -72,7 +76,12 @@ uint64_t UpstreamMaster::write(BurstRequest burst) {
   return pending.ordinal;
 }
 
-void UpstreamMaster::read(const ReadRequest& request) { reads_.push_back(request); }
+void UpstreamMaster::read(const ReadRequest& request) {
+  if (!config.page_crossing && crosses_page(request.addr, request.len, request.size, request.burst))
+    report().error("port %d: read at 0x%llx with ARLEN %d ARSIZE %d ARBURST %d crosses its 4 KB page", port_,
+                   (unsigned long long)request.addr, request.len, request.size, request.burst);
+  reads_.push_back(request);
+}
 
 UpstreamMaster::Pending* UpstreamMaster::find(uint64_t ordinal) {
   if (bursts_.empty()) return nullptr;

@@ -67,6 +67,7 @@ struct UpstreamConfig {
   int bready_stall_max = 0;  // longest run, in cycles
   double rready = 1.0;
   double ar_gap = 0;
+  bool page_crossing = false;  // a test may offer bursts that cross their 4 KB page
 };
 
 // Running counts of one port; the difference of two snapshots covers a window

@@ -224,7 +224,7 @@ int check_reads(const PortLog& log, int port_index, std::vector<IssuedRead>& rea
     }
     IssuedRead& read = reads[queue.front()];
     std::vector<uint64_t> addresses =
-        beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst);
+        read_beat_addresses(read.request.addr, read.request.len, read.request.size, read.request.burst);
     uint64_t line_addr = (addresses[size_t(read.beats)] >> 6) & kLineAddrMask;
     if (beat.data != expected.at(line_addr)) {
       report().error("%s: port %d read ARID %d beat %d (line 0x%llx) in cycle %llu does not hold the line's data",
