@@ -92,8 +92,9 @@ bool EccTracker::certainly_visible(const SetEvent& event, uint64_t cycle) const 
 
 bool EccTracker::possibly_visible(const SetEvent& event, uint64_t cycle) const { return event.cycle <= cycle; }
 
-// A lookup updates the status at the end of C4 and an APB access at the end of its access cycle. In one cycle a
-// set wins over a clear and a lookup over an APB read, so the lookup counts as the later update.
+// A lookup updates the status at the end of C4, an APB read at the end of the cycle it completes in and a clear at
+// the end of its access cycle. In one cycle a set wins over a clear and a lookup over an APB read, so the lookup
+// counts as the later update.
 uint64_t EccTracker::update_cycle(const SetEvent& event) {
   return event.lookup ? event.cycle + kLookupUpdate : event.cycle;
 }

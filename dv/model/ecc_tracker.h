@@ -39,7 +39,8 @@ class EccTracker {
   void lookup(uint64_t cycle, uint64_t late, Kind kind, int bank, int index, size_t error, uint64_t serial);
   // The final entry window of a line, given at its decision
   void settle(uint64_t serial, uint64_t early, uint64_t late);
-  // An APB read of a tag word that found an error, applied for certain or only maybe (lock unknown)
+  // An APB read of a tag word that found an error, in the cycle it completed, applied for certain or only maybe
+  // (lock unknown)
   void apb_read(uint64_t cycle, Kind kind, int bank, int index, bool certain);
   void status_clear(uint64_t cycle, uint32_t mask);  // W1C of ECC_STATUS bits [1:0]
   void counter_clear(uint64_t cycle, Kind kind);

@@ -127,7 +127,6 @@ Tri ReferenceModel::init_done_at(uint64_t cycle) const {
   return Tri::kMaybe;
 }
 
-bool ReferenceModel::tag_access_may_wait(uint64_t cycle) const { return init_done_at(cycle) != Tri::kYes; }
 
 // RECONFIGURATION
 
@@ -1226,6 +1225,42 @@ int ReferenceModel::undecided_events(int partition, uint64_t cycle, bool throttl
 }
 
 // APB
+
+void ReferenceModel::apb_timing(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, bool pslverr) {
+  // A transfer set up in reset is registered in the first cycle out of reset
+  uint64_t setup = std::max(setup_cycle, reset_release_cycle_ + 2);
+  bool tag = addr >= reg::tag_entry(0) && addr <= reg::tag_entry(kTags - 1);
+  int waits = cycle > setup ? int(cycle - setup - 1) : -1;
+  if (!tag) {
+    if (waits != 0)
+      report().error("APB %s 0x%04x set up in cycle %llu completed in cycle %llu, expected no wait state",
+                     write ? "write" : "read", addr, (unsigned long long)setup_cycle, (unsigned long long)cycle);
+    return;
+  }
+
+  // A write completes in its RAM cycle and a read in the cycle after it, unless the lock refuses the access
+  Tri locked = locked_at(setup_cycle);
+  bool refused = locked != Tri::kNo && pslverr && waits == 0;
+  uint64_t ram_cycle = write ? cycle : cycle - 1;
+  bool served = locked != Tri::kYes && tag_ram_cycle_allowed(setup, ram_cycle);
+  if (served && !refused) init_seen_done_ = std::min(init_seen_done_, ram_cycle + 1);
+  if (!refused && !served)
+    report().error("APB %s TAG_ENTRY[%d] set up in cycle %llu completed in cycle %llu after %d wait states, expected "
+                   "%s (INIT_DONE %s in the first access cycle, lock %s)",
+                   write ? "write" : "read", (addr - reg::tag_entry(0)) / 4, (unsigned long long)setup_cycle,
+                   (unsigned long long)cycle, waits, write ? "none after INIT_DONE" : "one after INIT_DONE",
+                   tri_name(init_done_at(setup + 1)), tri_name(locked));
+}
+
+// The RAM access of a tag-table transfer comes in the first cycle after its setup phase in which the sweep is
+// done. STATUS reads place the end of the sweep only to within a cycle, so that cycle may be one late.
+bool ReferenceModel::tag_ram_cycle_allowed(uint64_t setup_cycle, uint64_t ram_cycle) const {
+  if (ram_cycle <= setup_cycle) return false;
+  if (init_done_at(setup_cycle + 1) == Tri::kYes) return ram_cycle == setup_cycle + 1;
+  bool done = init_done_at(ram_cycle + 1) != Tri::kNo;
+  bool done_before = ram_cycle > setup_cycle + 1 && init_done_at(ram_cycle - 1) == Tri::kYes;
+  return done && !done_before;
+}
 
 void ReferenceModel::apb_access(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, uint32_t wdata,
                                 uint32_t prdata, bool pslverr) {

@@ -137,7 +137,8 @@ class ReferenceModel {
   // Checks one completed access against the specification and applies it.
   void apb_access(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, uint32_t wdata, uint32_t prdata,
                   bool pslverr);
-  bool tag_access_may_wait(uint64_t cycle) const;
+  // Checks the cycle in which an access set up in setup_cycle completed, setup in reset included
+  void apb_timing(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, bool pslverr);
   Tri init_done_at(uint64_t cycle) const;
 
   // INGRESS ARBITRATION
@@ -250,6 +251,7 @@ class ReferenceModel {
   void resolve_ecc(const EccTracker::Resolved& resolved);
   void resolve_scope(const ScopeTracker::Resolved& resolved);
   bool pass_log_entry(ExpectedError& error);
+  bool tag_ram_cycle_allowed(uint64_t setup_cycle, uint64_t ram_cycle) const;
   void apb_tag_access(uint64_t setup_cycle, uint64_t cycle, bool write, int index, uint32_t wdata, uint32_t prdata,
                       bool pslverr);
   Tri has_credit(int slice, int partition, int limit) const;

@@ -39,6 +39,7 @@ constexpr int kCommitStallLimit = 0;
 constexpr int kReleaseLimit = 256;
 constexpr int kInitDoneLimit = 300;
 constexpr int kSweepCycles = 128;
+constexpr int kTagReadWaits = 1;  // a TAG_ENTRY read after INIT_DONE that the lock does not refuse
 
 // BANDWIDTH REGULATORS
 constexpr int kTokenMax = 0xFFF;     // 12-bit token count

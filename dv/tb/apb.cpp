@@ -42,9 +42,6 @@ void ApbMaster::sample(Vbss_top* top, uint64_t cycle, ReferenceModel& model, boo
   if (!top->apb_pready) {
     if (!active || begun_in_reset_) return;
     waits_++;
-    bool tag = addr_ >= 0x4000 && addr_ < 0x5000;
-    if (!(tag && model.tag_access_may_wait(cycle)) && waits_ == 1)
-      report().error("APB %s 0x%04x: wait state where the register map gives none", write_ ? "write" : "read", addr_);
     return;
   }
   if (!active) {
@@ -57,6 +54,7 @@ void ApbMaster::sample(Vbss_top* top, uint64_t cycle, ReferenceModel& model, boo
   result_.wait_states = waits_;
   state_ = kIdle;
   done_ = true;
+  model.apb_timing(setup_cycle_, cycle, write_, addr_, result_.slverr);
   model.apb_access(begun_in_reset_ ? cycle : setup_cycle_, cycle, write_, addr_, wdata_, result_.data,
                    result_.slverr);
 }
