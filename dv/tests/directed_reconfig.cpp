@@ -307,7 +307,7 @@ BSS_TEST(dr4_shadow_access_after_commit) {
     settle(bench);
     bench.wait_unlocked();
     ApbResult tag = bench.access(false, reg::tag_entry(kOldTag), 0);
-    check(!tag.slverr && tag.data == old_bank.tag[kOldTag] && tag.wait_states == 0,
+    check(!tag.slverr && tag.data == old_bank.tag[kOldTag] && tag.wait_states == kTagReadWaits,
           "shadow TAG_ENTRY[%d] after release: 0x%08x err %d waits %d, expected 0x%08x", kOldTag, tag.data, tag.slverr,
           tag.wait_states, old_bank.tag[kOldTag]);
     check(bench.read(reg::part_ways(2)) == old_bank.part_ways[2], "shadow PART_WAYS[2] changed while locked");

@@ -349,6 +349,13 @@ inline ApbResult access_at(Bench& bench, uint64_t access_cycle, bool write, uint
   return bench.apb.result();
 }
 
+// The same, planned by the cycle in which the access completes, for a transfer that the lock does not refuse
+// after INIT_DONE
+inline ApbResult complete_at(Bench& bench, uint64_t cycle, bool write, uint16_t addr, uint32_t data) {
+  bool tag_read = !write && addr >= reg::tag_entry(0) && addr <= reg::tag_entry(kTags - 1);
+  return access_at(bench, cycle - (tag_read ? kTagReadWaits : 0), write, addr, data);
+}
+
 inline void settle(Bench& bench, uint64_t limit = 30000) {
   bench.drain(limit);
   bench.step(8);

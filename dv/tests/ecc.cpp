@@ -560,15 +560,16 @@ BSS_TEST(ecc_status_window) {
   }
 
   // A line accepted in cycle h checks the status left by the end of h+3 and updates it at the end of h+4,
-  // where its set wins over a clear and its bank and index over an APB read's
+  // where its set wins over a clear and its bank and index over an APB read's. An access is placed by the cycle
+  // it completes in, which is when a tag read updates the status.
   secded::Status status;
   status.fail(bank, bad);
   auto line_with_access = [&](int tag, uint64_t offset, bool write, uint16_t addr, uint32_t data) {
     SentLine line = send_line(bench, lines, tag);
     uint64_t handshake = accepted(line);
-    ApbResult result = access_at(bench, handshake + offset, write, addr, data);
-    check(result.cycle == handshake + offset, "access in cycle %llu, not %llu cycles after the handshake %llu",
-          (unsigned long long)result.cycle, (unsigned long long)offset, (unsigned long long)handshake);
+    ApbResult result = complete_at(bench, handshake + offset, write, addr, data);
+    check(result.cycle == handshake + offset, "access completed in cycle %llu, not %llu cycles after the handshake "
+          "%llu", (unsigned long long)result.cycle, (unsigned long long)offset, (unsigned long long)handshake);
     settle(bench);
     return line;
   };
