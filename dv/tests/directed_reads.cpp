@@ -9,30 +9,6 @@ namespace {
 
 unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
-// Expected contents of lines, built from the writes the test makes
-class Expected {
- public:
-  explicit Expected(const MemoryImage& initial) : initial_(initial) {}
-
-  void write(uint64_t serial, uint64_t addr, int size) {
-    uint64_t strobe = beat_strobe(addr, size);
-    LineData data = LineData::signature(serial, strobe);
-    uint64_t line_addr = (addr >> 6) & kLineAddrMask;
-    MemoryImage::Line& line = line_at(line_addr);
-    for (int i = 0; i < kLineBytes; i++)
-      if ((strobe >> i) & 1) line[size_t(i)] = data.bytes[size_t(i)];
-  }
-  MemoryImage::Line& line_at(uint64_t line_addr) {
-    auto found = lines_.find(line_addr);
-    if (found == lines_.end()) found = lines_.emplace(line_addr, initial_.read(line_addr)).first;
-    return found->second;
-  }
-
- private:
-  const MemoryImage& initial_;
-  std::map<uint64_t, MemoryImage::Line> lines_;
-};
-
 // The beats of one read, in order, from the R channel
 std::vector<Watch::ReadBeat> beats_of_read(const Watch& watch, size_t first_beat, size_t count) {
   std::vector<Watch::ReadBeat> beats;
@@ -41,9 +17,9 @@ std::vector<Watch::ReadBeat> beats_of_read(const Watch& watch, size_t first_beat
   return beats;
 }
 
-void check_read_data(const Watch& watch, size_t first_beat, const ReadRequest& read, Expected& expected,
+void check_read_data(const Watch& watch, size_t first_beat, const ReadRequest& read, ExpectedLines& expected,
                      uint64_t line_of_interest, const char* what) {
-  std::vector<uint64_t> addresses = beat_addresses(read.addr, read.len, read.size, read.burst);
+  std::vector<uint64_t> addresses = read_beat_addresses(read.addr, read.len, read.size, read.burst);
   std::vector<Watch::ReadBeat> beats = beats_of_read(watch, first_beat, addresses.size());
   check(beats.size() == addresses.size(), "%s: %zu of %zu R beats", what, beats.size(), addresses.size());
   for (size_t i = 0; i < beats.size(); i++) {
@@ -74,7 +50,7 @@ BSS_TEST(dr3_ar_after_w) {
   bench.slices.slice[slice].config.latency_min = 30;
   bench.slices.slice[slice].config.latency_max = 30;
   Watch watch(bench);
-  Expected expected(bench.image);
+  ExpectedLines expected(bench.image);
 
   int scenario = 0;
   const char* shapes[] = {"one line", "four lines around it", "WRAP of four"};
@@ -128,7 +104,7 @@ BSS_TEST(rv2_coherent_downstream) {
   Bank bank = steering_bank();
   bench.configure(bank);
   Watch watch(bench);
-  Expected expected(bench.image);
+  ExpectedLines expected(bench.image);
   const uint64_t line = page_line(1000, 5);
 
   struct Step {
@@ -187,7 +163,7 @@ BSS_TEST(cc_read_pending_fallback) {
   bench.slices.slice[slice].config.latency_min = 30;
   bench.slices.slice[slice].config.latency_max = 30;
   Watch watch(bench);
-  Expected expected(bench.image);
+  ExpectedLines expected(bench.image);
 
   int scenario = 0;
   const char* names[] = {"NACK fallback, AR after the NACK", "credit fallback, AR after the W",
@@ -290,7 +266,7 @@ BSS_TEST(read_range_every_size) {
   for (const Shape& shape : shapes) {
     int low = 64, high = -1;
     uint64_t start = (page_line(0, base_index) << 6) + uint64_t(shape.offset);
-    for (uint64_t address : beat_addresses(start, shape.len, shape.size, shape.burst)) {
+    for (uint64_t address : read_beat_addresses(start, shape.len, shape.size, shape.burst)) {
       int index = int((address >> 6) & 63);
       low = std::min(low, index);
       high = std::max(high, index);

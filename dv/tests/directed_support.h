@@ -65,6 +65,30 @@ inline BurstRequest line_burst(uint8_t awid, uint64_t line_addr, int tag, int be
 // Lines of one 4 KB page, away from any line another scenario uses
 inline uint64_t page_line(int page, int index) { return (uint64_t(0x2A000 + page) << 6) | uint64_t(index & 63); }
 
+// Expected contents of lines, built from the writes the test makes
+class ExpectedLines {
+ public:
+  explicit ExpectedLines(const MemoryImage& initial) : initial_(initial) {}
+
+  void write(uint64_t serial, uint64_t addr, int size) {
+    uint64_t strobe = beat_strobe(addr, size);
+    LineData data = LineData::signature(serial, strobe);
+    uint64_t line_addr = (addr >> 6) & kLineAddrMask;
+    MemoryImage::Line& line = line_at(line_addr);
+    for (int i = 0; i < kLineBytes; i++)
+      if ((strobe >> i) & 1) line[size_t(i)] = data.bytes[size_t(i)];
+  }
+  MemoryImage::Line& line_at(uint64_t line_addr) {
+    auto found = lines_.find(line_addr);
+    if (found == lines_.end()) found = lines_.emplace(line_addr, initial_.read(line_addr)).first;
+    return found->second;
+  }
+
+ private:
+  const MemoryImage& initial_;
+  std::map<uint64_t, MemoryImage::Line> lines_;
+};
+
 // REPORTING
 inline void check(bool condition, const char* format, ...) __attribute__((format(printf, 2, 3)));
 inline void check(bool condition, const char* format, ...) {
