@@ -8,8 +8,8 @@ Testbench
 
 The testbench steps the clock one cycle at a time. In every cycle the agents drive their inputs, the model is evaluated, and every handshake of that cycle is sampled before the rising edge. The bench contains:
 
-- two upstream AXI4 masters, one on each port, each with its own configuration and statistics, with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, random B and R backpressure, and BREADY stalls of random length,
-- an APB4 master with random PSTRB and PPROT, whose every access is checked by the reference model,
+- two upstream AXI4 masters, one on each port, each with its own configuration and statistics, with INCR, FIXED, WRAP and narrow bursts, burst type 3 and AWSIZE 7, random IDs and sideband, AW and W offered together or apart, random B and R backpressure, and BREADY stalls of random length. A burst or AR that crosses its 4 KB page is an error unless the test allows it, because AXI forbids it, so the random streams draw only bursts that stay in their page,
+- an APB4 master with random PSTRB and PPROT that holds every transfer through PREADY wait states, whose every access and the cycle it completes in are checked by the reference model,
 - 16 slice models with random ready, in-order responses after a latency range, random NACKs that follow the go-back-N rule, credit returns after a random delay, and injected protocol errors,
 - a memory model (AXI4 slave) with 9-bit IDs, random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served in AR order, or with another ID's ready read first when a test asks for it, from one memory image that slice ACKs and memory B responses both write, each R beat carrying the RID of its AR,
 - a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
@@ -46,7 +46,7 @@ Credits are kept per (slice, partition) pair as a lower and an upper bound, beca
 - a NACK in cycle t counts for lines with entry cycle t or later and may count for lines with entry cycles t-4 to t-1,
 - a stash that may be redirected holds its credit as uncertain from the commit until eight cycles after its memory write.
 
-Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock, PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle.
+Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock, PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. It checks the completion cycle of every APB transfer. Every access has zero wait states except one to the tag table, whose RAM access comes in the first cycle after the setup phase in which the sweep is done. A tag-table write completes in that cycle and a read in the cycle after it, and an access that the lock refuses completes without a wait state. A transfer set up in reset counts from the first cycle out of reset. A tag-table access that waited for the sweep also tells the model that INIT_DONE is set from the cycle after its RAM access. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle.
 
 The lock holds until the cycle L in which the last old-epoch line becomes final, and reads show it clear from some cycle between L+2 and L+5. A stash is final at its ACK, which the ports show exactly. A memory write is final at its pick, which the ports do not show, so the model bounds each pick from the memory port:
 
@@ -170,7 +170,7 @@ The scoreboard checks every run as follows.
 - One epoch. A slice request must match one of the model's stash options (slice, partition and effective mask) for the line's epoch. A memory write of a line that the model stashes is accepted only where the model allows a credit fallback, or where a redirect is allowed: the line is an unsent old-epoch stash while the bank is locked, and its partition shrank, it waits for an ordered predecessor that may be on another channel, or its port has NACKed since two cycles before the commit. A predecessor that landed up to four cycles earlier still counts, because the block sees a landing a few cycles late. An old-epoch stash for a shrunk partition that first becomes valid after cycle t+2 must be one of the first six requests that its port makes valid after the commit.
 - Release. No old-epoch line becomes valid on a slice port once the lock of its commit was seen clear. A memory write is never first valid sooner than two cycles after the write four places earlier completed its handshakes, or sooner than two cycles after its line's decision or NACK.
 - B responses. Every burst gets one B on its own port, after all its lines have landed, in AW order per AWID of that port, with the worst response of its lines. A B is matched to the oldest burst of its port and BID that has had no B, so a B that overtakes an earlier burst of the same ID shows as an early B or as a wrong BRESP. A first beat must not be accepted while the port's 128 burst records are held, each from its burst's first beat until its B handshake.
-- Reads. An AR of either port must not reach the memory port before every line of either port that it waits for has landed. Each port's reads reach the memory port in its AR order, with the port above the ARID and the other AR fields unchanged. Every R beat must appear unchanged, in its cycle, on the port that the top bit of its RID names, with the 8-bit ARID, while the other port's RVALID stays low and ``m_axi_rready`` follows the named port's RREADY.
+- Reads. An AR of either port must not reach the memory port before every line of either port that it waits for has landed. Its lines are cut at the end of its page. A write's beat addresses keep bits [47:12] of AWADDR, so the lines of a crossing write wrap to the start of its page, while the memory model serves a crossing read on into the next page. Each port's reads reach the memory port in its AR order, with the port above the ARID and the other AR fields unchanged. Every R beat must appear unchanged, in its cycle, on the port that the top bit of its RID names, with the 8-bit ARID, while the other port's RVALID stays low and ``m_axi_rready`` follows the named port's RREADY.
 - Protocol. Payloads stay stable while valid and not ready, slice tags are unique among outstanding requests, at most 32 requests are outstanding per slice and 64 writes at memory, memory writes are single aligned 64-byte beats, and the go-back-N rule is kept. After a NACK at most six new requests without restart may follow, because a port holds at most six issued requests. The next one must carry restart, and it must wait until every earlier request is answered. Every valid and ready output is low during reset.
 
 Test plan
@@ -191,6 +191,9 @@ fallback_full                   full partitions, zero effective mask, zero limit
 donor_fallback                  donor stash, donor exhaustion, NACKed donor stashes, donor without ways          Credits and fallback, Counters
 burst_types                     narrow, FIXED and WRAP bursts, burst type 3, AWSIZE 7, reads                     Write path, Read path
 read_range_every_size           reads of every ARSIZE and burst type, a write at each end of the range           Read path
+page_cross_write_read           INCR writes of full lines and narrow beats that cross their page, and reads of   Write path, Read path, Ordering
+                                the same range on either port, with lines held at the page start, inside the
+                                page and at the start of the next page
 order_parked_head               one ID across a parked head, memory and slice both ways, gaps 1 to 6             Ordering
 b_pick_successor_setup          a held B taken around the first beat of the next burst of its ID                 B responses
 sideband                        malformed sideband and reserved action in every mode, error log drained          Tag index, Error log
@@ -198,6 +201,8 @@ memory_errors                   SLVERR and DECERR, an error on the first line wi
 errlog_counters                 each error cause in order, LOST, irq, counters read under traffic                Error log, Counters, Control and status
 reset_traffic                   reset in mid-traffic with both banks half-written, then traffic again            Clock and reset
 first_access                    APB access in the first cycle after reset, AXI offered through the sweep         Clock and reset
+tag_write_after_reset           TAG_ENTRY write set up in the first cycle after reset and read back at once,     Registers, Ordering
+                                write and read back to back after INIT_DONE, accesses refused by the lock
 apb_across_reset                TCAM, tag-table, register and unmapped APB transfers set up in reset             Clock and reset
 perf_latency                    AW handshake to slice request valid on an idle block                             Performance targets
 perf_acceptance                 acceptance over 20,000 cycles of the 95% stream                                  Performance targets
