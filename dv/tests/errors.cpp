@@ -118,8 +118,12 @@ BSS_TEST(memory_errors) {
   bench.upstream().config.w_lead = 0;
   bench.memory.config.slverr = 0.05;
   bench.memory.config.decerr = 0.03;
-  for (int i = 0; i < 200; i++)
-    bench.send(tagged_write(uint8_t(i % 9), 0xA000 + uint64_t(bench.rng.range(0, 200)), 1 + i % 2, int(i % 4)));
+  for (int i = 0; i < 200; i++) {
+    uint64_t line = 0xA000 + uint64_t(bench.rng.range(0, 200));
+    int len = i % 4;
+    if (int(line & 63) + len > 63) line -= uint64_t(int(line & 63) + len - 63);
+    bench.send(tagged_write(uint8_t(i % 9), line, 1 + i % 2, len));
+  }
   bench.drain();
   bench.memory.config.slverr = bench.memory.config.decerr = 0;
 }
