@@ -23,6 +23,7 @@ constexpr int kMemoryOutstanding = 64;
 constexpr int kTrackerEntries = 128;
 constexpr int kBurstRecords = 128;  // per upstream port
 constexpr int kLineBytes = 64;
+constexpr uint64_t kPageBytes = 4096;  // no burst crosses one
 constexpr int kArQueueDepth = 8;     // per upstream port
 constexpr int kReadTable = 128;      // outstanding reads on the memory port
 constexpr int kHintSlots = 32;
@@ -38,6 +39,7 @@ constexpr int kCommitStallLimit = 0;
 constexpr int kReleaseLimit = 256;
 constexpr int kInitDoneLimit = 300;
 constexpr int kSweepCycles = 128;
+constexpr int kTagReadWaits = 1;  // a TAG_ENTRY read after INIT_DONE that the lock does not refuse
 
 // BANDWIDTH REGULATORS
 constexpr int kTokenMax = 0xFFF;     // 12-bit token count
