@@ -143,7 +143,7 @@ Findings
    * - R17
      - A zero-wait TAG_ENTRY read puts the decoder between the macro and ``apb_prdata`` and ``apb_pslverr``, an estimated 2.02 ns with the port's output budget.
      - high
-     - None needed. The per-macro decoders of R16 serve the APB read too, and the path meets timing with the port budgets, so the read keeps zero wait states. It is the latest path of the design in the synthesis layout estimate, so a later change that lengthens it must register the read data and add a wait state.
+     - None needed. The per-macro decoders of R16 serve the APB read too, and the path meets timing with the port budgets, so the read keeps zero wait states. It is the latest path of the design in the synthesis layout estimate, so a later change that lengthens it must register the read data and add a wait state. The registered tag access of R46 and R47 gave reads one wait state for the address side only, so this path from the macro to ``apb_prdata`` stands as described.
      - ``make synth`` (its layout estimate gives the macro to ``apb_prdata`` path +56.7 ps); ``make pnr-layout`` of the classify path (its final report gives the macro to the read-error port +84.7 ps at WC); ``ecc_apb_read``
    * - R18
      - In RULE mode a line with TPH = 0 and PH = 1 hits a rule whose word has a flipped bit. The plan counted it as a lookup, while malformed lines count in no counter.
