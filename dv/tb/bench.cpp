@@ -457,6 +457,9 @@ void Bench::check_irq() {
 }
 
 int Bench::finish() {
+  // A test's cycle hook may capture the test's locals, which are gone once the test has returned or stopped, so
+  // the hook is dropped before the final drain steps the clock.
+  on_cycle = nullptr;
   try {
     drain();
     step(40);

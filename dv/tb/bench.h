@@ -66,7 +66,7 @@ class Bench {
 
   uint64_t max_cycles = 600000;  // hard cap for the test
   uint64_t watchdog_cycles = 3000;  // cycles without progress while work is pending
-  std::function<void()> on_cycle;   // called after every sampled cycle
+  std::function<void()> on_cycle;   // called after every sampled cycle until the test ends
 
   Vbss_top* top() { return top_; }
   int port() const { return port_; }

@@ -1,5 +1,6 @@
 #include <cstdlib>
 #include <cstring>
+#include <exception>
 #include <string>
 
 #include "bench.h"
@@ -49,6 +50,8 @@ int main(int argc, char** argv) {
       found->second(bench);
     } catch (const bss::Abort& abort) {
       bss::report().info("stopped: %s", abort.what());
+    } catch (const std::exception& exception) {
+      bss::report().error("test stopped by an exception: %s", exception.what());
     }
     status = bench.finish();
   }
