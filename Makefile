@@ -186,8 +186,10 @@ COVERAGE_CFLAGS := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
 COVERAGE_TOP := $(COVERAGE_DIR)/top/Vbss_top
 COVERAGE_UNITS := $(subst /,.,$(UNIT_TESTS))
 COVERAGE_RUNS := $(shell awk 'NF && $$1 !~ /^\#/ { $(TEST_RUN_FIELDS); print run }' $(TEST_LIST) 2> /dev/null)
-COVERAGE_RESULTS := $(addprefix $(COVERAGE_DIR)/results/unit.,$(addsuffix .result,$(COVERAGE_UNITS))) \
-	$(addprefix $(COVERAGE_DIR)/results/top.,$(addsuffix .result,$(COVERAGE_RUNS)))
+# The top-level runs come first, so that make starts their build, the longest
+# one, ahead of the unit builds.
+COVERAGE_RESULTS := $(addprefix $(COVERAGE_DIR)/results/top.,$(addsuffix .result,$(COVERAGE_RUNS))) \
+	$(addprefix $(COVERAGE_DIR)/results/unit.,$(addsuffix .result,$(COVERAGE_UNITS)))
 
 # Keep the unit binaries, which make would otherwise delete as intermediates.
 .PRECIOUS: $(COVERAGE_DIR)/unit/%/Vtb
