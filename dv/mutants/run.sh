@@ -32,12 +32,12 @@ results=$out/results.tsv
 
 # HARNESS CACHE
 # Top-level rows compile the same C++ testbench, so they share a compiler
-# cache. Paths under the repository are hashed relative to the build folder,
-# which is alike in every copy.
+# cache, the caller's own where CCACHE_DIR is set. Paths under the repository
+# are hashed relative to the build folder, which is alike in every copy.
 cache=
 if command -v ccache > /dev/null; then
   cache=ccache
-  export CCACHE_DIR=$(cd "$out" && pwd -P)/ccache CCACHE_BASEDIR=$(pwd -P)
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$out" && pwd -P)/ccache} CCACHE_BASEDIR=$(pwd -P)
 fi
 
 # A copy of rtl/ with the repository's dv/, tools/ and Makefile beside it.
