@@ -8,7 +8,7 @@ Most properties sit in a formal checker (``rtl/checkers/<module>_formal_checker.
 Each proof has a harness in ``formal/``, which holds the assumptions. Five harnesses besides the codec's also hold assertions, which run only in the proof:
 
 - Induction invariants that name the unit's internal registers, in the slice port, write tracker and ingress arbiter harnesses.
-- Invariants that tie harness state to the unit, namely the lines each burst record still owes and the regulator's copy of its own bank.
+- Invariants that tie harness state to the unit, namely the lines each burst record still owes and the regulator's copies of its own bank, its registered next bank and its registered settings.
 - The write tracker harness's check that its environment makes every cycle count.
 
 Other induction invariants sit in the formal checker and run in simulation as well, because their bind hands the checker the unit's registers. These are the burst record's invariants, which tie the records to what the pins have shown, and the regulator's, which tie its registered settings and the empty flag it picks to its inputs and counts.
@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 1,107 s in all with a load average between 10 and 26 on the eight cores, against the limit of 2,400 s per file in the Makefile, which was 1,500 s before this run. The unit with one-token takes had taken 802 s in an earlier run on a loaded machine. The ``prove`` task still runs at depth 3. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit per file in the Makefile, then 1,500 s. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with the successor and new-head checks, with a load average near 11 on the eight cores while a synthesis of the full design ran, in which the PDR task took 115 s of processor time.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 157 s and 345 s of processor time in all with a load average near 7 on the eight cores, against the limit of 2,400 s per file in the Makefile. The ``prove`` task closes at depth 2 with the harness invariants on the registered next bank and settings. Without them it needed depth 3, at which the task alone took 291 s of processor time, and at depth 2 it failed on the counts. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit per file in the Makefile, then 1,500 s. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with the successor and new-head checks, with a load average near 11 on the eight cores while a synthesis of the full design ran, in which the PDR task took 115 s of processor time.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -43,9 +43,9 @@ bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    31 
 bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    474 s
 bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    75 s
 bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
-bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 3)  1,105 s
-bss_bw_regulator    full size, any settings       bounded, 6 cycles, BMC     595 s
-bss_bw_regulator    the same, any take            bounded, 6 cycles, BMC     565 s
+bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 2)  156 s
+bss_bw_regulator    full size, any settings       bounded, 6 cycles, BMC     105 s
+bss_bw_regulator    the same, any take            bounded, 6 cycles, BMC     96 s
 bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  14 s
 bss_ingress_arb     two ports, full width         cover, 6 cycles            8 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s

@@ -5,7 +5,7 @@ free_takes
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 bounded: mode bmc
 bounded: depth 6
 free_takes: mode bmc

@@ -93,9 +93,21 @@ module bss_bw_regulator_harness
     end
   end
 
-  // The induction needs the copy tied to the unit's bank.
+  // The induction needs the copies tied to the unit's bank, next bank and
+  // settings, which lets it close at depth 2.
   harness_bank_follows_unit :
   assert property (@(posedge clk) disable iff (!rst_n) regulator_bank_q == bank);
+
+  harness_next_follows_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) next_past_q == u_dut.next_q);
+
+  harness_settings_follow_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !started_q || cfg_past_q == u_dut.settings_q);
+
+  harness_held_follows_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !started_q || held_q == u_dut.settings_q[regulator_bank_q]);
 
   // REFILL IN EVERY CYCLE
   // The period counter is not at the ports, and a counter that differs from
