@@ -89,7 +89,7 @@ module bss_mem_master
     output logic [NUM_PORTS-1:0]                 s_axi_rlast
 );
 
-  localparam int QueueDepth = 3;  // behind the output register, four in all
+  localparam int QueueDepth = 4;
   localparam int QueueCountWidth = $clog2(QueueDepth + 1);
   localparam logic [2:0] ReadyLimit = 3'd2;
 
@@ -123,17 +123,14 @@ module bss_mem_master
   end
 
   // WRITE QUEUE
+  // AW and W are driven from the queue head, so a handshake moves only the
+  // read pointer and the sent flags, and never the stored writes.
   mem_write_t pick_write_c7;
-  mem_write_t queue_write;
-  mem_write_t write_q;
-  logic write_valid_q;
-  logic aw_pending_q;
-  logic w_pending_q;
+  mem_write_t head_write;
+  logic head_valid;
+  logic aw_sent_q;  // the head's AW has handshaken
+  logic w_sent_q;  // the head's W has handshaken
   logic write_done;
-  logic write_load;
-  logic queue_push;
-  logic queue_pop;
-  logic queue_valid;
   logic [QueueCountWidth-1:0] queue_count;
   logic [2:0] occupancy;
   logic [2:0] occupancy_next;
@@ -142,11 +139,7 @@ module bss_mem_master
   assign pick_write_c7.word = dbuf_mm_word_c7;
 
   // AW and W of the head write complete independently, in either order.
-  assign write_done = write_valid_q && (!aw_pending_q || m_axi_awready)
-      && (!w_pending_q || m_axi_wready);
-  assign write_load = !write_valid_q || write_done;
-  assign queue_pop = write_load && queue_valid;
-  assign queue_push = trk_mm_pick_valid_c7 && (queue_valid || !write_load);
+  assign write_done = head_valid && (aw_sent_q || m_axi_awready) && (w_sent_q || m_axi_wready);
 
   // The tracker never delivers a pick without room, so the queue's own
   // in_ready is not needed.
@@ -157,64 +150,50 @@ module bss_mem_master
   ) u_write_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (queue_push),
+      .in_valid (trk_mm_pick_valid_c7),
       .in_ready (),
       .in_data  (pick_write_c7),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_write),
+      .out_valid(head_valid),
+      .out_ready(write_done),
+      .out_data (head_write),
       .count    (queue_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign occupancy = 3'(queue_count) + 3'(write_valid_q);
+  assign occupancy = queue_count;
   assign occupancy_next = occupancy + 3'(trk_mm_pick_valid_c7) - 3'(write_done);
 
-  // HEAD WRITE
+  // SENT FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_valid_q <= 1'b0;
-    end else if (write_load) begin
-      write_valid_q <= queue_valid || trk_mm_pick_valid_c7;
+      aw_sent_q <= 1'b0;
+    end else if (write_done || m_axi_awready) begin
+      aw_sent_q <= head_valid && !write_done;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_pending_q <= 1'b0;
-    end else if (write_load || m_axi_awready) begin
-      aw_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c7) : 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_pending_q <= 1'b0;
-    end else if (write_load || m_axi_wready) begin
-      w_pending_q <= write_load ? (queue_valid || trk_mm_pick_valid_c7) : 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_load && (queue_valid || trk_mm_pick_valid_c7)) begin
-      write_q <= queue_valid ? queue_write : pick_write_c7;
+      w_sent_q <= 1'b0;
+    end else if (write_done || m_axi_wready) begin
+      w_sent_q <= head_valid && !write_done;
     end
   end
 
   // AW AND W CHANNELS
-  assign m_axi_awvalid = aw_pending_q;
+  assign m_axi_awvalid = head_valid && !aw_sent_q;
   assign m_axi_awid = '0;
-  assign m_axi_awaddr = {write_q.pick.line_addr, LINE_OFFSET_W'(0)};
+  assign m_axi_awaddr = {head_write.pick.line_addr, LINE_OFFSET_W'(0)};
   assign m_axi_awlen = '0;
   assign m_axi_awsize = AXI_SIZE_W'(LINE_SIZE_CODE);
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = write_q.pick.awcache;
-  assign m_axi_awprot = write_q.pick.awprot;
+  assign m_axi_awcache = head_write.pick.awcache;
+  assign m_axi_awprot = head_write.pick.awprot;
 
-  assign m_axi_wvalid = w_pending_q;
-  assign m_axi_wdata = write_q.word.data;
-  assign m_axi_wstrb = write_q.word.strobe;
+  assign m_axi_wvalid = head_valid && !w_sent_q;
+  assign m_axi_wdata = head_write.word.data;
+  assign m_axi_wstrb = head_write.word.strobe;
   assign m_axi_wlast = 1'b1;
 
   // READY TO THE TRACKER
@@ -252,7 +231,7 @@ module bss_mem_master
       .rst_n    (rst_n),
       .in_valid (write_done),
       .in_ready (),
-      .in_data  (write_q.pick.tag),
+      .in_data  (head_write.pick.tag),
       .out_valid(outstanding_valid),
       .out_ready(b_taken),
       .out_data (oldest_index),
