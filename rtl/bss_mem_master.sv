@@ -381,9 +381,18 @@ module bss_mem_master
     end
   end
 
+  // Each gate's read is offered with its port above the ARID.
+  logic [NUM_PORTS-1:0][MEM_ID_W-1:0] port_read_id;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_read_id
+    assign port_read_id[p] = {PORT_W'($unsigned(p)), rgt_mm_ar_id[p]};
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
   bss_read_table #(
       .ENTRIES(NUM_READS),
-      .ID_W   (MEM_ID_W)
+      .ID_W   (MEM_ID_W),
+      .SOURCES(NUM_PORTS)
   ) u_read_table (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -391,8 +400,10 @@ module bss_mem_master
       .free_index      (table_free_index),
       .free_next       (table_free_next),
       .alloc_valid     (read_taken),
-      .alloc_id        (read_in.id),
+      .alloc_source    (NUM_PORTS'(1) << read_grant_q),
+      .alloc_ids       (port_read_id),
       .alloc_head      (table_alloc_head),
+      .new_head        (),
       .end_valid       (last_beat_q),
       .end_id          (last_id_q),
       .ended_valid     (table_ended_valid),
@@ -400,6 +411,7 @@ module bss_mem_master
       .ended_next_valid(table_successor_valid),
       .ended_next_index(table_successor_index)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // HINT SLOTS
   logic [NUM_HINT_SLOTS-1:0] slot_busy_q;

@@ -12,6 +12,7 @@ bind bss_read_table bss_read_table_formal_checker #(
     .alloc_valid     (alloc_valid),
     .alloc_id        (alloc_id),
     .alloc_head      (alloc_head),
+    .new_head        (new_head),
     .end_valid       (end_valid),
     .end_id          (end_id),
     .ended_valid     (ended_valid),

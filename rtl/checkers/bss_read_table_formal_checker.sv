@@ -13,6 +13,7 @@ module bss_read_table_formal_checker #(
     input logic              alloc_valid,
     input logic [  ID_W-1:0] alloc_id,
     input logic              alloc_head,
+    input logic              new_head,
     input logic              end_valid,
     input logic [  ID_W-1:0] end_id,
     input logic              ended_valid,
@@ -34,6 +35,7 @@ module bss_read_table_formal_checker #(
   logic next_is_oldest;
   logic alloc_id_stays;
   logic [ENTRIES-1:0] held_next;
+  logic taken_head_q;
 
   assign alloc_take = alloc_valid && free_valid;
 
@@ -75,6 +77,14 @@ module bss_read_table_formal_checker #(
     end
     if (alloc_take) begin
       held_next[free_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_head_q <= 1'b0;
+    end else begin
+      taken_head_q <= alloc_take && !alloc_id_stays;
     end
   end
 
@@ -134,6 +144,10 @@ module bss_read_table_formal_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !alloc_take || alloc_head == !alloc_id_stays)
   else $error("new read of ID %h made head %0d against the held reads", alloc_id, alloc_head);
+
+  formal_new_head :
+  assert property (@(posedge clk) disable iff (!rst_n) new_head == taken_head_q)
+  else $error("head flag %0d of the previous cycle's read differs from its held reads", new_head);
 
   // NOTHING DUPLICATED OR OVER THE SIZE
   formal_free_entry_not_held :
