@@ -277,6 +277,7 @@ module bss_mem_master
   logic table_free_next;
   hint_t grant_hint;
   logic hint_placed;
+  logic slot_found;
   // Only the bound checker reads the slot number.
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *) logic [HINT_SLOT_W-1:0] slot_free_index;
@@ -315,7 +316,9 @@ module bss_mem_master
   end
 
   assign read_in.id = {read_grant_q, rgt_mm_ar_id[read_grant_q]};
-  assign read_in.user = hint_placed ? grant_hint : '0;
+  // The skid stores its input only for a taken read, so ARUSER leaves out
+  // read_taken.
+  assign read_in.user = (grant_hint.valid && slot_found) ? grant_hint : '0;
   assign read_in.addr = rgt_mm_ar_addr[read_grant_q];
   assign read_in.len = rgt_mm_ar_len[read_grant_q];
   assign read_in.size = rgt_mm_ar_size[read_grant_q];
@@ -358,7 +361,7 @@ module bss_mem_master
   logic last_beat;
   logic last_beat_q;
   logic [MEM_ID_W-1:0] last_id_q;
-  logic table_alloc_head;
+  logic table_new_head;
   logic table_successor_valid;
   logic [READ_W-1:0] table_successor_index;
 
@@ -381,7 +384,8 @@ module bss_mem_master
     end
   end
 
-  // Each gate's read is offered with its port above the ARID.
+  // Each gate's read is offered with its port above the ARID. The slots take
+  // the new read's head flag a cycle late, from flops.
   logic [NUM_PORTS-1:0][MEM_ID_W-1:0] port_read_id;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_read_id
@@ -402,8 +406,8 @@ module bss_mem_master
       .alloc_valid     (read_taken),
       .alloc_source    (NUM_PORTS'(1) << read_grant_q),
       .alloc_ids       (port_read_id),
-      .alloc_head      (table_alloc_head),
-      .new_head        (),
+      .alloc_head      (),
+      .new_head        (table_new_head),
       .end_valid       (last_beat_q),
       .end_id          (last_id_q),
       .ended_valid     (table_ended_valid),
@@ -421,21 +425,21 @@ module bss_mem_master
   logic [NUM_HINT_SLOTS-1:0][MEM_ID_W-1:0] slot_id_q;
   logic [NUM_HINT_SLOTS-1:0][READ_W-1:0] slot_entry_q;  // the read's table entry
   logic [NUM_HINT_SLOTS-1:0] slot_head_q;  // oldest of its ID before the previous cycle's beat
+  logic [NUM_HINT_SLOTS-1:0] slot_fresh_q;  // first free slot in the previous cycle
   logic [NUM_HINT_SLOTS-1:0] slot_head;
   logic [NUM_HINT_SLOTS-1:0] slot_take;
   logic [NUM_HINT_SLOTS-1:0] slot_release;
   logic [NUM_HINT_SLOTS-1:0] slot_busy_next;
-  logic [NUM_HINT_SLOTS-1:0] slot_mark_next;
-  logic slot_found;
   logic [NUM_HINT_SLOTS-1:0] slot_free_one_hot;
   line_range_t grant_range;
   logic hint_wanted;
+  logic [NUM_PORTS-1:0] port_hinted;  // the port's read would take a slot
+  logic [NUM_PORTS-1:0] port_marked;  // and mark it
   logic drain_q;
 
   assign grant_hint = rgt_mm_ar_hint[read_grant_q];
   assign grant_range = rgt_mm_ar_range[read_grant_q];
   assign hint_wanted = read_taken && grant_hint.valid;
-  assign hint_placed = hint_wanted && slot_found;
 
   // Taken from the busy flops, so a slot freed by a last beat is offered
   // from the next cycle and never in the cycle of the beat.
@@ -448,16 +452,32 @@ module bss_mem_master
       .one_hot  (slot_free_one_hot)
   );
 
+  // Only the granted port has its ready high, so each port's hint is
+  // qualified ahead of its valid, and the late valid meets only the last
+  // gates of the placement and the drain flag.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_hint
+    assign port_hinted[p] = read_ready_q[p] && rgt_mm_ar_hint[p].valid && slot_found;
+    assign port_marked[p] = port_hinted[p] && rcf_mm_commit
+        && rcf_mm_shrink[rgt_mm_ar_hint[p].partition];
+  end
+
+  assign hint_placed = (rgt_mm_ar_valid & port_hinted) != '0;
   assign slot_take = hint_placed ? slot_free_one_hot : '0;
 
   // SLOT RELEASE
   // Each slot keeps its read's memory ID and head flag and compares the RID
   // itself, in the cycle of the beat. The table ends the previous cycle's
   // beat now, and the successor it names is the oldest of its ID from now on,
-  // so two last beats of one ID in a row free their slots in order.
+  // so two last beats of one ID in a row free their slots in order. A slot
+  // taken in the previous cycle takes its head flag from the table's
+  // new_head, which keeps the table's tail compare off the slot flops.
+  logic [NUM_HINT_SLOTS-1:0] slot_head_held;  // head flag from flops
+  logic [NUM_HINT_SLOTS-1:0] slot_successor;
+
   for (genvar k = 0; k < NUM_HINT_SLOTS; k++) begin : g_slot_release
-    assign slot_head[k] = slot_head_q[k]
-        || (table_successor_valid && table_successor_index == slot_entry_q[k]);
+    assign slot_head_held[k] = slot_fresh_q[k] ? table_new_head : slot_head_q[k];
+    assign slot_successor[k] = table_successor_valid && table_successor_index == slot_entry_q[k];
+    assign slot_head[k] = slot_head_held[k] || slot_successor[k];
     assign slot_release[k] = last_beat && slot_busy_q[k] && slot_head[k]
         && (slot_id_q[k] == m_axi_rid);
   end
@@ -466,38 +486,108 @@ module bss_mem_master
 
   // MARKS
   // Marks are set on the slots held at the end of the commit's pulse cycle,
-  // the slot taken in that cycle included. The taken slot's mark is formed
-  // apart from the held ones, which keeps the grant off the drain OR.
+  // the slot taken in that cycle included. The taken slot's mark comes from
+  // the gate's late hint, so it is held in one flop and read from there by
+  // the slot taken in the previous cycle.
+  logic [NUM_HINT_SLOTS-1:0] slot_mark;
+  logic [NUM_HINT_SLOTS-1:0] held_marked;  // before this cycle's release
   logic [NUM_HINT_SLOTS-1:0] held_mark_next;
   logic take_marked;
+  logic take_marked_q;
 
   always_comb begin
     for (int k = 0; k < NUM_HINT_SLOTS; k++) begin
-      held_mark_next[k] = slot_busy_q[k] && !slot_release[k]
-          && (slot_mark_q[k] || (rcf_mm_commit && rcf_mm_shrink[slot_partition_q[k]]));
+      slot_mark[k] = slot_fresh_q[k] ? take_marked_q : slot_mark_q[k];
+      held_marked[k] = slot_busy_q[k]
+          && (slot_mark[k] || (rcf_mm_commit && rcf_mm_shrink[slot_partition_q[k]]));
     end
   end
 
+  assign held_mark_next = held_marked & ~slot_release;
   assign take_marked = rcf_mm_commit && rcf_mm_shrink[grant_hint.partition];
-  assign slot_mark_next = held_mark_next | (take_marked ? slot_take : '0);
+
+  // DRAIN FLAG
+  // A last beat ends exactly one read, so at most one slot is released in a
+  // cycle. The flag therefore stays set while two held slots are marked, and
+  // with one marked slot only that slot's release is formed again from its
+  // fields, muxed by the marks. The successor index then meets one compare,
+  // and not the release of every slot ahead of the OR. The marks are counted
+  // up to two by a pair tree.
+  localparam int CountLevels = $clog2(NUM_HINT_SLOTS);
+
+  logic [CountLevels:0][NUM_HINT_SLOTS-1:0] level_any;
+  logic [CountLevels:0][NUM_HINT_SLOTS-1:0] level_twice;
+  logic marked_any;
+  logic marked_twice;
+  logic [READ_W-1:0] marked_entry;
+  logic [MEM_ID_W-1:0] marked_id;
+  logic marked_head;
+  logic marked_release;
+
+  assign level_any[0] = held_marked;
+  assign level_twice[0] = '0;
+
+  for (genvar level = 0; level < CountLevels; level++) begin : g_mark_count
+    localparam int Pairs = NUM_HINT_SLOTS >> (level + 1);
+
+    for (genvar pair = 0; pair < NUM_HINT_SLOTS; pair++) begin : g_pair
+      if (pair < Pairs) begin : g_used
+        assign level_any[level+1][pair] = level_any[level][2*pair] || level_any[level][2*pair+1];
+        assign level_twice[level+1][pair] = level_twice[level][2*pair]
+            || level_twice[level][2*pair+1]
+            || (level_any[level][2*pair] && level_any[level][2*pair+1]);
+      end else begin : g_unused
+        assign level_any[level+1][pair] = 1'b0;
+        assign level_twice[level+1][pair] = 1'b0;
+      end
+    end
+  end
+
+  assign marked_any = level_any[CountLevels][0];
+  assign marked_twice = level_twice[CountLevels][0];
+
+  always_comb begin
+    marked_entry = '0;
+    marked_id = '0;
+    marked_head = 1'b0;
+    for (int k = 0; k < NUM_HINT_SLOTS; k++) begin
+      if (held_marked[k]) begin
+        marked_entry = marked_entry | slot_entry_q[k];
+        marked_id = marked_id | slot_id_q[k];
+        marked_head = marked_head | slot_head_held[k];
+      end
+    end
+  end
+
+  assign marked_release = last_beat && (marked_id == m_axi_rid)
+      && (marked_head || (table_successor_valid && table_successor_index == marked_entry));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q <= '0;
       slot_mark_q <= '0;
       slot_head_q <= '0;
+      slot_fresh_q <= '0;
+      take_marked_q <= 1'b0;
       drain_q <= 1'b0;
     end else begin
       slot_busy_q <= slot_busy_next;
-      slot_mark_q <= slot_mark_next;
-      slot_head_q <= (slot_head & ~slot_take) | (table_alloc_head ? slot_take : '0);
-      drain_q <= (held_mark_next != '0) || (hint_placed && take_marked);
+      slot_mark_q <= held_mark_next;
+      slot_head_q <= slot_head;
+      slot_fresh_q <= slot_free_one_hot;
+      take_marked_q <= take_marked;
+      drain_q <= marked_twice || (marked_any && !marked_release)
+          || ((rgt_mm_ar_valid & port_marked) != '0);
     end
   end
 
+  // SLOT FIELDS
+  // The first free slot loads the granted read's fields in every cycle, taken
+  // or not, so only the busy flags wait for the grant. A free slot's fields
+  // and head flag are never read.
   for (genvar k = 0; k < NUM_HINT_SLOTS; k++) begin : g_slot_fields
     always_ff @(posedge clk) begin
-      if (slot_take[k]) begin
+      if (slot_free_one_hot[k]) begin
         slot_range_q[k] <= grant_range;
         slot_partition_q[k] <= grant_hint.partition;
         slot_id_q[k] <= read_in.id;

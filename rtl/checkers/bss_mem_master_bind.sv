@@ -66,5 +66,6 @@ bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .table_free_index    (table_free_index),
     .table_ended_valid   (table_ended_valid),
     .table_ended_index   (table_ended_index),
-    .slot_taken          (slot_free_index)
+    .slot_taken          (slot_free_index),
+    .slot_release        (slot_release)
 );

@@ -68,7 +68,8 @@ module bss_mem_master_checker
     input logic        [READ_W-1:0]                     table_free_index,
     input logic                                         table_ended_valid,
     input logic        [READ_W-1:0]                     table_ended_index,
-    input logic        [HINT_SLOT_W-1:0]                slot_taken
+    input logic        [HINT_SLOT_W-1:0]                slot_taken,
+    input logic        [NUM_HINT_SLOTS-1:0]             slot_release
 );
 
   localparam int PointerWidth = $clog2(MEM_OUTSTANDING);
@@ -425,6 +426,11 @@ module bss_mem_master_checker
   slot_busy_matches :
   assert property (@(posedge clk) disable iff (!rst_n) mm_hgd_slot_busy == shadow_held)
   else $error("slot busy %h, expected %h", mm_hgd_slot_busy, shadow_held);
+
+  // The drain flag relies on this.
+  slot_released_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_release))
+  else $error("hint slots %h released in one cycle", slot_release);
 
   slot_range_held :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_range_mismatch == '0)
