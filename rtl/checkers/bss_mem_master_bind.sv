@@ -46,10 +46,10 @@ bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .s_axi_rlast         (s_axi_rlast),
     .skid_in_ready       (skid_in_ready),
     .read_grant          (read_grant_q),
-    .write_load          (write_load),
-    .queue_valid         (queue_valid),
+    .write_load          (!head_valid || write_done),
+    .queue_valid         (queue_count > 1),
     .write_done          (write_done),
-    .write_index         (write_q.pick.tag),
+    .write_index         (head_write.pick.tag),
     .occupancy           (occupancy),
     .outstanding_count   (outstanding_count),
     .rgt_mm_ar_hint      (rgt_mm_ar_hint),
@@ -66,5 +66,6 @@ bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .table_free_index    (table_free_index),
     .table_ended_valid   (table_ended_valid),
     .table_ended_index   (table_ended_index),
-    .slot_taken          (slot_free_index)
+    .slot_taken          (slot_free_index),
+    .slot_release        (slot_release)
 );
