@@ -6,5 +6,6 @@ bind bss_sat_counter bss_sat_counter_checker #(
     .rst_n      (rst_n),
     .count_valid(count_valid),
     .clear      (clear),
-    .count      (count)
+    .count      (count),
+    .full       (full_q)
 );

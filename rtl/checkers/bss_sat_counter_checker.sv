@@ -6,7 +6,8 @@ module bss_sat_counter_checker #(
     input logic             rst_n,
     input logic             count_valid,
     input logic             clear,
-    input logic [WIDTH-1:0] count
+    input logic [WIDTH-1:0] count,
+    input logic             full
 );
 
   localparam logic [WIDTH-1:0] MaxCount = '1;
@@ -50,6 +51,10 @@ module bss_sat_counter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       armed_q && clear |=> count == WIDTH'(valid_q))
   else $error("count %0h after a clear", count);
+
+  full_flag_matches_count :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (count == MaxCount))
+  else $error("full flag %0b with count %0h", full, count);
 
   count_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(count))
