@@ -53,6 +53,8 @@ Write path
 
 Each port's ingress keeps a four-entry AW queue with a bypass, so the first W beat of a burst is taken in its AW's cycle. Every W beat becomes a line write with its own beat address. The ingress arbiter takes the beats of both ports into the one pipeline. Each port has a one-line holding register, and a port's WREADY is high only while its holding register is empty, so no ready depends on the other port and a port alone still moves one line per cycle. In C0 the arbiter picks one line: a held line before a new beat, the older of two held lines, and a round robin between two new beats. The rank is worked out from registers before the handshakes arrive, so the late W handshake only chooses between prepared selects. A line that loses, or finds no free tracker entry, waits in its holding register with the epoch of its handshake, and it counts toward the old bank's lock from there. The tracker offers a pre-selected free index every cycle, so C0 needs no search. The line register, the data buffer write and the tracker allocation all happen in C1.
 
+The beat address keeps bits [47:12] of AWADDR, and only the 12-bit page offset steps from beat to beat, so a burst that would cross its page wraps to the start of the same page, as Write path in the interface specification gives. No carry leaves the page, so the ingress holds one offset register and no upper increment. The next offset is formed twice, once from the AW queue head and once from the AW port, and the queue's valid picks between the results. That valid selects the whole burst and reaches the adder late through its buffer tree, so we keep it behind the adder.
+
 Each upstream port has its own ingress, and ``bss_ingress_arb`` puts at most one of their lines into C0 per cycle. It keeps a one-line holding register per port, a round-robin pointer for two lines accepted in one cycle and a flag naming the older of two held lines. The W handshakes arrive late, so we keep them off every wide enable:
 
 - The held candidate (the older held line when both ports hold one) and its epoch are picked from flops only.
@@ -82,6 +84,8 @@ The classify pipeline runs from C1 to C4 and never stalls. Each stage holds a wr
 The credit check reads one of 512 used counts for the primary and one for the donor, and the stash choice that follows writes one of them back, all in C4. To keep that select off a decoder behind a single flop, classify also registers the line's slice, entry partition and donor one-hot at the end of C3. Each pair select is then an AND of two of those flops, the two used counts are AND-OR selects over the pairs, and the counter update reuses the same pair selects, gated by the stash choice.
 
 The decision is written to the tracker in C5 and the line joins its channel list. The egress pick looks only at registered list heads, so it can take the line from C6 on, in the cycle that also reads the data buffer. The line address, AWPROT, AWCACHE, partition and way mask that go with the pick are read from two payload RAMs in the same cycle, with the same index. The pick and the data reach the port in C7 and the slice request is valid in C8, which uses the whole 8-cycle latency budget.
+
+A memory pick enters the memory master's four-entry write queue in C7. AW and W are driven from the queue head, and each channel has a sent flag, so the two handshakes can come in either order and the head leaves the queue once both have been seen. A handshake therefore moves only the read pointer and the sent flags and never reloads a wide register.
 
 Ordering
 --------
@@ -114,9 +118,11 @@ A burst record is allocated at the burst's first beat and set up in the next cyc
 Tag table and ECC
 -----------------
 
-Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A word never spans two macros, so a macro whose read data is stuck at 0 or at 1 reads each of its words as the all-zero or the all-one word, and both are uncorrectable. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The encoder inverts C0 and C1 on the way into the word, and the APB write XORs the pending injection mask into that codeword. The reset sweep writes the reset entry's codeword 0x03_0000_0000 to one row of all sixteen macros per cycle.
+Each bank of the tag table is held in eight ``fakeram7_128x64`` macros of 128 words, and the top three bits of the tag index pick the macro. A word is the 32-bit entry and its seven check bits, so 39 of the 64 columns are used and the spare write columns are tied low. A word never spans two macros, so a macro whose read data is stuck at 0 or at 1 reads each of its words as the all-zero or the all-one word, and both are uncorrectable. A lookup reads the macro of the line's bank in C2. APB reads and writes go to the shadow bank, which lookups never use while it is unlocked, so a macro sees at most one access per cycle. The sweep, the lookup and the APB access reach each macro's wrapper as three request inputs, ungated, and the wrapper's checker asserts that at most one is high in a cycle. The address mux gives the lookup priority, so two requests meeting on one macro would otherwise go unseen. The encoder inverts C0 and C1 on the way into the word. The reset sweep writes the reset entry's codeword 0x03_0000_0000 to one row of all sixteen macros per cycle.
 
-Every macro has its own decoder on its read data, ahead of the read mux. The mux after the macros and its select fan-out take a large part of the C3 path, and decoding before the mux lets the syndrome run beside them instead of after them. Each decoder inverts C0 and C1 back as a constant inside its parity trees, so the stored inversion adds no gate to the C3 path. Because a macro serves one access per cycle, the same decoders serve lookups and APB reads. The lookup mux gives the corrected entry with its corrected and uncorrectable flags in C3, and an APB read gives the corrected entry and its uncorrectable flag in the next cycle.
+``bss_regs`` registers an APB access to the tag table in its setup cycle. The register holds the index, the direction and, for a write, the codeword with the pending injection mask XORed in, which the encoder forms in front of the register. The access is issued from the register in the next cycle, or in the first cycle with ``init_done`` high, so no APB input reaches a macro pin in the cycle it is sampled. A write completes in its issue cycle and a read in the cycle after, when its data arrives, so after INIT_DONE a tag-table read has one wait state and a write none. A new transfer drops an access that is still pending.
+
+Every macro has its own decoder on its read data, ahead of the read mux. The mux after the macros and its select fan-out take a large part of the C3 path, and decoding before the mux lets the syndrome run beside them instead of after them. Each decoder inverts C0 and C1 back as a constant inside its parity trees, so the stored inversion adds no gate to the C3 path. Because a macro serves one access per cycle, the same decoders serve lookups and APB reads. The lookup mux gives the corrected entry with its corrected and uncorrectable flags in C3, and an APB read gives the corrected entry and its uncorrectable flag in the cycle after its issue.
 
 Classify takes the flags only for a line that uses an entry (a valid TPH tag, a rule hit or a window hit):
 
@@ -211,7 +217,9 @@ Registers
 
 ``bss_regs`` decodes an APB transfer in its setup cycle and registers the target, the read source and one-hot selects, so the wide read muxes in the access phase start from flops and not from the late APB address. Each bank's flop tables sit in a ``bss_regs_bank`` of their own. The stash and fallback counters wrap and are read through a register sampled in the setup cycle.
 
-The counters that any write clears (``THROTTLE_COUNT``, ``SCOPE_ERROR_COUNT``, ``READ_HINT_COUNT`` and ``HINT_DROPPED``) are kept in ``bss_regs_event_counts``. The three per-index groups are instances of one ``bss_regs_count_bank``, with the number of counters and the index width as parameters. Every event is registered once on its way in and counted at the end of the next cycle, and an event in the cycle of a clear counts after it, so the clear rule of the Counters section holds for all four.
+The register actions of a transfer (writes, clears, pops and the commit) take effect in the last cycle of its access phase. They are qualified by the pending tag-table access rather than by the tag-table wait, which depends on ``init_done`` in the same cycle. Only a TAG_ENTRY transfer waits, and it has no register action.
+
+The counters that any write clears (``THROTTLE_COUNT``, ``SCOPE_ERROR_COUNT``, ``READ_HINT_COUNT`` and ``HINT_DROPPED``) are kept in ``bss_regs_event_counts``. The three per-index groups are instances of one ``bss_regs_count_bank``, with the number of counters and the index width as parameters. Every event is registered once on its way in and counted at the end of the next cycle, and an event in the cycle of a clear counts after it, so the clear rule of the Counters section holds for all four. Each ``bss_sat_counter``, in these groups and in the two ECC counts, stops on a flag that is set at the event before the maximum, because the carry out of the increment, fanned out to every bit, was the slowest path of the register block.
 
 ``STATUS.HINT_DRAIN`` is the one control field taken in the access phase rather than the setup cycle, because a read must show it as it stood at the start of its access phase. The memory master registers it, so it reaches ``apb_prdata`` from a flop.
 
@@ -224,7 +232,7 @@ Each port has its own read gate with a queue of eight ARs, filled in turn from e
 
 An AR is hint-eligible when ``READ_HINT`` of the active bank is high in its handshake cycle. Its entry then also keeps a sent bit, a decision bit, the epoch and the hint. We offer the oldest eligible entry that has not entered C0 from a register, so the C0 select in the ingress arbiter sees no queue logic. The offer stays until C0 takes it. In the cycle of the take the next one is picked from the other entries, oldest first from the head, and a new AR goes straight into the register when no older entry waits. The decision is written into its entry at the end of C5. An eligible AR leaves in AR order once its hazards have cleared and its decision is back, and the ARs behind it wait for it. A non-eligible AR leaves exactly as it did before read hints, with no added cycle.
 
-Each entry keeps its line range from the cycle after the handshake. In that cycle the range still sits in the capture registers and is taken from there, so the hint guard sees it at once and ARVALID still drives no enable of a range flop. The offer of a new AR takes its span from the range of the handshake cycle, a 6-bit subtract behind the last-line adder.
+Each entry keeps its line range from the cycle after the handshake. In that cycle the range still sits in the capture registers and is taken from there, so the hint guard sees it at once and ARVALID still drives no enable of a range flop. The offer register holds the entry's slot, and the span that classify charges (last line less first line) is formed behind it from that entry's range flops, or from the capture registers while the offered entry is the one just captured. The capture registers are picked after the entry mux rather than in front of every entry, so neither ARADDR and ARSIZE nor the capture decode reach the 6-bit subtract.
 
 The shrink clear is applied in two places:
 
@@ -235,17 +243,22 @@ The watch bits for the hint guard are registered from each entry's next state. A
 
 The memory master keeps every read that has left its gate in ``bss_read_table`` until the read's last R beat. The table has 128 entries in flops. Each entry holds the read's 9-bit memory ID, a head flag for the oldest held read of that ID, a tail flag for the youngest, and a pointer to the next read of the ID. The reads of one ID thus form a list in the order they left their gates.
 
-- A new read is linked behind the tail of its ID. Its ID is compared with every tail entry, and the match, if any, takes the new entry as its next. Without a match the new read is its ID's head.
+- A new read is linked behind the tail of its ID. The granted port comes from a flop, but the IDs arrive late from the gates, so every tail is compared with the next ID of each port and the grant picks one result after the compare. The matched tail is registered and takes the new entry as its next in the following cycle. Until then the end logic reads the registered new index in place of that tail's next pointer.
+- A new read is the head of its ID when no other read of the ID stays held. The tail matches are reduced to one flag per group of 16 entries and registered, and the head flag is formed from these flags in the next cycle. It is ORed into the head flags ahead of the end compare in that cycle, so a last beat then already finds the new read.
 - A last R beat is registered with its RID, and in the next cycle it ends the head entry whose ID equals the registered RID. That ID is compared with every head entry, and the one-hot match selects the entry and its next pointer.
 - A new read whose ID has one held read, ended in the same cycle, becomes the head itself.
 
-Both compares are flat across the 128 entries, so nothing searches the table. The last beat is registered because the RID arrives late in its cycle, and comparing it with the 128 head entries there and updating the head flags missed the clock by 110 ps in the full design. The successor of an ended head gets its head flag one cycle after the end, which keeps the next-pointer decode out of the compare cycle. In that cycle the pending promotion is ORed into the head flags before the compare, so a second last beat of the same ID in the cycle after the first still ends the right read. The free entry is found from the valid flops, and the gate ready, which now also needs a free entry, is registered from a plain reduction of the next valid vector. With 128 reads held, a last beat in cycle r frees its entry in r+1 and the next read can leave in r+2, which the specification allows.
+Both compares are flat across the 128 entries, so nothing searches the table. The last beat is registered because the RID arrives late in its cycle, and comparing it with the 128 head entries there and updating the head flags missed the clock in the full design. The successor of an ended head gets its head flag one cycle after the end, which keeps the next-pointer decode out of the compare cycle. In that cycle the pending promotion is ORed into the head flags before the compare, so a second last beat of the same ID in the cycle after the first still ends the right read.
 
-Hinted reads also take one of 32 hint slots, which hold the read's line range, partition and shrink mark for the hint guard. The free slot is found from the busy flops in the grant cycle, so a slot freed by a last beat in cycle r is first offered in r+1, and a slot is never freed and taken in one cycle. Each slot also keeps its read's memory ID, its table entry and a head flag, and compares the RID itself, so a slot is freed in the cycle of its last beat although the table ends the read a cycle later. The table's ended entry would have to pass a 128-way select and a decode before reaching the marks, which missed the clock by 186 ps. The head flag is set when the read is allocated as the head of its ID. In the cycle after a last beat the table names the successor of the read it ends, and the slot whose entry equals it counts as head from that cycle on. Two last beats of one ID in consecutive cycles thus free the slots of the two oldest reads in order. The hint, or zero when no slot was free, travels through the AR skid with the rest of the read and leaves on ``m_axi_aruser``.
+The first free entry is found from the valid flops. It loads the granted port's read ID and is made a tail in every cycle, whether the read is taken or not. A free entry's ID and tail flag are never read, so only the valid flags and the clear of the old tail wait for the take. The gate ready, which also needs a free entry, is registered from a room flag for the next cycle. An entry is free then when a read ends, when a second entry is free now, or when the first free entry is not taken, so the take meets only the last gate. A pair tree counts the free entries up to two, apart from the find-first prefix, which synthesis had built as a chain. With 128 reads held, a last beat in cycle r frees its entry in r+1 and the next read can leave in r+2, which the specification allows.
 
-In the cycle of the commit pulse, every slot that is busy at the end of the cycle and whose partition has its shrink bit set is marked, including a slot taken in that cycle. A mark clears with its slot. HINT_DRAIN is registered from the OR of the next marks, so it is 1 from the cycle after the pulse until the cycle after the last marked read's last beat. The mark of the slot taken in the pulse cycle is ORed in after the reduction, which keeps the gate valid off the 32-input OR.
+Hinted reads also take one of 32 hint slots, which hold the read's line range, partition and shrink mark for the hint guard. The free slot is found from the busy flops, so a slot freed by a last beat in cycle r is first offered in r+1, and a slot is never freed and taken in one cycle. The first free slot loads the granted read's fields in every cycle, and only the busy flags wait for the grant. Only the granted port has its ready high, so the placement is qualified for each port by its ready and hint ahead of its AR valid, and the late valid meets only the last gates of the placement and of the drain flag.
 
-Synthesized alone at the slow corner (``make synth TOPS=bss_mem_master``), the memory master meets 2,083 ps with 33 ps of slack. The worst path runs from the gate's ARID through the tail compare and the new read's head flag to the slot head flags, with the 625 ps input delay of the constraints, which is pessimistic for an input that comes from the read gate's flops. The read table is about 5,900 cells of the unit's 34,000. In the full design (``make synth``) the memory master has 46 ps of slack, on the path from the valid flops through the free entry and the next room to the gate readies.
+Each slot also keeps its read's memory ID, its table entry and a head flag, and compares the RID itself, so a slot is freed in the cycle of its last beat although the table ends the read a cycle later. The table's ended entry would have to pass a 128-way select and a decode before reaching the marks, which missed the clock. A slot taken in the previous cycle reads its head flag from the table's new-head result, which comes from flops, and keeps it in its own flop from then on. This keeps the table's tail compare off the slot flops. In the cycle after a last beat the table names the successor of the read it ends, and the slot whose entry equals it counts as head from that cycle on. Two last beats of one ID in consecutive cycles thus free the slots of the two oldest reads in order. The hint, or zero when no slot was free, travels through the AR skid with the rest of the read and leaves on ``m_axi_aruser``.
+
+In the cycle of the commit pulse, every slot that is busy at the end of the cycle and whose partition has its shrink bit set is marked, including a slot taken in that cycle. The taken slot's mark depends on the gate's late hint, so it is kept in one flop and read from there by that slot in the next cycle. A mark clears with its slot. HINT_DRAIN is 1 from the cycle after the pulse until the cycle after the last marked read's last beat. The flag is registered, and it is set for the next cycle when two marked slots are held, when one is held and not released in this cycle, or when a read with a marked hint is placed. A last beat ends exactly one read, so at most one slot is released per cycle, and only the release of a lone marked slot matters. That release is formed again from the slot's fields, selected by the marks, so the successor index meets one compare and not the release of every slot ahead of an OR. A pair tree counts the marks up to two.
+
+Synthesized alone at the slow corner (``make synth TOPS=bss_mem_master``), the memory master meets 2,083 ps with 318.8 ps of slack in 37,814 cells, of which the read table has 8,120. The worst path runs from the shrink bits, with the 625 ps input delay of the constraints, to the drain flag. In the full design (``make synth``) the memory master has 130.7 ps of slack, on the path from the read gate's head pointer through the hint of its head entry and the shrink select to the taken slot's mark flop.
 
 RAMs
 ----
@@ -261,7 +274,7 @@ decision payload  128 x 21 (partition, way mask),    one ``fakeregfile_128x64`` 
 tag table         2 banks x 1,024 x 39 (entry and    eight ``fakeram7_128x64`` macros per bank behind ``bss_ram_1rw``
                   check bits)
 TCAM              2 banks x 64 rules                 flops
-read table        128 x 19 (ID, next, flags)         flops in ``bss_read_table``
+read table        128 x 20 (ID, next, flags, link)   flops in ``bss_read_table``
 ================= ================================== ==========================================================
 
 The tag-table macros come out of reset with unknown contents, so a sweep writes every word of both banks with the codeword of the all-zero entry (action MEMORY, with C0 and C1 set by the inversion) in 128 cycles before the AXI ports open. We use 128-word macros because the platform's only 39-bit RAM is 2,048 deep. One of those per bank would need a 1,024-cycle sweep, past the specification's limit of 300 cycles to INIT_DONE. The RAM wrappers carry our own simulation models of the macros. An array narrower than its macros leaves the spare columns unused, and an array shallower than the macro, as in the reduced sizes of the proofs, is held in flops that read like the macro.
