@@ -23,7 +23,7 @@ Running
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 157 s and 345 s of processor time in all with a load average near 7 on the eight cores, against the limit of 2,400 s per file in the Makefile. The ``prove`` task closes at depth 2 with the harness invariants on the registered next bank and settings. Without them it needed depth 3, at which the task alone took 291 s of processor time, and at depth 2 it failed on the counts. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit per file in the Makefile, then 1,500 s. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) with the successor and new-head checks, with a load average near 11 on the eight cores while a synthesis of the full design ran, in which the PDR task took 115 s of processor time.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 157 s and 345 s of processor time in all with a load average near 7 on the eight cores, against the limit of 2,400 s per file in the Makefile. The ``prove`` task closes at depth 2 with the harness invariants on the registered next bank and settings. Without them it needed depth 3, at which the task alone took 291 s of processor time, and at depth 2 it failed on the counts. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit per file in the Makefile, then 1,500 s. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) on the table with a tail compare per port and the registered new-head flag, and with two ports offering reads in the harness. The run was held to one core, so its two tasks ran one after the other, with a load average near 4 on the eight cores. The rows give the solver time of each task, from the start of its engine to its result, and the PDR task took 260 s of processor time.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -50,8 +50,8 @@ bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  14 
 bss_ingress_arb     two ports, full width         cover, 6 cycles            8 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
 bss_scope_match     full size, both banks         cover, 4 cycles            79 s
-bss_read_table      4 entries, 2-bit IDs          full, PDR                  109 s
-bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    49 s
+bss_read_table      4 entries, 2-bit IDs          full, PDR                  272 s
+bss_read_table      8 entries, 2-bit IDs          bounded, 10 cycles, BMC    11 s
 =================== ============================= ========================== ===============
 
 Properties
@@ -166,7 +166,7 @@ bss_read_table. The checker keeps its own record of the held reads from the tabl
 
 - A last beat of an ID with a read held ends exactly one entry, and that entry holds the oldest held read of the ID.
 - With an end, the table names a successor exactly when another read of the ID stays held, and the successor is the oldest of those. The memory master's hint slots take their head flags from it.
-- A new read is made head exactly when no other read of its ID stays held after the cycle's end.
+- A new read is made head exactly when no other read of its ID stays held after the cycle's end, and ``new_head`` gives the same answer in the next cycle. A hint slot taken in the previous cycle takes its head flag from ``new_head``.
 - The offered free entry is not held, an entry is offered exactly while fewer reads than entries are held, and the room flag for the next cycle agrees with the held entries after the cycle's take and end. With the first property, nothing is lost or duplicated and the table never holds more reads than it has entries.
 - Simulation asserts that no last beat comes for an ID with no read held, which the memory side never does. The proof assumes it.
 
@@ -179,7 +179,7 @@ Assumptions
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
 - Scope match: none. Every input is free from the first cycle after reset.
-- Read table: a read is offered only while a free entry is, as the memory master's registered gate ready ensures, and a last beat comes only for an ID with a read held. IDs and the timing of reads and last beats are otherwise free.
+- Read table: a read is offered only while a free entry is, as the memory master's registered gate ready ensures, and exactly one of the two sources is picked in every cycle, as the read grant does. A last beat comes only for an ID with a read held. The IDs of both sources and the timing of reads and last beats are otherwise free.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
 - Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
@@ -220,7 +220,7 @@ Limits
 - an AR entering on its fourth offered cycle (step 5),
 - a write that lost to an AR entering from its holding register,
 - an AR entering with a held epoch that differs from the active bank.
-- The read table is proved with 4 entries and 2-bit IDs (``ENTRIES``, ``ID_W``), where PDR finds the invariants itself. At 8 entries PDR had not finished after 11 minutes on an earlier version of the table, so the 8-entry task is a BMC run to 10 cycles, enough to fill the table from reset and end its first reads. A run to 12 cycles, with a load average near 26 on the eight cores, took almost 4 minutes to reach step 11 and was stopped there. The full-size table runs the same checker in every simulation that lists its bind.
+- The read table is proved with 4 entries, 2-bit IDs and two sources (``ENTRIES``, ``ID_W``, ``SOURCES``), where PDR finds the invariants itself. At 8 entries PDR had not finished after 11 minutes on an earlier version of the table, so the 8-entry task is a BMC run to 10 cycles, enough to fill the table from reset and end its first reads. A run to 12 cycles, with a load average near 26 on the eight cores, took almost 4 minutes to reach step 11 and was stopped there. The full-size table runs the same checker in every simulation that lists its bind.
 
 Planted faults
 --------------
@@ -298,4 +298,4 @@ The four codec rows were run on the codec with C0 and C1 stored inverted. The sa
 
 Two faults in the tracker's unpark and redirect choice, planted for the tracker's unit testbench rather than for a proof, are described in the verification notes (Bingley-SSU verification, Planted faults in the tracker unit cases).
 
-The read table faults were run with the ``entries4`` task, whose PDR engine gives the trace, except the successor fault, which was run with the ``entries8`` task.
+The read table faults were run with the ``entries4`` task, whose PDR engine gives the trace, except the successor fault, which was run with the ``entries8`` task. They were planted in the table before its tail compare per port, its registered new-head flag, its late link and its pair tree for the free count, and were not run again on the present table.
