@@ -63,6 +63,10 @@ module tb_regs;
       'h006C
   };
 
+  // Shadow registers written by abandoned transfers: MODE, PART_WAYS[11],
+  // WIN_BASE_LO[2], SCOPE_RID[4] and REGULATOR[7]
+  localparam int AbandonAddresses[5] = '{'h0040, 'h0158, 'h0840, 'h0C40, 'h031C};
+
   // CLOCK, RESET AND WATCHDOG
   logic clk;
   logic rst_n;
@@ -824,12 +828,25 @@ module tb_regs;
   bit mon_tag_read;  // unlocked TAG_ENTRY read, which reports to ECC_STATUS
   bit mon_tag_issued;
 
+  // Abandoned transfers
+  bit orphan_pending;  // TAG_ENTRY access set up by an abandoned transfer, not yet issued
+  bit orphan_write;
+  int orphan_address;
+  logic [TAG_WORD_W-1:0] orphan_word;
+  bit report_due;  // abandoned TAG_ENTRY read whose outcome reaches ECC_STATUS at the next edge
+  int report_address;
+  int abandons_driven;
+  int abandons_seen;
+  int abandoned_issues_seen;
+
   always @(posedge clk) begin
     logic [31:0] expected_data;
     bit expected_error;
     bit expected_done;
     bit expected_ready;
     bit tag_issue;
+    bit orphan_issue;
+    bit report_now;
     logic [TAG_WORD_W-1:0] expected_word;
     logic [1:0] expected_clear;
     logic [NUM_SCOPES-1:0] expected_scope_clear;
@@ -842,8 +859,13 @@ module tb_regs;
       mon_busy = 1'b0;
       mon_tag = 1'b0;
       mon_tag_issued = 1'b0;
+      orphan_pending = 1'b0;
+      report_due = 1'b0;
       quiet_count = 0;
     end else begin
+      report_now = report_due;
+      report_due = 1'b0;
+
       // Reconfiguration outputs
       expected_done = m_locked && inflight_count[!m_active] == '0;
       check(rcf_all_active_bank == m_active, "active bank differs from the model");
@@ -875,7 +897,8 @@ module tb_regs;
       // its setup phase with init_done high. A write carries its entry with
       // the check bits and the pending mask.
       tag_issue = mon_busy && mon_tag && !mon_tag_issued && init_done;
-      check(rgs_cls_tag_access.valid == tag_issue, $sformatf(
+      orphan_issue = orphan_pending && init_done && rgs_cls_tag_access.valid;
+      check(rgs_cls_tag_access.valid == (tag_issue || orphan_issue), $sformatf(
             "tag-table access valid %0b, expected %0b", rgs_cls_tag_access.valid, tag_issue));
       if (tag_issue) begin
         expected_word = ecc_encode(mon_wdata) ^ m_inject;
@@ -892,6 +915,31 @@ module tb_regs;
               ));
         mon_tag_issued = 1'b1;
       end
+
+      // The access of an abandoned transfer may still come, in the first
+      // cycle with init_done high, and then has its usual effects.
+      if (orphan_issue) begin
+        check(rgs_cls_tag_access.write == orphan_write
+              && rgs_cls_tag_access.index == TAG_INDEX_W'(address_map[orphan_address].index)
+              && (!orphan_write || rgs_cls_tag_access.word == orphan_word), $sformatf(
+              "abandoned tag-table access write %0b index %0d word %h, set up as %s of %h word %h",
+              rgs_cls_tag_access.write,
+              rgs_cls_tag_access.index,
+              rgs_cls_tag_access.word,
+              orphan_write ? "a write" : "a read",
+              orphan_address,
+              orphan_word
+              ));
+        if (orphan_write) begin
+          m_tag_word[int'(!m_active)*NUM_TAGS+address_map[orphan_address].index] = orphan_word;
+          m_inject = '0;
+        end else begin
+          report_due = 1'b1;
+          report_address = orphan_address;
+        end
+        abandoned_issues_seen++;
+      end
+      if (init_done) orphan_pending = 1'b0;
 
       // Table accesses carry the transfer's rule, word and data in its first
       // cycle, RULE_DIR as word 9
@@ -924,6 +972,30 @@ module tb_regs;
         mon_tag_issued = 1'b0;
         if (mon_tag && !init_done) tag_waits_seen++;
         if (mon_error && m_locked && is_shadow(mon_address)) locked_errors_seen++;
+        if (mon_tag) orphan_pending = 1'b0;
+      end else if (mon_busy && !apb_psel) begin
+        // Abandoned before PREADY, so no register action. A tag-table access
+        // already issued keeps its effects, and one still pending may follow.
+        if (mon_tag && mon_tag_issued && mon_write) begin
+          apply_write(mon_address, mon_wdata);
+          abandoned_issues_seen++;
+        end else if (mon_tag && mon_tag_issued) begin
+          if (tag_issue) begin
+            report_due = 1'b1;
+            report_address = mon_address;
+          end else begin
+            apply_tag_read(mon_address);
+          end
+          abandoned_issues_seen++;
+        end else if (mon_tag) begin
+          orphan_pending = 1'b1;
+          orphan_write = mon_write;
+          orphan_address = mon_address;
+          orphan_word = ecc_encode(mon_wdata) ^ m_inject;
+        end
+        abandons_seen++;
+        mon_busy = 1'b0;
+        mon_tag  = 1'b0;
       end else if (mon_busy && apb_psel && apb_penable) begin
         // A tag-table write completes in its issue cycle, a read in the next
         expected_ready = !mon_tag || (mon_write ? tag_issue : mon_tag_issued && !tag_issue);
@@ -971,6 +1043,10 @@ module tb_regs;
           mon_tag = 1'b0;
         end
       end
+
+      // An abandoned read reports a cycle after its RAM read, as it would
+      // have on completing, which a setup phase in this cycle does not see.
+      if (report_now) apply_tag_read(report_address);
 
       check(rgs_cls_ecc_clear == expected_clear, $sformatf(
             "ECC status clear %b, expected %b", rgs_cls_ecc_clear, expected_clear));
@@ -2791,6 +2867,218 @@ module tb_regs;
     read_all();
   endtask
 
+  // ABANDONED TRANSFERS
+  // A setup phase, access_cycles cycles of access phase, then PSEL low for
+  // one cycle. Address, direction and data stay on the bus with PSEL low, as
+  // a bridge may leave them, so an action that missed PSEL would fire.
+  task automatic apb_abandon(input bit write, input int address, input logic [31:0] wdata,
+                             input int access_cycles);
+    #1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = APB_ADDR_W'(address);
+    apb_pwdata = wdata;
+    @(posedge clk);
+    repeat (access_cycles) begin
+      #1 apb_penable = 1'b1;
+      @(posedge clk);
+      check(!apb_pready, $sformatf("%h completed before it was abandoned", address));
+    end
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    abandons_driven++;
+    @(posedge clk);
+  endtask
+
+  task automatic test_abandoned_transfers();
+    logic [31:0] rdata;
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    bit active;
+    int issues_before;
+    int address;
+
+    #1 inflight_count = '0;
+    idle(3);
+
+    // COMMIT
+    apb_write('h0010, 32'h2);
+    active = m_active;
+    apb_abandon(1'b1, 'h000C, 32'h1, 0);
+    idle(3);
+    apb_read('h0008, rdata);
+    check(rdata[2:0] == {1'b0, active, 1'b1}, $sformatf(
+          "STATUS %h after an abandoned COMMIT, active bank was %0b", rdata, active));
+    apb_read('h0010, rdata);
+    check(!rdata[1], "COMMIT_DONE set after an abandoned COMMIT");
+    apb_write('h000C, 32'h1);
+    idle(3);
+    apb_read('h0008, rdata);
+    check(rdata[2:0] == {1'b0, !active, 1'b1}, $sformatf(
+          "STATUS %h after a COMMIT, active bank was %0b", rdata, active));
+
+    // IRQ_STATUS W1C and IRQ_ENABLE
+    apb_read('h0010, rdata);
+    check(rdata[1], "COMMIT_DONE not set after a COMMIT");
+    apb_abandon(1'b1, 'h0010, 32'h2, 0);
+    apb_read('h0010, rdata);
+    check(rdata[1], "COMMIT_DONE cleared by an abandoned write");
+    apb_write('h0010, 32'h2);
+    apb_read('h0010, rdata);
+    check(!rdata[1], "COMMIT_DONE held after a clearing write");
+    apb_write('h0014, '0);
+    apb_abandon(1'b1, 'h0014, 32'hF, 0);
+    expect_read('h0014, '0, "IRQ_ENABLE after an abandoned write");
+    apb_write('h0014, 32'h5);
+    expect_read('h0014, 32'h5, "IRQ_ENABLE after a write");
+    apb_write('h0014, '0);
+
+    // Shadow registers
+    foreach (AbandonAddresses[k]) begin
+      address = AbandonAddresses[k];
+      first_value = $urandom;
+      second_value = ~first_value;
+      apb_write(address, first_value);
+      apb_abandon(1'b1, address, second_value, 0);
+      expect_read(address, first_value & field_mask(address),
+                  "shadow register after an abandoned write");
+      apb_write(address, second_value);
+      expect_read(address, second_value & field_mask(address), "shadow register after a write");
+    end
+
+    // ECC_CORRECTED and the CORRECTED flag
+    apb_write('h0064, '0);
+    repeat (3) lookup_event(1'b1, 1'b0, '{1'b1, 10'd77});
+    expect_read('h0064, 32'd3, "ECC_CORRECTED after 3 lookup events");
+    apb_abandon(1'b1, 'h0064, '0, 0);
+    expect_read('h0064, 32'd3, "ECC_CORRECTED after an abandoned clear");
+    apb_write('h0064, '0);
+    expect_read('h0064, '0, "ECC_CORRECTED after a clear");
+    apb_read('h0060, rdata);
+    check(rdata[0] && rdata[15] && rdata[13:4] == 10'd77, $sformatf(
+          "ECC_STATUS %h after corrected lookups of bank 1 entry 77", rdata));
+    apb_abandon(1'b1, 'h0060, 32'h1, 0);
+    apb_read('h0060, rdata);
+    check(rdata[0], "CORRECTED cleared by an abandoned write");
+    apb_write('h0060, 32'h3);
+    apb_read('h0060, rdata);
+    check(rdata[1:0] == '0, "ECC_STATUS flags held after a clearing write");
+
+    // THROTTLE_COUNT
+    apb_write('h0500 + 4 * 6, '0);
+    idle(CounterLatency);
+    repeat (4) throttle_event(6);
+    idle(CounterLatency);
+    expect_read('h0500 + 4 * 6, 32'd4, "THROTTLE_COUNT[6] after 4 events");
+    apb_abandon(1'b1, 'h0500 + 4 * 6, 32'hFFFF_FFFF, 0);
+    idle(CounterLatency);
+    expect_read('h0500 + 4 * 6, 32'd4, "THROTTLE_COUNT[6] after an abandoned clear");
+    apb_write('h0500 + 4 * 6, 32'hFFFF_FFFF);
+    expect_read('h0500 + 4 * 6, '0, "THROTTLE_COUNT[6] after a clear");
+
+    // LOST clear and ERRLOG_POP, from a full log
+    apb_read('h0020, rdata);
+    repeat (int'(rdata[4:0])) apb_write('h0030, '0);
+    apb_write('h0020, '0);
+    for (int k = 0; k < ERRLOG_DEPTH + 2; k++) begin
+      raise_errors(NUM_ERR_SOURCES'(1) << (k % NUM_ERR_SOURCES));
+    end
+    idle(QuietCycles);
+    expect_read('h0020, {16'd2, 11'b0, 5'(ERRLOG_DEPTH)}, "ERRLOG_STATUS with a full log");
+    apb_abandon(1'b1, 'h0020, '0, 0);
+    expect_read('h0020, {16'd2, 11'b0, 5'(ERRLOG_DEPTH)}, "ERRLOG_STATUS after an abandoned write");
+    apb_write('h0020, '0);
+    expect_read('h0020, {16'd0, 11'b0, 5'(ERRLOG_DEPTH)}, "ERRLOG_STATUS after a write");
+    first_value = expected_info(m_log[0]);
+    apb_abandon(1'b1, 'h0030, '0, 0);
+    expect_read('h0020, {16'd0, 11'b0, 5'(ERRLOG_DEPTH)},
+                "ERRLOG_STATUS after an abandoned ERRLOG_POP");
+    expect_read('h0024, first_value, "ERRLOG_INFO after an abandoned ERRLOG_POP");
+    apb_write('h0030, '0);
+    expect_read('h0020, {16'd0, 11'b0, 5'(ERRLOG_DEPTH - 1)}, "ERRLOG_STATUS after ERRLOG_POP");
+    repeat (ERRLOG_DEPTH - 1) apb_write('h0030, '0);
+    expect_read('h0020, '0, "ERRLOG_STATUS after the log was emptied");
+
+    // TAG_ENTRY read abandoned in its wait state
+    apb_write('h4000 + 4 * 300, 32'h1234_5678);
+    apb_abandon(1'b0, 'h4000 + 4 * 300, '0, 1);
+    expect_read('h4000 + 4 * 300, 32'h1234_5678, "TAG_ENTRY[300] after an abandoned read");
+    apb_read('h0060, rdata);
+    check(rdata[1:0] == '0, $sformatf("ECC_STATUS %h after clean reads of TAG_ENTRY[300]", rdata));
+
+    // TAG_ENTRY read of a corrected word abandoned after its setup phase.
+    // CORRECTED is set exactly when the read reached the table.
+    apb_write('h0070, 32'h0000_0100);
+    apb_write('h4000 + 4 * 301, 32'h0BAD_F00D);
+    issues_before = abandoned_issues_seen;
+    apb_abandon(1'b0, 'h4000 + 4 * 301, '0, 0);
+    idle(1);
+    apb_read('h0060, rdata);
+    check(rdata[0] == (abandoned_issues_seen > issues_before), $sformatf(
+          "ECC_STATUS %h after an abandoned read of a corrected word, %0d accesses issued",
+          rdata,
+          abandoned_issues_seen - issues_before
+          ));
+    apb_write('h0060, 32'h3);
+    expect_read('h4000 + 4 * 301, 32'h0BAD_F00D, "TAG_ENTRY[301] after an abandoned read");
+    apb_write('h0060, 32'h3);
+
+    // TAG_ENTRY write abandoned after its setup phase, with a mask pending.
+    // The write and its mask go together or not at all, and the flipped bit
+    // is corrected on the way back.
+    apb_write('h4000 + 4 * 302, 32'h0000_1111);
+    apb_write('h0070, 32'h0000_0001);
+    issues_before = abandoned_issues_seen;
+    apb_abandon(1'b1, 'h4000 + 4 * 302, 32'h0000_2222, 0);
+    apb_read('h0070, first_value);
+    apb_read('h4000 + 4 * 302, second_value);
+    apb_read('h0060, rdata);
+    if (abandoned_issues_seen > issues_before) begin
+      check(first_value == '0 && second_value == 32'h0000_2222 && rdata[0], $sformatf(
+            "abandoned TAG_ENTRY[302] write reached the table: mask %h, entry %h, ECC_STATUS %h",
+            first_value,
+            second_value,
+            rdata
+            ));
+    end else begin
+      check(first_value == 32'h0000_0001 && second_value == 32'h0000_1111 && !rdata[0], $sformatf(
+            "abandoned TAG_ENTRY[302] write dropped: mask %h, entry %h, ECC_STATUS %h",
+            first_value,
+            second_value,
+            rdata
+            ));
+    end
+    apb_write('h0070, '0);
+    apb_write('h0060, 32'h3);
+    apb_write('h4000 + 4 * 302, 32'h0000_2222);
+    expect_read('h4000 + 4 * 302, 32'h0000_2222, "TAG_ENTRY[302] after a write");
+
+    // TAG_ENTRY writes abandoned during the sweep, one left pending and one
+    // followed by another transfer
+    pulse_reset(3);
+    apb_abandon(1'b1, 'h4000 + 4 * 700, 32'h0070_0700, 0);
+    idle(SweepCycles + 2);
+    apb_read('h4000 + 4 * 700, rdata);
+    check(rdata inside {32'h0, 32'h0070_0700}, $sformatf(
+          "TAG_ENTRY[700] after a write abandoned in the sweep: %h", rdata));
+    apb_write('h4000 + 4 * 700, 32'h0700_0070);
+    expect_read('h4000 + 4 * 700, 32'h0700_0070, "TAG_ENTRY[700] after a write");
+    pulse_reset(3);
+    apb_abandon(1'b1, 'h4000 + 4 * 701, 32'h0070_0701, 0);
+    apb_read('h0000, rdata);
+    idle(SweepCycles + 2);
+    apb_read('h4000 + 4 * 701, rdata);
+    check(rdata inside {32'h0, 32'h0070_0701}, $sformatf(
+          "TAG_ENTRY[701] after a write abandoned in the sweep: %h", rdata));
+    apb_write('h4000 + 4 * 701, 32'h0701_0070);
+    expect_read('h4000 + 4 * 701, 32'h0701_0070, "TAG_ENTRY[701] after a write");
+
+    check(abandons_seen == abandons_driven, $sformatf(
+          "monitor saw %0d abandoned transfers, %0d driven", abandons_seen, abandons_driven));
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     logic [31:0] rdata;
@@ -2952,6 +3240,10 @@ module tb_regs;
     read_all();
     test_hint_count_saturation();
     read_all();
+
+    $display("%0t: abandoned transfers", $time);
+    test_abandoned_transfers();
+    read_all();
     expect_read('h0004, 32'h0001_0500, "VERSION");
     read_all();
 
@@ -2965,6 +3257,8 @@ module tb_regs;
         "only %0d corrected and %0d uncorrectable tag reads", tag_errors_seen[1], tag_errors_seen[2]
         ));
 
+    $display("abandoned transfers %0d, their tag-table accesses issued %0d", abandons_seen,
+             abandoned_issues_seen);
     $display("commits %0d, releases %0d, locked accesses %0d, tag waits %0d", commits_seen,
              releases_seen, locked_errors_seen, tag_waits_seen);
     $display("tag reads clean %0d, corrected %0d, uncorrectable %0d", tag_errors_seen[0],
