@@ -562,7 +562,7 @@ A bad entry that every line hits is counted once per line, and the counter stops
 Registers
 ---------
 
-The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for reads of the tag table and for tag-table accesses before INIT_DONE. A ``TAG_ENTRY`` access is registered in its setup phase (the index, and for a write the entry with its check bits and the pending injection mask), and the RAM is accessed from that register, never from the APB inputs in the same cycle. The RAM access comes in the first cycle after the setup phase in which the sweep is done. A write completes in the cycle of its RAM write, so after INIT_DONE it has no wait state. A read completes in the cycle after its RAM read, so after INIT_DONE it has one wait state. The next transfer's setup phase therefore never meets a pending RAM access. A tag-table access refused by the lock completes without a wait state, with PSLVERR. A transfer must hold PSEL high until PREADY, as APB requires. One whose PSEL falls before that is abandoned and changes no register or counter, except that a ``TAG_ENTRY`` access it set up may or may not reach the RAM, with the effects it would have had. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. An address whose two low bits are not zero is not in the map. Reserved bits read 0. Writes to read-only registers are ignored without an error.
+The APB4 port has a 16-bit byte address, 32-bit data and zero wait states, except for reads of the tag table and for tag-table accesses before INIT_DONE. A ``TAG_ENTRY`` access is registered in its setup phase (the index, and for a write the entry with its check bits and the pending injection mask), and the RAM is accessed from that register, never from the APB inputs in the same cycle. The RAM access comes in the first cycle after the setup phase in which the sweep is done. A write completes in the cycle of its RAM write, so after INIT_DONE it has no wait state. A read completes in the cycle after its RAM read, so after INIT_DONE it has one wait state. The next transfer's setup phase therefore never meets a pending RAM access. A tag-table access refused by the lock completes without a wait state, with PSLVERR. A transfer must hold PSEL high until PREADY, as APB requires. One whose PSEL falls before that is abandoned and changes no register or counter, except that a ``TAG_ENTRY`` access it set up may or may not reach the RAM, with the effects it would have had, and a rule write (``RULE_VALUE``, ``RULE_MASK``, ``RULE_CTRL`` or ``RULE_DIR``) may or may not take effect, because the rule TCAM takes its access in the setup cycle. PSTRB and PPROT are ignored and every write writes the whole register. An access to an address that is not in the map gets PSLVERR, a write there has no effect and a read returns 0. An address whose two low bits are not zero is not in the map. Reserved bits read 0. Writes to read-only registers are ignored without an error.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
