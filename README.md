@@ -53,9 +53,9 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. Run one after another, the six targets took 45 minutes on a clean clone on an 8-core machine. Side by side, `.ci/run` on a clean clone of the read hint design, with an empty HOME and a layout equivalence and a gate-level build running beside it at first, took 36 minutes on that machine. Formal ended after 14 minutes, mutants after 17, coverage after 32 and the top-level tests after 36. In that run `make lint elab test` (189 passed, 0 failed) and `make formal` passed. `make mutants` failed on one row whose line a later timing fix had removed (M92, since taken out of the table), and `make coverage` on one cover point that no test reached (`read_no_hint_disabled`, since reached by `read_hint_disabled_epoch`). Those two fixes and the new test were run on their own afterwards, and `.ci/run` was not repeated after them. That is over the half-hour aim.
+This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. The test step's harness build and the mutant builds share one compiler cache, and coverage starts its top-level build before the unit testbenches. `.ci/run` on a clean clone of the design as committed (the RTL of commit 6cfbf10, which later commits leave unchanged), with an empty HOME on an 8-core machine, took 20 minutes 57 s, with a layout equivalence proof and a proof of another branch running beside it for most of that time. Formal ended after 7 minutes, mutants after 11, coverage after 19 and the top-level tests after 21, so the test step bounds the run. `make lint elab test` gave 199 passed, 0 failed, `make mutants` 71 rows with 69 killed and 2 waived, and `make coverage` and `make formal` passed.
 
-Formal runs at a raised priority in CI, because its longest proof is one solver process and each proof file must end within 2,400 s. The limit was 1,500 s until the regulator's counts became signed with takes of up to 64 lines, after which the `bss_bw_regulator` file took 1,107 s in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1` with a load average between 10 and 26 on a shared 8-core machine. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
+Formal runs at a raised priority in CI, because its longest proofs are single solver processes and each proof file must end within 2,400 s. The regulator's induction closes at depth 2 with helper invariants that tie the harness's copies of the next bank and settings to the unit's registers, and the `bss_bw_regulator` file took 157 s (345 CPU seconds) in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`, against 1,107 s at depth 3 before. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
 
 Other targets:
 
@@ -128,62 +128,62 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same, 126 lines | at most 256 cycles | 191 cycles | `make test` (`perf_release_chain_126`) |
 | the same, 128 old-epoch memory lines in flight at the commit | at most 256 cycles | 101 cycles | `make test` (`perf_release_full_memory`) |
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
-| the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 117 to 245 cycles per test | `make test` (`random_*`) |
+| the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 116.5 to 245.2 cycles per test | `make test` (`random_*`) |
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 100.0% (2,567 of 2,567) of line points, 98.9% (8,559 of 8,650) of branch points, every cover point hit but `read_no_hint_disabled`, which `read_hint_disabled_epoch` (added after that run) hits 9 times | `make coverage` |
-| mutants killed | 30, at most two waived | 64 of 66 killed, 2 waived as equivalent (M95 in a run of its own after the CI run) | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | -152.3 ps, 29 failing endpoints, clock missed (see known issues) | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 12 of 12, with the write tracker at +38.3 ps (WC setup) | `make pnr-layout` (see below) |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 99.8% (2,547 of 2,552) of line points, 98.9% (8,448 of 8,540) of branch points, every cover point hit | `make coverage` |
+| mutants killed | 30, at most two waived | 69 of 71 killed, 2 waived as equivalent | `make mutants` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +49.1 ps, no failing endpoint, margin missed (see known issues) | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 12 of 12, with the write tracker at +40.8 ps (WC setup) | `make pnr-layout` (see below) |
 | routed unit netlists proved equal to their RTL | all | 12 of 12 | `make pnr-equiv` (see below) |
 | smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
 
 Every single-port test of `dv/tests/list.txt` runs on port 0 with port 1 idle. Of those, `smoke`, `random_stream`, `perf_latency` and `perf_acceptance` also run on port 1 with port 0 idle, and the two-port tests drive both ports.
 
-Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the design as committed:
+Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the RTL of commit 6cfbf10, which later commits leave unchanged:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| ingress, port 1 | 26,088 | 3,831.2 | -152.3 | 13 |
-| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators, read decisions) | 251,750 | 41,513.3 | -1.6 | 16 |
-| ingress, port 0 | 26,000 | 3,821.1 | +41.4 | 0 |
-| registers | 64,874 | 11,627.2 | +104.6 | 0 |
-| memory master (with the read table and hint slots) | 34,035 | 4,861.8 | +117.7 | 0 |
-| write tracker (with its 2 payload macros) | 220,964 | 28,870.6 | +201.6 | 0 |
-| read gate, port 0 | 21,869 | 2,992.6 | +255.3 | 0 |
-| read gate, port 1 | 21,639 | 2,976.1 | +307.5 | 0 |
-| event log | 3,549 | 697.4 | +435.8 | 0 |
-| slice ports (16) | 155,026 | 23,936.5 | +479.7 | 0 |
-| ingress arbiter | 7,371 | 1,166.4 | +509.3 | 0 |
-| data buffer (macros) | 48 | 2,481.1 | +534.9 | 0 |
-| hint guard | 3,013 | 377.0 | +730.3 | 0 |
-| reconfiguration | 780 | 107.3 | +791.8 | 0 |
-| top level and reset synchronizer (top 69,796, reset synchronizer 3) | 69,799 | 5,980.0 | | 0 |
-| total | 906,805 | 135,239.6 | -152.3 | 29 |
+| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators, read decisions) | 251,592 | 41,476.5 | +49.1 | 0 |
+| ingress, port 1 | 25,120 | 3,692.5 | +125.7 | 0 |
+| memory master (with the read table and hint slots) | 32,684 | 4,911.5 | +130.7 | 0 |
+| read gate, port 0 | 21,933 | 2,994.7 | +148.0 | 0 |
+| registers | 65,953 | 11,777.2 | +165.5 | 0 |
+| write tracker (with its 2 payload macros) | 219,007 | 28,757.2 | +175.8 | 0 |
+| read gate, port 1 | 21,761 | 2,984.6 | +312.8 | 0 |
+| ingress, port 0 | 25,243 | 3,691.7 | +352.0 | 0 |
+| slice ports (16) | 155,581 | 23,940.4 | +476.5 | 0 |
+| event log | 3,532 | 696.7 | +508.2 | 0 |
+| data buffer (macros) | 66 | 2,481.9 | +568.1 | 0 |
+| ingress arbiter | 7,788 | 1,212.5 | +641.6 | 0 |
+| hint guard | 2,968 | 373.9 | +692.2 | 0 |
+| reconfiguration | 785 | 107.6 | +704.0 | 0 |
+| top level and reset synchronizer (top 72,834, reset synchronizer 3) | 72,837 | 6,212.5 | | 0 |
+| total | 906,850 | 135,311.4 | +49.1 | 0 |
 
-The design misses 480 MHz in synthesis (see known issues). The worst path runs from AWADDR bit 7 of port 1 into the registered increment of the upper beat address (-152.3 ps), through a chain of about 25 AND gates that the synthesis made of the increment's prefix tree. Port 0's ingress, with the same logic, has +41.4 ps, and the same path had +14.6 ps and +175.0 ps on the two ports before the read hints, which touched no ingress logic. The classify path misses by 1.6 ps at the tag-table macros' write data from PWDATA through the check-bit encoder. The constraints hold every net to 16 loads. With 24, as before, the same RTL missed by 160.8 ps in the same ingress path and by 146.1 ps at the tag-table write data.
+The design meets 480 MHz in synthesis with 0 failing endpoints, but misses the +100 ps margin (see known issues). The worst path runs from the C2 occupancy flop of classify through the regulator's bank select into the refill adders of the partitions' token buckets (+49.1 ps). The ingress beat address, which missed by 152.3 ps before, now steps only inside its page, and no APB input reaches a tag-table macro pin in the cycle it is sampled. Results move by tens of picoseconds from one RTL change to the next, even in untouched units. The constraints hold every net to 16 loads.
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 820,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. Every unit that the read hints and the scope filter changed (the ingress arbiter, the read gate, the classify path, the hint guard, the memory master, the registers, the event log, whose entries gained the read and scoped fields, and the reconfiguration manager) was laid out again on the design as committed, by calls of `make pnr-layout` and `make pnr-equiv` with `PNR_UNITS` naming them. The slice port and the write tracker gained the new fields on their error event outputs and C1 line input, which their unchanged logic ties to zero or leaves unread, and they were not laid out again. The reconfiguration manager takes both banks' tables as pins (12,875 of them since the scopes), so its utilization is now 0.3%. The rows of the ingress, the slice port and the write tracker come from the second port's work and the data buffer's from release 1.0.
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 900,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. All twelve units were laid out, proved equal and run at gate level on the RTL of commit 6cfbf10, by one `make pnr-layout` call (19 minutes 43 s with four units at a time on eight cores), `make pnr-equiv` calls that together named every unit, and `make pnr-gates` on the netlist of the `make synth` run above. The reconfiguration manager takes both banks' tables as pins, so its utilization is 0.3%.
 
 | unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
 |---|---|---|---|---|---|---|---|---|
-| event log | full | 9,685 | 1,197.4 | +537.2 | +21.9 | 0 | 0 | yes |
-| reconfiguration | full | 2,608 | 219.0 | +547.2 | +29.1 | 0 | 0 | yes |
-| memory master (read table and hint slots) | full | 52,396 | 6,419.0 | +404.3 | +23.5 | 0 | 0 | yes |
-| slice port | full, `SLICE=0` | 13,923 | 1,841.5 | +973.1 | +21.9 | 0 | 0 | yes |
-| read gate | full | 31,555 | 3,861.3 | +169.0 | +23.1 | 0 | 0 | yes |
-| hint guard | full | 5,472 | 600.5 | +843.1 | +44.6 | 0 | 0 | yes |
-| registers (with the counter banks, scope tables and read hint registers) | full | 171,511 | 20,607.9 | +106.9 | +24.5 | 0 | 0 | yes |
-| data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes |
-| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators, read decisions) | full | 328,303 | 49,221.3 | +81.4 | +25.2 | 0 | 0 | yes |
-| ingress with burst records | full | 32,319 | 4,344.7 | +413.8 | +22.5 | 0 | 0 | yes |
-| ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 12,849 | 1,555.1 | +491.5 | +22.1 | 0 | 0 | yes |
-| write tracker (2 payload macros) | full | 294,644 | 35,657.4 | +38.3 | +25.4 | 0 | 0 | yes |
+| event log | full | 9,685 | 1,197.4 | +537.2 | +21.9 | 0 | 0 | yes (2 s) |
+| reconfiguration | full | 2,608 | 219.0 | +547.2 | +29.1 | 0 | 0 | yes (4 s) |
+| memory master (read table and hint slots) | full | 53,767 | 6,679.4 | +433.0 | +21.3 | 0 | 0 | yes (9 s) |
+| slice port | full, `SLICE=0` | 14,400 | 1,884.2 | +887.0 | +22.8 | 0 | 0 | yes (3 s) |
+| read gate | full | 30,720 | 3,796.2 | +183.0 | +20.7 | 0 | 0 | yes (5 s) |
+| hint guard | full | 5,472 | 600.5 | +843.1 | +44.6 | 0 | 0 | yes (1 s) |
+| registers (with the counter banks, scope tables and read hint registers) | full | 166,003 | 20,278.4 | +140.1 | +11.8 | 0 | 0 | yes (22 s) |
+| data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes (0 s) |
+| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators, read decisions) | full | 334,120 | 49,595.4 | +101.4 | +23.6 | 0 | 0 | yes (156 s) |
+| ingress with burst records | full | 30,076 | 4,142.1 | +522.8 | +22.6 | 0 | 0 | yes (8 s) |
+| ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 12,849 | 1,555.1 | +491.5 | +22.1 | 0 | 0 | yes (2 s) |
+| write tracker (2 payload macros) | full | 293,941 | 36,321.3 | +40.8 | +24.7 | 0 | 0 | yes (812 s) |
 
-The write tracker, which missed setup at WC by 6.0 ps after its unpark restructure, meets it with +38.3 ps in this layout, on the same flow settings. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. All twelve routed unit netlists were proved equal to their RTL. In this work the classify path, with its 16 tag-table macros compared at their pins, took 361 s, the registers 101 s, the memory master 41 s, the read gate 21 s, and the event log, the reconfiguration manager, the ingress arbiter and the hint guard 3 to 11 s each. The synthesized netlist of the whole design (878,764 cells, from a `make synth` run of the committed RTL under the earlier limit of 24 loads) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`, which in this work built the netlist testbench in 146 s and ran the two tests in 7 s and 43 s).
+The write tracker has the least setup slack of the units (+40.8 ps at WC), on the same flow settings as before. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles, and the times in the table are its own. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. The synthesized netlist of the whole design (906,850 cells, from the `make synth` run above) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`, which built the netlist testbench in 49 s and ran the two tests in 2 s and 10 s).
 
 ## Known issues
 
-- Synthesis misses 480 MHz (`make synth`): -152.3 ps of worst setup slack on 29 endpoints, against the target of +100 ps of margin. Release 1.0 met the margin (+126.2 ps), and the later features had brought it down to +14.6 ps with the scopes. With the read hints the first synthesis missed by 154.9 ps, from ARSIZE through the read gate's range adders into a subtract in front of its C0 offer register. Two attempts on that path followed: the span formed per beat size (no change, because the synthesis shares the range adders across sizes), then the span of an AR offered straight from the AR port taken from the registered range a cycle later, which gave the read gates +255.3 and +307.5 ps. The memory master's read table then missed by 109.6 ps from RID through the 128 head compares, which registering the last R beat before the table ends its read closed (+117.7 ps), and one occupancy flop per classify stage took the regulator's bank logic off the read and write flag OR. What is left is port 1's ingress (-152.3 ps), whose logic this work did not touch and whose twin on port 0 has +41.4 ps: the synthesis makes the beat address increment behind AWADDR into a chain of about 25 AND gates. The tag-table write data from PWDATA misses by 1.6 ps with every net held to 16 loads (by 146.1 ps with 24). The miss is listed after these attempts. Restructuring the ingress increment so that no chain can be made of it is the next step. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- Synthesis meets 480 MHz with no failing endpoint but misses the margin (`make synth`): +49.1 ps of worst setup slack at the slow corner, against the target of at least +100 ps. Release 1.0 met the margin (+126.2 ps). The beat address now steps only inside its 4 KB page and the tag-table APB accesses are registered before the macros, which took port 1's ingress from -152.3 ps to +125.7 ps (port 0 +352.0 ps) and the tag-table write data out of the worst paths. The first synthesis after those two changes (commit d4c22a6) gave +25.7 ps, from the read gate's registered read choice through the memory master's read-table head flags. Two attempts followed: the memory master's write queue, tail compare, head flags and hint slots were restructured (commit df8bdfe, memory master +167.3 ps, registers +109.1 ps, regulator +57.9 ps), and the saturating counters stop on a flag set one event ahead instead of on the increment's carry out (registers +165.5 ps in the run of the table above). What is left is the bandwidth regulator in classify: from the C2 occupancy flop through the regulator's bank select and the fan-out of that bank's settings into the refill adders of every partition's bucket, which the synthesis builds as ripple adders (+49.1 ps, with about 30 endpoints under +100 ps). The next step is to form both banks' bucket results from the registered settings and let the bank pick them next to the registers. The miss is listed after these attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The reference model takes a tracker entry to be free again 56 cycles after its line lands, which the specification does not state. The tracker's checker asserts in every simulation that a landed entry waits at most 48 cycles for its retire report. The write tracker's unit testbench, which lands many lines in one cycle, reached 40 cycles. Lines held for a full tracker have an entry cycle that the ports show only within bounds, and the model checks them over that window. Every run prints how many lines it decided with an open window.
 - The two-port random test (`random_dual`) gave no old-epoch donor stash of an unshrunk donor while the old bank was locked, so mutant M74 (every donor stash taken as shrunk) survived it. `random_commit` kills that fault, and the row names it.
 - A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
@@ -194,4 +194,7 @@ The write tracker, which missed setup at WC by 6.0 ps after its unpark restructu
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
 - The old bank release under ready backpressure is not bounded by the specification. The random tests measure up to 362 cycles.
 - The scope match holds its registered scope in a cycle without a lookup. The specification does not say what it holds then, so the unit testbench does not check it, and only the checkers assert it.
-- `random_stream` ends with a segmentation fault after it has stopped on 40 errors, because a cycle callback of the test outlives it. The run fails either way, so no fault can pass because of it, but the log ends in the crash instead of the summary.
+- The read gate's unit testbench draws no AR that crosses its page. The cut of a crossing AR's line range is checked at the top level by `page_cross_write_read`, which the RTL before the page wrap failed on the write first, so the read cut has not been seen to fail against a faulty design.
+- Line coverage counts five lines of the ingress's beat-offset function (the FIXED and WRAP returns) as never reached, although the cover points count 1,395 FIXED and 1,238 WRAP bursts and the ingress unit testbench checks their beat addresses. The function is called twice, for the queue head and for the AW port, and the count seems to follow only one of the calls. The lines are not excluded, and the ingress reads 87.5% of lines and 88.7% of branches in `make coverage`.
+- The planted faults that the formal notes list for the read table were run on the table before its timing restructure and have not been run again on the new lines.
+
