@@ -1123,14 +1123,18 @@ module tb_regs;
   // Inputs change one time unit after a clock edge, with blocking
   // assignments, and outputs are sampled at the edge. Back-to-back transfers
   // keep PSEL low only between edges, which the design never samples.
-  task automatic apb_access(input bit write, input int address, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
-    #1;
+  task automatic drive_setup(input bit write, input int address, input logic [31:0] wdata);
     apb_psel = 1'b1;
     apb_penable = 1'b0;
     apb_pwrite = write;
     apb_paddr = APB_ADDR_W'(address);
     apb_pwdata = wdata;
+  endtask
+
+  task automatic apb_access(input bit write, input int address, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    #1;
+    drive_setup(write, address, wdata);
     apb_pstrb = 4'($urandom);
     apb_pprot = 3'($urandom);
     @(posedge clk);
@@ -1149,11 +1153,7 @@ module tb_regs;
                                   output logic [31:0] rdata, output bit error, output int waits,
                                   output bit init_done_before);
     #1;
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = APB_ADDR_W'(address);
-    apb_pwdata = wdata;
+    drive_setup(write, address, wdata);
     @(posedge clk);
     #1 apb_penable = 1'b1;
     waits = -1;
@@ -2786,11 +2786,7 @@ module tb_regs;
     #1;
     rst_n = 1'b0;
     clear_events();
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = APB_ADDR_W'(address);
-    apb_pwdata = wdata;
+    drive_setup(write, address, wdata);
     @(posedge clk);
     if (!release_in_setup) begin
       #1 apb_penable = 1'b1;
@@ -2874,11 +2870,7 @@ module tb_regs;
   task automatic apb_abandon(input bit write, input int address, input logic [31:0] wdata,
                              input int access_cycles);
     #1;
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = APB_ADDR_W'(address);
-    apb_pwdata = wdata;
+    drive_setup(write, address, wdata);
     @(posedge clk);
     repeat (access_cycles) begin
       #1 apb_penable = 1'b1;
