@@ -593,6 +593,23 @@ module tb_regs;
     m_ecc_uncorrectable = '0;
   endfunction
 
+  // The issued tag-table access against the transfer that set it up
+  function automatic void check_tag_access(input string what, input bit write, input int address,
+                                           input logic [TAG_WORD_W-1:0] word);
+    check(rgs_cls_tag_access.write == write
+          && rgs_cls_tag_access.index == TAG_INDEX_W'(address_map[address].index)
+          && (!write || rgs_cls_tag_access.word == word), $sformatf(
+          "%s write %0b index %0d word %h, set up as %s of %h word %h",
+          what,
+          rgs_cls_tag_access.write,
+          rgs_cls_tag_access.index,
+          rgs_cls_tag_access.word,
+          write ? "a write" : "a read",
+          address,
+          word
+          ));
+  endfunction
+
   function automatic logic [TAG_WORD_W-1:0] tag_word(input bit bank, input int index);
     int key = int'(bank) * NUM_TAGS + index;
     return m_tag_word.exists(key) ? m_tag_word[key] : ResetWord;
@@ -902,34 +919,14 @@ module tb_regs;
             "tag-table access valid %0b, expected %0b", rgs_cls_tag_access.valid, tag_issue));
       if (tag_issue) begin
         expected_word = ecc_encode(mon_wdata) ^ m_inject;
-        check(rgs_cls_tag_access.write == mon_write
-              && rgs_cls_tag_access.index == TAG_INDEX_W'(address_map[mon_address].index)
-              && (!mon_write || rgs_cls_tag_access.word == expected_word), $sformatf(
-              "tag-table access write %0b index %0d word %h for %s of %h, expected word %h",
-              rgs_cls_tag_access.write,
-              rgs_cls_tag_access.index,
-              rgs_cls_tag_access.word,
-              mon_write ? "a write" : "a read",
-              mon_address,
-              expected_word
-              ));
+        check_tag_access("tag-table access", mon_write, mon_address, expected_word);
         mon_tag_issued = 1'b1;
       end
 
       // The access of an abandoned transfer may still come, in the first
       // cycle with init_done high, and then has its usual effects.
       if (orphan_issue) begin
-        check(rgs_cls_tag_access.write == orphan_write
-              && rgs_cls_tag_access.index == TAG_INDEX_W'(address_map[orphan_address].index)
-              && (!orphan_write || rgs_cls_tag_access.word == orphan_word), $sformatf(
-              "abandoned tag-table access write %0b index %0d word %h, set up as %s of %h word %h",
-              rgs_cls_tag_access.write,
-              rgs_cls_tag_access.index,
-              rgs_cls_tag_access.word,
-              orphan_write ? "a write" : "a read",
-              orphan_address,
-              orphan_word
-              ));
+        check_tag_access("abandoned tag-table access", orphan_write, orphan_address, orphan_word);
         if (orphan_write) begin
           m_tag_word[int'(!m_active)*NUM_TAGS+address_map[orphan_address].index] = orphan_word;
           m_inject = '0;
