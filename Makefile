@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
 
-PRIMITIVES := bss_fifo bss_skid bss_rr_arbiter bss_find_first bss_reset_sync \
+PRIMITIVES := bss_fifo bss_skid bss_rr_arbiter bss_find_first bss_reset_sync bss_reset_stage \
 	bss_ram_1rw bss_ram_1r1w
 
 # Tops for lint and elab. TOPS=primitives, or any list of module names, lints

@@ -12,11 +12,12 @@ cover: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang --top bss_ingress_arb_harness bss_pkg.sv bss_ingress_arb.sv bss_ingress_arb_shadow.sv bss_ingress_arb_formal_checker.sv bss_ingress_arb_formal_bind.sv bss_ingress_arb_harness.sv
+read_slang --top bss_ingress_arb_harness bss_pkg.sv bss_reset_stage.sv bss_ingress_arb.sv bss_ingress_arb_shadow.sv bss_ingress_arb_formal_checker.sv bss_ingress_arb_formal_bind.sv bss_ingress_arb_harness.sv
 prep -top bss_ingress_arb_harness
 
 [files]
 ../rtl/bss_pkg.sv
+../rtl/bss_reset_stage.sv
 ../rtl/bss_ingress_arb.sv
 ../rtl/checkers/bss_ingress_arb_shadow.sv
 ../rtl/checkers/bss_ingress_arb_formal_checker.sv

@@ -40,6 +40,7 @@ nack_commit: chformal -assert -remove t:$check @kept %d
 
 [files]
 ../rtl/bss_pkg.sv
+../rtl/bss_reset_stage.sv
 ../rtl/bss_find_first.sv
 ../rtl/bss_rr_arbiter.sv
 ../rtl/bss_ram_1r1w.sv

@@ -8,7 +8,7 @@ bind bss_write_tracker bss_write_tracker_formal_checker #(
     .DEEP_CHECKS   (1'b1)
 ) u_bss_write_tracker_formal_checker (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_unit_n),
     .accept_valid    (ing_trk_accept_valid),
     .free_valid      (trk_ing_free_valid),
     .free_index      (trk_ing_free_index),

@@ -4,6 +4,7 @@ rtl/bss_skid.sv
 rtl/bss_rr_arbiter.sv
 rtl/bss_find_first.sv
 rtl/bss_reset_sync.sv
+rtl/bss_reset_stage.sv
 rtl/bss_ram_1rw.sv
 rtl/bss_ram_1r1w.sv
 rtl/bss_data_buffer.sv

@@ -51,6 +51,15 @@ module bss_classify
     output scope_event_t                  cls_rgs_scope_count
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam int LinesW = $clog2(READ_CHARGE_MAX) + 1;  // tokens of one take, 1 to 64
 
   typedef struct packed {
@@ -203,7 +212,7 @@ module bss_classify
 
   bss_scope_match u_scope_match (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_unit_n),
       .scopes         ({rgs_cls_bank_cfg[1].scopes, rgs_cls_bank_cfg[0].scopes}),
       .lookup_valid_c1(occupied_c1),
       .lookup_epoch_c1(ing_cls_line_c1.epoch),
@@ -217,7 +226,7 @@ module bss_classify
 
   bss_rule_tcam u_rule_tcam (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_unit_n),
       .active_bank        (rcf_cls_active_bank),
       .lookup_valid_c1    (occupied_c1),
       .lookup_read_c1     (ing_cls_line_c1.read),
@@ -234,7 +243,7 @@ module bss_classify
 
   bss_window_match u_window_match (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_unit_n),
       .windows        ({rgs_cls_bank_cfg[1].windows, rgs_cls_bank_cfg[0].windows}),
       .lookup_valid_c1(occupied_c1),
       .lookup_read_c1 (ing_cls_line_c1.read),
@@ -246,8 +255,8 @@ module bss_classify
 
   // An AR whose epoch's bank has READ_HINT clear is not live, so it reads
   // no tag entry and raises no event, yet still gets its empty decision.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       write_c2_q <= 1'b0;
       read_c2_q  <= 1'b0;
       busy_c2_q  <= 1'b0;
@@ -261,8 +270,8 @@ module bss_classify
   end
 
   // The scope is known only in C2, so C1 registers the ST checks as flags.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       stage_c2_q <= '0;
     end else if (occupied_c1) begin
       stage_c2_q <= '{
@@ -304,7 +313,7 @@ module bss_classify
 
   bss_tag_table u_tag_table (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (rst_unit_n),
       .active_bank              (rcf_cls_active_bank),
       .lookup_valid_c2          (lookup_c2),
       .lookup_epoch_c2          (stage_c2_q.epoch),
@@ -320,8 +329,8 @@ module bss_classify
       .cls_all_init_done        (cls_all_init_done)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       write_c3_q <= 1'b0;
       read_c3_q  <= 1'b0;
       busy_c3_q  <= 1'b0;
@@ -332,8 +341,8 @@ module bss_classify
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       stage_c3_q <= '0;
     end else if (write_c2_q || read_c2_q) begin
       stage_c3_q <= '{
@@ -416,8 +425,8 @@ module bss_classify
     };
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       write_c4_q <= 1'b0;
       read_c4_q  <= 1'b0;
     end else begin
@@ -426,8 +435,8 @@ module bss_classify
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       stage_c4_q <= '0;
     end else if (write_c3_q || read_c3_q) begin
       stage_c4_q <= stage_c4_next;
@@ -448,8 +457,8 @@ module bss_classify
     donor_one_hot_c3[donor_c3] = 1'b1;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       slice_one_hot_c4_q <= {{(NUM_SLICES - 1) {1'b0}}, 1'b1};
       partition_one_hot_c4_q <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1};
       donor_one_hot_c4_q <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1};
@@ -463,7 +472,7 @@ module bss_classify
   // C4 CREDIT CHECK
   bss_credit_tracker u_credit_tracker (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (rst_unit_n),
       .check_slice_one_hot    (slice_one_hot_c4_q),
       .primary_one_hot        (partition_one_hot_c4_q),
       .primary_limit          (stage_c4_q.limit),
@@ -487,7 +496,7 @@ module bss_classify
   /* verilator lint_off PINCONNECTEMPTY */
   bss_bw_regulator u_bw_regulator (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_unit_n),
       .cfg              ({rgs_cls_bank_cfg[1].regulator, rgs_cls_bank_cfg[0].regulator}),
       .next_bank        (ing_cls_next_epoch),
       .stage_valid      ({busy_c3_q, busy_c2_q}),
@@ -512,7 +521,7 @@ module bss_classify
   // C4 DECISION AND EVENTS
   bss_classify_decide u_decide (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (rst_unit_n),
       .write_valid_c4           (write_c4_q),
       .read_valid_c4            (read_c4_q),
       .index_c4                 (stage_c4_q.index),
@@ -567,8 +576,8 @@ module bss_classify
   // READS IN FLIGHT
   // The flops cover C2 to C4 and the C1 line register adds C1, so the old
   // bank stays locked from the cycle after an AR's entry until its decision.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       read_inflight_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin

@@ -12,6 +12,15 @@ module bss_event_log
     output logic       [                      15:0] evt_rgs_lost
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam int EventWidth = $bits(err_event_t);
   localparam int EntryWidth = EventWidth - 1;
   localparam int ArrivalWidth = $clog2(NUM_ERR_SOURCES + 1);
@@ -66,8 +75,8 @@ module bss_event_log
   // PICK REGISTER
   // The pick is registered before the FIFO because the sources come from
   // several units and may arrive late in the cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       picked_s1   <= '0;
       arrivals_s1 <= '0;
     end else begin
@@ -85,7 +94,7 @@ module bss_event_log
       .DEPTH(ERRLOG_DEPTH)
   ) u_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (picked_s1.valid),
       .in_ready (fifo_ready),
       .in_data  (picked_s1[EntryWidth-1:0]),
@@ -105,8 +114,8 @@ module bss_event_log
   assign lost_sum = {1'b0, lost_q} + (LostWidth + 1)'(lost_now);
   assign lost_kept = lost_sum[LostWidth] ? '1 : lost_sum[LostWidth-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       lost_q <= '0;
     end else begin
       lost_q <= rgs_evt_clear_lost ? LostWidth'(lost_now) : lost_kept;

@@ -18,6 +18,15 @@ module bss_hint_guard
     output logic hgd_cls_match_c2
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam int NumGateEntries = NUM_PORTS * AR_QUEUE_DEPTH;
   localparam int NumRanges = NumGateEntries + NUM_HINT_SLOTS;
 
@@ -54,8 +63,8 @@ module bss_hint_guard
 
   assign match_c1 = ing_hgd_line_c1.valid && (inside_c1 != '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       match_c2_q <= 1'b0;
     end else begin
       match_c2_q <= match_c1;

@@ -40,6 +40,15 @@ module bss_ingress
     output buffer_word_t        ing_arb_word
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(LINE_SIZE_CODE);
   localparam int PageOffsetW = PAGE_LINE_W + LINE_OFFSET_W;  // byte offset inside a 4 KB page
   localparam int WrapLenW = 4;  // a WRAP burst has at most 16 beats
@@ -145,7 +154,7 @@ module bss_ingress
       .DEPTH(AW_QUEUE_DEPTH)
   ) u_aw_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (aw_push),
       .in_ready (aw_queue_ready),
       .in_data  (aw_incoming),
@@ -189,16 +198,16 @@ module bss_ingress
   assign next_offset = aw_queue_valid ? head_next_offset : port_next_offset;
 
   // HEAD BURST STATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       beat_count_q <= '0;
     end else if (w_handshake) begin
       beat_count_q <= last_beat ? '0 : beat_count_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       burst_record_q <= '0;
     end else if (record_alloc) begin
       burst_record_q <= record_free_index;
@@ -234,7 +243,7 @@ module bss_ingress
   // BURST RECORDS AND B RESPONSES
   bss_burst_record u_burst_record (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_unit_n),
       .alloc_valid   (record_alloc),
       .alloc_awid    (burst.id),
       .alloc_awlen   (burst.len),

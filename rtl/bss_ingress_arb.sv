@@ -33,6 +33,15 @@ module bss_ingress_arb
     output logic                                           ing_cls_next_epoch
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   typedef struct packed {
     logic [PORT_W-1:0] port;
     logic              epoch;
@@ -153,8 +162,8 @@ module bss_ingress_arb
   // HOLDING REGISTERS
   // A port accepts no beat while its register is full, so a load and a take
   // of the same register never meet.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       hold_valid_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -167,8 +176,8 @@ module bss_ingress_arb
 
   // An empty register captures its port's beat fields in every cycle, so the
   // late W handshake sets only the valid bit and never enables the wide flops.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       hold_epoch_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -192,16 +201,16 @@ module bss_ingress_arb
   // While both registers are full the older one keeps its place. Otherwise a
   // line held now is older than any beat accepted now, and of two beats
   // accepted together the pointer's goes first.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       older_q <= '0;
     end else if (!(hold_valid_q[0] && hold_valid_q[1])) begin
       older_q <= held_any ? held_port : pointer_q;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       pointer_q <= '0;
     end else if (&ing_arb_beat_valid) begin
       pointer_q <= ~pointer_q;
@@ -209,16 +218,16 @@ module bss_ingress_arb
   end
 
   // READ POINTER AND TURN
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       read_pointer_q <= '0;
     end else if (read_enter) begin
       read_pointer_q <= ~read_port;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       write_first_q <= 1'b1;
     end else if (read_enter || ing_all_take_valid_c0) begin
       write_first_q <= read_enter;
@@ -226,8 +235,8 @@ module bss_ingress_arb
   end
 
   // C1 LINE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       line_valid_q <= 1'b0;
       line_read_q  <= 1'b0;
     end else begin

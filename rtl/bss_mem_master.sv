@@ -15,18 +15,18 @@ module bss_mem_master
     output axi_resp_e                  mm_trk_b_resp,
 
     // READS FROM THE READ GATES
-    input  logic [NUM_PORTS-1:0]                  rgt_mm_ar_valid,
-    output logic [NUM_PORTS-1:0]                  mm_rgt_ar_ready,
-    input  logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] rgt_mm_ar_id,
-    input  logic [NUM_PORTS-1:0][     ADDR_W-1:0] rgt_mm_ar_addr,
-    input  logic [NUM_PORTS-1:0][  AXI_LEN_W-1:0] rgt_mm_ar_len,
-    input  logic [NUM_PORTS-1:0][ AXI_SIZE_W-1:0] rgt_mm_ar_size,
-    input  logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] rgt_mm_ar_burst,
-    input  logic [NUM_PORTS-1:0]                  rgt_mm_ar_lock,
-    input  logic [NUM_PORTS-1:0][AXI_CACHE_W-1:0] rgt_mm_ar_cache,
-    input  logic [NUM_PORTS-1:0][ AXI_PROT_W-1:0] rgt_mm_ar_prot,
-    input  hint_t       [NUM_PORTS-1:0]           rgt_mm_ar_hint,
-    input  line_range_t [NUM_PORTS-1:0]           rgt_mm_ar_range,
+    input  logic        [NUM_PORTS-1:0]                  rgt_mm_ar_valid,
+    output logic        [NUM_PORTS-1:0]                  mm_rgt_ar_ready,
+    input  logic        [NUM_PORTS-1:0][   AXI_ID_W-1:0] rgt_mm_ar_id,
+    input  logic        [NUM_PORTS-1:0][     ADDR_W-1:0] rgt_mm_ar_addr,
+    input  logic        [NUM_PORTS-1:0][  AXI_LEN_W-1:0] rgt_mm_ar_len,
+    input  logic        [NUM_PORTS-1:0][ AXI_SIZE_W-1:0] rgt_mm_ar_size,
+    input  logic        [NUM_PORTS-1:0][AXI_BURST_W-1:0] rgt_mm_ar_burst,
+    input  logic        [NUM_PORTS-1:0]                  rgt_mm_ar_lock,
+    input  logic        [NUM_PORTS-1:0][AXI_CACHE_W-1:0] rgt_mm_ar_cache,
+    input  logic        [NUM_PORTS-1:0][ AXI_PROT_W-1:0] rgt_mm_ar_prot,
+    input  hint_t       [NUM_PORTS-1:0]                  rgt_mm_ar_hint,
+    input  line_range_t [NUM_PORTS-1:0]                  rgt_mm_ar_range,
 
     // HINT SLOTS AND MARKS
     output logic        [NUM_HINT_SLOTS-1:0] mm_hgd_slot_busy,
@@ -61,24 +61,24 @@ module bss_mem_master
     (* unused *) input logic [MEM_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
-    output logic                   m_axi_arvalid,
-    input  logic                   m_axi_arready,
-    output logic [   MEM_ID_W-1:0] m_axi_arid,
-    output logic [     ADDR_W-1:0] m_axi_araddr,
-    output logic [  AXI_LEN_W-1:0] m_axi_arlen,
-    output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
-    output logic [AXI_BURST_W-1:0] m_axi_arburst,
-    output logic                   m_axi_arlock,
-    output logic [AXI_CACHE_W-1:0] m_axi_arcache,
-    output logic [ AXI_PROT_W-1:0] m_axi_arprot,
+    input  logic [  AXI_RESP_W-1:0] m_axi_bresp,
+    output logic                    m_axi_arvalid,
+    input  logic                    m_axi_arready,
+    output logic [    MEM_ID_W-1:0] m_axi_arid,
+    output logic [      ADDR_W-1:0] m_axi_araddr,
+    output logic [   AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [  AXI_SIZE_W-1:0] m_axi_arsize,
+    output logic [ AXI_BURST_W-1:0] m_axi_arburst,
+    output logic                    m_axi_arlock,
+    output logic [ AXI_CACHE_W-1:0] m_axi_arcache,
+    output logic [  AXI_PROT_W-1:0] m_axi_arprot,
     output logic [ARUSER_MEM_W-1:0] m_axi_aruser,
-    input  logic                   m_axi_rvalid,
-    output logic                   m_axi_rready,
-    input  logic [   MEM_ID_W-1:0] m_axi_rid,
-    input  logic [     DATA_W-1:0] m_axi_rdata,
-    input  logic [ AXI_RESP_W-1:0] m_axi_rresp,
-    input  logic                   m_axi_rlast,
+    input  logic                    m_axi_rvalid,
+    output logic                    m_axi_rready,
+    input  logic [    MEM_ID_W-1:0] m_axi_rid,
+    input  logic [      DATA_W-1:0] m_axi_rdata,
+    input  logic [  AXI_RESP_W-1:0] m_axi_rresp,
+    input  logic                    m_axi_rlast,
 
     // UPSTREAM READ DATA
     output logic [NUM_PORTS-1:0]                 s_axi_rvalid,
@@ -88,6 +88,15 @@ module bss_mem_master
     output logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] s_axi_rresp,
     output logic [NUM_PORTS-1:0]                 s_axi_rlast
 );
+
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
 
   localparam int QueueDepth = 4;
   localparam int QueueCountWidth = $clog2(QueueDepth + 1);
@@ -114,8 +123,8 @@ module bss_mem_master
   // until then.
   logic active_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
@@ -149,7 +158,7 @@ module bss_mem_master
       .DEPTH(QueueDepth)
   ) u_write_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (trk_mm_pick_valid_c7),
       .in_ready (),
       .in_data  (pick_write_c7),
@@ -164,16 +173,16 @@ module bss_mem_master
   assign occupancy_next = occupancy + 3'(trk_mm_pick_valid_c7) - 3'(write_done);
 
   // SENT FLAGS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       aw_sent_q <= 1'b0;
     end else if (write_done || m_axi_awready) begin
       aw_sent_q <= head_valid && !write_done;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       w_sent_q <= 1'b0;
     end else if (write_done || m_axi_wready) begin
       w_sent_q <= head_valid && !write_done;
@@ -200,8 +209,8 @@ module bss_mem_master
   // The ready is registered from the next occupancy, so the tracker's pick
   // starts from a flop and still sees the value of the current state. Every
   // pick is taken, so only the pick and the completed write move the count.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       mm_trk_ready <= 1'b1;
     end else begin
       mm_trk_ready <= (occupancy_next <= ReadyLimit);
@@ -228,7 +237,7 @@ module bss_mem_master
       .DEPTH(MEM_OUTSTANDING)
   ) u_outstanding (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (write_done),
       .in_ready (),
       .in_data  (head_write.pick.tag),
@@ -240,8 +249,8 @@ module bss_mem_master
   /* verilator lint_on PINCONNECTEMPTY */
 
   // B TO THE TRACKER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       mm_trk_b_valid <= 1'b0;
       mm_trk_b_index <= '0;
       mm_trk_b_resp  <= RESP_OKAY;
@@ -296,21 +305,21 @@ module bss_mem_master
   // stays empty, as in bss_skid.
   assign skid_room_next = !m_axi_arvalid || m_axi_arready || (skid_in_ready && !read_taken);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       read_grant_q <= '0;
     end else begin
       read_grant_q <= grant_next;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       read_ready_q <= NUM_PORTS'(1);
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        read_ready_q[p] <= skid_room_next && table_free_next
-            && (grant_next == PORT_W'($unsigned(p)));
+        read_ready_q[p] <= skid_room_next && table_free_next &&
+            (grant_next == PORT_W'($unsigned(p)));
       end
     end
   end
@@ -331,7 +340,7 @@ module bss_mem_master
       .WIDTH($bits(memory_read_t))
   ) u_read_skid (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (read_taken),
       .in_ready (skid_in_ready),
       .in_data  (read_in),
@@ -370,8 +379,8 @@ module bss_mem_master
   // The table ends a read in the cycle after its last beat. Comparing the RID
   // with the 128 head entries in its arrival cycle missed the clock, so the
   // beat is registered first. The hint slots still free in the beat's cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       last_beat_q <= 1'b0;
     end else begin
       last_beat_q <= last_beat;
@@ -399,7 +408,7 @@ module bss_mem_master
       .SOURCES(NUM_PORTS)
   ) u_read_table (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_unit_n),
       .free_valid      (table_free_valid),
       .free_index      (table_free_index),
       .free_next       (table_free_next),
@@ -437,7 +446,7 @@ module bss_mem_master
   logic [NUM_PORTS-1:0] port_marked;  // and mark it
   logic drain_q;
 
-  assign grant_hint = rgt_mm_ar_hint[read_grant_q];
+  assign grant_hint  = rgt_mm_ar_hint[read_grant_q];
   assign grant_range = rgt_mm_ar_range[read_grant_q];
   assign hint_wanted = read_taken && grant_hint.valid;
 
@@ -462,7 +471,7 @@ module bss_mem_master
   end
 
   assign hint_placed = (rgt_mm_ar_valid & port_hinted) != '0;
-  assign slot_take = hint_placed ? slot_free_one_hot : '0;
+  assign slot_take   = hint_placed ? slot_free_one_hot : '0;
 
   // SLOT RELEASE
   // Each slot keeps its read's memory ID and head flag and compares the RID
@@ -524,7 +533,7 @@ module bss_mem_master
   logic marked_head;
   logic marked_release;
 
-  assign level_any[0] = held_marked;
+  assign level_any[0]   = held_marked;
   assign level_twice[0] = '0;
 
   for (genvar level = 0; level < CountLevels; level++) begin : g_mark_count
@@ -537,13 +546,13 @@ module bss_mem_master
             || level_twice[level][2*pair+1]
             || (level_any[level][2*pair] && level_any[level][2*pair+1]);
       end else begin : g_unused
-        assign level_any[level+1][pair] = 1'b0;
+        assign level_any[level+1][pair]   = 1'b0;
         assign level_twice[level+1][pair] = 1'b0;
       end
     end
   end
 
-  assign marked_any = level_any[CountLevels][0];
+  assign marked_any   = level_any[CountLevels][0];
   assign marked_twice = level_twice[CountLevels][0];
 
   always_comb begin
@@ -562,8 +571,8 @@ module bss_mem_master
   assign marked_release = last_beat && (marked_id == m_axi_rid)
       && (marked_head || (table_successor_valid && table_successor_index == marked_entry));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       slot_busy_q <= '0;
       slot_mark_q <= '0;
       slot_head_q <= '0;

@@ -63,6 +63,15 @@ module bss_read_gate
     output line_range_t                   rgt_mm_ar_range
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam int SlotW = $clog2(AR_QUEUE_DEPTH);
   localparam logic [PORT_W-1:0] PortNumber = PORT_W'(PORT);
   localparam int CountW = $clog2(AR_QUEUE_DEPTH + 1);
@@ -177,32 +186,32 @@ module bss_read_gate
       };
 
   // POINTERS AND COUNT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       write_slot_q <= '0;
     end else if (ar_handshake) begin
       write_slot_q <= (write_slot_q == LastSlot) ? '0 : write_slot_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       read_slot_q <= '0;
     end else if (issue) begin
       read_slot_q <= (read_slot_q == LastSlot) ? '0 : read_slot_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       count_q <= '0;
     end else if (ar_handshake != issue) begin
       count_q <= ar_handshake ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       capture_valid_q <= 1'b0;
       capture_slot_q  <= '0;
     end else begin
@@ -355,16 +364,16 @@ module bss_read_gate
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_valid_q[s] <= 1'b0;
       end else if (fill || leave) begin
         slot_valid_q[s] <= fill;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_armed_q[s] <= 1'b0;
       end else if (capture_here || leave) begin
         slot_armed_q[s] <= capture_here;
@@ -374,8 +383,8 @@ module bss_read_gate
     // A held line that enters C0 hands its wait over to its new index. The
     // index was free, so a retire pulse on it belongs to the old line and must
     // not clear the new bit.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_wait_q[s] <= '0;
       end else if (capture_here) begin
         slot_wait_q[s] <= capture_wait;
@@ -384,8 +393,8 @@ module bss_read_gate
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_hold_q[s] <= '0;
       end else if (capture_here) begin
         slot_hold_q[s] <= capture_hold;
@@ -394,8 +403,8 @@ module bss_read_gate
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_clear_q[s] <= 1'b0;
       end else begin
         slot_clear_q[s] <= slot_armed_q[s] && !leave && (slot_hold_q[s] == '0)
@@ -415,32 +424,32 @@ module bss_read_gate
     end
 
     // Eligibility, C0 entry and decision
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_eligible_q[s] <= 1'b0;
       end else if (fill) begin
         slot_eligible_q[s] <= rgs_rgt_read_hint;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_sent_q[s] <= 1'b0;
       end else if (fill || take_here) begin
         slot_sent_q[s] <= !fill;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_decided_q[s] <= 1'b0;
       end else if (fill || decision_here) begin
         slot_decided_q[s] <= !fill;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_epoch_q[s] <= 1'b0;
       end else if (decision_here) begin
         slot_epoch_q[s] <= cls_rgt_decision_c5.epoch;
@@ -455,8 +464,8 @@ module bss_read_gate
     assign hint_clears = rcf_rgt_shrink[hint_in.partition] && (epoch_in != rcf_rgt_active_bank);
     assign hint_next = hint_clears ? '0 : hint_in;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         slot_hint_q[s] <= '0;
       end else if (fill || decision_here || hint_clears) begin
         slot_hint_q[s] <= fill ? '0 : hint_next;
@@ -470,8 +479,8 @@ module bss_read_gate
     // Hint guard watch
     assign decided_next = slot_decided_q[s] || decision_here;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         watch_q[s] <= 1'b0;
       end else begin
         watch_q[s] <= fill ? rgs_rgt_read_hint : slot_valid_q[s] && !leave && slot_eligible_q[s]
@@ -536,8 +545,8 @@ module bss_read_gate
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       offer_valid_q <= 1'b0;
     end else if (offer_load) begin
       offer_valid_q <= offer_found || (ar_handshake && rgs_rgt_read_hint);

@@ -15,6 +15,15 @@ module bss_reconfig
     output logic                                      rcf_rgs_commit_done
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   logic active_bank_q;
   logic locked_q;
   logic commit_q;
@@ -40,32 +49,32 @@ module bss_reconfig
   end
 
   // STATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       active_bank_q <= 1'b0;
     end else if (commit) begin
       active_bank_q <= !active_bank_q;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       locked_q <= 1'b0;
     end else if (commit || release_lock) begin
       locked_q <= commit;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       shrink_q <= '0;
     end else if (commit || release_lock) begin
       shrink_q <= commit ? shrink_at_commit : '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       commit_q <= 1'b0;
     end else begin
       commit_q <= commit;

@@ -71,6 +71,15 @@ module bss_regs
     output logic irq
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   // CONTROL REGISTER WORDS (address bits [6:2] below 0x80)
   localparam int WordW = 5;
   localparam logic [WordW-1:0] WordId = 5'h00;
@@ -354,16 +363,16 @@ module bss_regs
       .word (encoded_word)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       tag_pending_q <= 1'b0;
     end else if (capture || tag_issue) begin
       tag_pending_q <= tag_capture;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       tag_write_q <= 1'b0;
       tag_index_q <= '0;
     end else if (tag_capture) begin
@@ -372,8 +381,8 @@ module bss_regs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       tag_word_q <= '0;
     end else if (tag_capture && apb_pwrite) begin
       tag_word_q <= encoded_word ^ inject_q;
@@ -450,7 +459,7 @@ module bss_regs
 
     bss_regs_bank u_bank (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (rst_unit_n),
         .write_valid (bank_write_valid[b]),
         .write_offset(offset_q),
         .write_data  (apb_pwdata),
@@ -464,7 +473,7 @@ module bss_regs
   // COUNTERS
   bss_regs_counters u_counters (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (rst_unit_n),
       .trk_rgs_stash            (trk_rgs_stash),
       .trk_rgs_nack_fallback    (trk_rgs_nack_fallback),
       .trk_rgs_redirect_fallback(trk_rgs_redirect_fallback),
@@ -479,7 +488,7 @@ module bss_regs
 
   bss_regs_event_counts u_event_counts (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_unit_n),
       .cls_rgs_throttle   (cls_rgs_throttle),
       .cls_rgs_scope_count(cls_rgs_scope_count),
       .mm_rgs_read_hint   (mm_rgs_read_hint),
@@ -497,8 +506,8 @@ module bss_regs
   // REGULATOR STATUS
   // Registered once more on its way in from classify. With the sample taken
   // in the setup cycle the read is at most three cycles old, as allowed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       regulator_empty_q <= '0;
     end else begin
       regulator_empty_q <= cls_rgs_regulator_empty;
@@ -513,7 +522,7 @@ module bss_regs
       .WIDTH(APB_DATA_W)
   ) u_ecc_corrected (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_unit_n),
       .count_valid(cls_rgs_ecc.corrected),
       .clear      (ecc_corrected_clear),
       .count      (ecc_corrected_count)
@@ -523,7 +532,7 @@ module bss_regs
       .WIDTH(APB_DATA_W)
   ) u_ecc_uncorrectable (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_unit_n),
       .count_valid(cls_rgs_ecc.uncorrectable),
       .clear      (ecc_uncorrectable_clear),
       .count      (ecc_uncorrectable_count)
@@ -536,8 +545,8 @@ module bss_regs
   // INJECTION MASK
   // The mask clears when the tag-table write that carries it is issued. A
   // write refused by the lock is never registered, so the mask stays pending.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       inject_q <= '0;
     end else if (complete && target_q == TARGET_ECC_INJECT_LO) begin
       inject_q[APB_DATA_W-1:0] <= apb_pwdata;
@@ -614,16 +623,16 @@ module bss_regs
   end
 
   // TRANSFER STATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       busy_q <= 1'b0;
     end else if (capture || transfer_end || !apb_psel) begin
       busy_q <= capture;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       error_q <= 1'b0;
       target_q <= TARGET_NONE;
       read_source_q <= READ_ZERO;
@@ -642,8 +651,8 @@ module bss_regs
   // register their decoded read select instead and give the data in the
   // access phase, which reads the same values because only this port writes
   // them and the active bank can only flip at the end of an access phase.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       control_rdata_q   <= '0;
       bank_select_q     <= 1'b0;
       counter_rdata_q   <= '0;
@@ -688,8 +697,8 @@ module bss_regs
 
   // INTERRUPTS
   // A commit-done event in the cycle of a clearing write keeps the bit set.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       commit_done_q <= 1'b0;
     end else if (rcf_rgs_commit_done
                  || (complete && target_q == TARGET_IRQ_STATUS && apb_pwdata[IrqCommitDoneBit])) begin
@@ -697,16 +706,16 @@ module bss_regs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       irq_enable_q <= '0;
     end else if (complete && target_q == TARGET_IRQ_ENABLE) begin
       irq_enable_q <= apb_pwdata[NumIrqs-1:0];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       irq_q <= 1'b0;
     end else begin
       irq_q <= |(irq_status & irq_enable_q);

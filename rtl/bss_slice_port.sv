@@ -38,6 +38,15 @@ module bss_slice_port
     output err_event_t   sp_evt_error
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam int QueueDepth = 3;  // behind the output register, four in all
   localparam int QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int RequestWidth = $bits(slice_req_t);
@@ -92,7 +101,7 @@ module bss_slice_port
       .DEPTH(QueueDepth)
   ) u_request_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (queue_push),
       .in_ready (),
       .in_data  (pick_request_c7),
@@ -104,8 +113,8 @@ module bss_slice_port
   /* verilator lint_on PINCONNECTEMPTY */
 
   // OUTPUT REGISTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       request_valid_q <= 1'b0;
     end else if (request_load) begin
       request_valid_q <= queue_valid || trk_sp_pick_valid_c7;
@@ -123,8 +132,8 @@ module bss_slice_port
   logic [INDEX_W-1:0] request_tag_q;
   logic request_restart_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       request_tag_q <= '0;
       request_restart_q <= 1'b0;
     end else if (request_load && (queue_valid || trk_sp_pick_valid_c7)) begin
@@ -167,7 +176,7 @@ module bss_slice_port
       .DEPTH(SLICE_OUTSTANDING)
   ) u_outstanding (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n),
       .in_valid (request_send),
       .in_ready (),
       .in_data  (sent_request),
@@ -196,8 +205,8 @@ module bss_slice_port
   assign window_active  = window_q && !oldest.restart;
   assign ack_in_window  = response_taken && !slice_rsp_nack && window_active;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       window_q <= 1'b0;
     end else if (response_taken) begin
       window_q <= slice_rsp_nack || window_active;
@@ -205,8 +214,8 @@ module bss_slice_port
   end
 
   // EVENTS TO THE TRACKER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       sp_trk_ack  <= '0;
       sp_trk_nack <= '0;
     end else begin
@@ -232,8 +241,8 @@ module bss_slice_port
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       sp_evt_error <= '0;
     end else begin
       sp_evt_error.valid <= response_idle || tag_mismatch || ack_in_window;
@@ -256,16 +265,16 @@ module bss_slice_port
   assign port_empty  = !request_valid_q && !outstanding_valid;
   assign pause_clear = port_empty && !sp_trk_nack.valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       pause_q <= 1'b0;
     end else if (response_nack || pause_clear) begin
       pause_q <= response_nack;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       restart_owed_q <= 1'b0;
     end else if (response_nack || (trk_sp_pick_valid_c7 && !pause_q)) begin
       restart_owed_q <= response_nack;
@@ -276,8 +285,8 @@ module bss_slice_port
   // The ready is registered from the next pause and occupancy, so the
   // tracker's pick starts from a flop and still sees the value of the current
   // state. Every pick is taken, so only the pick and the send move the count.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       sp_trk_ready <= 1'b1;
     end else begin
       sp_trk_ready <= !response_nack && (pause_clear || !pause_q) && (occupancy_next <= ReadyLimit);

@@ -64,6 +64,15 @@ module bss_write_tracker
     output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] trk_rgt_line_addr
 );
 
+  // UNIT RESET
+  logic rst_unit_n;
+
+  bss_reset_stage u_reset_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_unit_n(rst_unit_n)
+  );
+
   localparam logic [ChannelW-1:0] MemChannel = ChannelW'(SLICES);
   localparam int FinalLevels = $clog2(SLICES);
   localparam int FinalW = $clog2(SLICES + 2);
@@ -247,8 +256,8 @@ module bss_write_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       nack_vector <= '0;
     end else begin
       nack_vector <= nack_next;
@@ -276,8 +285,8 @@ module bss_write_tracker
   // Parking is seen a cycle late, which keeps the head decode off the links.
   // Its successors still look placed in that cycle, so the scheduler skips
   // the next pick of that list and no parked entry joins it then.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       park_q <= '0;
     end else begin
       park_q <= park_vector;
@@ -301,7 +310,7 @@ module bss_write_tracker
       .ENTRIES(ENTRIES)
   ) u_hazard_cam (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_unit_n),
       .line_valid_c1     (ing_trk_line_c1.valid),
       .line_index_c1     (line_index_c1),
       .line_port_c1      (ing_trk_line_c1.port),
@@ -327,8 +336,8 @@ module bss_write_tracker
     decision_onehot_d[index_c4_q] = 1'b1;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       index_c3_q <= '0;
       index_c4_q <= '0;
       decision_index_q <= '0;
@@ -349,7 +358,7 @@ module bss_write_tracker
       .SLICES (SLICES)
   ) u_links (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_unit_n),
       .link_valid_c2     (link_valid_c2),
       .link_index_c2     (link_index_c2),
       .link_pred_valid_c2(link_pred_valid_c2),
@@ -387,7 +396,7 @@ module bss_write_tracker
       .SLICES (SLICES)
   ) u_redirect (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_unit_n),
       .parked_vector   (parked_vector),
       .stash_vector    (stash_vector),
       .channel_d       (channel_d),
@@ -425,7 +434,7 @@ module bss_write_tracker
       .MEM_LIMIT  (MEM_LIMIT)
   ) u_egress_sched (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_unit_n),
       .entry_hold        (park_hold),
       .entry_hold_next   (park_hold_next),
       .join_hold_next    (decision_hold),
@@ -532,8 +541,8 @@ module bss_write_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         state_q[entry] <= ENTRY_FREE;
       end
@@ -574,7 +583,7 @@ module bss_write_tracker
       .SLICES (SLICES)
   ) u_retire (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_unit_n),
       .take_valid_c0    (ing_trk_take_valid_c0),
       .line_valid_c1    (ing_trk_line_c1.valid),
       .line_port_c1     (ing_trk_line_c1.port),
@@ -648,8 +657,8 @@ module bss_write_tracker
       .read_data    (decision_payload_c7)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       trk_sp_pick_valid_c7 <= '0;
       trk_mm_pick_valid_c7 <= 1'b0;
     end else begin
@@ -662,8 +671,8 @@ module bss_write_tracker
 
   // The index is loaded every cycle, because it is used only with a
   // delivery valid, and an enable would put the pick valid on a large fanout.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       pick_index_q <= '0;
     end else begin
       pick_index_q <= pick_index;
@@ -683,8 +692,8 @@ module bss_write_tracker
   // DRAINED PORTS
   // A NACK event in the commit pulse cycle answers a request made before the
   // lock, so it drains nothing.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       drained_q <= '0;
     end else begin
       for (int slice = 0; slice < SLICES; slice++) begin
@@ -706,8 +715,8 @@ module bss_write_tracker
   // off the count.
   assign mem_head_epoch   = |(head_vector & placed_mem_vector & epoch_vector);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       mem_pick_epoch_q <= 1'b0;
     end else begin
       mem_pick_epoch_q <= mem_head_epoch;
@@ -774,8 +783,8 @@ module bss_write_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       final_count_q <= '0;
       trk_rcf_inflight_count <= '0;
     end else begin
@@ -788,8 +797,8 @@ module bss_write_tracker
   end
 
   // READ GATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       trk_rgt_retire <= '0;
     end else begin
       trk_rgt_retire <= land_vector;

@@ -10,8 +10,10 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/bss_pkg.sv"
 
 // At the top the synchronized reset is the flop output of the reset
-// synchronizer, so the same checker use shows up on that flop.
+// synchronizer, and inside a unit the reset is the flop output of its reset
+// stage, so the same checker use shows up on those flops.
 lint_off -rule SYNCASYNCNET -file "*rtl/bss_reset_sync.sv" -match "*stage_second_q*"
+lint_off -rule SYNCASYNCNET -file "*rtl/bss_reset_stage.sv" -match "*release_q*"
 
 // The ingress ignores AWLOCK, because exclusive access is not supported, and
 // WLAST, because the burst length ends a burst.

@@ -1,7 +1,7 @@
 // Binds the classify checker into bss_classify.
 bind bss_classify bss_classify_checker u_bss_classify_checker (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .rst_n                    (rst_unit_n),
     .line_valid_c1            (ing_cls_line_c1.valid),
     .line_read_c1             (ing_cls_line_c1.read),
     .line_index_c1            (ing_cls_line_c1.index),

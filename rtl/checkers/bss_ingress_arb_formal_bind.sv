@@ -1,7 +1,7 @@
 // Binds the formal ingress arbiter checker into bss_ingress_arb.
 bind bss_ingress_arb bss_ingress_arb_formal_checker u_bss_ingress_arb_formal_checker (
     .clk                    (clk),
-    .rst_n                  (rst_n),
+    .rst_n                  (rst_unit_n),
     .rcf_ing_active_bank    (rcf_ing_active_bank),
     .ing_arb_beat_valid     (ing_arb_beat_valid),
     .ing_arb_beat           (ing_arb_beat),

@@ -1,7 +1,7 @@
 // Binds the ingress checker into bss_ingress.
 bind bss_ingress bss_ingress_checker u_bss_ingress_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_unit_n),
     .init_done         (init_done),
     .s_axi_awvalid     (s_axi_awvalid),
     .s_axi_awready     (s_axi_awready),

@@ -1,7 +1,7 @@
 // Binds the memory master checker into bss_mem_master.
 bind bss_mem_master bss_mem_master_checker u_bss_mem_master_checker (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (rst_unit_n),
     .trk_mm_pick_valid_c7(trk_mm_pick_valid_c7),
     .mm_trk_ready        (mm_trk_ready),
     .mm_trk_b_valid      (mm_trk_b_valid),

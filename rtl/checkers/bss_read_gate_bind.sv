@@ -3,7 +3,7 @@ bind bss_read_gate bss_read_gate_checker #(
     .PORT(PORT)
 ) u_bss_read_gate_checker (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (rst_unit_n),
     .init_done            (init_done),
     .s_axi_arvalid        (s_axi_arvalid),
     .s_axi_arready        (s_axi_arready),

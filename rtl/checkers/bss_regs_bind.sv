@@ -1,7 +1,7 @@
 // Binds the register checker into bss_regs.
 bind bss_regs bss_regs_checker u_bss_regs_checker (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .rst_n                    (rst_unit_n),
     .apb_psel                 (apb_psel),
     .apb_penable              (apb_penable),
     .apb_pwrite               (apb_pwrite),

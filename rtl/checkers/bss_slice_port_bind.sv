@@ -3,7 +3,7 @@ bind bss_slice_port bss_slice_port_checker #(
     .SLICE(SLICE)
 ) u_bss_slice_port_checker (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (rst_unit_n),
     .trk_sp_pick_valid_c7(trk_sp_pick_valid_c7),
     .sp_trk_ready        (sp_trk_ready),
     .slice_req_valid     (slice_req_valid),

@@ -6,7 +6,7 @@ bind bss_write_tracker bss_write_tracker_checker #(
     .MEM_LIMIT  (MEM_LIMIT)
 ) u_bss_write_tracker_checker (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (rst_unit_n),
     .ing_trk_take_valid_c0(ing_trk_take_valid_c0),
     .line_valid_c1        (ing_trk_line_c1.valid),
     .line_index_c1        (line_index_c1),

@@ -1,4 +1,5 @@
 rtl/bss_pkg.sv
+rtl/bss_reset_stage.sv
 rtl/bss_fifo.sv
 rtl/bss_skid.sv
 rtl/bss_find_first.sv

@@ -1,4 +1,5 @@
 rtl/bss_pkg.sv
+rtl/bss_reset_stage.sv
 rtl/bss_rr_arbiter.sv
 rtl/bss_find_first.sv
 rtl/bss_ram_1r1w.sv
