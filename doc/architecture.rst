@@ -45,8 +45,15 @@ Slice port engine               ``bss_slice_port`` (16 instances)
 Memory fallback master          ``bss_mem_master``, ``bss_read_table``
 Reconfiguration manager         ``bss_reconfig``
 Registers and events            ``bss_regs``, ``bss_regs_bank``, ``bss_regs_counters``, ``bss_regs_event_counts``, ``bss_regs_count_bank``, ``bss_event_log``
-Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw``, ``bss_ram_1r1w``, ``bss_reset_sync``, ``bss_fifo``, ``bss_skid``, ``bss_rr_arbiter``, ``bss_find_first``, ``bss_top``
+Shared                          ``bss_pkg``, ``bss_data_buffer``, ``bss_ram_1rw``, ``bss_ram_1r1w``, ``bss_reset_sync``, ``bss_reset_stage``, ``bss_fifo``, ``bss_skid``, ``bss_rr_arbiter``, ``bss_find_first``, ``bss_top``
 =============================== ==================================================================
+
+Reset
+-----
+
+The block reset passes the two-flop synchronizer in ``bss_top``, whose output reaches only the ``bss_reset_stage`` flop of each unit instance. Every flop of a unit, and every checker bound into it, takes the output of that unit's stage. The stages are cleared with the synchronizer and released one clock after it, so every unit leaves reset on the same edge, the third after ``rst_n`` rises.
+
+This keeps each step of the release timed. The net from the synchronizer to the 28 stage flops runs between units, and the full synthesis times it as a recovery path. Each unit's layout builds the tree from its own stage flop and times recovery and removal at every flop at both corners. ``bss_data_buffer`` has no flop with a reset, so it has no stage.
 
 Write path
 ----------

@@ -6,9 +6,9 @@ Bingley-SSU takes 64-byte posted writes from two PCIe root ports' AXI4 bridges, 
 Clock and reset
 ---------------
 
-There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``). The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Because there is only one clock domain, a reset always resets the whole block. The APB port runs on the same clock.
+There is one clock (``clk``, 480 MHz target) and one active-low reset (``rst_n``). The reset is asserted asynchronously and released through a two-flop synchronizer and then a reset flop in each unit, so every unit leaves reset on the third rising edge after ``rst_n`` rises. Because there is only one clock domain, a reset always resets the whole block. The APB port runs on the same clock.
 
-While ``rst_n`` is low, and until the synchronizer releases it, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset. It completes, with ``apb_pready`` high, in the second cycle out of reset (the first being the cycle that starts with the synchronizer's release edge). A tag-table access waits longer, until the sweep below is done. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
+While ``rst_n`` is low, and until the logic leaves reset, every valid and ready output is low and ``apb_pready`` is low. An APB transfer that is under way while the logic is still in reset waits with ``apb_pready`` low until the logic leaves reset. It completes, with ``apb_pready`` high, in the second cycle out of reset (the first being the cycle that starts with that third edge). A tag-table access waits longer, until the sweep below is done. A reset drops every write in flight. No B response is returned for them and no slice or memory request is made for them afterwards. The LLC slices and the memory controller are reset with the block, so the testbench resets its models at the same time.
 
 After reset the block sweeps both banks of the tag table to the reset entry (action MEMORY, a valid codeword with zero check bits), which takes 128 cycles. Until the sweep is done:
 
