@@ -651,7 +651,7 @@ Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a one-line fau
 
 Where several operators apply, the line number picks one. Conditions and lines that drive valid, ready, count, pointer and similar signals are counted as control, the rest as data, and each draw keeps the table at half control and half data lines. Reset values of data registers are not drawn, because they are mostly equivalent faults.
 
-Later features add rows drawn only from the lines they added or changed (``DRAW_SINCE`` set to the commit before the feature). The tag-table ECC added M54 to M59, and the bandwidth regulators, the ECC hardening, the register changes and the tracker's unpark restructure added M60 to M67 (three from the regulator, one from the codec, two from the registers and two from the tracker), committed before their first run. The second upstream port added M68 to M75 (two from the ingress and its arbiter, two from the read gate, two from the write tracker and two from classify), with the regulator and shrink lines of classify given to ``random_dual`` seed 1. M74 (the donor's shrink check ORed instead of ANDed, so every donor stash counts as shrunk) survived ``random_dual`` seed 1, whose banks gave no old-epoch donor stash of an unshrunk donor while the old bank was locked. ``random_commit`` seed 1, which commits random banks with donor fallback under traffic, kills it through the fallback counters, so the row names that test. The gap in ``random_dual`` is listed among the known issues. The read hints and the scope filter added M84 to M94 (two from the read gate, one from the ingress arbiter, four from classify, two from the memory master and its read table, and two from the counter bank and its registers). M92 left the table when the read table's end moved a cycle after the last beat and its line went, and M95 was drawn from the memory master's new lines in its place. M89, the corrected flag of an APB read's ECC status set to 0, survived ``read_hint_actions``, which makes no APB read of a corrected word, and ``ecc_apb_read`` kills it, so the row names that test. Five rows left the table because their lines are gone: M60 to M62 with the regulator's signed counts, and M64 and M77 with the throttle and scope error counter files, which one counter bank replaced. The timing closure of the page-offset beat address, the registered tag-table access, the read gate's span, the memory master and the saturating counter took out M28, M31 and M59, whose lines are gone, and added M96 to M103 (two from the ingress, one from the read gate, three from the registers and two from the memory master's read table). The tag-table and RAM wrapper changes had no line that an operator can change. M99 survived the register testbench, because under legal APB it changes nothing, and the testbench gained the abandoned transfers of the Registers section, which kill it.
+Later features add rows drawn only from the lines they added or changed (``DRAW_SINCE`` set to the commit before the feature). The tag-table ECC added M54 to M59, and the bandwidth regulators, the ECC hardening, the register changes and the tracker's unpark restructure added M60 to M67 (three from the regulator, one from the codec, two from the registers and two from the tracker), committed before their first run. The second upstream port added M68 to M75 (two from the ingress and its arbiter, two from the read gate, two from the write tracker and two from classify), with the regulator and shrink lines of classify given to ``random_dual`` seed 1. M74 (the donor's shrink check ORed instead of ANDed, so every donor stash counts as shrunk) survived ``random_dual`` seed 1, whose banks gave no old-epoch donor stash of an unshrunk donor while the old bank was locked. ``random_commit`` seed 1, which commits random banks with donor fallback under traffic, kills it through the fallback counters, so the row names that test. The gap in ``random_dual`` is listed among the known issues. The read hints and the scope filter added M84 to M94 (two from the read gate, one from the ingress arbiter, four from classify, two from the memory master and its read table, and two from the counter bank and its registers). M92 left the table when the read table's end moved a cycle after the last beat and its line went, and M95 was drawn from the memory master's new lines in its place. M89, the corrected flag of an APB read's ECC status set to 0, survived ``read_hint_actions``, which makes no APB read of a corrected word, and ``ecc_apb_read`` kills it, so the row names that test. Five rows left the table because their lines are gone: M60 to M62 with the regulator's signed counts, and M64 and M77 with the throttle and scope error counter files, which one counter bank replaced. The timing closure of the page-offset beat address, the registered tag-table access, the read gate's span, the memory master and the saturating counter took out M28, M31 and M59, whose lines are gone, and added M96 to M103 (two from the ingress, one from the read gate, three from the registers and two from the memory master's read table). The tag-table and RAM wrapper changes had no line that an operator can change. M99 survived the register testbench, because under legal APB it changes nothing, and the testbench gained the abandoned transfers of the Registers section, which kill it. The unit reset stages added M104 from their one flop. The other lines that they changed only renamed the reset, and were not drawn.
 
 The 30 rows are shared out by unit. A unit is drawn from only once its files exist and its own tests pass, and its rows join ``make mutants`` in CI from then on.
 
