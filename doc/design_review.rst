@@ -303,5 +303,5 @@ Findings
    * - R49
      - The synchronized reset leaves one flop and reaches the reset pin of every flop in every unit. The full synthesis cuts every path to an asynchronous pin and each unit's layout gives its reset input an assumed budget, so the release across the block is timed by no step. Where it arrives late at some units, a tracker entry, FIFO pointer or credit count leaves reset a cycle after its neighbours, and a reset under traffic can then lose or duplicate a write or hang.
      - high
-     - Each unit has a reset flop of its own, cleared with the block reset and released from the synchronizer's output, so every unit leaves reset on the third rising edge after ``rst_n`` rises. The synthesis times the release from the synchronizer to the 28 stage flops, each unit's layout times the tree from its own stage flop at both corners, and a negative or missing recovery or removal slack fails either step.
+     - Each unit has a reset flop of its own, cleared with the block reset and released from the synchronizer's output, so every unit leaves reset on the third rising edge after ``rst_n`` rises. The synthesis times the release from the synchronizer to the 28 stage flops, each unit's layout times the tree from its own stage flop at both corners, A negative or missing recovery slack fails ``make synth``, and a negative or missing recovery or removal slack fails ``make pnr-layout``.
      - ``make synth`` (reset release line); ``make pnr-layout`` (recovery and removal columns); the reset tests
