@@ -327,7 +327,7 @@ There are 17 ordered channels: the 16 slice ports and the memory write port. A l
 - If the earlier line lands on the same channel as the later one, its final request (the one that landed) is sent before the later line's final request.
 - Otherwise the later line's final request is sent only after the earlier line has landed.
 
-Lines that are not ordered may land in any order. This includes lines that move to the memory channel in the same cycle (NACKed, redirected or unparked lines), which are never ordered against each other. Every accepted line lands exactly once. A line never lands both on a slice and in memory, and a NACKed request is not a landing.
+A request is sent in the first cycle in which it is valid on its channel (AWVALID for a memory write). Lines that are not ordered may land in any order. This includes lines that move to the memory channel in the same cycle (NACKed, redirected or unparked lines), which are never ordered against each other. Every accepted line lands exactly once. A line never lands both on a slice and in memory, and a NACKed request is not a landing.
 
 Where requests meet on one address or resource, the outcome is:
 
@@ -346,7 +346,7 @@ credit taken and returned on one pair         both apply in the same cycle, none
 several slices ACK one partition in one cycle every ACK is counted
 APB access to the shadow bank while locked    PSLVERR, no effect, PRDATA 0
 COMMIT while locked or before INIT_DONE       PSLVERR, no effect
-several errors in one cycle                   the lowest source is logged, the others count as lost
+several errors that meet in one cycle         the lowest source is logged, the others count as lost
 an error within two cycles of ERRLOG_POP      free: the error may find the log full or not
 an error within two cycles of a LOST clear    free: the error may count in LOST before or after the clear
 commit done in the cycle of a COMMIT_DONE W1C COMMIT_DONE stays set
@@ -362,11 +362,11 @@ Every banked table and register has two banks. One is active and is used by new 
 
 If the COMMIT write's access phase (``apb_psel``, ``apb_penable`` and ``apb_pready`` high) is in cycle t, lines accepted in cycle t or earlier keep the old epoch and lines accepted in cycle t+1 or later take the new one. Ingress never stalls for a commit. From cycle t+1 ``STATUS.ACTIVE_BANK`` shows the new bank and ``STATUS.SHADOW_LOCKED`` is 1. After a commit the shadow bank holds the configuration that was active before it.
 
-The old bank stays locked while any old-epoch line is in flight, from its acceptance until its path is final, and while an old-epoch AR is between its entry cycle and its decision (see Read hints). A stash is final when it lands, in the cycle of its ACK on the slice response port. A write to memory (a line decided to memory, a NACKed stash or a redirected one) is final when the block picks it for the memory port, because after that it can no longer be NACKed or redirected and reads no table. Its tracker entry still lives until its B, for ordering, the read gate and the burst's response. The pick is not seen at the ports. It comes at least two cycles before the write's AW is first valid on the memory port, and exactly two cycles before it when every earlier memory write has completed both its AW and W handshakes by the end of the cycle after the pick. The block holds at most four memory writes between their pick and the end of their AW and W handshakes. While the old bank is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line becomes final in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When no old-epoch line is in flight at the commit, that cycle is t+1. STATUS and IRQ_STATUS show the change from the next cycle, and ``irq`` a cycle after that. Once COMMIT_DONE is set, no old-epoch line is sent to a slice, but up to 64 old-epoch memory writes may still be outstanding on the memory port, and up to four of them may not yet have been offered there.
+The old bank stays locked while any old-epoch line is in flight, from its acceptance until its path is final, and while an old-epoch AR is between its entry cycle and its decision (see Read hints). A stash is final when it lands, in the cycle of its ACK on the slice response port. A write to memory (a line decided to memory, a NACKed stash or a redirected one) is final when the block picks it for the memory port, because after that it can no longer be NACKed or redirected and reads no table. Its tracker entry still lives until its B, for ordering, the read gate and the burst's response. The pick is not seen at the ports. It comes at least two cycles before the write's AW is first valid on the memory port, and exactly two cycles before it when every earlier memory write has completed both its AW and W handshakes by the end of the cycle after the pick. The block holds at most four memory writes between their pick and the end of their AW and W handshakes. While the old bank is locked, every APB access to a shadow register or table, read or write, and every COMMIT write get PSLVERR and have no effect. The lock is sampled in the setup phase of the access. When the last old-epoch line becomes final in cycle L, the lock clears and ``IRQ_STATUS.COMMIT_DONE`` is set at the end of a cycle no earlier than L+1 and no later than L+4. When every old-epoch line became final in cycle t-2 or earlier, that cycle is t+1. STATUS and IRQ_STATUS show the change to a read set up in the next cycle, and ``irq`` rises a cycle after that. Once COMMIT_DONE is set, no old-epoch line is sent to a slice, but up to 64 old-epoch memory writes may still be outstanding on the memory port, and up to four of them may not yet have been offered there.
 
-Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t for such a partition go to memory. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
+Shrink. At a commit the block finds every partition whose new way mask lacks a way that its old mask had. From cycle t+1 until the lock clears, no old-epoch stash for such a partition (the partition on the request, donor included) is issued to a slice port. Those that were decided but not yet issued are redirected to memory. Old-epoch lines decided after cycle t that would be stashed with such a partition on the request go to memory. The shrink is checked after the fallback choice, so a line whose own pair has credit goes to memory, and one that falls back may stash in a donor that kept its ways. A slice port holds at most six issued requests that the slice has not yet accepted (four queued at the port and two in the pipeline to it), and it sends them in issue order. A slice request for such a stash that first becomes valid after cycle t+2 is therefore always one of the first six requests that the port makes valid after cycle t. Stashes already issued complete with their old mask, so software must wait for COMMIT_DONE before it gives the freed ways to another partition.
 
-Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. A chain that changes channel then holds the old bank for about one memory round trip, because each of its memory writes is final at its pick.
+Drain. While the old bank is locked, every old-epoch stash that is waiting for an ordered predecessor on another channel is redirected to memory. This covers stashes that were already waiting at the commit. The redirects are made one at a time, and a stash whose predecessor lands before its redirect is sent to its slice instead. A chain that changes channel then holds the old bank for about one memory round trip, because each of its memory writes is final at its pick.
 
 NACK drain. While the old bank is locked, a NACK on a slice port also redirects to memory every old-epoch stash that is bound for that port and not yet issued to it, including those that are decided for the port later while the bank is still locked. Requests already issued to the port go on as the go-back-N rule says. A port therefore spends at most one go-back-N pause on old-epoch stashes.
 
@@ -447,9 +447,9 @@ The memory master keeps a table of 128 outstanding reads, in order per memory ID
 
 A read that leaves its gate with a hint also takes one of 32 hint slots in that cycle. A slot holds the read's line range, its partition and a shrink mark until the read's last R beat, and is free for a read leaving in the next cycle. When no slot is free, the read goes out with ``m_axi_aruser`` = 0 and counts once in ``HINT_DROPPED``. A read that goes out with HINT = 1 counts once in ``READ_HINT_COUNT`` of its partition.
 
-A read that leaves its gate in cycle g is offered on the memory port from cycle g+1 when the memory port's AR channel was empty or handshaking in cycle g. At most two reads wait between their gate and the AR handshake, one of them valid on the memory port, and the other waits for as many cycles as the first one does. The ports therefore show the gate cycle within these bounds: a read first valid on the memory port in cycle v left its gate in cycle v-1, unless the read before it on the memory port handshook in cycle v-1, and then it left its gate in a cycle from the first cycle in which that read was valid to v-1. A check that depends on the gate cycle (the shrink clear of Leaving the gate, the slots held, the counters) must allow every cycle within those bounds. A check of ``HINT_DROPPED`` counts the slots held at the read's gate cycle: those of hinted reads that left before it and whose last R beat came before that cycle.
+A read that leaves its gate in cycle g is offered on the memory port from cycle g+1 when the memory port's AR channel was empty or handshaking in cycle g. At most two reads wait between their gate and the AR handshake, one of them valid on the memory port, and the other waits for as many cycles as the first one does. The ports therefore show the gate cycle within these bounds: a read first valid on the memory port in cycle v left its gate in cycle v-1, unless the read before it on the memory port handshook in cycle v-1, and then it left its gate in a cycle from the first cycle in which that read was valid to v-1. A check that depends on the gate cycle (the shrink clear of Leaving the gate, the slots held, the counters) must allow every cycle within those bounds. A check of ``HINT_DROPPED`` counts the slots held at the read's gate cycle: those of hinted reads that left before it and whose last R beat is in that cycle or later.
 
-Shrink mark and HINT_DRAIN. At a commit whose access phase is in cycle t, every slot that holds a read of a partition that lost a way at the end of cycle t+1 is marked. A hinted read that has left its gate fills with the mask it carries. ``STATUS.HINT_DRAIN`` reads 1 from cycle t+2 until the cycle after the last marked read's last R beat. The old bank's lock does not wait for these reads, so the release bound stands. Software that gives taken ways to another partition waits for ``COMMIT_DONE`` and then for ``HINT_DRAIN`` = 0:
+Shrink mark and HINT_DRAIN. At a commit whose access phase is in cycle t, every slot that holds a read of a partition that lost a way at the end of cycle t+1 is marked. A hinted read that has left its gate fills with the mask it carries. ``STATUS.HINT_DRAIN`` reads 1 from cycle t+2 through the cycle of the last marked read's last R beat, and 0 from the cycle after it. The old bank's lock does not wait for these reads, so the release bound stands. Software that gives taken ways to another partition waits for ``COMMIT_DONE`` and then for ``HINT_DRAIN`` = 0:
 
 1. write the shadow bank with the smaller mask and commit,
 2. wait for ``IRQ_STATUS.COMMIT_DONE``,
@@ -495,8 +495,9 @@ at the end of cycle t
 hinted AR of p decided in the commit cycle t and written into   hint cleared, as above, and no slot is marked for it
 its gate at the end of cycle t+1
 old-epoch AR of p decided after cycle t while locked            no hint (rule 6c)
-hinted read of p left its gate at or before t+1, the commit in  slot marked, HINT_DRAIN is 1 from t+2 until the cycle after its last
-t takes a way from p                                            R beat, and it fills with its old mask
+hinted read of p left its gate at or before t+1, the commit in  slot marked, it fills with its old mask, and HINT_DRAIN reads 1 from
+t takes a way from p                                            cycle t+2 through the cycle of its last R beat, and 0 from the cycle
+                                                                after it
 32 hint slots held when a hinted AR leaves its gate             the read goes with HINT = 0 and counts in HINT_DROPPED
 128 reads held                                                  the next AR waits in its gate until a last R beat
 a hinted AR of a regulated partition with a token count of 1    hinted, the count goes to 1 minus the lines it covers (down to -63)
@@ -576,7 +577,7 @@ address  name              access reset         fields
 0x000C   COMMIT            WO     0             [0] write 1 to commit the shadow bank, reads 0
 0x0010   IRQ_STATUS        RW1C   0             [0] ERRLOG_NOT_EMPTY (RO level), [1] COMMIT_DONE (W1C), [2] ECC_CORRECTED (RO level), [3] ECC_UNCORRECTABLE (RO level)
 0x0014   IRQ_ENABLE        RW     0             [3:0] enables for IRQ_STATUS bits
-0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0
+0x0018   OLD_INFLIGHT      RO     0             [7:0] old-epoch lines not yet final while locked, else 0. A read set up in cycle s counts the old-epoch lines accepted before s that had not become final before s-2.
 0x001C   REGULATOR_EMPTY   RO     0             bit p: partition p enabled in the regulator's bank with a token count of zero or below
 0x0020   ERRLOG_STATUS     RW     0             [4:0] LEVEL (0 to 16), [31:16] LOST; any write clears LOST
 0x0024   ERRLOG_INFO       RO     0             head entry: [31] VALID, [27:24] CAUSE, [23] SCOPED, [22:18] SCOPE, [17] READ, [16] PORT, [15:0] SOURCE
@@ -593,13 +594,15 @@ address  name              access reset         fields
 0x0078   HINT_DROPPED      RW     0             hinted reads sent without a hint for want of a slot, stops at 0xFFFFFFFF, any write clears
 ======== ================= ====== ============= =====================================================
 
+A read of ``STATUS`` or ``IRQ_STATUS`` shows every field but HINT_DRAIN as it stood at the start of its setup cycle. A read of ``STATUS`` whose access phase is in cycle a shows HINT_DRAIN as it stood at the start of cycle a.
+
 ``irq`` is high while any IRQ_STATUS bit and its enable are both 1. It is a flop output, so it follows a change one cycle later.
 
 ``VERSION`` names the register map. Minor version 0 is the map of the first release, 1 added the tag-table ECC registers (0x0034 and 0x0060 to 0x0074), 2 added the bandwidth regulator registers (0x001C, 0x004C, 0x005C, 0x0300 to 0x03FC and 0x0500 to 0x057C) and the hardened check-bit storage, 3 added the second upstream port, with the PORT field of ``ERRLOG_INFO``, 4 added the scopes (0x0038, 0x0600 to 0x067C, 0x0C00 to 0x0FFC, the CLASS and SCOPE fields of ``RULE_CTRL`` and the SCOPE field of ``ERRLOG_INFO``), and 5 adds the read hints (``MODE.READ_HINT``, ``STATUS.HINT_DRAIN``, 0x0078, 0x0700 to 0x077C, ``WIN_DIR`` and ``RULE_DIR``, and the READ field of ``ERRLOG_INFO``) and the scope filter of NO_TPH and RESERVED_ACTION with its SCOPED field.
 
 A read of ``REGULATOR_EMPTY`` whose access phase is in cycle a shows the regulator's bank and the token counts as they stood at the start of one of the cycles a-3 to a.
 
-The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. A read of ``STATUS`` whose access phase is in cycle a shows HINT_DRAIN as it stood at the start of cycle a. ``HINT_DROPPED`` and ``READ_HINT_COUNT`` follow the timing of ``THROTTLE_COUNT``, with the cycle the read leaves its gate as the event.
+The two ECC interrupt causes are the CORRECTED and UNCORRECTABLE flags of ``ECC_STATUS``. A flag is cleared by writing 1 to it in ``ECC_STATUS``, and a new error in the cycle of the clearing write leaves it set. The bank and index fields hold the most recent error of their kind and are kept when the flag is cleared. ``HINT_DROPPED`` and ``READ_HINT_COUNT`` follow the timing of ``THROTTLE_COUNT``, with the cycle the read leaves its gate as the event.
 
 ``ECC_STATUS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` show a lookup's error no later than 12 cycles after the line's entry cycle, and an APB read's error from the next transfer on. A read of them, or a write to a counter, within those 12 cycles may see the error or not, and a counter cleared then may count it before or after the clear. The log check itself follows the exact timing of the Lookups section.
 
@@ -670,7 +673,7 @@ A counter shows an event no later than 8 cycles after it. Counters read after th
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. One error is logged per cycle. A read of ``ERRLOG_STATUS`` shows an error no later than 8 cycles after the error's cycle. A line's error has its decision cycle, a slice or memory error its response or B cycle, and a slice or memory error meets the errors of that cycle or of the next one. When several errors arise in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF. While the log is empty, ERRLOG_INFO, ERRLOG_ADDR_LO and ERRLOG_ADDR_HI read 0.
+The error log is a FIFO of 16 entries. One error is logged per cycle. A read of ``ERRLOG_STATUS`` shows an error no later than 8 cycles after the error's cycle. A line's error has its decision cycle, and a slice or memory error its response or B cycle. Errors meet in the log one cycle after a line's decision or a slice response, and two cycles after a memory B or a credit return. When several errors meet in one cycle, the one from the lowest-numbered source below is logged and the others add to LOST. An error that finds the log full also adds to LOST. LOST saturates at 0xFFFF. While the log is empty, ERRLOG_INFO, ERRLOG_ADDR_LO and ERRLOG_ADDR_HI read 0.
 
 ===== ====================== ====================================== ============================= ============
 cause name                   raised when                            SOURCE                        line address
