@@ -208,11 +208,11 @@ Reconfiguration
 
 Both banks hold every steering input: rules and their scope classes, scopes, windows, tag table, partitions, modes and the cluster map. A line carries the bank of its acceptance cycle through every stage. The reconfiguration manager flips the active bank at the end of the COMMIT access cycle and locks the old bank until the tracker's count of old-epoch lines reaches zero.
 
-A line counts from its W handshake until its path is final. A stash is final at its ACK event. A memory write, whether decided, NACKed or redirected, is final when it is delivered to the memory port, because it can no longer be NACKed or redirected and reads no table. Its entry still lives until the B, for ordering, the read gate and the burst's response. The final paths of each cycle are summed and registered, and the sum is taken off the count in the next cycle, because the ACK index lookup and the sum of 17 terms leave no room for the count update in the same cycle. The lock therefore clears at the end of the third cycle after the last old-epoch line became final (its slice response or its memory pick). While the bank is locked:
+A line counts from its W handshake until its path is final. A stash is final at its ACK event. A memory write, whether decided, NACKed or redirected, is final when it is delivered to the memory port, because it can no longer be NACKed or redirected and reads no table. Its entry still lives until the B, for ordering, the read gate and the burst's response. The final paths of each cycle are summed and registered, and the sum is taken off the count in the next cycle, because the ACK index lookup and the sum of 17 terms leave no room for the count update in the same cycle. The lock therefore clears at the end of the third cycle after the last old-epoch line became final (its slice response or its memory pick). When every old-epoch line became final in cycle t-2 or earlier, where t is the COMMIT access cycle, it clears at the end of cycle t+1. While the bank is locked:
 
 - APB cannot reach the shadow bank, so a tag-table macro never sees an APB access and a lookup in one cycle.
 - Old-epoch stashes for partitions that lost a way are redirected to memory.
-- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs about one memory round trip. A stash whose predecessors are all bound for its own slice waits for them to join the list, even while they are parked, and a redirect further up its chain reaches it a few cycles later.
+- Old-epoch stashes parked behind a predecessor on another channel are redirected to memory, so a chain that changes channel costs about one memory round trip. The redirects are made one at a time, and a stash whose predecessor lands before its redirect is sent to its slice instead. A stash whose predecessors are all bound for its own slice waits for them to join the list, even while they are parked, and a redirect further up its chain reaches it a few cycles later.
 - A NACK event on a slice port drains that port. Every old-epoch stash bound for it and not yet issued, including those decided for it later, is redirected to memory, so a port spends at most one go-back-N pause on old-epoch stashes. A NACK event in the commit pulse cycle answers a request made before the lock and drains nothing.
 
 The tracker keeps an old-epoch flag and a blocked flag of every entry in registers. An entry is blocked while it is an old-epoch stash for a partition that lost a way or for a drained port. Each port has a registered drained flag, set by a NACK event while the bank is locked and cleared with the lock. A blocked stash is never picked for a slice. A listed one goes back to parking when it reaches its list head, as a held head does, and the redirect then takes it from parking. A list of blocked stashes therefore empties at one entry a cycle. Redirecting a listed head in place would cost about three cycles per entry, because the next head is seen only after the pop, and a drained port with a long list would then miss the release target.
@@ -263,7 +263,7 @@ Hinted reads also take one of 32 hint slots, which hold the read's line range, p
 
 Each slot also keeps its read's memory ID, its table entry and a head flag, and compares the RID itself, so a slot is freed in the cycle of its last beat although the table ends the read a cycle later. The table's ended entry would have to pass a 128-way select and a decode before reaching the marks, which missed the clock. A slot taken in the previous cycle reads its head flag from the table's new-head result, which comes from flops, and keeps it in its own flop from then on. This keeps the table's tail compare off the slot flops. In the cycle after a last beat the table names the successor of the read it ends, and the slot whose entry equals it counts as head from that cycle on. Two last beats of one ID in consecutive cycles thus free the slots of the two oldest reads in order. The hint, or zero when no slot was free, travels through the AR skid with the rest of the read and leaves on ``m_axi_aruser``.
 
-In the cycle of the commit pulse, every slot that is busy at the end of the cycle and whose partition has its shrink bit set is marked, including a slot taken in that cycle. The taken slot's mark depends on the gate's late hint, so it is kept in one flop and read from there by that slot in the next cycle. A mark clears with its slot. HINT_DRAIN is 1 from the cycle after the pulse until the cycle after the last marked read's last beat. The flag is registered, and it is set for the next cycle when two marked slots are held, when one is held and not released in this cycle, or when a read with a marked hint is placed. A last beat ends exactly one read, so at most one slot is released per cycle, and only the release of a lone marked slot matters. That release is formed again from the slot's fields, selected by the marks, so the successor index meets one compare and not the release of every slot ahead of an OR. A pair tree counts the marks up to two.
+In the cycle of the commit pulse, every slot that is busy at the end of the cycle and whose partition has its shrink bit set is marked, including a slot taken in that cycle. The taken slot's mark depends on the gate's late hint, so it is kept in one flop and read from there by that slot in the next cycle. A mark clears with its slot. HINT_DRAIN is 1 from the cycle after the pulse through the cycle of the last marked read's last R beat, and 0 from the cycle after it. The flag is registered, and it is set for the next cycle when two marked slots are held, when one is held and not released in this cycle, or when a read with a marked hint is placed. A last beat ends exactly one read, so at most one slot is released per cycle, and only the release of a lone marked slot matters. That release is formed again from the slot's fields, selected by the marks, so the successor index meets one compare and not the release of every slot ahead of an OR. A pair tree counts the marks up to two.
 
 Synthesized alone at the slow corner (``make synth TOPS=bss_mem_master``), the memory master meets 2,083 ps with 318.8 ps of slack in 37,814 cells, of which the read table has 8,120. The worst path runs from the shrink bits, with the 625 ps input delay of the constraints, to the drain flag. In the full design (``make synth``) the memory master has 130.7 ps of slack, on the path from the read gate's head pointer through the hint of its head entry and the shrink select to the taken slot's mark flop.
 

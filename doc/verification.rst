@@ -143,7 +143,7 @@ The model keeps ``ERRLOG_STATUS`` as a set of states, each a level and a LOST, a
 - a pop takes effect in one of the cycles from two before its access phase to two after it,
 - a loss within two cycles of a clear of LOST may count before or after the clear, and every loss before that window is wiped,
 - a line held for a full tracker raises its error in one cycle of its entry window plus four, and an error whose scope or ECC filter outcome is open may be offered or not,
-- a slice, credit or memory error reaches the log from one cycle before its port cycle to three cycles after it. The specification gives no latency for these, so this window is an assumption of the model, and a collision with a line error inside it may cost one more loss or not.
+- a slice, credit or memory error reaches the log from one cycle before its port cycle to three cycles after it. This window is wider than the times at which errors meet in the log (see Error log in the specification), and a collision with a line error inside it may cost one more loss or not.
 
 A read of ``ERRLOG_STATUS`` with its access phase in cycle a must show a level and a LOST within the range of the states at the end of the cycles a-8 to a+2. The specification gives no lag for this read, so the model allows the counters' show lag of 8 cycles, and the block was seen to need more than two: a line error decided in cycle 350 of ``err_log_causes`` was not yet in the LEVEL read in cycle 353. Outside these windows there is one state, so LOST and LEVEL are checked exactly, and ``Bench::errlog_lost`` can read and clear LOST under traffic. The errors that arise between its read and its clear are not lost to the check, because the model counts them into the states that the next read is checked against. The end of every test still compares the popped entries and the LOST values read with the model's count of expected errors. Where a loss fell within the free window of a clear, that comparison keeps only its upper bound, because such a loss may have been wiped unseen.
 
