@@ -196,7 +196,7 @@ The counterexamples and the planted faults gave these directed tests:
 - Late return to parking (top-level test ``order_parked_head``). The case above and its mirror, with N's W gap after H swept from 1 to 6 cycles. Expected: N lands after H in every case.
 - AR behind a held old-epoch line (the first trace above). With one port saturated so that its line waits for a tracker entry, a commit lands in the cycle of that line's handshake and an AR on the other port reaches C0 while the line is held. Expected: the AR takes the old epoch, the old bank stays locked until the AR's decision, and both decisions use the old bank's regulator settings.
 - Hinted AR in C4 in the commit cycle. A hint-eligible AR of partition p is decided in the commit cycle t of a commit that takes a way from p, with no other old-epoch traffic. Expected: the AR leaves its gate with ``m_axi_aruser`` = 0, ``HINT_DRAIN`` stays 0, and ``COMMIT_DONE`` is set no earlier than the end of cycle t+1.
-- Hinted read held by ARREADY at a shrink. A hinted read of p has left its gate and waits for ARREADY when the commit comes. Expected: ``HINT_DRAIN`` reads 1 from t+2 until the cycle after its last R beat, and the fill uses the mask it left with.
+- Hinted read held by ARREADY at a shrink. A hinted read of p has left its gate and waits for ARREADY when the commit comes. Expected: ``HINT_DRAIN`` reads 1 from t+2 through the cycle of its last R beat, and 0 from the cycle after it, and the fill uses the mask it left with.
 
 Rules the specification must state
 ----------------------------------
