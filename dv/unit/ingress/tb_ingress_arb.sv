@@ -104,6 +104,15 @@ module tb_ingress_arb;
     rst_n <= 1'b1;
   end
 
+  // The arbiter leaves reset on the edge after rst_n rises, from its own
+  // reset flop, so the scoreboard and the stimulus follow this copy of it.
+  logic rst_unit_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_unit_n <= 1'b0;
+    else rst_unit_n <= 1'b1;
+  end
+
   initial begin
     repeat (MaxCycles + 100) @(posedge clk);
     $fatal(1, "watchdog: no result after %0d cycles", MaxCycles + 100);
@@ -219,7 +228,7 @@ module tb_ingress_arb;
     int read_port;
     logic [NUM_PORTS-1:0] read_take_expected;
     cycle++;
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       reset_model();
     end else begin
       run_cycle++;
@@ -424,7 +433,7 @@ module tb_ingress_arb;
   always @(negedge clk) begin
     int chance;
     int full_chance;
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       beat_valid  <= '0;
       free_valid  <= 1'b0;
       active_bank <= 1'b0;
@@ -528,6 +537,7 @@ module tb_ingress_arb;
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
     #1;
   endtask
 
