@@ -161,6 +161,15 @@ module tb_mem_master;
     rst_n <= 1'b1;
   end
 
+  // The master leaves reset on the edge after rst_n rises, from its own
+  // reset flop, so the model and the stimulus follow this copy of it.
+  logic rst_unit_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_unit_n <= 1'b0;
+    else rst_unit_n <= 1'b1;
+  end
+
   initial begin
     repeat (MaxCycles + 100) @(posedge clk);
     $fatal(1, "watchdog: no result after %0d cycles", MaxCycles + 100);
@@ -378,8 +387,9 @@ module tb_mem_master;
     ar_range = '0;
   end
 
-  // A read is offered as the second reset ends, to be taken in its first cycle.
-  always @(posedge rst_n) begin
+  // A read is offered as the master leaves the second reset, to be taken in
+  // its first cycle.
+  always @(posedge rst_unit_n) begin
     if (cycle > ResetCycle) offer_read(0);
   end
 
@@ -393,7 +403,7 @@ module tb_mem_master;
     bit freed_slot;
     int r_port;
 
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       reset_model();
       ar_valid <= '0;
       commit <= 1'b0;
