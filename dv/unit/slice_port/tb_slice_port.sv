@@ -126,6 +126,15 @@ module tb_slice_port;
     forever #5 clk = ~clk;
   end
 
+  // The port leaves reset on the edge after rst_n rises, from its own reset
+  // flop, so the model and the stimulus follow this copy of it.
+  logic rst_unit_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_unit_n <= 1'b0;
+    else rst_unit_n <= 1'b1;
+  end
+
   initial begin
     repeat (MaxCycles) @(posedge clk);
     $fatal(1, "watchdog: no result after %0d cycles", MaxCycles);
@@ -271,7 +280,7 @@ module tb_slice_port;
     bit restart;
     cycle++;
 
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       check(!slice_req_valid, "slice request valid in reset");
       check(!sp_trk_ack.valid && !sp_trk_nack.valid && !sp_evt_error.valid, "event valid in reset");
       reset_models();
@@ -517,7 +526,7 @@ module tb_slice_port;
     pick_percent = 100;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     first_cycle_pick = trk_sp_pick_valid_c7;
     check(first_cycle_pick, "no pick in the first cycle after reset");
     repeat (PhaseCycles) @(posedge clk);
