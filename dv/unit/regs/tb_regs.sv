@@ -78,6 +78,16 @@ module tb_regs;
     forever #5 clk = ~clk;
   end
 
+  // Every unit, and classify in the top, leaves reset on the edge after
+  // rst_n rises, from a reset flop of its own. The monitor and the classify
+  // stand-ins follow this copy of it.
+  logic rst_unit_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_unit_n <= 1'b0;
+    else rst_unit_n <= 1'b1;
+  end
+
   initial begin
     repeat (MaxCycles) @(posedge clk);
     $fatal(1, "watchdog: no result after %0d cycles", MaxCycles);
@@ -226,7 +236,7 @@ module tb_regs;
 
   bss_rule_tcam u_rule_tcam (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_unit_n),
       .active_bank        (rcf_all_active_bank),
       .lookup_valid_c1    (1'b0),
       .lookup_epoch_c1    (1'b0),
@@ -282,8 +292,8 @@ module tb_regs;
   int read_report_q;
   tag_ref_t read_tag_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       init_done   <= 1'b0;
       sweep_count <= 0;
     end else if (!init_done) begin
@@ -292,11 +302,11 @@ module tb_regs;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
     logic [31:0] entry;
     ecc_status_t status;
     int kind;
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         for (int i = 0; i < NUM_TAGS; i++) tag_words[b][i] = ResetWord;
       end
@@ -344,8 +354,8 @@ module tb_regs;
   // SCOPE ERROR STAND-IN
   // Classify holds SCOPE_ERROR. Here a set from the stimulus in the cycle of
   // a clear wins, as it does there.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       cls_rgs_scope_error <= '0;
     end else begin
       cls_rgs_scope_error <= (cls_rgs_scope_error & ~rgs_cls_scope_error_clear) | scope_error_set;
@@ -869,7 +879,7 @@ module tb_regs;
     logic [NUM_SCOPES-1:0] expected_scope_clear;
     int arrivals;
     int first;
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       check(!apb_pready, "apb_pready high in reset");
       model_reset();
       for (int k = 0; k < EmptyHistory; k++) empty_history[k] = '0;
@@ -1252,11 +1262,18 @@ module tb_regs;
     #1 all_evt_error = '0;
   endtask
 
+  // Returns just after the edge that releases the units, so that a transfer
+  // set up next starts in their first cycle out of reset.
+  task automatic release_reset();
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
   task automatic pulse_reset(input int cycles);
     #1 rst_n = 1'b0;
     clear_events();
     repeat (cycles) @(posedge clk);
-    #1 rst_n = 1'b1;
+    release_reset();
   endtask
 
   // SCENARIOS
@@ -1812,13 +1829,14 @@ module tb_regs;
 
   // The ECC counters are 32 bits wide. Each starts a few events below its
   // maximum, written into its flop by the testbench between the last edge in
-  // reset and the release, which the flop keeps. The registers have no
-  // preset of their own.
+  // reset and the first edge out of it, which the flop keeps. The registers
+  // have no preset of their own.
   task automatic test_ecc_saturation();
     logic [31:0] rdata;
     #1 rst_n = 1'b0;
     clear_events();
     repeat (2) @(posedge clk);
+    release_reset();
     #1;
     u_regs.u_ecc_corrected.count_q = 32'hFFFF_FFFC;
     u_regs.u_ecc_corrected.full_q = 1'b0;
@@ -1826,7 +1844,6 @@ module tb_regs;
     u_regs.u_ecc_uncorrectable.full_q = 1'b0;
     m_ecc_corrected = 32'hFFFF_FFFC;
     m_ecc_uncorrectable = 32'hFFFF_FFFE;
-    rst_n = 1'b1;
     apb_read('h0064, rdata);
     check(rdata == 32'hFFFF_FFFC, $sformatf("ECC_CORRECTED preset reads %h", rdata));
     for (int k = 0; k < 10; k++) begin
@@ -2029,12 +2046,13 @@ module tb_regs;
 
   // As for the ECC counters, two counters start a few events below the
   // maximum by a write into their flops between the last edge in reset and
-  // the release.
+  // the first edge out of it.
   task automatic test_throttle_saturation();
     logic [31:0] rdata;
     #1 rst_n = 1'b0;
     clear_events();
     repeat (2) @(posedge clk);
+    release_reset();
     #1;
     u_regs.u_event_counts.u_throttle.g_counter[2].u_counter.count_q = 32'hFFFF_FFFD;
     u_regs.u_event_counts.u_throttle.g_counter[2].u_counter.full_q = 1'b0;
@@ -2042,7 +2060,6 @@ module tb_regs;
     u_regs.u_event_counts.u_throttle.g_counter[30].u_counter.full_q = 1'b1;
     m_throttle[2] = 32'hFFFF_FFFD;
     m_throttle[30] = 32'hFFFF_FFFF;
-    rst_n = 1'b1;
     expect_read('h0500 + 4 * 2, 32'hFFFF_FFFD, "THROTTLE_COUNT[2] preset");
     for (int k = 0; k < 6; k++) begin
       throttle_event(2);
@@ -2396,11 +2413,12 @@ module tb_regs;
   endtask
 
   // Two counters start a few events below the maximum by a write into their
-  // flops between the last edge in reset and the release.
+  // flops between the last edge in reset and the first edge out of it.
   task automatic test_scope_count_saturation();
     #1 rst_n = 1'b0;
     clear_events();
     repeat (2) @(posedge clk);
+    release_reset();
     #1;
     u_regs.u_event_counts.u_scope_count.g_counter[2].u_counter.count_q = 32'hFFFF_FFFC;
     u_regs.u_event_counts.u_scope_count.g_counter[2].u_counter.full_q = 1'b0;
@@ -2408,7 +2426,6 @@ module tb_regs;
     u_regs.u_event_counts.u_scope_count.g_counter[31].u_counter.full_q = 1'b1;
     m_scope_count[2] = 32'hFFFF_FFFC;
     m_scope_count[31] = 32'hFFFF_FFFF;
-    rst_n = 1'b1;
     expect_read('h0600 + 4 * 2, 32'hFFFF_FFFC, "SCOPE_ERROR_COUNT[2] preset");
     for (int k = 0; k < 7; k++) begin
       scope_event(2);
@@ -2733,11 +2750,12 @@ module tb_regs;
 
   // Two READ_HINT_COUNT counters and HINT_DROPPED start a few events below
   // the maximum by a write into their flops between the last edge in reset
-  // and the release.
+  // and the first edge out of it.
   task automatic test_hint_count_saturation();
     #1 rst_n = 1'b0;
     clear_events();
     repeat (2) @(posedge clk);
+    release_reset();
     #1;
     u_regs.u_event_counts.u_read_hint.g_counter[0].u_counter.count_q = 32'hFFFF_FFFD;
     u_regs.u_event_counts.u_read_hint.g_counter[0].u_counter.full_q = 1'b0;
@@ -2748,7 +2766,6 @@ module tb_regs;
     m_read_hint[0] = 32'hFFFF_FFFD;
     m_read_hint[17] = 32'hFFFF_FFFF;
     m_hint_dropped = 32'hFFFF_FFFE;
-    rst_n = 1'b1;
     expect_read('h0700, 32'hFFFF_FFFD, "READ_HINT_COUNT[0] preset");
     expect_read('h0078, 32'hFFFF_FFFE, "HINT_DROPPED preset");
     for (int k = 0; k < 6; k++) begin
@@ -2801,10 +2818,13 @@ module tb_regs;
     rdata = apb_prdata;
     error = apb_pslverr;
     check(apb_pready, $sformatf("%h held across the reset release never completed", address));
+    // The first edge after rst_n rises releases the units, and the transfer
+    // completes at the end of their second cycle out of reset.
     if (address < 'h4000 || address >= 'h5000) begin
-      check(cycles == 2, $sformatf(
-            "%h held across the reset release completed in cycle %0d out of reset", address, cycles
-            ));
+      check(
+          cycles == 3, $sformatf(
+          "%h held across the reset release completed on edge %0d after rst_n rose", address, cycles
+          ));
     end
     #1;
     apb_psel = 1'b0;
@@ -3102,7 +3122,7 @@ module tb_regs;
     cls_rgs_ecc = '0;
     lookup_tag = '0;
     repeat (4) @(posedge clk);
-    #1 rst_n = 1'b1;
+    release_reset();
 
     test_first_access_and_sweep();
     idle(2);
