@@ -206,15 +206,34 @@ module tb_hint_guard;
   endtask
 
   task automatic reset_block(input int cycles);
+    bit held;
     @(posedge clk);
     rst_n <= 1'b0;
     expect_valid = 1'b0;
+
+    // A line inside a watched range is held through the reset, so a guard
+    // that leaves reset early shows a match.
+    held = 1'b0;
+    for (int range = 0; range < NumRanges && !held; range++) begin
+      if (watched[range]) begin
+        ing_hgd_line_c1.valid <= 1'b1;
+        ing_hgd_line_c1.line_addr <= address_of(range_page[range], range_first[range]);
+        held = 1'b1;
+      end
+    end
+    check(held, "no watched range for the line held through reset");
+
     repeat (cycles) begin
       @(negedge clk);
       check(!hgd_cls_match_c2, "match during reset");
       @(posedge clk);
     end
     rst_n <= 1'b1;
+
+    // The guard stays in reset until the next edge, so a line that it sees
+    // in this cycle must not show as a match in the next.
+    expect_valid = 1'b1;
+    expect_match = 1'b0;
   endtask
 
   // TEST SEQUENCE
