@@ -1,6 +1,4 @@
-// Reset flop of one unit, cleared with the block reset and released a clock
-// after the block's synchronizer, so that the release into the unit starts at
-// a register of its own and every unit leaves reset on the same edge.
+// Reset flop of one unit, released a clock after the block's synchronizer.
 module bss_reset_stage (
     input  logic clk,
     input  logic rst_n,
