@@ -12,24 +12,24 @@ cover: mode cover
 cover: depth 22
 cover: vcd off
 progress: mode bmc
-progress: depth 21
+progress: depth 22
 progress: vcd off
 traffic: mode bmc
-traffic: depth 45
+traffic: depth 46
 traffic: vcd off
 nack_commit: mode bmc
-nack_commit: depth 24
+nack_commit: depth 25
 nack_commit: vcd off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-cover: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-progress: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=13 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 -G TAKE_CYCLES=4 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-nack_commit: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=17 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G PROGRESS_EVENTS=1 -G RESPONSE_BOUND=1 -G TAKE_CYCLES=3 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
-traffic: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=34 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 bss_pkg.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+prove: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_reset_stage.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+cover: read_slang -D RESPONSE_BOUND=0 -D LAND_BOUND=255 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 bss_pkg.sv bss_reset_stage.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+progress: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=13 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 -G TAKE_CYCLES=4 bss_pkg.sv bss_reset_stage.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+nack_commit: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=17 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G PROGRESS_EVENTS=1 -G RESPONSE_BOUND=1 -G TAKE_CYCLES=3 bss_pkg.sv bss_reset_stage.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
+traffic: read_slang -D RESPONSE_BOUND=1 -D LAND_BOUND=34 --top bss_write_tracker_harness -G ENTRIES=4 -G SLICES=2 -G SLICE_LIMIT=2 -G MEM_LIMIT=2 -G PROGRESS=1 -G RESPONSE_BOUND=1 bss_pkg.sv bss_reset_stage.sv bss_find_first.sv bss_rr_arbiter.sv bss_ram_1r1w.sv bss_hazard_cam.sv bss_tracker_links.sv bss_tracker_redirect.sv bss_tracker_retire.sv bss_egress_sched.sv bss_write_tracker.sv bss_reconfig.sv bss_write_tracker_formal_checker.sv bss_write_tracker_bind.sv bss_write_tracker_harness.sv
 prep -top bss_write_tracker_harness
 progress: select -set kept */*formal_land_within_bound */*formal_progress_every_cycle
 progress: chformal -assert -remove t:$check @kept %d

@@ -49,6 +49,20 @@ module bss_write_tracker_harness
     end
   end
 
+  // UNIT RESET
+  // The neighbours modelled here leave reset on the same edge as the tracker,
+  // a cycle after rst_n rises, so the harness runs on the tracker's reset and
+  // accepts no line before it ends.
+  logic rst_unit_n;
+
+  assign rst_unit_n = u_dut.rst_unit_n;
+
+  always_comb begin
+    if (!rst_unit_n) begin
+      assume (accept_request == '0);
+    end
+  end
+
   // PROGRESS ENVIRONMENT
   // Slices never NACK and no commit is requested, so nothing is redirected
   // or reissued.
@@ -56,8 +70,8 @@ module bss_write_tracker_harness
 
   logic [CycleW-1:0] cycle_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       cycle_q <= '0;
     end else if (int'(cycle_q) <= TAKE_CYCLES) begin
       cycle_q <= cycle_q + 1'b1;
@@ -132,8 +146,8 @@ module bss_write_tracker_harness
   assign take_valid_c0 = free_valid && waiting_count != '0;
   assign take_epoch_c0 = waiting_epoch[0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       held_count_q <= '0;
       held_epoch_q <= '0;
       line_valid_q <= 1'b0;
@@ -176,8 +190,8 @@ module bss_write_tracker_harness
   logic [3:0][IndexW-1:0] stage_index_q;
   logic [3:0] stage_epoch_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       stage_valid_q <= '0;
       stage_index_q <= '0;
       stage_epoch_q <= '0;
@@ -241,8 +255,8 @@ module bss_write_tracker_harness
   if (PROGRESS_EVENTS) begin : g_progress_events
     logic committed_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_unit_n) begin
+      if (!rst_unit_n) begin
         committed_q <= 1'b0;
       end else if (commit_pulse) begin
         committed_q <= 1'b1;
@@ -319,8 +333,8 @@ module bss_write_tracker_harness
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       queue_q <= '0;
       restart_q <= '0;
       age_q <= '0;
@@ -646,8 +660,8 @@ module bss_write_tracker_harness
   logic [(1<<ChannelW)-1:0] drained_channel;
   logic [ENTRIES-1:0] blocked_last_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       blocked_last_q <= '0;
     end else begin
       blocked_last_q <= u_dut.blocked_q;
@@ -764,8 +778,8 @@ module bss_write_tracker_harness
 
   assign pick_tag = pick_c7.tag[IndexW-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       nacked_seen_q <= '0;
       redirected_seen_q <= '0;
     end else begin
@@ -795,24 +809,24 @@ module bss_write_tracker_harness
   end
 
   formal_cover_nack_reissued :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       mm_pick_valid_c7 && nacked_seen_q[pick_tag] && (nearest[pick_tag] & nacked_seen_q) != '0);
 
   formal_cover_redirect_reissued :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       mm_pick_valid_c7 && redirected_seen_q[pick_tag]);
 
   formal_cover_restart_acked :
-  cover property (@(posedge clk) disable iff (!rst_n) restart_acked);
+  cover property (@(posedge clk) disable iff (!rst_unit_n) restart_acked);
 
   formal_cover_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !free_valid && &active);
+  cover property (@(posedge clk) disable iff (!rst_unit_n) !free_valid && &active);
 
   formal_cover_two_accepts :
-  cover property (@(posedge clk) disable iff (!rst_n) &accept_valid);
+  cover property (@(posedge clk) disable iff (!rst_unit_n) &accept_valid);
 
   formal_cover_held_old_epoch :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       take_valid_c0 && held_count_q != '0 && held_epoch_q[0] != active_bank);
 
   // DESIGN
