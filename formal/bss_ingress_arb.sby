@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 6
+cover: depth 7
 
 [engines]
 smtbmc bitwuzla

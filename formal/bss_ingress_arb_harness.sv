@@ -34,11 +34,19 @@ module bss_ingress_arb_harness
     started_q <= 1'b1;
   end
 
+  // UNIT RESET
+  // The ingress, tracker and read gates leave reset on the same edge as the
+  // arbiter, a cycle after rst_n rises, so none of them offers anything
+  // before the arbiter's reset ends.
+  logic rst_unit_n;
+
+  assign rst_unit_n = u_dut.rst_unit_n;
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
     end
-    if (!rst_n) begin
+    if (!rst_unit_n) begin
       assume (ing_arb_beat_valid == '0 && !trk_ing_free_valid && rgt_ing_read_valid == '0);
     end
   end
@@ -54,8 +62,8 @@ module bss_ingress_arb_harness
   logic take_q;
   logic [INDEX_W-1:0] take_index_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       take_q <= 1'b0;
     end else begin
       take_q <= ing_all_take_valid_c0;
@@ -130,42 +138,42 @@ module bss_ingress_arb_harness
 
   // REACHED SCENARIOS
   formal_cover_both_held_port_1_older :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       ing_rgt_held_valid == 2'b11 && ing_rgt_take_held == 2'b10);
 
   formal_cover_same_cycle_pointer_at_port_1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       &ing_arb_beat_valid && trk_ing_free_valid
       && u_dut.u_bss_ingress_arb_formal_checker.u_shadow.pointer_q);
 
   formal_cover_held_enters_on_second_free_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       u_dut.u_bss_ingress_arb_formal_checker.g_port[1].free_passed_q == 2'd1
       && ing_rgt_take_held[1]);
 
   formal_cover_held_epoch_differs :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       ing_rgt_held_valid != '0 && ing_cls_next_epoch != rcf_ing_active_bank);
 
   formal_cover_read_beats_waiting_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       ing_rgt_read_take != '0 && ing_arb_beat_valid != '0 && trk_ing_free_valid);
 
   formal_cover_both_gates_pointer_at_1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       &rgt_ing_read_valid && ing_rgt_read_take == 2'b10);
 
   formal_cover_read_enters_on_fourth_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       u_dut.u_bss_ingress_arb_formal_checker.g_port[1].read_waited_q == 2'd3
       && ing_rgt_read_take[1]);
 
   formal_cover_write_enters_after_losing :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       u_dut.u_bss_ingress_arb_formal_checker.write_passed_q && ing_rgt_take_held != '0);
 
   formal_cover_read_takes_held_epoch :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_unit_n)
       ing_rgt_read_take != '0 && ing_cls_next_epoch != rcf_ing_active_bank);
 
   bss_ingress_arb u_dut (
