@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 6
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 16
 cover: mode cover
 cover: depth 15
 
