@@ -18,12 +18,12 @@ The proofs read the RTL through ``read_slang``, which takes a clocked ``assert p
 Running
 -------
 
-``make formal`` runs every ``formal/<name>.sby`` with all its tasks, ``JOBS`` files at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Every harness resets the design in the first cycle and states the assumptions about its neighbours. The results and counterexample traces are left in ``build/formal/``.
+``make formal`` runs every ``formal/<name>.sby`` with all its tasks, ``JOBS`` files at a time, and fails on any task that does not end in PASS. A failed, undecided or timed-out proof fails the target. Every harness resets the design in the first cycle and states the assumptions about its neighbours. Steps count from that cycle, step 0. The event log, the slice port, the ingress arbiter and the write tracker (and the reconfiguration unit in the tracker harness) each leave reset on a reset flop of their own a cycle after ``rst_n`` rises, so with one reset cycle they are first out of reset at step 2. Their neighbours in the block leave reset on the same edge, so the ingress arbiter and write tracker harnesses run their own flops, assumptions and covers on the unit's reset (``u_dut.rst_unit_n``). Their assertions are checked whenever ``rst_n`` is high. The results and counterexample traces are left in ``build/formal/``.
 
 Results
 -------
 
-Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 157 s and 345 s of processor time in all with a load average near 7 on the eight cores, against the limit of 2,400 s per file in the Makefile. The ``prove`` task closes at depth 2 with the harness invariants on the registered next bank and settings. Without them it needed depth 3, at which the task alone took 291 s of processor time, and at depth 2 it failed on the counts. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The ingress arbiter rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_ingress_arb FORMAL_JOBS=1``) with the AR entry, which took 15 s with a load average near 23 on the eight cores. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The write tracker rows come from a run of that file alone on the tracker with two ports, with SymbiYosys held to two solver processes at a time (``sby -j 2``) while other jobs shared the eight cores. They give the solver time of each task, from the start of its engine to its result. The file took 631 s in all, with its ``traffic`` task the last to finish, against the limit per file in the Makefile, then 1,500 s. The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) on the table with a tail compare per port and the registered new-head flag, and with two ports offering reads in the harness. The run was held to one core, so its two tasks ran one after the other, with a load average near 4 on the eight cores. The rows give the solver time of each task, from the start of its engine to its result, and the PDR task took 260 s of processor time.
+Full proofs hold for every reachable state. Bounded proofs hold for every input sequence of the stated number of cycles from reset. Times are wall-clock times from one ``make formal FORMAL_JOBS=1`` run on a shared machine, in which the files run one after another and the tasks of one file side by side. That run took 4 minutes in all, with one other proof job running on the machine. The regulator rows come from ``make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`` on the unit with signed counts and takes of 1 to 64 lines, which took 157 s and 345 s of processor time in all with a load average near 7 on the eight cores, against the limit of 2,400 s per file in the Makefile. The ``prove`` task closes at depth 2 with the harness invariants on the registered next bank and settings. Without them it needed depth 3, at which the task alone took 291 s of processor time, and at depth 2 it failed on the counts. The scope match rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_scope_match FORMAL_JOBS=1``), which took 85 s in all with a load average near 13 on the eight cores while the top-level testbench was being built. The credit tracker rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_credit_tracker FORMAL_JOBS=1``) after its selects became one-hot, which took 2 minutes in all while a synthesis of the classify path ran on the same cores. The burst-record rows come from a run of that file alone, and so does the codec row (``make formal FORMAL_PROOFS=bss_ecc``). The read table rows come from a run of that file alone (``make formal FORMAL_PROOFS=bss_read_table FORMAL_JOBS=1``) on the table with a tail compare per port and the registered new-head flag, and with two ports offering reads in the harness. The run was held to one core, so its two tasks ran one after the other, with a load average near 4 on the eight cores. The rows give the solver time of each task, from the start of its engine to its result, and the PDR task took 260 s of processor time. The event log, slice port, ingress arbiter and write tracker rows come from one ``make formal FORMAL_JOBS=2`` run of every file, two files at a time, with a load average between 7 and 14 on the eight cores. They give the elapsed time of each task from its log. That run took 26 minutes in all, and its longest files were the read table (866 s) and the write tracker (539 s), against the limit of 2,400 s per file.
 
 =================== ============================= ========================== ===============
 unit                size                          method                     time
@@ -31,23 +31,23 @@ unit                size                          method                     tim
 bss_fifo            DEPTH 3, 4 and 8, WIDTH 2     full, PDR                  1 to 13 s
 bss_rr_arbiter      NUM 4 and 17                  full, PDR                  1 to 5 s
 bss_credit_tracker  three pairs, full size        full, k-induction (k = 3)  86 to 117 s
-bss_event_log       full size                     full, k-induction (k = 6)  29 s
-bss_slice_port      full size                     full, k-induction (k = 6)  10 s
-bss_slice_port      full size                     bounded, 15 cycles, BMC    21 s
-bss_slice_port      full size                     cover, 15 cycles           3 s
+bss_event_log       full size                     full, k-induction (k = 6)  190 s
+bss_slice_port      full size                     full, k-induction (k = 6)  23 s
+bss_slice_port      full size                     bounded, 16 cycles, BMC    37 s
+bss_slice_port      full size                     cover, 15 cycles           8 s
 bss_burst_record    8 records, AWID 0 and 1       full, k-induction (k = 2)  88 to 122 s
 bss_burst_record    the same, wait bound          bounded, 15 cycles, BMC    75 to 97 s
-bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  267 s
-bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           57 s
-bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 21 cycles, BMC    31 s
-bss_write_tracker   4 entries, 2 slices           bounded, 45 cycles, BMC    474 s
-bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 24 cycles, BMC    75 s
+bss_write_tracker   4 entries, 2 slices           full, k-induction (k = 8)  329 s
+bss_write_tracker   4 entries, 2 slices           cover, 22 cycles           134 s
+bss_write_tracker   4 entries, 2 slices, 3 lines  bounded, 22 cycles, BMC    86 s
+bss_write_tracker   4 entries, 2 slices           bounded, 46 cycles, BMC    538 s
+bss_write_tracker   4 entries, 2 lines, NACKs     bounded, 25 cycles, BMC    164 s
 bss_ecc_decode      39-bit word, with encoder     full, k-induction (k = 2)  24 s
 bss_bw_regulator    full size, PERIOD 0 or 1      full, k-induction (k = 2)  156 s
 bss_bw_regulator    full size, any settings       bounded, 6 cycles, BMC     105 s
 bss_bw_regulator    the same, any take            bounded, 6 cycles, BMC     96 s
-bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  14 s
-bss_ingress_arb     two ports, full width         cover, 6 cycles            8 s
+bss_ingress_arb     two ports, full width         full, k-induction (k = 3)  10 s
+bss_ingress_arb     two ports, full width         cover, 7 cycles            3 s
 bss_scope_match     full size, both banks         full, k-induction (k = 4)  84 s
 bss_scope_match     full size, both banks         cover, 4 cycles            79 s
 bss_read_table      4 entries, 2-bit IDs          full, PDR                  272 s
@@ -116,9 +116,9 @@ bss_write_tracker. The checker keeps its own record of every entry from the pins
 - Ownership. The state of every entry matches the events seen at the pins (free, waiting for its decision, parked or listed on its bound channel, issued, retired). Every channel list, walked from its head, is one chain that ends at its tail and holds exactly the listed entries of that channel, so no entry is on two lists.
 - Epochs. No old-epoch stash of a shrunk partition, or of a port that NACKed while the bank is locked, reaches a slice port from the cycle after the commit pulse until the lock clears (``formal_no_drained_stash`` covers the port). The in-flight count of each bank equals the lines of that epoch accepted and not yet final, held lines included, a stash until its ACK and a memory write until it is delivered to the memory port, so the old bank is released only when no old-epoch line can still reach a slice or read a table.
 - Every decision comes exactly four cycles after its C1 line.
-- Progress. In the ``progress`` task, every line lands within 13 cycles of its C1 line (``formal_land_within_bound`` with ``LAND_BOUND`` 13). The checker counts the cycles after the C1 cycle, so the landing response comes at most 14 cycles after the C1 line. The ``traffic`` task, in which lines keep coming, checks a bound of 34 cycles for every line whose C1 comes by cycle 8. The ``nack_commit`` task, with NACKs and a commit, checks a bound of 17 cycles for every line whose C1 comes by cycle 4. The harness asserts that its environment makes every cycle count (``formal_progress_every_cycle``), so the bound is in plain cycles.
+- Progress. In the ``progress`` task, every line whose C1 comes by step 5 lands within 13 cycles of its C1 line (``formal_land_within_bound`` with ``LAND_BOUND`` 13). The checker counts the cycles after the C1 cycle, so the landing response comes at most 14 cycles after the C1 line. The ``traffic`` task, in which lines keep coming, checks a bound of 34 cycles for every line whose C1 comes by step 8. The ``nack_commit`` task, with NACKs and a commit, checks a bound of 17 cycles for every line whose C1 comes by step 4. The harness asserts that its environment makes every cycle count (``formal_progress_every_cycle``), so the bound is in plain cycles.
 
-The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches two lines accepted in one cycle (cycle 2), a held old-epoch line entering C0 after a commit (cycle 3), a full tracker (cycle 8), a restart request that is ACKed (cycle 15), a redirected stash written to memory (cycle 18), and two NACKed lines of one chain written to memory in order (cycle 18). The induction proof holds in every reachable state, so these cycle counts only show that the harness allows the cases.
+The harness proves with these a set of invariants that let the induction close: the predecessor links name the youngest unlanded older entry of their kind and their placement flags are right, a listed entry that is not held has its nearest predecessors ahead of it on its channel, the port queues follow the issued entries in go-back-N order, and the scheduler's held and pickable bits of every list head, its copy of the round-robin pointer, the outstanding counts, the free index and the decision pipeline agree with the entries. The acceptance order kept by the checker is itself checked (``DEEP_CHECKS``) only in the proof, because it costs a cube of the entry count per cycle. The cover task shows that the proof reaches two lines accepted in one cycle (step 3), a held old-epoch line entering C0 after a commit (step 4), a full tracker (step 9), a restart request that is ACKed (step 16), a redirected stash written to memory (step 19), and two NACKed lines of one chain written to memory in order (step 19). The induction proof holds in every reachable state, so these steps only show that the harness allows the cases.
 
 bss_ecc_encode and bss_ecc_decode. The harness encodes a free entry, flips one or two bits of its word at free positions, and decodes the clean and the flipped words. A fourth decoder takes a free word of its own, and two more take the all-zero and the all-one word, which a macro stuck at 0 or at 1 reads. Every input is free in every step, so each property below holds for all 2^32 entries, all 39 positions and all 741 pairs of distinct positions.
 
@@ -174,7 +174,7 @@ Assumptions
 -----------
 
 - Credit tracker: a consume is made only on a pair whose available output is high, as classify does. The harness decodes free binary selects into the one-hot slice, partition and donor inputs, so each has exactly one bit set, as the classify registers have.
-- Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat, AR offer or free entry comes during reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the AR offers and their fields, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle. A gate may therefore withdraw or change an AR that has not entered, which the read gate never does, so the bounds are proved for more inputs than the block sees.
+- Ingress arbiter: a port hands over a beat only while its ``arb_ing_hold_empty`` is high, and no beat, AR offer or free entry comes while the arbiter is in reset. After a take the tracker offers a different index or none in the next cycle. Beats, words, valids, the AR offers and their fields, the free entry and the active bank are otherwise free in every cycle, and reset may come at any time after the first cycle. A gate may therefore withdraw or change an AR that has not entered, which the read gate never does, so the bounds are proved for more inputs than the block sees.
 - Bandwidth regulator: the settings are zero during reset, because the registers reset with the block. The settings of the regulator's bank do not change while it is the regulator's bank, nor in the cycle before the regulator moves to a bank. The harness follows the bank rule itself for this, so the assumption does not rest on the unit's ``bank`` output. A take is made only when the allowed output of its partition is high, except in the ``free_takes`` task, and it charges from 1 to 64 lines. Lines, epochs, ``next_bank``, partitions and the other bank's settings are free. The settings assumption names the bank that the harness's own bank rule gives, so it covers the bank that ``next_bank`` names whenever the regulator moves to it, and it needs nothing more of ``next_bank``.
 - Slice port: a pick arrives only in the cycle after ``sp_trk_ready`` was high, and the tracker holds at most 32 picks per port until their responses are resolved. The slice side is free, protocol errors included.
 - Event log: every raised error carries a cause.
@@ -182,9 +182,9 @@ Assumptions
 - Read table: a read is offered only while a free entry is, as the memory master's registered gate ready ensures, and exactly one of the two sources is picked in every cycle, as the read grant does. A last beat comes only for an ID with a read held. The IDs of both sources and the timing of reads and last beats are otherwise free.
 - Codec: both flip positions are below 39. They may be equal, and the two-flip property then holds vacuously.
 - Burst record: a burst is allocated only while a free record is offered, with AWID 0 or 1 and one or two lines, and while fewer than four records wait for their B. Its other beat follows before the next burst starts. A line retires once, no earlier than the cycle after its beat, with a response other than EXOKAY. BREADY is free.
-- Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
-- Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress accepts lines only in the first four cycles after reset, one per cycle and only when it enters C0 at once. No index is offered in the first of them, so at most three lines are in flight. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that both ports accept lines at any time.
-- Write tracker, ``nack_commit`` task: the same ports, except that a slice may NACK any answer, and one commit may be requested at any time, with any way masks, so a partition can shrink. Later commit requests are assumed away. Ingress accepts lines only in the first three cycles after reset, as in ``progress``, so at most two lines are in flight. The harness logic for this task is a block of its own (``PROGRESS_EVENTS``).
+- Write tracker: each of two ports accepts a line only while it holds none. Accepted lines wait in acceptance order, each in the active bank of its acceptance cycle, and the oldest enters C0 whenever a free index is offered. The C1 line has either port, AXI ID 0 or 1 and line address 0 or 1, whatever port accepted it. Classify decides every line four cycles after C1 for any slice or memory and partition 0 or 1. The reconfiguration unit is the real one, with commits at any time and two partitions whose way masks differ between banks. No line is accepted while the tracker is in reset. Each port answers its delivered picks in order, from the cycle after delivery, and memory with any response but EXOKAY. A slice that NACKs NACKs every later request until the first request sent after its pause, and its ready is low from the NACK event until it is empty and a cycle without a NACK event has passed. Ready is otherwise free.
+- Write tracker, ``progress`` task: the ports are always ready outside a NACK pause, and every slice ACK and memory B comes in order, one or two cycles after its pick is delivered. No slice NACKs and no commit is requested. Ingress accepts lines only in the first four cycles after the tracker leaves reset (steps 2 to 5), one per cycle and only when it enters C0 at once. No index is offered in the first of them, so at most three lines are in flight, with their C1 at steps 4 to 6. Lines, IDs, addresses and decisions are otherwise free as in the other tasks. The ``traffic`` task is the same, except that both ports accept lines at any time.
+- Write tracker, ``nack_commit`` task: the same ports, except that a slice may NACK any answer, and one commit may be requested at any time, with any way masks, so a partition can shrink. Later commit requests are assumed away. Ingress accepts lines only in the first three cycles after the tracker leaves reset, as in ``progress``, so at most two lines are in flight, with their C1 at steps 4 and 5. The harness logic for this task is a block of its own (``PROGRESS_EVENTS``).
 
 Limits
 ------
@@ -193,7 +193,7 @@ Limits
 - The arbiter is not proved at NUM 128 (write tracker). PDR did not finish in 10 minutes.
 - A proof over all 512 credit pairs at once took 9 minutes, so each task checks one fixed pair (slice 0 partition 0, slice 6 partition 19, slice 15 partition 31). The pairs are built by one generate loop, and simulation checks all of them.
 - In the event log proof the FIFO's model checks are removed, because the shift-register model does not hold under induction. The FIFO's own proof covers them.
-- The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 15 cycles is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
+- The slice port is proved by k-induction at depth 6 with the bitwuzla solver. The induction closes with invariants proved in the harness: the checker's counts and its copy of the sent tags match the request queue, the output register and the 32-entry outstanding FIFO, every request left in the port during a pause is owed, the restart mark only sits in the output register, and the tracker holds at most 32 picks. Without them, PDR had not finished after 15 minutes and k-induction at depths 6 and 12 failed. The bounded run to 16 cycles, 14 of them with the port out of reset, is kept, because the planted faults below were found with it, and a cover task shows that 15 cycles reach a NACK while four picks wait in the port and more than one request is outstanding, and the answer to a restart request, both ACK and NACK. The invariants name the port's registers, so they sit in the harness and run only in the proof.
 - The burst record is proved with 8 records instead of 128 (``RECORDS``). The wait bound is checked only to 15 cycles from reset. Its induction would need the checker to rank every record against the round-robin pointer, which it does not do, and PDR on the wait bound alone, with the other properties taken as assumptions, did not finish in 7 minutes. The depth is enough for the longest wait that the harness allows: with at most four records pending, the followed record can be ready behind three others and a full B path, which four allocations and their retirements set up within the first 8 cycles, and its 7-cycle wait then ends by step 15. The depth does not reach every placement of four pending records among the eight, because a record is freed only about five cycles after it is taken. Simulation checks the bound, at 131 cycles, on every record of every test.
 - The record does not see the W beats, so the rule that a B waits for the burst's last beat rests on the harness, which retires a line only after its beat.
 - The scope match proof runs at depth 4. The assertions are clocked and so checked one step after their inputs, and the base case needs four steps to reach a check of a held scope after reset. At depth 2 the induction passes as well, but its base case then checks no cycle after reset, so the planted faults below gave an undecided result there instead of a trace.
@@ -201,15 +201,15 @@ Limits
 - The regulator's period counter is not at its pins. A counter that differs from the checker's stays hidden while no bucket can take a refill, so the induction with a free period failed at depth 2, and a deeper one would fail the same way. The ``prove`` task therefore holds ``REFILL_PERIOD`` at 0 or 1 in both banks, where a refill comes at the end of every cycle whatever the counter holds. The ``bounded`` task leaves every setting free and checks every property for 6 cycles from reset. A bucket is first enabled by a switch and its count is checked a cycle after a take, so a take of several lines reaches a check only at step 5, and the first planted regulator fault below passed at depth 5. On the unit with one-token takes, step 4 alone once took about 12 minutes on a loaded machine. Refills at longer periods, up to 65,535 cycles, rest on the unit testbench, which checks the flags in every cycle (Bingley-SSU verification, Bandwidth regulator unit testbench).
 - The ``free_takes`` task drops the assumption that classify takes only when allowed, with the settings free as in ``bounded``. The specification drops a take of an enabled partition whose count is zero or below, so such a count does not move. The task failed at step 4 on the unit before that rule, where such a take wrapped the count to 4,095, and passes since.
 - The write tracker is proved with 4 entries, 2 slices and outstanding limits of 2, with k-induction at depth 8 using the bitwuzla solver. The same task with 8 entries and limits of 4 had not finished after 20 minutes, when it was stopped, and with yices the induction step at depth 8 had not finished after 5 minutes. The full-size tracker runs the same checker in every simulation.
-- The landing bound is checked only by BMC. In the ``progress`` environment, every line whose C1 comes in the first 5 cycles after reset (K) lands within 13 cycles (L), checked to 21 steps (D), which is more than K + L. Ingress accepts lines only in the first four cycles, so every line of the run is covered. We found L from counterexamples: with a bound of 12 the run fails at step 19 on a line whose C1 came at cycle 5. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
-- Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to cycle 8 (K), to 45 steps (D). A bound of 28 fails at step 37 on a line whose C1 came at cycle 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after cycle 8 are not checked, because the last steps of this run already take up to a minute each.
-- The ``nack_commit`` task adds NACK reissue, a commit, and the shrink and drain redirects to the landing bound, but only for two lines. Every line whose C1 comes by cycle 4 (K) lands within 17 cycles (L), checked to 24 steps (D). A bound of 16 fails at step 22 on a line whose C1 came at cycle 4. Its slice pick waits out the commit cycle and the pick of the other line, and the slice then NACKs it, so it returns to parking and is written to memory.
-- With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the limit of 600 s per file then in force, with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished.
+- The landing bound is checked only by BMC. The checker counts from the cycle after C1, and the clocked assertion fails a step after the count passes the bound, so a line with its C1 at step K that misses a bound of L cycles fails at step K + L + 3, and a run to D = K + L + 4 steps covers every line with its C1 by step K. In the ``progress`` environment, every line whose C1 comes by step 5 (K) lands within 13 cycles (L), checked to 22 steps (D). We found L from counterexamples: with a bound of 12 the run fails at step 20 on a line whose C1 came at step 5. The run covers the first two lines but not a third, whose C1 comes at step 6. A run to 23 steps fails at step 22 on such a line, so a third line can take longer than 13 cycles. The task keeps only the landing bound and ``formal_progress_every_cycle``, because the ``prove`` task already proves every other property in every reachable state. With the harness invariants kept, the run took 2.5 minutes to reach step 17 instead of 5 s.
+- Lines that keep coming make the bound larger, and the ``traffic`` task checks them with a bound of 34 cycles (L) for lines with C1 up to step 8 (K), to 46 steps (D). A bound of 28 fails at step 38 on a line whose C1 came at step 7. Bounds from 29 to 33 were not tried, so 34 is a bound that holds and not the smallest one. Lines with C1 after step 8 are not checked, because the last steps of this run already take up to a minute each.
+- The ``nack_commit`` task adds NACK reissue, a commit, and the shrink and drain redirects to the landing bound. Every line whose C1 comes by step 4 (K) lands within 17 cycles (L), checked to 25 steps (D). A bound of 16 fails at step 23 on a line whose C1 came at step 4. Its slice pick waits out the commit cycle and the pick of the other line, and the slice then NACKs it, so it returns to parking and is written to memory. The run covers the first of its two lines but not the second, whose C1 comes at step 5. A run to 26 steps fails at step 25 on such a line, so the second line can take longer than 17 cycles.
+- With three lines (ingress in the first four cycles, K = 5), every line lands within 33 cycles (L), checked to 41 steps (D). Bounds of 13, 18, 21, 22, 26 and 32 cycles fail at steps 19, 24, 28, 29, 33 and 39, each on a line with its C1 at cycle 5 that has not landed by the last step, so 33 is the smallest bound that holds. In the trace for 22 cycles the three lines form one chain and the first two are NACKed in turn. Each NACK costs a pause, a return to parking and a memory round trip before the next line can move. The run for 33 cycles took 442 s by itself on the loaded machine, and the one for 32 cycles took 580 s, of which its last step took 4.5 minutes. This three-line run is not part of ``make formal``. It is the ``nack_commit`` task with ``TAKE_CYCLES`` 4, ``LAND_BOUND`` 33 and depth 41. Added as a task of its own, it ran beside the other tracker tasks, and the tracker file was stopped by the limit of 600 s per file then in force, with that task at step 40, ``traffic`` at step 43 and ``prove`` not finished. These runs were made before the tracker had a reset flop of its own, when it left reset a step earlier, and were not repeated.
 - More than three lines with NACKs or a commit, and such lines that keep coming, rest on simulation, where the checker's ``LAND_BOUND`` assertion runs in every test, counting cycles in which the ports are ready and answers come within 128 cycles. Earlier, PDR with a bound of 24 cycles and NACKs and commits allowed had not finished after 15 minutes, nor after 22 minutes with the proved properties and invariants taken as assumptions.
 - The simulation bound is ``ENTRIES * (128 + ENTRIES + 18)`` cycles, 35,072 at full size. It comes from an argument, not a proof. A line waits only for older lines of its AXI ID or line address, at most ``ENTRIES - 1`` of them, and a chain that changes channel on every line lands one link at a time. Each link costs the predecessor's answer (128 cycles at most), the unpark choice (at most ``ENTRIES + 2`` choices of other entries, which the tracker's own checker asserts) and 16 cycles of pipeline from the landing back to delivery. The argument leaves out picks held back by the outstanding limits of a port, so the bound catches a hang and a grossly slow path, but not a path that is a few links slow. The earlier bound of 2,048 cycles failed in ``random_bready_few_ids`` (seed 2), which has two AXI IDs and memory B responses about 96 cycles after the write, because a chain of about 64 lines of one ID that changes channel on every line waits about 100 cycles per link.
 - The write tracker harness keeps lines to two ports, two AXI IDs and two line addresses, and decisions to partitions 0 and 1. The tracker compares ports, IDs and addresses only for equality, so two values of each give pairs of lines that are ordered by port and ID, by address, by both or by neither. Three lines with three different IDs are not covered.
 - At four entries the tracker's payload RAMs are flops inside the RAM wrapper, which read like the macro model. The harness proves that the partition in the decision payload RAM equals the entry's for every decided entry, and so does the partition delivered with a pick. The line payload RAM and the way mask are not checked by the proof, because no property reads them. The unit testbench compares the line address, AWPROT and AWCACHE of every pick, and the partition and way mask of every slice pick, with its own record of each line.
-- The ingress arbiter is proved at full size, with both 576-bit words and every beat field free, so no data abstraction is used. The induction closes with invariants in the harness. The first names the arbiter's holding registers, its older-line flag, its round-robin pointer, its read pointer and its turn flag, and ties them to the shadow. Without it the induction at depth 3 fails on the take-held check. The others tie the checker's wait counts to the read pointer and the turn flag. A write passed over leaves the turn with the writes. An AR passed over once lost to a write or to the other gate, an AR passed over twice has the read pointer on its gate, and after three times it has the turn as well. Without them the induction at depth 3 fails on the AR bound. With them the induction passes at depth 2, and the task runs at depth 3. The cover task shows that 6 cycles reach these cases:
+- The ingress arbiter is proved at full size, with both 576-bit words and every beat field free, so no data abstraction is used. The induction closes with invariants in the harness. The first names the arbiter's holding registers, its older-line flag, its round-robin pointer, its read pointer and its turn flag, and ties them to the shadow. Without it the induction at depth 3 fails on the take-held check. The others tie the checker's wait counts to the read pointer and the turn flag. A write passed over leaves the turn with the writes. An AR passed over once lost to a write or to the other gate, an AR passed over twice has the read pointer on its gate, and after three times it has the turn as well. Without them the induction at depth 3 fails on the AR bound. With them the induction passes at depth 2, and the task runs at depth 3. The cover task shows that 7 cycles reach these cases:
 
 - two held lines of which port 1's is older,
 - two lines accepted in one cycle with the pointer on port 1,
@@ -217,7 +217,7 @@ Limits
 - a held epoch that differs from the active bank,
 - an AR that takes C0 from a W handshake,
 - both gates offering, with gate 1 entering,
-- an AR entering on its fourth offered cycle (step 5),
+- an AR entering on its fourth offered cycle (step 6),
 - a write that lost to an AR entering from its holding register,
 - an AR entering with a held epoch that differs from the active bank.
 - The read table is proved with 4 entries, 2-bit IDs and two sources (``ENTRIES``, ``ID_W``, ``SOURCES``), where PDR finds the invariants itself. At 8 entries PDR had not finished after 11 minutes on an earlier version of the table, so the 8-entry task is a BMC run to 10 cycles, enough to fill the table from reset and end its first reads. A run to 12 cycles, with a load average near 26 on the eight cores, took almost 4 minutes to reach step 11 and was stopped there. The full-size table runs the same checker in every simulation that lists its bind.
@@ -293,6 +293,8 @@ Every write tracker fault but the last was run with the same harness as a bounde
 (f) In the ``prove`` task. Without the harness invariant, a BMC run fails the hold, take and take-held checks at step 3.
 
 (g) In a BMC run to 12 steps with the same harness. The ``prove`` task fails its induction on both copies, while its base case of 3 steps passes. In the third row the take and take-held checks fail at step 4 as well.
+
+The event log, slice port, write tracker and ingress arbiter faults were run before these units had a reset flop of their own, when they left reset a step earlier, and were not run again.
 
 The four codec rows were run on the codec with C0 and C1 stored inverted. The same four copies also fail the codec's unit testbench and its checker (Bingley-SSU verification, Codec unit testbench).
 
