@@ -123,7 +123,9 @@ Tri ReferenceModel::init_done_at(uint64_t cycle) const {
   if (cycle >= reset_release_cycle_ + kInitDoneLimit) return Tri::kYes;
   if (init_seen_done_ <= cycle) return Tri::kYes;
   if (init_seen_any_ && cycle <= init_seen_not_done_) return Tri::kNo;
-  if (cycle < reset_release_cycle_ + kSweepCycles) return Tri::kNo;
+
+  // The sweep starts in the first cycle out of reset
+  if (cycle < reset_release_cycle_ + kResetReleaseEdges + kSweepCycles) return Tri::kNo;
   return Tri::kMaybe;
 }
 
@@ -1228,7 +1230,7 @@ int ReferenceModel::undecided_events(int partition, uint64_t cycle, bool throttl
 
 void ReferenceModel::apb_timing(uint64_t setup_cycle, uint64_t cycle, bool write, uint16_t addr, bool pslverr) {
   // A transfer set up in reset is registered in the first cycle out of reset
-  uint64_t setup = std::max(setup_cycle, reset_release_cycle_ + 2);
+  uint64_t setup = std::max(setup_cycle, reset_release_cycle_ + kResetReleaseEdges);
   bool tag = addr >= reg::tag_entry(0) && addr <= reg::tag_entry(kTags - 1);
   int waits = cycle > setup ? int(cycle - setup - 1) : -1;
   if (!tag) {

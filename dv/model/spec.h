@@ -41,6 +41,9 @@ constexpr int kInitDoneLimit = 300;
 constexpr int kSweepCycles = 128;
 constexpr int kTagReadWaits = 1;  // a TAG_ENTRY read after INIT_DONE that the lock does not refuse
 
+// RESET
+constexpr int kResetReleaseEdges = 3;  // rising edges from rst_n high to the first cycle out of reset
+
 // BANDWIDTH REGULATORS
 constexpr int kTokenMax = 0xFFF;     // 12-bit token count
 constexpr int kPeriodMax = 0xFFFF;   // 16-bit period counter

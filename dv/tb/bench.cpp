@@ -134,10 +134,11 @@ void Bench::step_once() {
   if (apb.begun_in_reset() && is_active) {
     bool completed = apb.done() && apb.result().cycle == cycle_;
     bool tag = apb.addr() >= reg::tag_entry(0) && apb.addr() <= reg::tag_entry(kTags - 1);
-    if (completed && (tag ? cycle_ < release_cycle_ + 3 : cycle_ != release_cycle_ + 3))
+    uint64_t second = out_of_reset_cycle() + 1;
+    if (completed && (tag ? cycle_ < second : cycle_ != second))
       report().error("APB transfer to 0x%04x begun in reset completed in cycle %llu, reset released in cycle %llu",
                      apb.addr(), ull(cycle_), ull(release_cycle_));
-    if (!tag && !apb.done() && cycle_ == release_cycle_ + 3)
+    if (!tag && !apb.done() && cycle_ == second)
       report().error("APB transfer begun in reset not completed in the second cycle out of reset");
     if (tag && !apb.done() && cycle_ == release_cycle_ + kInitDoneLimit + 3)
       report().error("APB tag-table transfer begun in reset not completed %d cycles after the release", kInitDoneLimit);

@@ -77,10 +77,11 @@ class Bench {
   UpstreamStats stats(int port) const;
   UpstreamStats stats() const { return stats(port_); }
   uint64_t cycle() const { return cycle_; }
-  // Out of reset from the second rising edge after the release; outputs are checked from the cycle after
-  bool active() const { return started_ && rst_n_ && cycle_ >= release_cycle_ + 2; }
-  bool settled() const { return started_ && rst_n_ && cycle_ >= release_cycle_ + 3; }
   uint64_t release_cycle() const { return release_cycle_; }
+  uint64_t out_of_reset_cycle() const { return release_cycle_ + kResetReleaseEdges; }  // first cycle out of reset
+  bool active() const { return started_ && rst_n_ && cycle_ >= out_of_reset_cycle(); }
+  // Outputs that may rise as the logic leaves reset are checked from the cycle after
+  bool settled() const { return started_ && rst_n_ && cycle_ > out_of_reset_cycle(); }
 
   void step(uint64_t cycles = 1);
   // Steps until done() holds; an error when it does not within max_cycles

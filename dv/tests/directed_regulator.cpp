@@ -913,8 +913,8 @@ BSS_TEST(reg_reset_traffic) {
     ApbResult first = bench.apb.result();
     check(!first.slverr && first.data == 0, "round %d: read 0x%04x begun in reset: PSLVERR %d data 0x%08x", round,
           kFirst[round], first.slverr, first.data);
-    check(first.cycle == release + 3, "round %d: read begun in reset completed in cycle %llu, released in %llu", round,
-          ull(first.cycle), ull(release));
+    check(first.cycle == bench.out_of_reset_cycle() + 1, "round %d: read begun in reset completed in cycle %llu, "
+          "released in %llu", round, ull(first.cycle), ull(release));
     report().info("round %d: reset released in cycle %llu, first read done in %llu", round, ull(release),
                   ull(first.cycle));
 

@@ -124,11 +124,10 @@ BSS_TEST(cc_reset_half_written) {
     read.addr = page_line(1600 + round, 1) << 6;
     bench.read_lines(read);
 
-    // The logic leaves reset on the second rising edge after the release, so cycle release + 2 is the
-    // first cycle out of reset and the read completes in the second, release + 3
+    // The read completes in the second cycle out of reset
     bench.wait_until([&] { return bench.apb.done(); }, 100, "ID read across the reset");
     ApbResult id = bench.apb.result();
-    check(id.cycle == release + 3 && !id.slverr && id.data == reg::kIdValue,
+    check(id.cycle == bench.out_of_reset_cycle() + 1 && !id.slverr && id.data == reg::kIdValue,
           "round %d: ID read set up in cycle %llu, reset released in %llu: answered in cycle %llu, waits %d, "
           "error %d, data 0x%08x",
           round, ull(id_setup), ull(release), ull(id.cycle), id.wait_states, id.slverr, id.data);

@@ -1113,7 +1113,7 @@ BSS_TEST(dual_first_access) {
     bench.step(4);
     bench.release_reset();
     uint64_t release = bench.release_cycle();
-    uint64_t first = release + 2;
+    uint64_t first = bench.out_of_reset_cycle();
     size_t w_before[kPorts] = {trace.port[0].w_cycles.size(), trace.port[1].w_cycles.size()};
     size_t ar_before[kPorts] = {trace.port[0].ar_cycles.size(), trace.port[1].ar_cycles.size()};
     size_t r_before[kPorts] = {trace.port[0].r.size(), trace.port[1].r.size()};

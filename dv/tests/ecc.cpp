@@ -1243,7 +1243,7 @@ BSS_TEST(ecc_reset_traffic) {
 
     // Lines offered from the release on are taken in the first cycle the sweep allows
     for (int i = 0; i < 4; i++) sent.push_back(send_line(bench, lines, bench.rng.pick(tags), uint8_t(i)));
-    bench.step(2);
+    bench.step(kResetReleaseEdges);
     secded::Status clean;
     secded::expect_status(bench, clean, "first access after reset");
     secded::expect_counts(bench, 0, 0, "after reset");

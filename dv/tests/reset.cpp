@@ -82,7 +82,7 @@ BSS_TEST(reset_traffic) {
     bench.assert_reset();
     bench.step(uint64_t(bench.rng.range(1, 6)));
     bench.release_reset();
-    bench.step(2);
+    bench.step(kResetReleaseEdges);
     read_reset_values(bench);
     bench.wait_init_done();
     bench.read(reg::tag_entry(int(bench.rng.range(0, kTags - 1))));
@@ -124,7 +124,8 @@ BSS_TEST(first_access) {
       bench.wait_until([&] { return bench.apb.done(); }, 20, "APB transfer begun in reset");
       first = bench.apb.result();
     }
-    bench.step(release + 2 > bench.cycle() ? release + 2 - bench.cycle() : 0);
+    uint64_t first_cycle = bench.out_of_reset_cycle();
+    bench.step(first_cycle > bench.cycle() ? first_cycle - bench.cycle() : 0);
     if (round == 0) first = bench.access(false, reg::kId, 0);
     if (round == 1) first = bench.access(false, reg::tag_entry(17), 0);
     if (round == 2) first = bench.access(true, reg::kCommit, 1);

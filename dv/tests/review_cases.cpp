@@ -145,7 +145,8 @@ BSS_TEST(apb_across_reset) {
       bench.wait_until([&] { return bench.apb.done(); }, 2000, "transfer across the reset");
       ApbResult result = bench.apb.result();
       bool tag = transfer.addr >= reg::tag_entry(0);
-      check(tag ? result.cycle >= release + 3 : result.cycle == release + 3,
+      uint64_t second = bench.out_of_reset_cycle() + 1;
+      check(tag ? result.cycle >= second : result.cycle == second,
             "%s: released in cycle %llu, completed in cycle %llu", transfer.name, ull(release), ull(result.cycle));
       check(result.slverr == transfer.error, "%s: PSLVERR %d", transfer.name, result.slverr);
       if (transfer.addr == reg::kId) check(result.data == reg::kIdValue, "ID read 0x%08x", result.data);

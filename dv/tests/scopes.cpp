@@ -913,7 +913,7 @@ BSS_TEST(scope_reset_traffic) {
     watch.clear();
     bench.step(uint64_t(3 + round));
     bench.release_reset();
-    uint64_t first = bench.release_cycle() + 2;
+    uint64_t first = bench.out_of_reset_cycle();
 
     // From the first cycle out of reset every scope is invalid, so ST 20 is a plain tag index
     Sent after[kPorts];

@@ -42,14 +42,15 @@ BSS_TEST(tag_write_after_reset) {
     uint64_t release = bench.release_cycle();
     int index = round == 0 ? 0 : round == 1 ? kTags - 1 : int(bench.rng.range(0, kTags - 1));
     uint32_t entry = uint32_t(bench.rng.next());
-    step_to(bench, release + 2);
+    uint64_t first = bench.out_of_reset_cycle();
+    step_to(bench, first);
     check(bench.active(), "round %d: block not out of reset in cycle %llu", round, ull(bench.cycle()));
     bench.apb.start(true, reg::tag_entry(index), entry);
     bench.wait_until([&] { return bench.apb.done(); }, 2 * kInitDoneLimit, "TAG_ENTRY write after reset");
     ApbResult write = bench.apb.result();
     check(!write.slverr && write.wait_states > 0 && write.cycle <= release + kInitDoneLimit,
           "round %d: TAG_ENTRY[%d] write set up in cycle %llu (reset released in %llu) completed in cycle %llu "
-          "after %d wait states, PSLVERR %d", round, index, ull(release + 2), ull(release), ull(write.cycle),
+          "after %d wait states, PSLVERR %d", round, index, ull(first), ull(release), ull(write.cycle),
           write.wait_states, write.slverr);
 
     ApbResult read = read_next(bench, write, reg::tag_entry(index));
@@ -60,7 +61,7 @@ BSS_TEST(tag_write_after_reset) {
     }
     check(bench.status() & reg::kStatusInitDone, "round %d: INIT_DONE reads 0 after the tag write completed", round);
     report().info("round %d: released in %llu, write of TAG_ENTRY[%d] set up in %llu completed in %llu after %d "
-                  "wait states, read completed in %llu", round, ull(release), index, ull(release + 2),
+                  "wait states, read completed in %llu", round, ull(release), index, ull(first),
                   ull(write.cycle), write.wait_states, ull(read.cycle));
   }
   bench.configure(steering_bank());
