@@ -14,7 +14,9 @@ The testbench steps the clock one cycle at a time. In every cycle the agents dri
 - a memory model (AXI4 slave) with 9-bit IDs, random ready, B in issue order about 96 cycles after the write, injected SLVERR and DECERR, and reads served in AR order, or with another ID's ready read first when a test asks for it, from one memory image that slice ACKs and memory B responses both write, each R beat carrying the RID of its AR,
 - a watchdog in every test, which fails a test that makes no progress for 3,000 cycles while work is pending, and a hard cycle cap.
 
-Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. An APB transfer begun in reset must complete in the second cycle out of reset. A tag-table transfer begun in reset also waits for the sweep, so it must complete no earlier than that cycle and within 300 cycles of the release.
+Flops start from random values. The reset falls before the first clock edge, and assertions and the reset checks start after two edges, because a derived reset that starts at a random 0 sees no falling edge in simulation. The unit reset flops behind the synchronizer are a second derived reset, and the first edge clears every flop behind them as well, which leaves the two edges a margin of one. With the checks started after one edge, 12 seeds of ``first_access`` passed, and with no edge all 12 failed.
+
+The number of rising edges from the release of ``rst_n`` to the first cycle out of reset is one constant of the testbench (``kResetReleaseEdges``), as Clock and reset in the specification gives it. Every valid and ready output and ``apb_pready`` must be low up to and including the last cycle in reset. An APB transfer begun in reset must complete in the second cycle out of reset. A tag-table transfer begun in reset also waits for the sweep, so it must complete no earlier than that cycle and within 300 cycles of the release.
 
 Every W beat carries a data signature derived from a serial number, so each slice request and memory write is matched to exactly one accepted line by its line address, strobe and strobed bytes.
 
@@ -46,7 +48,7 @@ Credits are kept per (slice, partition) pair as a lower and an upper bound, beca
 - a NACK in cycle t counts for lines with entry cycle t or later and may count for lines with entry cycles t-4 to t-1,
 - a stash that may be redirected holds its credit as uncertain from the commit until eight cycles after its memory write.
 
-Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock, PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. It checks the completion cycle of every APB transfer. Every access has zero wait states except one to the tag table, whose RAM access comes in the first cycle after the setup phase in which the sweep is done. A tag-table write completes in that cycle and a read in the cycle after it, and an access that the lock refuses completes without a wait state. A transfer set up in reset counts from the first cycle out of reset. A tag-table access that waited for the sweep also tells the model that INIT_DONE is set from the cycle after its RAM access. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle.
+Where a bound leaves both outcomes possible, the decision allows both, and the model narrows the bound as soon as the line's first request shows what the block chose. The model also predicts the lock, PSLVERR with the lock sampled in the setup phase, every register read, and the multiset of error-log entries. It checks the completion cycle of every APB transfer. Every access has zero wait states except one to the tag table, whose RAM access comes in the first cycle after the setup phase in which the sweep is done. A tag-table write completes in that cycle and a read in the cycle after it, and an access that the lock refuses completes without a wait state. A transfer set up in reset counts from the first cycle out of reset. INIT_DONE must read 0 until the sweep can have run its full length from that cycle. A tag-table access that waited for the sweep also tells the model that INIT_DONE is set from the cycle after its RAM access. A STATUS or IRQ_STATUS read may show the state of its setup or of its access cycle.
 
 The lock holds until the cycle L in which the last old-epoch line becomes final, and reads show it clear from some cycle between L+2 and L+5. A stash is final at its ACK, which the ports show exactly. A memory write is final at its pick, which the ports do not show, so the model bounds each pick from the memory port:
 
@@ -303,7 +305,7 @@ scope_modes                     TPH, RULE, WINDOW and OFF scopes in a TPH bank a
 scope_commit_race               commits that delete a scope or a scoped rule or change a class, k from -3 to 6   Where scopes meet
 scope_ecc                       corrected and uncorrectable words at a scoped index, none read past the size     Lookups
 scope_two_ports                 scoped lines of both ports, two scopes' errors in one cycle, a scope on both     Scope errors, Error log
-scope_reset_traffic             reset under scoped traffic, AW and W on both ports and an APB read at release    Clock and reset
+scope_reset_traffic             scoped traffic reset, AW, W and an APB read in the first cycle out of reset      Clock and reset
 scope_registers                 shadow and active scope words across a commit, the lock, W1C, RULE_CTRL, header  Registers
 =============================== ================================================================================ =======================================
 
