@@ -3,7 +3,7 @@ set out $env(SYNTH_OUT)
 
 # LIBRARIES
 # Standard cells come first, because the first library sets the time unit.
-set_thread_count 8
+set_thread_count $env(SYNTH_THREADS)
 read_liberty $env(SYNTH_LIBS)
 read_liberty $env(SYNTH_MACRO_LIBS)
 set_dont_use $env(SYNTH_DONT_USE)
@@ -18,6 +18,7 @@ link_design $top
 
 set before_placement 1
 read_sdc $env(SYNTH_SDC)
+set reset_stage_count [llength [get_cells -quiet */u_reset_stage]]
 
 synthesize
 write_netlist $out/$top.v
@@ -29,6 +30,20 @@ report_checks -group_path_count 10 -format end > $out/worst_endpoints.rpt
 report_checks -slack_max 0 -group_path_count 1000000 -format end > $out/failing_endpoints.rpt
 report_cell_usage > $out/cells.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
+
+# RESET RELEASE
+# Recovery from the second synchronizer flop to the reset stage of every
+# unit, which the summary compares with the stages of the source. The paths
+# behind the stages are cut before placement.
+set release_start [get_cells -quiet u_reset_sync/stage_second_q*]
+set release_report $out/reset_release.rpt
+if {[llength $release_start] == 1} {
+  report_checks -from $release_start -to [all_registers -async_pins] -group_path_count 1000000 -format end > $release_report
+  report_checks -from $release_start -to [all_registers -async_pins] > $out/reset_release_path.rpt
+} else {
+  set channel [open $release_report w]
+  close $channel
+}
 
 proc read_lines {file} {
   set channel [open $file]
@@ -104,6 +119,8 @@ foreach path $failing {
   incr unit_failing($unit)
 }
 
+set release [endpoints $release_report]
+
 # SUMMARY
 set worst [worst_slack]
 set summary [open $out/summary.txt w]
@@ -112,6 +129,10 @@ puts $summary "clock period          [format %.0f [lindex [get_property [get_clo
 puts $summary "worst setup slack     [format %.1f $worst] ps"
 puts $summary "total negative slack  [format %.1f [total_negative_slack]] ps"
 puts $summary "failing endpoints     [llength $failing]"
+if {[llength $release] > 0} {
+  set release_worst [lindex [lsort -real -index 0 $release] 0 0]
+  puts $summary "reset release recovery [format %.1f $release_worst] ps over [llength $release] of $reset_stage_count reset stages"
+}
 puts $summary ""
 puts $summary [format "%-32s %9s %12s %15s %9s" unit cells "area (um2)" "worst slack" failing]
 set total_cells 0

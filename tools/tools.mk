@@ -24,7 +24,8 @@ synth_elab = $(SYNTH) lint --top $(1) --rules chip --no-latches \
 # SYNTHESIS
 # tools/synth.tcl writes the netlist, the reports and summary.txt into the
 # output folder. $(call synth_run,TOP,SDC,OUTPUT_DIR,RTL_FILES)
-synth_run = SYNTH_TOP=$(1) SYNTH_SDC=$(2) SYNTH_OUT=$(3) SYNTH_FILES="$(4)" \
+SYNTH_THREADS ?= 8
+synth_run = SYNTH_TOP=$(1) SYNTH_SDC=$(2) SYNTH_OUT=$(3) SYNTH_FILES="$(4)" SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_MACRO_LIBS="$(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	$(SYNTH) tools/synth.tcl
 
