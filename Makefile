@@ -252,7 +252,10 @@ endif
 
 # SYNTHESIS
 # The full-size design at the slow corner, with the tag-table and data-buffer
-# macros as Liberty cells. TOPS=<module> synthesizes one unit instead.
+# macros as Liberty cells. TOPS=<module> synthesizes one unit instead. A run
+# fails on negative setup slack, and the full design also fails where the
+# reset release from the synchronizer to the unit reset stages is negative or
+# not reported.
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -269,8 +272,23 @@ synth: check-files
 	@$(call synth_run,$(firstword $(TOPS)),syn/constraints.sdc,$(abspath $(SYNTH_DIR)),$(RTL_FILES)) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
-	@awk '$$1 == "worst" && $$2 == "setup" { exit ($$4 < 0) }' $(SYNTH_DIR)/summary.txt \
-	  || { echo "negative setup slack"; exit 1; }
+	@status=0; \
+	awk '$$1 == "worst" && $$2 == "setup" { exit ($$4 < 0) }' $(SYNTH_DIR)/summary.txt \
+	  || { echo "negative setup slack"; status=1; }; \
+	if [ "$(firstword $(TOPS))" = bss_top ]; then \
+	  awk '$$1 == "reset" && $$2 == "release" && $$3 == "recovery" { found = 1; \
+	      if ($$4 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$7 !~ /^[0-9]+$$/ || $$9 !~ /^[0-9]+$$/) exit 2; \
+	      if ($$4 < 0) exit 1; \
+	      exit ($$9 == 0 || $$7 != $$9) ? 3 : 0 } \
+	    END { if (!found) exit 2 }' $(SYNTH_DIR)/summary.txt; \
+	  case $$? in \
+	    0) ;; \
+	    1) echo "negative recovery slack of the reset release"; status=1 ;; \
+	    3) echo "the reset release does not reach every reset stage"; status=1 ;; \
+	    *) echo "no reset release recovery figure in $(SYNTH_DIR)/summary.txt"; status=1 ;; \
+	  esac; \
+	fi; \
+	exit $$status
 
 # FORMAL
 # Every formal/<name>.sby runs with all its tasks. SymbiYosys exits 0 only

@@ -35,9 +35,17 @@ set_max_fanout 16 [current_design]
 # synchronizer, which resolve its release, so no path from it is timed.
 set_false_path -from [get_ports -quiet rst_n]
 
-# Before placement the synchronized reset is one unbuffered net to every flop,
-# so its recovery checks are cut until the layout has buffered it. Synthesis
-# sets before_placement. Every later stage times these pins.
+# RESET STAGES
+# Every unit takes its reset from a stage flop of its own, which the
+# synchronizer clears. Before placement each stage drives the reset pin of
+# every flop in its unit as one unbuffered net, so the recovery checks from
+# the stages are cut here. The layout of each unit buffers that net and times
+# these paths at both corners. Synthesis sets before_placement.
+#
+# The release from the synchronizer to the stages stays timed. Synthesis
+# leaves asynchronous reset nets to layout, so this figure is for one
+# unbuffered net to all 28 stages, with its wire estimated from the fan-out
+# and not from the distance across the block.
 if {[info exists before_placement] && $before_placement} {
-  set_false_path -to [all_registers -async_pins]
+  set_false_path -from [get_cells */u_reset_stage/release_q*] -to [all_registers -async_pins]
 }

@@ -21,17 +21,11 @@ set output_min 0
 set clock_ports [get_ports clk]
 set data_inputs [delete_from_list [all_inputs] $clock_ports]
 
+# A unit's rst_n reaches only its reset stage flop, so it takes the same
+# delays as every other input. Recovery at that flop is timed from the maximum
+# and removal from the minimum.
 set_input_delay -clock clk_ports -max $input_max $data_inputs
 set_input_delay -clock clk_ports -min $input_min $data_inputs
-
-# A unit's rst_n comes straight from the flop of the block's reset
-# synchronizer, with no logic in front, so it is given a tenth of the period
-# for that flop and the wire across the block. The rest goes to the unit's
-# reset tree.
-set reset_inputs [get_ports -quiet rst_n]
-if {[llength $reset_inputs] > 0} {
-  set_input_delay -clock clk_ports -max [expr {0.10 * $clock_period}] $reset_inputs
-}
 
 set_output_delay -clock clk_ports -max $output_max [all_outputs]
 set_output_delay -clock clk_ports -min $output_min [all_outputs]
@@ -40,8 +34,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # EXCEPTIONS
-# The release of rst_n is timed once the layout has buffered it. Until then
-# the recovery checks are cut, as in the full synthesis.
+# Before placement the reset stage drives the reset pin of every flop in the
+# unit as one net, which synthesis leaves unbuffered for the layout, so the
+# recovery checks from that flop are cut in the unit synthesis. The layout
+# buffers the net and times these paths at both corners.
 if {[info exists before_placement] && $before_placement} {
-  set_false_path -to [all_registers -async_pins]
+  set reset_stages [get_cells -quiet u_reset_stage.release_q*]
+  if {[llength $reset_stages] > 0} {
+    set_false_path -from $reset_stages -to [all_registers -async_pins]
+  }
 }

@@ -7,6 +7,25 @@ foreach corner {WC BC} {
   puts $report "hold slack $corner [format %.1f [worst_slack -min -corner $corner]]"
 }
 
+# RESET RECOVERY AND REMOVAL
+# Only recovery and removal checks end at asynchronous pins, so the worst late
+# and early paths to them give these figures. The setup and hold slacks above
+# include them too. A unit without such pins writes no recovery or removal.
+set async_pins [all_registers -async_pins]
+puts $report "asynchronous pins [llength $async_pins]"
+if {[llength $async_pins] > 0} {
+  foreach corner {WC BC} {
+    foreach {check delay} {recovery max removal min} {
+      set paths [find_timing_paths -to $async_pins -path_delay $delay -corner $corner -group_path_count 1]
+      if {[llength $paths] > 0} {
+        puts $report "$check slack $corner [format %.1f [get_property [lindex $paths 0] slack]]"
+      }
+    }
+  }
+  report_checks -to $async_pins -path_delay max -corner WC > $::env(REPORTS_DIR)/6_recovery_WC.rpt
+  report_checks -to $async_pins -path_delay min -corner BC > $::env(REPORTS_DIR)/6_removal_BC.rpt
+}
+
 # CELLS, AREA AND OPEN NETS
 # Fill, tap and decap cells connect to no signal net and are not counted.
 set block [ord::get_db_block]
