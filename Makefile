@@ -328,6 +328,9 @@ mutants:
 #   them, because pins on every track left two shorts on M7 at its edge
 # - no port buffers for the write tracker, and its egress pins on the edge
 #   beside its payload RAMs, which the pick index addresses
+# - a lower placement density for the write tracker, so that the hold buffers
+#   of its paths from the slice readies to the read index find room without
+#   moving cells that setup needs
 PNR_DIR := $(BUILD)/pnr
 LAYOUT_DIR := syn/layout
 PNR_JOBS ?= 2
@@ -338,7 +341,7 @@ PNR_PARAMETERS_bss_slice_port ?= SLICE=0
 PNR_FLOW_bss_reconfig ?= CORE_UTILIZATION=0.3
 PNR_FLOW_bss_data_buffer ?= CORE_UTILIZATION=20
 PNR_FLOW_bss_classify ?= PLACE_PINS_ARGS=
-PNR_FLOW_bss_write_tracker ?= DONT_BUFFER_PORTS=1 \
+PNR_FLOW_bss_write_tracker ?= DONT_BUFFER_PORTS=1 PLACE_DENSITY=0.55 \
 	PRE_IO_PLACEMENT_TCL=$(abspath $(LAYOUT_DIR)/tracker_pins.tcl)
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/layout.result)
 
