@@ -132,58 +132,63 @@ All figures below were measured on the design as committed. Targets are the requ
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
 | line and branch coverage of `rtl/bss_*.sv` | 90% each | 99.8% (2,547 of 2,552) of line points, 98.9% (8,448 of 8,540) of branch points, every cover point hit | `make coverage` |
 | mutants killed | 30, at most two waived | 69 of 71 killed, 2 waived as equivalent | `make mutants` |
-| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +49.1 ps, no failing endpoint, margin missed (see known issues) | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at WC and BC | all | 12 of 12, with the write tracker at +40.8 ps (WC setup) | `make pnr-layout` (see below) |
-| routed unit netlists proved equal to their RTL | all | 12 of 12 | `make pnr-equiv` (see below) |
-| smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
+| worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +94.3 ps, no failing endpoint, margin missed (see known issues) | `make synth` |
+| recovery slack of the reset release, from the synchronizer to the 28 unit reset stages, slow corner, after synthesis | not negative | +1,788.2 ps, all 28 stages reached | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC | all | 12 of 12, with the write tracker at +3.7 ps (WC setup) | `make pnr-layout` (see below) |
+| routed unit netlists proved equal to their RTL | all | 12 of 12, without the check for pulses on clock and reset nets (see known issues) | `make pnr-equiv` (see below) |
+| smoke test on the synthesized netlist, and reset from unknown state | pass | reset from unknown state passes, the smoke test fails (see known issues) | `make pnr-gates` |
 
 Every single-port test of `dv/tests/list.txt` runs on port 0 with port 1 idle. Of those, `smoke`, `random_stream`, `perf_latency` and `perf_acceptance` also run on port 1 with port 0 idle, and the two-port tests drive both ports.
 
-Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the RTL of commit 6cfbf10, which later commits leave unchanged:
+Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the RTL of commit 0b50d2a, which later commits leave unchanged:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators, read decisions) | 251,592 | 41,476.5 | +49.1 | 0 |
-| ingress, port 1 | 25,120 | 3,692.5 | +125.7 | 0 |
-| memory master (with the read table and hint slots) | 32,684 | 4,911.5 | +130.7 | 0 |
-| read gate, port 0 | 21,933 | 2,994.7 | +148.0 | 0 |
-| registers | 65,953 | 11,777.2 | +165.5 | 0 |
-| write tracker (with its 2 payload macros) | 219,007 | 28,757.2 | +175.8 | 0 |
-| read gate, port 1 | 21,761 | 2,984.6 | +312.8 | 0 |
-| ingress, port 0 | 25,243 | 3,691.7 | +352.0 | 0 |
-| slice ports (16) | 155,581 | 23,940.4 | +476.5 | 0 |
-| event log | 3,532 | 696.7 | +508.2 | 0 |
-| data buffer (macros) | 66 | 2,481.9 | +568.1 | 0 |
-| ingress arbiter | 7,788 | 1,212.5 | +641.6 | 0 |
-| hint guard | 2,968 | 373.9 | +692.2 | 0 |
-| reconfiguration | 785 | 107.6 | +704.0 | 0 |
-| top level and reset synchronizer (top 72,834, reset synchronizer 3) | 72,837 | 6,212.5 | | 0 |
-| total | 906,850 | 135,311.4 | +49.1 | 0 |
+| classify path (TCAM, scope match, tag table with 16 macros, credits, regulators, read decisions) | 251,415 | 41,483.7 | +94.3 | 0 |
+| memory master (with the read table and hint slots) | 33,955 | 5,004.0 | +199.5 | 0 |
+| write tracker (with its 2 payload macros) | 222,854 | 29,065.9 | +219.2 | 0 |
+| registers | 65,894 | 11,768.9 | +289.1 | 0 |
+| ingress, port 1 | 25,257 | 3,694.7 | +298.0 | 0 |
+| read gate, port 0 | 21,893 | 2,989.3 | +304.2 | 0 |
+| read gate, port 1 | 21,778 | 2,988.5 | +310.7 | 0 |
+| ingress, port 0 | 25,202 | 3,683.5 | +398.6 | 0 |
+| event log | 4,884 | 715.5 | +401.7 | 0 |
+| data buffer (macros) | 72 | 2,482.2 | +603.1 | 0 |
+| ingress arbiter | 7,807 | 1,214.2 | +710.5 | 0 |
+| reconfiguration | 779 | 107.4 | +727.8 | 0 |
+| hint guard | 3,035 | 381.3 | +744.4 | 0 |
+| slice ports (16) | 156,947 | 24,006.9 | +745.6 | 0 |
+| top level and reset synchronizer (top 72,522, reset synchronizer 3) | 72,525 | 6,210.5 | | 0 |
+| total | 914,297 | 135,796.3 | +94.3 | 0 |
 
-The design meets 480 MHz in synthesis with 0 failing endpoints, but misses the +100 ps margin (see known issues). The worst path runs from the C2 occupancy flop of classify through the regulator's bank select into the refill adders of the partitions' token buckets (+49.1 ps). The ingress beat address, which missed by 152.3 ps before, now steps only inside its page, and no APB input reaches a tag-table macro pin in the cycle it is sampled. Results move by tens of picoseconds from one RTL change to the next, even in untouched units. The constraints hold every net to 16 loads.
+The design meets 480 MHz in synthesis with 0 failing endpoints, but misses the +100 ps margin (see known issues). The worst path runs from the C1 line register of the ingress arbiter into the address-window compare of classify (+94.3 ps), and the next from the last-take flag of one partition's token bucket in the bandwidth regulator through the bucket's adders (+98.8 ps). The ingress beat address steps only inside its page, and no APB input reaches a tag-table macro pin in the cycle it is sampled. Results move by tens of picoseconds from one RTL change to the next, even in untouched units. The constraints hold every net to 16 loads.
 
-Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 900,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering and the tracker's egress pins), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree, and the unit's reset input takes 10%, because it comes straight from the reset synchronizer's flop. Paths between units are timed only by `make synth`. All twelve units were laid out, proved equal and run at gate level on the RTL of commit 6cfbf10, by one `make pnr-layout` call (19 minutes 43 s with four units at a time on eight cores), `make pnr-equiv` calls that together named every unit, and `make pnr-gates` on the netlist of the `make synth` run above. The reconfiguration manager takes both banks' tables as pins, so its utilization is 0.3%.
+Every unit takes its reset from a stage flop of its own, which the reset synchronizer clears. The release from the synchronizer to the 28 stages crosses the block, so it is timed by `make synth`, which fails if that recovery slack is negative or if it does not reach every stage. Synthesis leaves the net unbuffered, one inverter to 28 reset pins with its wire estimated from the fan-out (+1,788.2 ps). The paths from each stage into its own unit are timed by the layout.
 
-| unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
-|---|---|---|---|---|---|---|---|---|
-| event log | full | 9,685 | 1,197.4 | +537.2 | +21.9 | 0 | 0 | yes (2 s) |
-| reconfiguration | full | 2,608 | 219.0 | +547.2 | +29.1 | 0 | 0 | yes (4 s) |
-| memory master (read table and hint slots) | full | 53,767 | 6,679.4 | +433.0 | +21.3 | 0 | 0 | yes (9 s) |
-| slice port | full, `SLICE=0` | 14,400 | 1,884.2 | +887.0 | +22.8 | 0 | 0 | yes (3 s) |
-| read gate | full | 30,720 | 3,796.2 | +183.0 | +20.7 | 0 | 0 | yes (5 s) |
-| hint guard | full | 5,472 | 600.5 | +843.1 | +44.6 | 0 | 0 | yes (1 s) |
-| registers (with the counter banks, scope tables and read hint registers) | full | 166,003 | 20,278.4 | +140.1 | +11.8 | 0 | 0 | yes (22 s) |
-| data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | 0 | 0 | yes (0 s) |
-| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators, read decisions) | full | 334,120 | 49,595.4 | +101.4 | +23.6 | 0 | 0 | yes (156 s) |
-| ingress with burst records | full | 30,076 | 4,142.1 | +522.8 | +22.6 | 0 | 0 | yes (8 s) |
-| ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 12,849 | 1,555.1 | +491.5 | +22.1 | 0 | 0 | yes (2 s) |
-| write tracker (2 payload macros) | full | 293,941 | 36,321.3 | +40.8 | +24.7 | 0 | 0 | yes (812 s) |
+Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is about 900,000 cells, so each unit is laid out as its own top from the one config and SDC in `syn/layout/`. Every unit runs at full size. The reconfiguration manager, the data buffer, the classify path and the write tracker have flow settings of their own (utilization, pin spacing, port buffering, and the tracker's egress pins and placement density), listed in the Makefile. The ingress and the read gate are laid out once each, because the two ports' instances differ only in the port number, and the slice port once (`SLICE=0`), because the 16 ports differ only in that constant. Each unit's ports take the full design's budgets (30% of the period outside the unit on inputs and outputs) against a virtual clock that follows the unit's clock tree. A unit's reset input reaches only its reset stage flop and takes the same budgets, so recovery and removal are timed at that flop and at every flop of the buffered reset tree behind it. The data buffer has no flop with a reset. Paths between units, the reset release among them, are timed only by `make synth`. All twelve units were laid out, proved equal and run at gate level on the RTL of commit 0b50d2a, by `make pnr-layout` with two units at a time on three cores each (67 minutes for all twelve beside other jobs on eight cores, and 29 minutes for the write tracker alone once its density was set), `make pnr-equiv` calls that together named every unit, and `make pnr-gates` on the netlist of the `make synth` run above. The reconfiguration manager takes both banks' tables as pins, so its utilization is 0.3%.
 
-The write tracker has the least setup slack of the units (+40.8 ps at WC), on the same flow settings as before. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles, and the times in the table are its own. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. The synthesized netlist of the whole design (906,850 cells, from the `make synth` run above) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`, which built the netlist testbench in 49 s and ran the two tests in 2 s and 10 s).
+| unit | size | cells | area (um2) | setup slack WC (ps) | hold slack BC (ps) | recovery slack WC (ps) | recovery slack BC (ps) | removal slack WC (ps) | removal slack BC (ps) | DRC violations | unrouted nets | equivalent to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| event log | full | 9,705 | 1,208.4 | +630.1 | +22.0 | +1,370.8 | +1,350.8 | +41.9 | +51.3 | 0 | 0 | yes (6 s) |
+| reconfiguration | full | 2,557 | 216.1 | +511.0 | +28.5 | +1,394.7 | +1,384.8 | +45.7 | +40.1 | 0 | 0 | yes (6 s) |
+| memory master (read table and hint slots) | full | 54,328 | 6,639.8 | +394.9 | +23.1 | +1,311.3 | +1,294.4 | +64.3 | +75.6 | 0 | 0 | yes (22 s) |
+| slice port | full, `SLICE=0` | 13,570 | 1,820.4 | +904.4 | +21.5 | +1,371.0 | +1,350.3 | +38.4 | +64.1 | 0 | 0 | yes (6 s) |
+| read gate | full | 30,965 | 3,812.1 | +188.1 | +20.4 | +1,350.9 | +1,336.3 | +52.1 | +74.8 | 0 | 0 | yes (17 s) |
+| hint guard | full | 5,495 | 601.4 | +777.5 | +28.8 | +1,441.0 | +1,438.8 | +34.9 | +28.8 | 0 | 0 | yes (3 s) |
+| registers (with the counter banks, scope tables and read hint registers) | full | 157,533 | 19,630.7 | +150.4 | +19.1 | +1,177.0 | +1,207.3 | +159.3 | +86.2 | 0 | 0 | yes (65 s) |
+| data buffer (9 macros) | full | 2,870 | 2,727.2 | +1,135.9 | +23.4 | none | none | none | none | 0 | 0 | yes (2 s) |
+| classify path (TCAM, scope match, windows, tag table with 16 macros and their decoders, slice select, credits, regulators, read decisions) | full | 332,205 | 49,548.6 | +82.5 | +26.8 | +983.3 | +1,157.9 | +136.3 | +78.3 | 0 | 0 | yes (392 s) |
+| ingress with burst records | full | 31,034 | 4,225.4 | +460.5 | +22.4 | +1,195.3 | +1,306.2 | +68.5 | +67.4 | 0 | 0 | yes (22 s) |
+| ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 13,050 | 1,567.9 | +529.8 | +22.5 | +1,379.7 | +1,354.4 | +30.1 | +41.5 | 0 | 0 | yes (6 s) |
+| write tracker (2 payload macros) | full | 295,433 | 36,600.8 | +3.7 | +26.7 | +569.0 | +1,165.9 | +82.6 | +71.3 | 0 | 0 | yes (257 s) |
+
+The setup and hold columns include recovery and removal, which are also given on their own. The write tracker has the least setup slack of the units (+3.7 ps at WC), on paths from the slice readies to the data buffer read index that pass straight through it. It is placed at a density of 0.55, which leaves room for the hold buffers of those paths. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles, and the times in the table are its own. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. The synthesized netlist of the whole design (914,297 cells, from the `make synth` run above) builds in the C++ testbench with the ASAP7 cell models, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`, which built the netlist testbench in 114 s and ran the reset test in 18 s). The smoke test on the netlist fails (see known issues).
 
 ## Known issues
 
-- Synthesis meets 480 MHz with no failing endpoint but misses the margin (`make synth`): +49.1 ps of worst setup slack at the slow corner, against the target of at least +100 ps. Release 1.0 met the margin (+126.2 ps). The beat address now steps only inside its 4 KB page and the tag-table APB accesses are registered before the macros, which took port 1's ingress from -152.3 ps to +125.7 ps (port 0 +352.0 ps) and the tag-table write data out of the worst paths. The first synthesis after those two changes (commit d4c22a6) gave +25.7 ps, from the read gate's registered read choice through the memory master's read-table head flags. Two attempts followed: the memory master's write queue, tail compare, head flags and hint slots were restructured (commit df8bdfe, memory master +167.3 ps, registers +109.1 ps, regulator +57.9 ps), and the saturating counters stop on a flag set one event ahead instead of on the increment's carry out (registers +165.5 ps in the run of the table above). What is left is the bandwidth regulator in classify: from the C2 occupancy flop through the regulator's bank select and the fan-out of that bank's settings into the refill adders of every partition's bucket, which the synthesis builds as ripple adders (+49.1 ps, with about 30 endpoints under +100 ps). The next step is to form both banks' bucket results from the registered settings and let the bank pick them next to the registers. The miss is listed after these attempts. Paths between units are timed only by synthesis, because the units are laid out one by one.
+- Synthesis meets 480 MHz with no failing endpoint but misses the margin (`make synth`): +94.3 ps of worst setup slack at the slow corner, against the target of at least +100 ps, with two endpoints under +100 ps. The worst path runs from the C1 line register of the ingress arbiter into the address-window compare of classify, which synthesis builds as a chain of AND-OR gates (+94.3 ps). The other runs from the last-take flag of one partition's token bucket through the bucket's ripple adders to its empty flag (+98.8 ps). Release 1.0 met the margin (+126.2 ps). Paths between units are timed only by synthesis, because the units are laid out one by one.
+- The smoke test on the synthesized netlist fails (`make pnr-gates`) with two errors: `m_axi_bready` low in cycle 11, and an APB read set up in cycle 10 that completed with a wait state. The testbench expects the block out of reset on the second rising edge after `rst_n` rises, and the unit reset stages release it on the third. The reset test from unknown state passes.
+- The equivalence proofs of `make pnr-equiv` do not look for pulses on clock and reset nets that the RTL lacks. That check cannot pair the reset stage flop that drives every reset pin of a unit, and ends with no answer (see the tools notes). The reset pins of every unit are timed for recovery and removal in its layout.
 - The reference model takes a tracker entry to be free again 56 cycles after its line lands, which the specification does not state. The tracker's checker asserts in every simulation that a landed entry waits at most 48 cycles for its retire report. The write tracker's unit testbench, which lands many lines in one cycle, reached 40 cycles. Lines held for a full tracker have an entry cycle that the ports show only within bounds, and the model checks them over that window. Every run prints how many lines it decided with an open window.
 - The two-port random test (`random_dual`) gave no old-epoch donor stash of an unshrunk donor while the old bank was locked, so mutant M74 (every donor stash taken as shrunk) survived it. `random_commit` kills that fault, and the row names it.
 - A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
