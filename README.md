@@ -130,8 +130,8 @@ All figures below were measured on the design as committed. Targets are the requ
 | the same, 128 old-epoch stashes to one slice with four NACKs | at most 256 cycles | 225 cycles | `make test` (`perf_release_nack`) |
 | the same under ready backpressure, each commit of the random commit tests | measured only | worst 362 cycles, means 116.5 to 245.2 cycles per test | `make test` (`random_*`) |
 | one port holds RREADY low for 200 cycles, the other port's first read data | measured only | 216 cycles after the stall began, all its reads done 39 cycles after it ended | `make test` (`dual_rready_stall`) |
-| line and branch coverage of `rtl/bss_*.sv` | 90% each | 99.8% (2,547 of 2,552) of line points, 98.9% (8,448 of 8,540) of branch points, every cover point hit | `make coverage` |
-| mutants killed | 30, at most two waived | 69 of 71 killed, 2 waived as equivalent | `make mutants` |
+| line and branch coverage of `rtl/bss_*.sv` | 90% each | 99.8% (2,551 of 2,556) of line points, 98.9% (8,500 of 8,592) of branch points, every cover point hit | `make coverage` |
+| mutants killed | 30, at most two waived | 70 of 72 killed, 2 waived as equivalent | `make mutants` |
 | worst setup slack at 480 MHz (2,083 ps), slow corner, after synthesis | at least +100 ps | +94.3 ps, no failing endpoint, margin missed (see known issues) | `make synth` |
 | recovery slack of the reset release, from the synchronizer to the 28 unit reset stages, slow corner, after synthesis | not negative | +1,788.2 ps, all 28 stages reached | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC | all | 12 of 12, with the write tracker at +3.7 ps (WC setup) | `make pnr-layout` (see below) |
@@ -140,7 +140,7 @@ All figures below were measured on the design as committed. Targets are the requ
 
 Every single-port test of `dv/tests/list.txt` runs on port 0 with port 1 idle. Of those, `smoke`, `random_stream`, `perf_latency` and `perf_acceptance` also run on port 1 with port 0 idle, and the two-port tests drive both ports.
 
-Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the RTL of commit 0b50d2a, which later commits leave unchanged:
+Synthesis of the full design (`make synth`, ASAP7 slow corner, with the tag-table, data-buffer and tracker payload macros), on the RTL of commit 0b50d2a, which later commits change only in the reset stage's header comment:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
@@ -189,11 +189,13 @@ The setup and hold columns include recovery and removal, which are also given on
 - Synthesis meets 480 MHz with no failing endpoint but misses the margin (`make synth`): +94.3 ps of worst setup slack at the slow corner, against the target of at least +100 ps, with two endpoints under +100 ps. The worst path runs from the C1 line register of the ingress arbiter into the address-window compare of classify, which synthesis builds as a chain of AND-OR gates (+94.3 ps). The other runs from the last-take flag of one partition's token bucket through the bucket's ripple adders to its empty flag (+98.8 ps). Release 1.0 met the margin (+126.2 ps). Paths between units are timed only by synthesis, because the units are laid out one by one.
 - The smoke test on the synthesized netlist fails (`make pnr-gates`) with two errors: `m_axi_bready` low in cycle 11, and an APB read set up in cycle 10 that completed with a wait state. The testbench expects the block out of reset on the second rising edge after `rst_n` rises, and the unit reset stages release it on the third. The reset test from unknown state passes.
 - The equivalence proofs of `make pnr-equiv` do not look for pulses on clock and reset nets that the RTL lacks. That check cannot pair the reset stage flop that drives every reset pin of a unit, and ends with no answer (see the tools notes). The reset pins of every unit are timed for recovery and removal in its layout.
+- `dual_first_access` checks that a port's first W is taken after the access cycle of the last STATUS read that showed INIT_DONE = 0. STATUS is sampled in the setup cycle, so a design that meets the specification can take that W in the read's access cycle. The test passes because its reads complete at odd offsets from the first cycle out of reset. A probe with STATUS reads set up in every cycle around the end of the sweep saw the AXI readies rise in the first cycle whose reads show INIT_DONE = 1, as the specification says.
+- The memory master and the slice port hold their ready to the neighbouring unit high in reset (`read_ready_q`, `sp_trk_ready`). In the block that neighbour is in reset too, so nothing is offered then. A unit testbench that offers an AR in the cycle before the memory master leaves reset fires the skid buffer's `accept_fills_output` assertion at the release edge.
 - The reference model takes a tracker entry to be free again 56 cycles after its line lands, which the specification does not state. The tracker's checker asserts in every simulation that a landed entry waits at most 48 cycles for its retire report. The write tracker's unit testbench, which lands many lines in one cycle, reached 40 cycles. Lines held for a full tracker have an entry cycle that the ports show only within bounds, and the model checks them over that window. Every run prints how many lines it decided with an open window.
 - The two-port random test (`random_dual`) gave no old-epoch donor stash of an unshrunk donor while the old bank was locked, so mutant M74 (every donor stash taken as shrunk) survived it. `random_commit` kills that fault, and the row names it.
 - A port that holds RREADY low stalls the other port's read data, because R beats pass through unbuffered (see the R backpressure paragraph of the interface specification). Both ports face PCIe bridges, which sink completions without limit. The block has no per-port R buffer.
 - The regulator proof holds REFILL_PERIOD at 0 or 1 in its induction, because the period counter is not at the unit's pins. Longer periods are checked for 5 cycles from reset with every setting free, and to the cycle over a full 65,535-cycle period by the unit testbench.
-- The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for three lines without NACKs or commits, 34 cycles for lines that keep coming, 17 cycles for two lines with NACKs and a commit (`make formal`), and 33 cycles for three lines with NACKs and a commit in a run of 442 s outside `make formal`. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
+- The write tracker's landing bound is proved only bounded, at four entries: 13 cycles for the first two of three lines without NACKs or commits, 34 cycles for lines that keep coming whose C1 comes by step 8, and 17 cycles for the first of two lines with NACKs and a commit (`make formal`). Runs one step deeper fail on the third line of the first case and the second line of the last, so those lines can take longer than these bounds. 33 cycles for three lines with NACKs and a commit came from a run of 442 s outside `make formal`, made before the units had reset stages and not repeated. The simulation bound of 35,072 cycles at full size rests on an argument that ignores picks held back by a port's outstanding limit, and catches a hang but not a slow path. Eight entries did not finish in 20 minutes.
 - The burst record's wait bound is checked to 15 cycles, and its other properties are proved by induction at 8 records. The credit tracker is proved for three fixed (slice, partition) pairs, and the arbiter at 128 requests and FIFOs deeper than 8 are not proved. The read table's order per memory ID is proved in full at 4 entries with 2-bit IDs and checked for 10 cycles at 8 entries. At full size it rests on the same checker in every simulation.
 - The Murphi models hold the second port's holding register and C0 select, an AR entering C0 with its epoch and holding the lock until its decision, and a hinted read meeting a shrinking commit (see the model checking notes). `make model MODEL_THREADS=2` passed as a whole in 6 minutes 22 s with a load average of 10.6 to 14.9 on eight cores, with the longest run at 67 s. To stay inside the 300 s budget per run the runs are cut down: the pipeline model's completion property is checked only in three smaller runs (three entries without a commit, two entries on one slice, and both ports with one entry and two writes) and is off in the other three, which check the deadlock invariant, the two-port run has one tracker entry and one AR, and the read run of the message model has one write and two reads and leaves out the read gate's hazard wait, the read table limit, the regulator and the write compare. The pipeline model still leaves out the unpark of a parked ID successor and counts no cycles, so the redirect rate and the unpark wait bound rest on the unit testbench and simulation assertions.
 - The unpark wait bound is asserted in every simulation. The tracker unit case that drives it reaches 61 of the 130 choices allowed, and a copy with both round-robin pointers frozen fails it.
