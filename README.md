@@ -53,7 +53,7 @@ What is seen at the ports and registers is specified in the [Bingley-SSU interfa
 make lint elab test
 ```
 
-This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. The test step's harness build and the mutant builds share one compiler cache, and coverage starts its top-level build before the unit testbenches. `.ci/run` on a clean clone of the design as committed (the RTL of commit 6cfbf10, which later commits leave unchanged), with an empty HOME on an 8-core machine, took 20 minutes 57 s, with a layout equivalence proof and a proof of another branch running beside it for most of that time. Formal ended after 7 minutes, mutants after 11, coverage after 19 and the top-level tests after 21, so the test step bounds the run. `make lint elab test` gave 199 passed, 0 failed, `make mutants` 71 rows with 69 killed and 2 waived, and `make coverage` and `make formal` passed.
+This is the test command. CI runs it through `.ci/run`, side by side with `make coverage`, `make formal` and `make mutants`, which use separate build folders. Each step writes its own log to `build/ci/`, which is printed once the step has ended, and CI fails if any step fails. The test step's harness build and the mutant builds share one compiler cache, and coverage starts its top-level build before the unit testbenches. `.ci/run` on a clean clone of commit 19467fd (the RTL with the unit reset stages), with an empty HOME on an 8-core machine, took 45 minutes 16 s, with a full synthesis, the write tracker's layout equivalence and the gate-level tests running beside it for most of that time. Formal ended after 13 minutes, mutants after 19, coverage after 37 and the top-level tests after 45, so the test step bounds the run. `make lint elab test` gave 199 passed, 0 failed, `make mutants` 72 rows with 70 killed and 2 waived, and `make coverage` and `make formal` passed.
 
 Formal runs at a raised priority in CI, because its longest proofs are single solver processes and each proof file must end within 2,400 s. The regulator's induction closes at depth 2 with helper invariants that tie the harness's copies of the next bank and settings to the unit's registers, and the `bss_bw_regulator` file took 157 s (345 CPU seconds) in `make formal FORMAL_PROOFS=bss_bw_regulator FORMAL_JOBS=1`, against 1,107 s at depth 3 before. `make mutants` runs up to `MUTANT_JOBS` rows at a time (one per core unless given). The top-level rows take the testbench objects from a compiler cache, which a build of the unchanged design fills first. With a warm cache, the testbench build of a mutant copy (`make top-results` with an empty list, as `make mutants` runs it) took 23 s at `JOBS=3`, against 58 s without the cache.
 
@@ -136,7 +136,7 @@ All figures below were measured on the design as committed. Targets are the requ
 | recovery slack of the reset release, from the synchronizer to the 28 unit reset stages, slow corner, after synthesis | not negative | +1,788.2 ps, all 28 stages reached | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC | all | 12 of 12, with the write tracker at +3.7 ps (WC setup) | `make pnr-layout` (see below) |
 | routed unit netlists proved equal to their RTL | all | 12 of 12, without the check for pulses on clock and reset nets (see known issues) | `make pnr-equiv` (see below) |
-| smoke test on the synthesized netlist, and reset from unknown state | pass | reset from unknown state passes, the smoke test fails (see known issues) | `make pnr-gates` |
+| smoke test on the synthesized netlist, and reset from unknown state | pass | both pass | `make pnr-gates` |
 
 Every single-port test of `dv/tests/list.txt` runs on port 0 with port 1 idle. Of those, `smoke`, `random_stream`, `perf_latency` and `perf_acceptance` also run on port 1 with port 0 idle, and the two-port tests drive both ports.
 
@@ -182,12 +182,11 @@ Layout (`make pnr`, ASAP7, 2,083 ps at the WC and BC corners). The design is abo
 | ingress arbiter (holding registers, C0 select with ARs, C1 line) | full | 13,050 | 1,567.9 | +529.8 | +22.5 | +1,379.7 | +1,354.4 | +30.1 | +41.5 | 0 | 0 | yes (6 s) |
 | write tracker (2 payload macros) | full | 295,433 | 36,600.8 | +3.7 | +26.7 | +569.0 | +1,165.9 | +82.6 | +71.3 | 0 | 0 | yes (257 s) |
 
-The setup and hold columns include recovery and removal, which are also given on their own. The write tracker has the least setup slack of the units (+3.7 ps at WC), on paths from the slice readies to the data buffer read index that pass straight through it. It is placed at a density of 0.55, which leaves room for the hold buffers of those paths. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles, and the times in the table are its own. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. The synthesized netlist of the whole design (914,297 cells, from the `make synth` run above) builds in the C++ testbench with the ASAP7 cell models, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates`, which built the netlist testbench in 114 s and ran the reset test in 18 s). The smoke test on the netlist fails (see known issues).
+The setup and hold columns include recovery and removal, which are also given on their own. The write tracker has the least setup slack of the units (+3.7 ps at WC), on paths from the slice readies to the data buffer read index that pass straight through it. It is placed at a density of 0.55, which leaves room for the hold buffers of those paths. Equivalence is proved by `make pnr-equiv` with registers matched by function and both designs started from two reset cycles, and the times in the table are its own. An unknown value in the RTL must match the netlist for every value it could take, so no unit may leave a read undefined. The synthesized netlist of the whole design (914,297 cells, the same figures as the `make synth` run above) builds in the C++ testbench with the ASAP7 cell models and passes the smoke test, and in the four-state simulator it leaves reset from unknown state with every valid and ready output of both ports, BVALID, RVALID, PREADY, PSLVERR and irq known for the 400 cycles checked (`make pnr-gates` on commit 4359caf, which synthesized the design again, built the netlist testbench in 93 s and ran the two tests in 4 s and 15 s).
 
 ## Known issues
 
 - Synthesis meets 480 MHz with no failing endpoint but misses the margin (`make synth`): +94.3 ps of worst setup slack at the slow corner, against the target of at least +100 ps, with two endpoints under +100 ps. The worst path runs from the C1 line register of the ingress arbiter into the address-window compare of classify, which synthesis builds as a chain of AND-OR gates (+94.3 ps). The other runs from the last-take flag of one partition's token bucket through the bucket's ripple adders to its empty flag (+98.8 ps). Release 1.0 met the margin (+126.2 ps). Paths between units are timed only by synthesis, because the units are laid out one by one.
-- The smoke test on the synthesized netlist fails (`make pnr-gates`) with two errors: `m_axi_bready` low in cycle 11, and an APB read set up in cycle 10 that completed with a wait state. The testbench expects the block out of reset on the second rising edge after `rst_n` rises, and the unit reset stages release it on the third. The reset test from unknown state passes.
 - The equivalence proofs of `make pnr-equiv` do not look for pulses on clock and reset nets that the RTL lacks. That check cannot pair the reset stage flop that drives every reset pin of a unit, and ends with no answer (see the tools notes). The reset pins of every unit are timed for recovery and removal in its layout.
 - `dual_first_access` checks that a port's first W is taken after the access cycle of the last STATUS read that showed INIT_DONE = 0. STATUS is sampled in the setup cycle, so a design that meets the specification can take that W in the read's access cycle. The test passes because its reads complete at odd offsets from the first cycle out of reset. A probe with STATUS reads set up in every cycle around the end of the sweep saw the AXI readies rise in the first cycle whose reads show INIT_DONE = 1, as the specification says.
 - The memory master and the slice port hold their ready to the neighbouring unit high in reset (`read_ready_q`, `sp_trk_ready`). In the block that neighbour is in reset too, so nothing is offered then. A unit testbench that offers an AR in the cycle before the memory master leaves reset fires the skid buffer's `accept_fills_output` assertion at the release edge.
